@@ -1,0 +1,36 @@
+# Jinan-PMC build and test
+
+include tools/tools.mk
+
+BUILD   ?= build
+JOBS    ?= $(shell nproc)
+RTL_F    = rtl/jpm.f
+TOP      = jpm_top
+
+.PHONY: all lint lint-verilator lint-slang test elab model clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: Verilator -Wall on $(TOP)"
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/jpm.vlt -f $(RTL_F)
+
+lint-slang:
+	@echo "lint: slang on $(TOP)"
+	$(SLANG) --top $(TOP) -f $(RTL_F) --error-limit=50
+
+test:
+	python3 scripts/run_tests.py --sim "$(SIM)" --build $(BUILD)/test --jobs $(JOBS)
+
+elab:
+	@echo "elab: synthesis lint of $(TOP)"
+	mkdir -p $(BUILD)/elab
+	$(SYNTH_LINT) 2>&1 | tee $(BUILD)/elab/lint.log
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)

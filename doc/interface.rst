@@ -1,0 +1,644 @@
+Jinan-PMC interface specification
+=================================
+
+Jinan-PMC connects four hosts to a pool of DDR5 memory. Each host reaches the
+block over its own link of nine 64-bit lanes, one of them a spare, and sees
+the extents it has been given as plain memory. The block reaches memory
+through four AXI4 manager ports, one per DDR5 subchannel controller, and is
+configured over an APB slave. Everything you see at the ports is specified
+here, fully enough to build a link partner, a memory model and a driver from.
+
+Everything runs on one clock, ``i_clk``, at 480 MHz, with one synchronous
+active-low reset, ``i_rst_n``. A lane moves 64 bits per cycle, so an x8 link
+moves one 512-bit beat per cycle and one 256-byte flit every four cycles.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``EXTENT_LOG2``
+     - 28
+     - log2 of the extent size in bytes (256 MiB)
+   * - ``DEVICE_LOG2``
+     - 39
+     - log2 of the device size in bytes (512 GiB)
+
+The device holds ``2^(DEVICE_LOG2-EXTENT_LOG2)`` extents, at most 2048.
+Tests shrink both, for example ``EXTENT_LOG2 = 12`` and ``DEVICE_LOG2 = 23``
+give 2048 extents of 4 KiB.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset of the whole block
+   * - ``i_rx_data[h][l]``
+     - in
+     - 4 x 9 x 64
+     - Receive word of host ``h``, physical lane ``l``. Bit 0 is first on the wire
+   * - ``i_rx_valid[h][l]``
+     - in
+     - 4 x 9
+     - The lane word is present this cycle
+   * - ``i_rx_phy_ready[h]``
+     - in
+     - 4
+     - The receive PHY of host ``h`` is up
+   * - ``o_tx_data[h][l]``
+     - out
+     - 4 x 9 x 64
+     - Transmit word of host ``h``, physical lane ``l``
+   * - ``o_tx_valid[h][l]``
+     - out
+     - 4 x 9
+     - The lane word is sent this cycle. Lanes not in use drive it low
+   * - ``i_tx_phy_ready[h]``
+     - in
+     - 4
+     - The transmit PHY takes words this cycle. While low, nothing is sent and the transmit stream holds
+   * - ``o_axi_*``, ``i_axi_*``
+     - 
+     - 4 ports
+     - AXI4 managers, AW, W, B, AR and R channels, 6-bit IDs, 40-bit addresses, 512-bit data, 128-bit WUSER and RUSER
+   * - ``i_psel`` ... ``o_pslverr``
+     - 
+     - 12-bit address, 32-bit data
+     - APB slave
+   * - ``o_irq_host[h]``
+     - out
+     - 4
+     - Level interrupt of host ``h``'s error-record queue
+   * - ``o_irq_global``
+     - out
+     - 1
+     - Level interrupt of the global error-record queue
+
+Every AXI transaction moves one 64-byte line: ``AxLEN = 0``, ``AxSIZE = 6``,
+``AxBURST = INCR``, ``WSTRB`` all ones and ``WLAST`` high. The block accepts
+``RRESP`` and ``BRESP`` of OKAY and EXOKAY as success and SLVERR or DECERR as an
+error. ``RREADY`` and ``BREADY`` are always high outside reset.
+
+Flits
+-----
+
+A flit is 2048 bits sent as four 512-bit beats. Beat ``b`` carries flit bits
+``[512b+511:512b]``. At x8, logical lane ``i`` carries bits ``[64i+63:64i]`` of
+each beat. At x4 a beat takes two cycles. The first cycle carries beat lanes 0
+to 3 (beat bits 255:0) on the four active logical lanes in order, and the
+second carries beat lanes 4 to 7 (beat bits 511:256).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flit bits
+     - Field
+   * - 63:0
+     - Flit header
+   * - 447:64
+     - Message header slots 0 to 5, 64 bits each, slot 0 in bits 127:64
+   * - 1983:448
+     - Data slots 0 to 2, 512 bits each, slot 0 in bits 959:448
+   * - 2047:1984
+     - CRC2
+
+.. list-table:: Flit header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - type
+     - 0 IDLE, 1 DATA. Other values are malformed
+   * - 9:2
+     - seq
+     - Sequence number of a DATA flit. In an IDLE flit, the sequence number
+       the next new DATA flit will carry. The receiver does not use it in an
+       IDLE flit
+   * - 17:10
+     - ack_seq
+     - Last DATA sequence number received in order
+   * - 19:18
+     - ack_status
+     - 0 GOOD, 1 ERROR, 2 IGNORED. 3 is malformed
+   * - 27:20
+     - credit_a
+     - Cumulative credits returned, class A
+   * - 35:28
+     - credit_b
+     - Cumulative credits returned, class B
+   * - 47:36
+     - reserved
+     - Zero. A nonzero value is malformed
+   * - 63:48
+     - CRC1
+     - CRC-16 of header bits 47:0
+
+CRC1 uses the polynomial ``x^16 + x^12 + x^5 + 1`` (0x1021) and CRC2 the
+polynomial 0x42F0E1EBA9EA3693 of CRC-64/ECMA-182. Both start from all ones
+and take the message bits in order from bit 0 upward, with no reflection and
+no final inversion. For each message bit ``d``, the register is shifted left
+by one and, when ``d`` XOR the old top bit is 1, the polynomial is XORed in.
+CRC2 covers flit bits 1983:0, which include the header and CRC1.
+
+An IDLE flit carries a pseudo-random payload in bits 1983:64. Its header
+carries acks and credits like any other, and its payload is checked only
+through CRC2.
+
+Messages
+--------
+
+.. list-table:: Message header slot
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 3:0
+     - opcode
+   * - 11:4
+     - tag
+   * - 13:12
+     - status, responses only: 0 OK, 1 ERROR, 2 POISON
+   * - 23:14
+     - reserved, zero
+   * - 63:24
+     - host line address, requests only (host byte address bits 45:6)
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - Opcode
+     - Message
+     - Direction
+     - Slots
+     - Data
+     - Credit class
+   * - 0
+     - EMPTY
+     - both
+     - 1, all zeros
+     - no
+     - 
+   * - 1
+     - RD_REQ
+     - host to chip
+     - 1
+     - no
+     - read request (chip class A)
+   * - 2
+     - WR_FULL
+     - host to chip
+     - 1
+     - yes
+     - write request (chip class B)
+   * - 3
+     - WR_PART
+     - host to chip
+     - 2, the second holds the byte mask
+     - yes
+     - write request (chip class B)
+   * - 8
+     - CPL
+     - chip to host
+     - 1
+     - no
+     - completion (host class A)
+   * - 9
+     - RD_DATA
+     - chip to host
+     - 1
+     - yes
+     - read data (host class B)
+
+Bit ``i`` of a byte mask enables byte ``i`` of the line, and byte ``i`` of a
+line is bits ``[8i+7:8i]`` of its data slot. Messages fill the header slots
+from slot 0 with no gap, and every slot after the last message is EMPTY.
+Data-bearing messages take data slots 0, 1 and 2 in header-slot order. A
+DATA flit may carry no message. Request fields that have no meaning
+(status, reserved) are zero, and so is the address of a response. The
+content of unused data slots is free.
+
+A host-to-chip DATA flit is malformed, and fail-stops the port, when its
+header checks good and any of these hold: an opcode other than 0 to 3, a
+nonzero reserved or status field, a nonempty slot after an EMPTY one, an EMPTY
+slot with nonzero bits, a WR_PART in slot 5, or more than three data-bearing
+messages.
+
+Each read gets exactly one RD_DATA and each write exactly one CPL. RD_DATA
+with ERROR carries zeros. RD_DATA with POISON carries data that must not be
+used.
+
+Tags are 8 bits per host. A tag is live at the chip from the flit that
+carries the request until the flit that carries its response is built. A
+request whose tag is live fail-stops the port. A host may reuse a tag once it
+has received the response.
+
+Credits
+-------
+
+The chip grants each host 128 read-request credits (class A) and 96
+write-request credits (class B). Each host grants the chip a completion
+limit (class A) and a read-data limit (class B) of 1 to 128 in the training
+exchange. Each message takes one credit of its class.
+
+Credits are returned as cumulative counts, modulo 256, in the ``credit_a``
+and ``credit_b`` fields of every flit header, and start at zero on a first
+bring-up. A sender may send a message when the messages of that class it has
+sent, less the credits returned, are fewer than the limit. The chip returns
+a read-request credit when the request leaves its ingress queue, and a
+write-request credit when the write data is read from its buffer for the last
+time, or when the write is found to be an error write. A header is used for
+credits as soon as its CRC1 passes, even if its CRC2 later fails.
+
+The chip fail-stops the port when a host sends more messages of a class
+than its limit allows, or returns more credits of a class than the chip has
+sent messages of that class.
+
+Reliable delivery
+-----------------
+
+DATA flits carry 8-bit sequence numbers. At most 64 DATA flits are
+unacknowledged, and the transmitter keeps each one in a replay buffer. The
+flit header, CRC1 and CRC2 are built on every send, so a replayed flit
+carries the current acks and credits.
+
+The receiver keeps ``E``, the next sequence number expected, and sends
+``ack_seq = E - 1``. It handles each flit as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Received flit
+     - Action
+   * - DATA, CRC1 and CRC2 good, ``seq = E``
+     - Deliver its messages, ``E = E + 1``, leave discard mode, status GOOD
+   * - DATA, CRC1 and CRC2 good, ``E - seq`` in 1 to 64
+     - Duplicate, discarded
+   * - DATA, CRC1 good, ``seq - E`` in 1 to 63
+     - Sequence gap, treated as an error
+   * - DATA, CRC1 good, any other ``seq``
+     - Fail-stop
+   * - DATA, CRC1 good, CRC2 bad
+     - Error
+   * - IDLE, CRC1 good, CRC2 bad
+     - Counted, no other action
+   * - CRC1 bad
+     - Error, as a lost DATA flit
+
+On an error outside discard mode, the receiver sends one header with status
+ERROR, enters discard mode and sends IGNORED until it leaves it. In discard
+mode every flit but the expected one is discarded. A DATA flit whose header
+checks good, whose ``seq = E`` and whose CRC2 fails makes the receiver send
+ERROR once more. GOOD, ERROR and IGNORED all acknowledge every flit up to
+``ack_seq``.
+
+The transmitter keeps its ack pointer ``A`` (the oldest unacknowledged flit),
+its transmit pointer ``T`` and its tail (the next new sequence number). An
+ack is accepted when ``ack_seq`` lies between ``A - 1`` and ``tail - 1``;
+then ``A = ack_seq + 1``. Any other ack is ignored. An accepted ERROR also sets
+``T = A``, so an ERROR that names the flit just before the ack pointer still
+rewinds. While ``T`` is behind the tail, the transmitter replays from the
+buffer and sends no new flit. When ``A`` has not moved for the replay
+timeout while flits are unacknowledged, the transmitter sets ``T = A``.
+IDLE flits are sent whenever there is no DATA flit to send, and are never
+sequenced or replayed.
+
+Lanes and training
+------------------
+
+Physical lane 8 is the spare. The link uses eight logical lanes. Logical lane
+``i`` takes physical lane ``i`` below the skipped lane and ``i + 1`` at and above
+it. With no bad lane, lane 8 is skipped.
+
+Training runs on all nine lanes. Each lane sends training blocks of 16 words
+back to back:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - Marker 0x9E3779B97F4A7C15
+   * - 1
+     - Control word
+   * - 2 to 15
+     - PRBS words
+
+The PRBS is PRBS-23 (``x^23 + x^18 + 1``). Its 23-bit register is loaded
+with ``0x400000 | (l + 1)`` for physical lane ``l`` at the start of every
+block's word 2. Each step computes ``n = r[22] XOR r[17]``, shifts ``n`` into
+bit 0 of ``r``, and emits ``n`` as the next bit of the lane, starting at bit
+0 of word 2. The 14 PRBS words of a lane are therefore the same in every
+block.
+
+.. list-table:: Control word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 3:0
+     - lane: the physical lane it is sent on
+   * - 6:4
+     - state: 0 TRAIN, 1 MAP, 2 CONFIG, 3 READY, 4 GO
+   * - 15:7
+     - rx_good: lanes the sender receives without error
+   * - 16
+     - resume: the sender holds link-layer state
+   * - 24:17
+     - next_seq: the sender's next expected receive sequence number
+   * - 32:25
+     - credit_a: the limit the sender grants in class A
+   * - 40:33
+     - credit_b: the limit the sender grants in class B
+   * - 47:41
+     - reserved, zero
+   * - 63:48
+     - CRC-16 of bits 47:0, computed as CRC1
+
+A received control word is valid when its CRC passes and its lane field
+equals the physical lane it arrived on.
+
+A receiver finds the marker on each lane at any bit offset and then removes
+up to 96 UI of skew between lanes. A lane is good once four consecutive blocks
+on it are received without error, with the marker in place, a valid control
+word and every PRBS bit correct. Any error in training makes it bad until
+four more clean blocks are seen.
+
+Bring-up follows the control-word state, which each side raises as follows:
+
+1. TRAIN. Send blocks and align the lanes. Leave for MAP when every lane is
+   good, or 64 blocks after training started, with ``rx_good`` then frozen.
+2. MAP. Send the frozen ``rx_good``. On a valid control word from the partner
+   in state MAP or later, take the bad lanes as those missing from either
+   side's ``rx_good``, choose the width below, and go to CONFIG.
+3. CONFIG. Send ``resume``, ``next_seq`` and the credit limits. On a valid
+   control word in state CONFIG or later, keep the partner's values and go to
+   READY.
+4. READY. On a valid control word in state READY or later, send exactly one
+   block in state GO at the next block boundary, and start sending flits
+   right after it.
+
+A side receives flits from the first word after the block in which the
+partner's GO arrived. The link is ACTIVE when both directions carry flits.
+From then on every cycle carries part of a flit, and idle time is filled with
+IDLE flits.
+
+.. list-table:: Width rule
+   :header-rows: 1
+
+   * - Bad lanes
+     - Width and steering
+   * - 0
+     - x8, physical lane 8 skipped
+   * - 1
+     - x8, the bad lane skipped
+   * - 2
+     - x4, the higher bad lane skipped. The lower one maps to a logical lane
+       below 4, so x4 uses logical lanes 4 to 7, or maps to 4 or above, so x4
+       uses logical lanes 0 to 3
+   * - 3 or more
+     - Fail-stop
+
+A training attempt that has not reached ACTIVE after ``train_timeout`` cycles
+starts again at TRAIN and counts as a retrain.
+
+Sessions
+^^^^^^^^
+
+A side holds a session from its first ACTIVE until it is reset. It sends
+``resume = 1`` while it holds one.
+
+* Both sides send ``resume = 0``. Sequence numbers start at 0, ``ack_seq`` at 255 and
+  the credit counts at 0.
+* Both sides send ``resume = 1``. Nothing is reset. Each transmitter sets
+  ``T`` to the partner's ``next_seq`` and takes every flit before it as
+  acknowledged. A ``next_seq`` outside ``A`` to ``tail`` fail-stops the port.
+* The chip holds a session and the host sends ``resume = 0``. The port
+  fail-stops, because its trackers may still answer tags from the old
+  session. Software drains and restarts it.
+* The chip sends ``resume = 0`` and the host sends ``resume = 1``. The host
+  must drop its session, treat every outstanding request as lost, and start
+  afresh. The chip only does this after a reset of the port.
+
+Retraining
+^^^^^^^^^^
+
+While ACTIVE a side starts retraining when its error bucket passes its
+threshold or when four consecutive flits fail CRC1, which is what a partner
+that has started retraining causes. It stops sending flits at a flit
+boundary, sends training blocks, realigns every lane and goes through the
+same states with ``resume = 1``. The receiver never looks for the marker in
+ACTIVE, so user data equal to the marker is harmless.
+
+The error bucket adds one for every flit that fails CRC1 or CRC2 and leaks
+one every ``bucket_leak`` cycles. The retrain bucket adds one for every
+retrain and every failed training attempt, leaks one every ``retrain_leak``
+cycles, and fail-stops the port when it passes its threshold.
+
+.. list-table:: Link defaults
+   :header-rows: 1
+
+   * - Setting
+     - Default
+   * - ``bucket_leak``
+     - 256 cycles
+   * - ``bucket_thresh``
+     - 8
+   * - ``retrain_leak``
+     - 1,048,576 cycles
+   * - ``retrain_thresh``
+     - 4
+   * - ``train_timeout``
+     - 16,384 cycles
+   * - ``replay_timeout``
+     - 512 cycles
+
+The testbench PHY and cable model adds 40 cycles in each direction between
+the block's pins and the link partner.
+
+Address translation
+-------------------
+
+A host line address ``a`` selects entry ``a >> (EXTENT_LOG2 - 6)`` of the
+host's 2048-entry extent table. An index of 2048 or more is out of range. An
+entry holds a valid bit, a read-write bit and a device extent ``x``. The
+device line is ``x << (EXTENT_LOG2 - 6)`` plus the line's offset within the
+extent.
+
+Device byte address bits 9:8 (device line bits 3:2) select the AXI port, so consecutive 256-byte
+blocks rotate over the four ports. The AXI address is the device byte
+address with bits 9:8 removed.
+
+A request is an error request, which still gets its response, when its
+index is out of range, its entry is invalid, it writes a read-only entry,
+the owner table does not show the device extent owned by this host at this
+index, or the entry reads back with a double-bit error. An error read gets
+RD_DATA with ERROR and an error write gets CPL with ERROR, and its data is
+never written. A record goes to the host's error queue, and the port stays
+up.
+
+Extents
+-------
+
+Every device extent has one state in the owner table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Entered by
+     - Left by
+   * - DIRTY
+     - reset
+     - ZERO command
+   * - ZEROING
+     - ZERO command, or the end of a drain
+     - zero-fill done
+   * - CLEAN
+     - zero-fill done
+     - MAP
+   * - OWNED
+     - MAP of a CLEAN extent
+     - UNMAP
+   * - DRAINING
+     - UNMAP
+     - every request of the host that arrived before the UNMAP has retired
+
+Commands are written through the registers and applied one at a time. ZERO
+is refused unless the extent is DIRTY. MAP is refused unless the extent is
+CLEAN and the host's entry is invalid. UNMAP is refused unless the extent is
+OWNED by that host at that index. A command that is accepted takes effect at
+one point in the host's request stream: requests that arrived before it see
+the old mapping and complete, and requests after it see the new one. After an
+UNMAP, the host's accesses to that index get ERROR, the extent drains, is
+zero-filled, and becomes CLEAN, so the next owner reads zeros until it
+writes.
+
+Memory and ECC
+--------------
+
+A line is stored as 512 data bits and 128 check bits, the check bits on
+WUSER and RUSER. Device ``d`` (0 to 7) holds data bits ``[64d+63:64d]``;
+device 8 holds user bits 63:0 and device 9 user bits 127:64. Byte ``k`` of
+every device forms codeword ``k``, so a line is eight codewords.
+
+Each codeword is Reed-Solomon (10,8) over GF(2^8) with primitive polynomial
+``x^8 + x^4 + x^3 + x^2 + 1`` and generator ``(x - a)(x - a^2)``, ``a = 2``.
+Device ``d``'s byte is the coefficient of ``x^(9-d)``, and devices 8 and 9
+hold the remainder of ``m(x) x^2`` modulo the generator, so the code is
+systematic. An all-zero line has zero check bits.
+
+A read is corrected when every codeword with a nonzero syndrome shows a
+single error at the same device. Any other nonzero syndrome makes the line
+uncorrectable, and it is returned as POISON. A poisoned line is stored as a
+fixed 640-bit pattern that is uncorrectable in every codeword and stays
+uncorrectable with any one device reading all zeros or all ones.
+
+A full write replaces the line, and a poisoned line becomes good again. A
+partial write reads the line, corrects it, merges the enabled bytes, encodes
+and writes it, and no other access to that line can come between. When the
+read is uncorrectable, the line is written poisoned and the write completes
+with ERROR. A corrected read returns corrected data with OK, adds a record,
+and the line is written back by the scrub engine.
+
+Ordering
+--------
+
+Requests of one host to one line take effect in arrival order, so a read
+returns the data of the last write of that host to that line before it.
+Requests to different lines, and responses, have no order. Hosts never
+share a line.
+
+Errors and containment
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - CRC failure or sequence gap
+     - ERROR ack, replay, error bucket
+   * - Error bucket over its threshold
+     - Retrain
+   * - Three bad lanes, retrain bucket over its threshold
+     - Fail-stop
+   * - Malformed flit or message
+     - Fail-stop
+   * - Credit overrun, credit return beyond what was sent
+     - Fail-stop
+   * - Request with a live tag
+     - Fail-stop
+   * - Responses wait on host credits past ``starve_limit``
+     - Fail-stop
+   * - Partner's first bring-up while the port holds a session
+     - Fail-stop
+   * - Replay buffer double-bit error
+     - Fail-stop
+   * - Translation failure
+     - ERROR response, record
+   * - Memory timeout, AXI error response
+     - ERROR response, record
+   * - Correctable memory error
+     - Corrected data, record, write-back
+   * - Uncorrectable memory error or poison
+     - RD_DATA with POISON, record
+   * - Write data buffer double-bit error
+     - Line written poisoned, CPL with ERROR
+   * - Internal memory single-bit error
+     - Corrected, counted
+
+A port fail-stops within 64 cycles of the last beat of the offending flit at
+its pins. It stops transmitting, drops its queued requests and retires its
+requests. A restart through the registers is accepted once the host holds no
+request and no read buffer slot. It resets the port and brings the link up
+afresh. The other ports do not see a fail-stop.
+
+Reset
+-----
+
+``i_rst_n`` resets the whole block. While it is low and in the cycle it
+rises, no port accepts a transfer: ``o_tx_valid``, every AXI valid and
+ready, and ``o_pready`` are low. ``i_rst_n`` must be asserted together with
+the reset of the AXI interfaces of all four memory controllers, because the
+write channel carries no ID and a write split by a reset cannot be matched
+again. After reset the block writes every extent-table entry invalid, which
+takes 2048 cycles, before any port trains. Registers can be read and
+written during that time, and extent commands wait for it.
+
+A port restart resets only that port's lanes, training, flit layer and
+message logic. The extent tables, the owner table and other hosts are
+untouched.
+
+Latency
+-------
+
+Idle read latency is measured from the first beat of the request's flit at
+the receive pins to the last beat of the data's flit at the transmit pins,
+less the cycles from the AR handshake to the R handshake. The limit is 48
+cycles.
+
+Registers
+---------
+
+The register map is in the register header ``sw/jpm_regs.h`` and listed
+below.

@@ -1,0 +1,19 @@
+rtl/pkg/jpm_pkg.sv
+rtl/common/jpm_ram_1rw.sv
+rtl/common/jpm_ram_1r1w.sv
+rtl/common/jpm_secded_enc.sv
+rtl/common/jpm_secded_dec.sv
+rtl/common/jpm_fifo.sv
+rtl/link/jpm_lane.sv
+rtl/link/jpm_ltsm.sv
+rtl/link/jpm_frx.sv
+rtl/link/jpm_ftx.sv
+rtl/core/jpm_msg.sv
+rtl/port/jpm_port.sv
+rtl/core/jpm_dec.sv
+rtl/core/jpm_trk.sv
+rtl/core/jpm_ecc.sv
+rtl/core/jpm_mem.sv
+rtl/core/jpm_scrub.sv
+rtl/core/jpm_csr.sv
+rtl/jpm_top.sv

@@ -1,0 +1,3 @@
+`verilator_config
+// The package holds the constants of every unit, so each importer leaves most unused
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/jpm_pkg.sv"

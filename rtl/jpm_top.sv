@@ -1,0 +1,444 @@
+// Jinan-PMC pooled-memory controller
+
+module jpm_top
+  import jpm_pkg::*;
+#(
+    parameter int EXTENT_LOG2 = 28,
+    parameter int DEVICE_LOG2 = 39
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // PHY receive, per host
+    input logic [NUM_HOSTS-1:0][NUM_LANES-1:0][LANE_W-1:0] i_rx_data,
+    input logic [NUM_HOSTS-1:0][NUM_LANES-1:0]             i_rx_valid,
+    input logic [NUM_HOSTS-1:0]                            i_rx_phy_ready,
+
+    // PHY transmit, per host
+    output logic [NUM_HOSTS-1:0][NUM_LANES-1:0][LANE_W-1:0] o_tx_data,
+    output logic [NUM_HOSTS-1:0][NUM_LANES-1:0]             o_tx_valid,
+    input  logic [NUM_HOSTS-1:0]                            i_tx_phy_ready,
+
+    // AXI4 managers
+    output logic [NUM_AXI-1:0]                   o_axi_awvalid,
+    input  logic [NUM_AXI-1:0]                   i_axi_awready,
+    output logic [NUM_AXI-1:0][AXI_ID_W-1:0]     o_axi_awid,
+    output logic [NUM_AXI-1:0][AXI_ADDR_W-1:0]   o_axi_awaddr,
+    output logic [NUM_AXI-1:0][7:0]              o_axi_awlen,
+    output logic [NUM_AXI-1:0][2:0]              o_axi_awsize,
+    output logic [NUM_AXI-1:0][1:0]              o_axi_awburst,
+    output logic [NUM_AXI-1:0]                   o_axi_wvalid,
+    input  logic [NUM_AXI-1:0]                   i_axi_wready,
+    output logic [NUM_AXI-1:0][AXI_DATA_W-1:0]   o_axi_wdata,
+    output logic [NUM_AXI-1:0][AXI_DATA_W/8-1:0] o_axi_wstrb,
+    output logic [NUM_AXI-1:0]                   o_axi_wlast,
+    output logic [NUM_AXI-1:0][AXI_USER_W-1:0]   o_axi_wuser,
+    input  logic [NUM_AXI-1:0]                   i_axi_bvalid,
+    output logic [NUM_AXI-1:0]                   o_axi_bready,
+    input  logic [NUM_AXI-1:0][AXI_ID_W-1:0]     i_axi_bid,
+    input  logic [NUM_AXI-1:0][1:0]              i_axi_bresp,
+    output logic [NUM_AXI-1:0]                   o_axi_arvalid,
+    input  logic [NUM_AXI-1:0]                   i_axi_arready,
+    output logic [NUM_AXI-1:0][AXI_ID_W-1:0]     o_axi_arid,
+    output logic [NUM_AXI-1:0][AXI_ADDR_W-1:0]   o_axi_araddr,
+    output logic [NUM_AXI-1:0][7:0]              o_axi_arlen,
+    output logic [NUM_AXI-1:0][2:0]              o_axi_arsize,
+    output logic [NUM_AXI-1:0][1:0]              o_axi_arburst,
+    input  logic [NUM_AXI-1:0]                   i_axi_rvalid,
+    output logic [NUM_AXI-1:0]                   o_axi_rready,
+    input  logic [NUM_AXI-1:0][AXI_ID_W-1:0]     i_axi_rid,
+    input  logic [NUM_AXI-1:0][AXI_DATA_W-1:0]   i_axi_rdata,
+    input  logic [NUM_AXI-1:0][1:0]              i_axi_rresp,
+    input  logic [NUM_AXI-1:0]                   i_axi_rlast,
+    input  logic [NUM_AXI-1:0][AXI_USER_W-1:0]   i_axi_ruser,
+
+    // APB slave
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
+
+    // Interrupts
+    output logic [NUM_HOSTS-1:0] o_irq_host,
+    output logic                 o_irq_global
+);
+
+  cfg_t cfg;
+
+  // Ports to the request path
+  logic [NUM_HOSTS-1:0] port_rst_n;
+  logic [NUM_HOSTS-1:0] csr_port_rst_n;
+  logic [NUM_HOSTS-1:0] fail_stop;
+  link_status_t [NUM_HOSTS-1:0] link_status;
+  port_events_t [NUM_HOSTS-1:0] port_events;
+  logic [NUM_HOSTS-1:0] port_err_valid;
+  err_rec_t [NUM_HOSTS-1:0] port_err;
+  logic [NUM_HOSTS-1:0] port_sram_sec;
+  logic [NUM_HOSTS-1:0] ing_valid;
+  ing_req_t [NUM_HOSTS-1:0] ing_req;
+  logic [NUM_HOSTS-1:0] ing_ready;
+
+  // Translation to trackers
+  logic [NUM_HOSTS-1:0] dec_valid;
+  trk_req_t [NUM_HOSTS-1:0] dec_req;
+  logic [NUM_HOSTS-1:0] dec_ready;
+  logic [NUM_HOSTS-1:0] drain_done;
+  logic [NUM_HOSTS-1:0] dec_err_valid;
+  err_rec_t [NUM_HOSTS-1:0] dec_err;
+  logic dec_sram_sec;
+  logic init_done;
+
+  // Extent commands
+  logic cmd_valid;
+  ext_cmd_t cmd;
+  logic cmd_done;
+  logic [1:0] cmd_result;
+  ext_idx_t state_sel;
+  owner_t ext_state;
+
+  // Zero-fill and owner lookups
+  logic zero_valid;
+  ext_idx_t zero_ext;
+  logic zero_ready;
+  logic zero_done_valid;
+  ext_idx_t zero_done_ext;
+  ext_idx_t own_ext;
+  owner_t own;
+
+  // Trackers
+  logic [NUM_HOSTS-1:0] host_busy;
+  logic wb_valid;
+  dline_t wb_dline;
+  logic wb_ready;
+  logic [INT_TRK-1:0] int_busy;
+  dline_t [INT_TRK-1:0] int_dline;
+  logic [NUM_AXI-1:0][NUM_SRC-1:0] rd_valid;
+  issue_t [NUM_AXI-1:0][NUM_SRC-1:0] rd_head;
+  logic [NUM_AXI-1:0][NUM_SRC-1:0] rd_pop;
+  logic [NUM_AXI-1:0][NUM_SRC-1:0] wr_valid;
+  issue_t [NUM_AXI-1:0][NUM_SRC-1:0] wr_head;
+  logic [NUM_AXI-1:0][NUM_SRC-1:0] wr_pop;
+  logic [NUM_AXI-1:0] rd_done_valid;
+  rd_done_t [NUM_AXI-1:0] rd_done;
+  logic [NUM_AXI-1:0] wr_done_valid;
+  wr_done_t [NUM_AXI-1:0] wr_done;
+  logic [NUM_AXI-1:0] rrb_release_valid;
+  rrb_idx_t [NUM_AXI-1:0] rrb_release_slot;
+  logic [NUM_HOSTS-1:0] rrb_held;
+  logic [NUM_HOSTS-1:0] rsp_valid;
+  rsp_t [NUM_HOSTS-1:0] rsp;
+  logic [NUM_HOSTS-1:0] rsp_ready;
+  logic [NUM_HOSTS-1:0] wdb_release_valid;
+  wdb_idx_t [NUM_HOSTS-1:0] wdb_release_slot;
+  logic [NUM_HOSTS-1:0] trk_err_valid;
+  err_rec_t [NUM_HOSTS-1:0] trk_err;
+
+  // WDB and egress crossbars
+  logic [NUM_HOSTS-1:0] wdb_rd_valid;
+  wdb_idx_t [NUM_HOSTS-1:0] wdb_rd_slot;
+  logic [NUM_HOSTS-1:0] wdb_rd_last;
+  line_t [NUM_HOSTS-1:0] wdb_rd_data;
+  mask_t [NUM_HOSTS-1:0] wdb_rd_mask;
+  logic [NUM_HOSTS-1:0] wdb_rd_error;
+  logic [NUM_HOSTS-1:0] egr_valid;
+  logic [NUM_HOSTS-1:0][1:0] egr_port;
+  rrb_idx_t [NUM_HOSTS-1:0] egr_slot;
+  logic [NUM_HOSTS-1:0] egr_ready;
+  logic [NUM_HOSTS-1:0] egr_data_valid;
+  line_t [NUM_HOSTS-1:0] egr_data;
+  logic [NUM_HOSTS-1:0] egr_poison;
+
+  // Scrub
+  logic [NUM_AXI-1:0] scr_valid;
+  scrub_req_t [NUM_AXI-1:0] scr_req;
+  logic [NUM_AXI-1:0] scr_ready;
+  logic [NUM_AXI-1:0] scr_rsp_valid;
+  scrub_rsp_t [NUM_AXI-1:0] scr_rsp;
+  logic [NUM_AXI-1:0] mem_wb_valid;
+  dline_t [NUM_AXI-1:0] mem_wb_dline;
+  logic [NUM_AXI-1:0] mem_err_valid;
+  err_rec_t [NUM_AXI-1:0] mem_err;
+  logic mem_sram_sec;
+  logic [31:0] patrol_count;
+  logic [31:0] writeback_count;
+  logic [31:0] drop_count;
+  logic scrub_err_valid;
+  err_rec_t scrub_err;
+
+  // Error record sources
+  logic [NUM_HOSTS-1:0][2:0] host_err_valid;
+  err_rec_t [NUM_HOSTS-1:0][2:0] host_err;
+  logic [NUM_AXI:0] glob_err_valid;
+  err_rec_t [NUM_AXI:0] glob_err;
+  logic [2:0] sram_sec;
+
+  // Host ports
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_port
+    // Reset a port with the block or alone on restart
+    assign port_rst_n[h] = i_rst_n & csr_port_rst_n[h];
+
+    jpm_port u_port (
+        .i_clk              (i_clk),
+        .i_rst_n            (port_rst_n[h]),
+        .i_cfg              (cfg),
+        .i_enable           (cfg.port_enable[h] & init_done),
+        .i_rx_data          (i_rx_data[h]),
+        .i_rx_valid         (i_rx_valid[h]),
+        .i_rx_phy_ready     (i_rx_phy_ready[h]),
+        .o_tx_data          (o_tx_data[h]),
+        .o_tx_valid         (o_tx_valid[h]),
+        .i_tx_phy_ready     (i_tx_phy_ready[h]),
+        .o_req_valid        (ing_valid[h]),
+        .o_req              (ing_req[h]),
+        .i_req_ready        (ing_ready[h]),
+        .i_wdb_release_valid(wdb_release_valid[h]),
+        .i_wdb_release_slot (wdb_release_slot[h]),
+        .i_wdb_rd_valid     (wdb_rd_valid[h]),
+        .i_wdb_rd_slot      (wdb_rd_slot[h]),
+        .i_wdb_rd_last      (wdb_rd_last[h]),
+        .o_wdb_rd_data      (wdb_rd_data[h]),
+        .o_wdb_rd_mask      (wdb_rd_mask[h]),
+        .o_wdb_rd_error     (wdb_rd_error[h]),
+        .i_rsp_valid        (rsp_valid[h]),
+        .i_rsp              (rsp[h]),
+        .o_rsp_ready        (rsp_ready[h]),
+        .o_egr_valid        (egr_valid[h]),
+        .o_egr_port         (egr_port[h]),
+        .o_egr_slot         (egr_slot[h]),
+        .i_egr_ready        (egr_ready[h]),
+        .i_egr_data_valid   (egr_data_valid[h]),
+        .i_egr_data         (egr_data[h]),
+        .i_egr_poison       (egr_poison[h]),
+        .o_fail_stop        (fail_stop[h]),
+        .o_status           (link_status[h]),
+        .o_events           (port_events[h]),
+        .o_err_valid        (port_err_valid[h]),
+        .o_err              (port_err[h]),
+        .o_sram_sec         (port_sram_sec[h])
+    );
+
+    // Collect the host's error records
+    assign host_err_valid[h] = {trk_err_valid[h], dec_err_valid[h], port_err_valid[h]};
+    assign host_err[h] = {trk_err[h], dec_err[h], port_err[h]};
+  end
+
+  jpm_dec #(
+      .EXTENT_LOG2(EXTENT_LOG2),
+      .DEVICE_LOG2(DEVICE_LOG2)
+  ) u_dec (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_req_valid      (ing_valid),
+      .i_req            (ing_req),
+      .o_req_ready      (ing_ready),
+      .o_trk_valid      (dec_valid),
+      .o_trk_req        (dec_req),
+      .i_trk_ready      (dec_ready),
+      .i_drain_done     (drain_done),
+      .i_cmd_valid      (cmd_valid),
+      .i_cmd            (cmd),
+      .o_cmd_done       (cmd_done),
+      .o_cmd_result     (cmd_result),
+      .i_state_sel      (state_sel),
+      .o_state          (ext_state),
+      .o_init_done      (init_done),
+      .o_zero_valid     (zero_valid),
+      .o_zero_ext       (zero_ext),
+      .i_zero_ready     (zero_ready),
+      .i_zero_done_valid(zero_done_valid),
+      .i_zero_done_ext  (zero_done_ext),
+      .i_own_ext        (own_ext),
+      .o_own            (own),
+      .o_err_valid      (dec_err_valid),
+      .o_err            (dec_err),
+      .o_sram_sec       (dec_sram_sec)
+  );
+
+  jpm_trk u_trk (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (cfg),
+      .i_req_valid        (dec_valid),
+      .i_req              (dec_req),
+      .o_req_ready        (dec_ready),
+      .o_drain_done       (drain_done),
+      .i_fail_stop        (fail_stop),
+      .o_host_busy        (host_busy),
+      .i_wb_valid         (wb_valid),
+      .i_wb_dline         (wb_dline),
+      .o_wb_ready         (wb_ready),
+      .o_int_busy         (int_busy),
+      .o_int_dline        (int_dline),
+      .o_rd_valid         (rd_valid),
+      .o_rd_head          (rd_head),
+      .i_rd_pop           (rd_pop),
+      .o_wr_valid         (wr_valid),
+      .o_wr_head          (wr_head),
+      .i_wr_pop           (wr_pop),
+      .i_rd_done_valid    (rd_done_valid),
+      .i_rd_done          (rd_done),
+      .i_wr_done_valid    (wr_done_valid),
+      .i_wr_done          (wr_done),
+      .o_rrb_release_valid(rrb_release_valid),
+      .o_rrb_release_slot (rrb_release_slot),
+      .o_rsp_valid        (rsp_valid),
+      .o_rsp              (rsp),
+      .i_rsp_ready        (rsp_ready),
+      .o_wdb_release_valid(wdb_release_valid),
+      .o_wdb_release_slot (wdb_release_slot),
+      .o_err_valid        (trk_err_valid),
+      .o_err              (trk_err)
+  );
+
+  jpm_mem u_mem (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (cfg),
+      .o_axi_awvalid      (o_axi_awvalid),
+      .i_axi_awready      (i_axi_awready),
+      .o_axi_awid         (o_axi_awid),
+      .o_axi_awaddr       (o_axi_awaddr),
+      .o_axi_awlen        (o_axi_awlen),
+      .o_axi_awsize       (o_axi_awsize),
+      .o_axi_awburst      (o_axi_awburst),
+      .o_axi_wvalid       (o_axi_wvalid),
+      .i_axi_wready       (i_axi_wready),
+      .o_axi_wdata        (o_axi_wdata),
+      .o_axi_wstrb        (o_axi_wstrb),
+      .o_axi_wlast        (o_axi_wlast),
+      .o_axi_wuser        (o_axi_wuser),
+      .i_axi_bvalid       (i_axi_bvalid),
+      .o_axi_bready       (o_axi_bready),
+      .i_axi_bid          (i_axi_bid),
+      .i_axi_bresp        (i_axi_bresp),
+      .o_axi_arvalid      (o_axi_arvalid),
+      .i_axi_arready      (i_axi_arready),
+      .o_axi_arid         (o_axi_arid),
+      .o_axi_araddr       (o_axi_araddr),
+      .o_axi_arlen        (o_axi_arlen),
+      .o_axi_arsize       (o_axi_arsize),
+      .o_axi_arburst      (o_axi_arburst),
+      .i_axi_rvalid       (i_axi_rvalid),
+      .o_axi_rready       (o_axi_rready),
+      .i_axi_rid          (i_axi_rid),
+      .i_axi_rdata        (i_axi_rdata),
+      .i_axi_rresp        (i_axi_rresp),
+      .i_axi_rlast        (i_axi_rlast),
+      .i_axi_ruser        (i_axi_ruser),
+      .i_rd_valid         (rd_valid),
+      .i_rd_head          (rd_head),
+      .o_rd_pop           (rd_pop),
+      .i_wr_valid         (wr_valid),
+      .i_wr_head          (wr_head),
+      .o_wr_pop           (wr_pop),
+      .o_rd_done_valid    (rd_done_valid),
+      .o_rd_done          (rd_done),
+      .o_wr_done_valid    (wr_done_valid),
+      .o_wr_done          (wr_done),
+      .i_rrb_release_valid(rrb_release_valid),
+      .i_rrb_release_slot (rrb_release_slot),
+      .o_rrb_held         (rrb_held),
+      .o_wdb_rd_valid     (wdb_rd_valid),
+      .o_wdb_rd_slot      (wdb_rd_slot),
+      .o_wdb_rd_last      (wdb_rd_last),
+      .i_wdb_rd_data      (wdb_rd_data),
+      .i_wdb_rd_mask      (wdb_rd_mask),
+      .i_wdb_rd_error     (wdb_rd_error),
+      .i_egr_valid        (egr_valid),
+      .i_egr_port         (egr_port),
+      .i_egr_slot         (egr_slot),
+      .o_egr_ready        (egr_ready),
+      .o_egr_data_valid   (egr_data_valid),
+      .o_egr_data         (egr_data),
+      .o_egr_poison       (egr_poison),
+      .i_scr_valid        (scr_valid),
+      .i_scr_req          (scr_req),
+      .o_scr_ready        (scr_ready),
+      .o_scr_rsp_valid    (scr_rsp_valid),
+      .o_scr_rsp          (scr_rsp),
+      .o_wb_valid         (mem_wb_valid),
+      .o_wb_dline         (mem_wb_dline),
+      .o_err_valid        (mem_err_valid),
+      .o_err              (mem_err),
+      .o_sram_sec         (mem_sram_sec)
+  );
+
+  jpm_scrub #(
+      .EXTENT_LOG2(EXTENT_LOG2),
+      .DEVICE_LOG2(DEVICE_LOG2)
+  ) u_scrub (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (cfg),
+      .i_zero_valid     (zero_valid),
+      .i_zero_ext       (zero_ext),
+      .o_zero_ready     (zero_ready),
+      .o_zero_done_valid(zero_done_valid),
+      .o_zero_done_ext  (zero_done_ext),
+      .o_own_ext        (own_ext),
+      .i_own            (own),
+      .o_scr_valid      (scr_valid),
+      .o_scr_req        (scr_req),
+      .i_scr_ready      (scr_ready),
+      .i_scr_rsp_valid  (scr_rsp_valid),
+      .i_scr_rsp        (scr_rsp),
+      .i_wb_valid       (mem_wb_valid),
+      .i_wb_dline       (mem_wb_dline),
+      .o_wb_valid       (wb_valid),
+      .o_wb_dline       (wb_dline),
+      .i_wb_ready       (wb_ready),
+      .i_int_busy       (int_busy),
+      .i_int_dline      (int_dline),
+      .o_patrol_count   (patrol_count),
+      .o_writeback_count(writeback_count),
+      .o_drop_count     (drop_count),
+      .o_err_valid      (scrub_err_valid),
+      .o_err            (scrub_err)
+  );
+
+  // Collect global error records and SRAM events
+  assign glob_err_valid = {scrub_err_valid, mem_err_valid};
+  assign glob_err = {scrub_err, mem_err};
+  assign sram_sec = {|port_sram_sec, mem_sram_sec, dec_sram_sec};
+
+  jpm_csr u_csr (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_psel           (i_psel),
+      .i_penable        (i_penable),
+      .i_pwrite         (i_pwrite),
+      .i_paddr          (i_paddr),
+      .i_pwdata         (i_pwdata),
+      .o_prdata         (o_prdata),
+      .o_pready         (o_pready),
+      .o_pslverr        (o_pslverr),
+      .o_cfg            (cfg),
+      .o_cmd_valid      (cmd_valid),
+      .o_cmd            (cmd),
+      .i_cmd_done       (cmd_done),
+      .i_cmd_result     (cmd_result),
+      .o_state_sel      (state_sel),
+      .i_state          (ext_state),
+      .i_init_done      (init_done),
+      .i_link_status    (link_status),
+      .i_port_events    (port_events),
+      .o_port_rst_n     (csr_port_rst_n),
+      .i_host_busy      (host_busy),
+      .i_rrb_held       (rrb_held),
+      .i_host_err_valid (host_err_valid),
+      .i_host_err       (host_err),
+      .i_glob_err_valid (glob_err_valid),
+      .i_glob_err       (glob_err),
+      .i_patrol_count   (patrol_count),
+      .i_writeback_count(writeback_count),
+      .i_drop_count     (drop_count),
+      .i_sram_sec       (sram_sec),
+      .o_irq_host       (o_irq_host),
+      .o_irq_global     (o_irq_global)
+  );
+
+endmodule

@@ -1,0 +1,293 @@
+// Host port: lanes, training, flit layer and messages
+
+module jpm_port
+  import jpm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+    input logic i_enable,
+
+    // PHY
+    input  logic [NUM_LANES-1:0][LANE_W-1:0] i_rx_data,
+    input  logic [NUM_LANES-1:0]             i_rx_valid,
+    input  logic                             i_rx_phy_ready,
+    output logic [NUM_LANES-1:0][LANE_W-1:0] o_tx_data,
+    output logic [NUM_LANES-1:0]             o_tx_valid,
+    input  logic                             i_tx_phy_ready,
+
+    // Requests to jpm_dec
+    output logic     o_req_valid,
+    output ing_req_t o_req,
+    input  logic     i_req_ready,
+
+    // WDB
+    input  logic     i_wdb_release_valid,
+    input  wdb_idx_t i_wdb_release_slot,
+    input  logic     i_wdb_rd_valid,
+    input  wdb_idx_t i_wdb_rd_slot,
+    input  logic     i_wdb_rd_last,
+    output line_t    o_wdb_rd_data,
+    output mask_t    o_wdb_rd_mask,
+    output logic     o_wdb_rd_error,
+
+    // Responses and egress
+    input  logic       i_rsp_valid,
+    input  rsp_t       i_rsp,
+    output logic       o_rsp_ready,
+    output logic       o_egr_valid,
+    output logic [1:0] o_egr_port,
+    output rrb_idx_t   o_egr_slot,
+    input  logic       i_egr_ready,
+    input  logic       i_egr_data_valid,
+    input  line_t      i_egr_data,
+    input  logic       i_egr_poison,
+
+    // Status
+    output logic         o_fail_stop,
+    output link_status_t o_status,
+    output port_events_t o_events,
+    output logic         o_err_valid,
+    output err_rec_t     o_err,
+    output logic         o_sram_sec
+);
+
+  // Lane and training
+  logic [1:0] lane_mode;
+  train_ctl_t tx_ctl;
+  lane_cfg_t lane_cfg;
+  logic rx_realign;
+  logic [NUM_LANES-1:0] rx_locked;
+  logic [NUM_LANES-1:0] rx_lane_ok;
+  logic rx_ctl_valid;
+  train_ctl_t rx_ctl;
+  logic tx_block_end;
+  logic rx_flit_start;
+  logic tx_flit_start;
+  logic [NUM_LANES-1:0] prbs_error;
+
+  // Beats
+  logic [BEAT_W-1:0] rx_beat;
+  logic rx_beat_valid;
+  logic rx_beat_sof;
+  logic [BEAT_W-1:0] tx_beat;
+  logic tx_beat_valid;
+  logic tx_beat_sof;
+  logic tx_beat_ready;
+
+  // Link state
+  logic link_active;
+  logic link_fresh;
+  logic resume_valid;
+  seq_t resume_seq;
+  cred_t partner_credit_a;
+  cred_t partner_credit_b;
+  seq_t rx_next_seq;
+  logic flit_error;
+  logic crc1_run;
+  logic fail_stop;
+
+  // Flit layer
+  logic rx_flit_valid;
+  flit_body_t rx_flit;
+  logic hdr_valid;
+  cred_t hdr_credit_a;
+  cred_t hdr_credit_b;
+  logic ack_valid;
+  seq_t ack_seq;
+  logic [1:0] ack_status;
+  seq_t ack_send_seq;
+  logic [1:0] ack_send_status;
+  logic ack_sent;
+  logic tx_flit_valid;
+  flit_body_t tx_flit;
+  logic tx_flit_ready;
+  cred_t credit_a;
+  cred_t credit_b;
+
+  // Fail-stop requests
+  logic frx_fail;
+  logic [3:0] frx_fail_reason;
+  logic ftx_fail;
+  logic msg_fail;
+  logic [3:0] msg_fail_reason;
+  port_events_t frx_events;
+  port_events_t ftx_events;
+  logic retrain;
+
+  jpm_lane u_lane (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rx_data      (i_rx_data),
+      .i_rx_valid     (i_rx_valid),
+      .i_rx_phy_ready (i_rx_phy_ready),
+      .o_tx_data      (o_tx_data),
+      .o_tx_valid     (o_tx_valid),
+      .i_tx_phy_ready (i_tx_phy_ready),
+      .i_mode         (lane_mode),
+      .i_tx_ctl       (tx_ctl),
+      .i_lane_cfg     (lane_cfg),
+      .i_rx_realign   (rx_realign),
+      .o_rx_locked    (rx_locked),
+      .o_rx_lane_ok   (rx_lane_ok),
+      .o_rx_ctl_valid (rx_ctl_valid),
+      .o_rx_ctl       (rx_ctl),
+      .o_tx_block_end (tx_block_end),
+      .o_rx_flit_start(rx_flit_start),
+      .o_tx_flit_start(tx_flit_start),
+      .o_prbs_error   (prbs_error),
+      .o_rx_beat      (rx_beat),
+      .o_rx_beat_valid(rx_beat_valid),
+      .o_rx_beat_sof  (rx_beat_sof),
+      .i_tx_beat      (tx_beat),
+      .i_tx_beat_valid(tx_beat_valid),
+      .i_tx_beat_sof  (tx_beat_sof),
+      .o_tx_beat_ready(tx_beat_ready)
+  );
+
+  jpm_ltsm u_ltsm (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_enable          (i_enable),
+      .o_lane_mode       (lane_mode),
+      .o_tx_ctl          (tx_ctl),
+      .o_lane_cfg        (lane_cfg),
+      .o_rx_realign      (rx_realign),
+      .i_rx_locked       (rx_locked),
+      .i_rx_lane_ok      (rx_lane_ok),
+      .i_rx_ctl_valid    (rx_ctl_valid),
+      .i_rx_ctl          (rx_ctl),
+      .i_tx_block_end    (tx_block_end),
+      .i_rx_flit_start   (rx_flit_start),
+      .i_tx_flit_start   (tx_flit_start),
+      .o_link_active     (link_active),
+      .o_link_fresh      (link_fresh),
+      .o_resume_valid    (resume_valid),
+      .o_resume_seq      (resume_seq),
+      .o_partner_credit_a(partner_credit_a),
+      .o_partner_credit_b(partner_credit_b),
+      .i_rx_next_seq     (rx_next_seq),
+      .i_flit_error      (flit_error),
+      .i_crc1_run        (crc1_run),
+      .i_frx_fail        (frx_fail),
+      .i_frx_fail_reason (frx_fail_reason),
+      .i_ftx_fail        (ftx_fail),
+      .i_msg_fail        (msg_fail),
+      .i_msg_fail_reason (msg_fail_reason),
+      .o_fail_stop       (fail_stop),
+      .o_status          (o_status),
+      .o_retrain         (retrain),
+      .o_err_valid       (o_err_valid),
+      .o_err             (o_err)
+  );
+
+  jpm_frx u_frx (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_link_active    (link_active),
+      .i_link_fresh     (link_fresh),
+      .i_rx_beat        (rx_beat),
+      .i_rx_beat_valid  (rx_beat_valid),
+      .i_rx_beat_sof    (rx_beat_sof),
+      .o_flit_valid     (rx_flit_valid),
+      .o_flit           (rx_flit),
+      .o_hdr_valid      (hdr_valid),
+      .o_hdr_credit_a   (hdr_credit_a),
+      .o_hdr_credit_b   (hdr_credit_b),
+      .o_ack_valid      (ack_valid),
+      .o_ack_seq        (ack_seq),
+      .o_ack_status     (ack_status),
+      .o_ack_send_seq   (ack_send_seq),
+      .o_ack_send_status(ack_send_status),
+      .i_ack_sent       (ack_sent),
+      .o_next_seq       (rx_next_seq),
+      .o_flit_error     (flit_error),
+      .o_crc1_run       (crc1_run),
+      .o_fail           (frx_fail),
+      .o_fail_reason    (frx_fail_reason),
+      .o_events         (frx_events)
+  );
+
+  jpm_ftx u_ftx (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (i_cfg),
+      .i_link_active    (link_active),
+      .i_link_fresh     (link_fresh),
+      .i_resume_valid   (resume_valid),
+      .i_resume_seq     (resume_seq),
+      .i_flit_valid     (tx_flit_valid),
+      .i_flit           (tx_flit),
+      .o_flit_ready     (tx_flit_ready),
+      .i_credit_a       (credit_a),
+      .i_credit_b       (credit_b),
+      .i_ack_valid      (ack_valid),
+      .i_ack_seq        (ack_seq),
+      .i_ack_status     (ack_status),
+      .i_ack_send_seq   (ack_send_seq),
+      .i_ack_send_status(ack_send_status),
+      .o_ack_sent       (ack_sent),
+      .o_tx_beat        (tx_beat),
+      .o_tx_beat_valid  (tx_beat_valid),
+      .o_tx_beat_sof    (tx_beat_sof),
+      .i_tx_beat_ready  (tx_beat_ready),
+      .o_fail           (ftx_fail),
+      .o_events         (ftx_events)
+  );
+
+  jpm_msg u_msg (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (i_cfg),
+      .i_fail_stop        (fail_stop),
+      .i_link_active      (link_active),
+      .i_link_fresh       (link_fresh),
+      .i_partner_credit_a (partner_credit_a),
+      .i_partner_credit_b (partner_credit_b),
+      .i_flit_valid       (rx_flit_valid),
+      .i_flit             (rx_flit),
+      .i_hdr_valid        (hdr_valid),
+      .i_hdr_credit_a     (hdr_credit_a),
+      .i_hdr_credit_b     (hdr_credit_b),
+      .o_flit_valid       (tx_flit_valid),
+      .o_flit             (tx_flit),
+      .i_flit_ready       (tx_flit_ready),
+      .o_credit_a         (credit_a),
+      .o_credit_b         (credit_b),
+      .o_req_valid        (o_req_valid),
+      .o_req              (o_req),
+      .i_req_ready        (i_req_ready),
+      .i_wdb_release_valid(i_wdb_release_valid),
+      .i_wdb_release_slot (i_wdb_release_slot),
+      .i_wdb_rd_valid     (i_wdb_rd_valid),
+      .i_wdb_rd_slot      (i_wdb_rd_slot),
+      .i_wdb_rd_last      (i_wdb_rd_last),
+      .o_wdb_rd_data      (o_wdb_rd_data),
+      .o_wdb_rd_mask      (o_wdb_rd_mask),
+      .o_wdb_rd_error     (o_wdb_rd_error),
+      .i_rsp_valid        (i_rsp_valid),
+      .i_rsp              (i_rsp),
+      .o_rsp_ready        (o_rsp_ready),
+      .o_egr_valid        (o_egr_valid),
+      .o_egr_port         (o_egr_port),
+      .o_egr_slot         (o_egr_slot),
+      .i_egr_ready        (i_egr_ready),
+      .i_egr_data_valid   (i_egr_data_valid),
+      .i_egr_data         (i_egr_data),
+      .i_egr_poison       (i_egr_poison),
+      .o_fail             (msg_fail),
+      .o_fail_reason      (msg_fail_reason),
+      .o_sram_sec         (o_sram_sec)
+  );
+
+  // Merge events of the flit layer
+  always_comb begin
+    o_events = frx_events | ftx_events;
+    o_events.retrain = retrain;
+    o_events.fail_stop = fail_stop;
+  end
+
+  assign o_fail_stop = fail_stop;
+
+endmodule

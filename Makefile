@@ -27,7 +27,7 @@ test:
 elab:
 	@echo "elab: synthesis lint of $(TOP)"
 	mkdir -p $(BUILD)/elab
-	$(SYNTH_LINT) 2>&1 | tee $(BUILD)/elab/lint.log
+	$(SYNTH_LINT) > $(BUILD)/elab/lint.log 2>&1; status=$$?; cat $(BUILD)/elab/lint.log; exit $$status
 
 model:
 	$(MAKE) -C model

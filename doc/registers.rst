@@ -1,0 +1,537 @@
+Jinan-PMC registers
+===================
+
+You configure the block and read its status through a 32-bit APB slave with
+a 12-bit byte address. Every register is one aligned word. The C header
+``sw/jpm_regs.h`` gives the same offsets, masks and shifts as the tables
+below.
+
+Bus behaviour
+-------------
+
+Every transfer, read or write, completes with exactly one wait state:
+``PREADY`` is low in the first cycle of the access phase and high in the
+second. A write takes effect at the end of the first access cycle. An
+address that no table below lists answers ``PSLVERR`` with ``PRDATA`` zero,
+and a write to it is dropped. A write to a read-only register, or to a
+read-only field, is ignored without an error. Reserved bits read zero.
+While ``i_rst_n`` is low and in the cycle it rises, ``PREADY`` stays low.
+
+Every register is reset by ``i_rst_n`` alone. A port restart does not touch
+them. Counters are 32 bits wide, read-only, and wrap at 2^32, so you should
+read a counter before and after the interval you want to measure.
+
+Identification and status
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4A504D43
+     - Reads "JPMC"
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - 31:16 major, 15:0 minor
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 ``INIT_DONE``: the extent tables have been written invalid and the
+       ports may train. 7:4 ``IRQ_HOST``, 8 ``IRQ_GLOBAL``: the interrupt
+       outputs
+
+``INIT_DONE`` rises about 2,060 cycles after reset. Until then the ports do
+not train and an extent command stays busy, but every register can be read
+and written.
+
+Extent commands
+---------------
+
+You write the arguments, then write the operation to ``EXT_CMD``. The
+command runs against the values the argument registers hold in that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x010
+     - ``EXT_HOST``
+     - RW
+     - 0
+     - 1:0 host
+   * - 0x014
+     - ``EXT_INDEX``
+     - RW
+     - 0
+     - 10:0 index in the host's extent table
+   * - 0x018
+     - ``EXT_DEV``
+     - RW
+     - 0
+     - 10:0 device extent
+   * - 0x01C
+     - ``EXT_RW``
+     - RW
+     - 0
+     - 0 the mapping allows writes (MAP only)
+   * - 0x020
+     - ``EXT_CMD``
+     - WO
+     - 0
+     - 1:0 ``OP``: 1 ZERO, 2 MAP, 3 UNMAP. Reads zero
+   * - 0x024
+     - ``EXT_STATUS``
+     - RO
+     - 0
+     - 0 ``BUSY``. 2:1 ``RESULT``: 0 OK, 1 REFUSED, 2 BUSY. 5:4 ``OP`` of the
+       last command written
+
+Writing ``OP`` 1 to 3 while ``BUSY`` is low starts a command. ``BUSY`` is
+then high and ``RESULT`` reads 2 until the command is done, when
+``RESULT`` holds OK or REFUSED. A write of ``OP`` 0, or any write while
+``BUSY`` is high, is ignored. You must poll ``BUSY`` before the next
+command.
+
+.. list-table:: Commands
+   :header-rows: 1
+
+   * - Command
+     - Arguments
+     - Accepted when
+     - Done when
+   * - ZERO
+     - ``EXT_DEV``
+     - The extent is DIRTY
+     - The extent is ZEROING and handed to the zero-fill
+   * - MAP
+     - all four
+     - The extent is CLEAN and entry ``EXT_INDEX`` of host ``EXT_HOST`` is
+       invalid
+     - The entry is written and the extent is OWNED
+   * - UNMAP
+     - ``EXT_HOST``, ``EXT_INDEX``, ``EXT_DEV``
+     - The extent is OWNED by that host at that index
+     - The entry is invalid and the extent is DRAINING
+
+A command that is not accepted is done with REFUSED and changes nothing.
+ZERO and UNMAP end with the extent still on its way to CLEAN, so you poll
+``EXT_STATE`` for CLEAN before you map it again. Each host has at most one
+extent draining. An UNMAP for a host whose previous UNMAP has not yet
+drained stays busy until that drain has ended, and so does every command
+behind it.
+
+A MAP or UNMAP stops the host's translation for a few cycles, waits until
+every request already in translation has left it, and then applies. Every
+request of that host that arrived earlier is translated with the old
+mapping, and every later one with the new mapping.
+
+Extent state query
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x028
+     - ``EXT_QUERY``
+     - RW
+     - 0
+     - 10:0 device extent to look up
+   * - 0x02C
+     - ``EXT_STATE``
+     - RO
+     - 0
+     - 2:0 ``STATE``: 0 DIRTY, 1 ZEROING, 2 CLEAN, 3 OWNED, 4 DRAINING. 5:4
+       ``HOST``, 18:8 ``INDEX``, 20 ``RW``
+
+``EXT_STATE`` shows the owner-table entry of the extent in ``EXT_QUERY``.
+It is current in any transfer after the one that writes ``EXT_QUERY``.
+``HOST``, ``INDEX`` and ``RW`` are meaningful in OWNED and DRAINING.
+
+Memory and tracker settings
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x040
+     - ``ARB_WEIGHT``
+     - RW
+     - 0x00044444
+     - 4-bit weight of source ``s`` in bits ``4s+3:4s``. Sources 0 to 3 are
+       the hosts, 4 is the scrub engine
+   * - 0x044
+     - ``TRK_TIMEOUT``
+     - RW
+     - 64
+     - 15:0 memory timeout of a tracker, in ticks of 256 cycles. 0 turns
+       it off
+   * - 0x048
+     - ``STARVE_LIMIT``
+     - RW
+     - 64
+     - 15:0 limit on responses waiting for host credits, in ticks of 256
+       cycles. 0 turns it off
+
+Link settings
+-------------
+
+These apply to all four ports. The defaults are those of the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x050
+     - ``REPLAY_TIMEOUT``
+     - RW
+     - 512
+     - 15:0 cycles
+   * - 0x054
+     - ``BUCKET_LEAK``
+     - RW
+     - 256
+     - 15:0 cycles per leak of the error bucket
+   * - 0x058
+     - ``BUCKET_THRESH``
+     - RW
+     - 8
+     - 7:0
+   * - 0x05C
+     - ``RETRAIN_LEAK``
+     - RW
+     - 1,048,576
+     - 23:0 cycles per leak of the retrain bucket
+   * - 0x060
+     - ``RETRAIN_THRESH``
+     - RW
+     - 4
+     - 7:0
+   * - 0x064
+     - ``TRAIN_TIMEOUT``
+     - RW
+     - 16,384
+     - 15:0 cycles per training attempt
+
+Scrub engine
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x080
+     - ``SCRUB_CTRL``
+     - RW
+     - 0
+     - 0 ``ENABLE`` the patrol
+   * - 0x084
+     - ``SCRUB_INTERVAL``
+     - RW
+     - 1024
+     - 15:0 cycles between patrol reads
+   * - 0x088
+     - ``SCRUB_PATROLS``
+     - RO
+     - 0
+     - Patrol reads issued
+   * - 0x08C
+     - ``SCRUB_WRITEBACKS``
+     - RO
+     - 0
+     - Write-backs handed to a tracker
+   * - 0x090
+     - ``SCRUB_DROPS``
+     - RO
+     - 0
+     - Write-back requests dropped because the queue was full or the
+       extent was no longer OWNED or CLEAN
+
+Internal memory errors
+----------------------
+
+Each counter adds one for every corrected single-bit error seen on a read
+of an internal memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Memories
+   * - 0x0A0
+     - ``SRAM_SEC_DEC``
+     - RO
+     - 0
+     - Extent tables
+   * - 0x0A4
+     - ``SRAM_SEC_MEM``
+     - RO
+     - 0
+     - Read return buffers
+   * - 0x0A8
+     - ``SRAM_SEC_PORT``
+     - RO
+     - 0
+     - Replay and write data buffers of all four ports
+
+Host ports
+----------
+
+Port ``p`` (0 to 3) has a block of registers at ``0x100 + 0x40p``. The
+offsets below are within that block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``PORT_STATUS``
+     - RO
+     - 
+     - 3:0 ``STATE``, 7:4 ``REASON``, 8 ``X4``, 9 ``X4_UPPER``, 10
+       ``SKIP_VALID``, 15:12 ``SKIP_LANE``, 24:16 ``BAD_LANES``, 25
+       ``SESSION``
+   * - 0x04
+     - ``PORT_CTRL``
+     - RW
+     - 0x1
+     - 0 ``ENABLE``: the port may train. 1 ``RESTART``: write 1 to request
+       a restart, reads zero
+   * - 0x08
+     - ``PORT_RESTART``
+     - RO
+     - 0
+     - 1:0 ``RESULT`` of the last request: 0 none, 1 accepted, 2 refused.
+       4 ``NOT_FAILED``, 5 ``HOST_BUSY``, 6 ``RRB_HELD``: why it was
+       refused
+   * - 0x10
+     - ``CRC1_ERRORS``
+     - RO
+     - 0
+     - Received flits whose CRC1 failed
+   * - 0x14
+     - ``CRC2_ERRORS``
+     - RO
+     - 0
+     - Received DATA flits whose CRC2 failed
+   * - 0x18
+     - ``IDLE_CRC_ERRORS``
+     - RO
+     - 0
+     - Received IDLE flits whose CRC2 failed
+   * - 0x1C
+     - ``NAKS_SENT``
+     - RO
+     - 0
+     - Headers sent with status ERROR
+   * - 0x20
+     - ``REPLAYS``
+     - RO
+     - 0
+     - Replays started
+   * - 0x24
+     - ``RETRAINS``
+     - RO
+     - 0
+     - Retrains started
+   * - 0x28
+     - ``FAIL_STOPS``
+     - RO
+     - 0
+     - Fail-stops
+
+.. list-table:: ``PORT_STATUS`` codes
+   :header-rows: 1
+
+   * - Value
+     - ``STATE``
+     - ``REASON``
+   * - 0
+     - RESET
+     - none
+   * - 1
+     - TRAIN
+     - bad lanes
+   * - 2
+     - MAP
+     - retrain bucket
+   * - 3
+     - CONFIG
+     - training timeout
+   * - 4
+     - READY
+     - malformed flit
+   * - 5
+     - GO
+     - credits
+   * - 6
+     - ACTIVE
+     - live tag
+   * - 7
+     - RETRAIN
+     - starved
+   * - 8
+     - FAILED
+     - replay buffer ECC
+   * - 9
+     - DISABLED
+     - sequence number
+   * - 10
+     - 
+     - session
+
+``SKIP_LANE`` is the physical lane left out of the steering and
+``BAD_LANES`` has one bit per physical lane. ``SESSION`` is high while the
+port holds link-layer state.
+
+A restart is accepted only when ``STATE`` is FAILED and the host holds no
+tracker and no read return buffer slot. The port is then held in reset for
+four cycles and trains afresh. Otherwise the request is refused, nothing
+happens, and the reason bits say which conditions failed. Because the
+retiring trackers may take up to the memory timeout, you should poll until
+a restart is accepted.
+
+Error-record queues
+-------------------
+
+Each host has a queue of 16 records, fed by its port, its translation and
+its trackers. The global queue, also 16 deep, is fed by the four memory
+managers and the scrub engine. Queue ``q`` (0 to 3 for the hosts, 4 for
+the global queue) has a block at ``0x200 + 0x20q``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``ERRQ_STATUS``
+     - RO, W1C
+     - 0
+     - 4:0 ``COUNT`` of records held. 8 ``OVERFLOW``: a record was dropped.
+       31:16 ``DROPS``, records dropped, saturating. Write 1 to bit 8 to
+       clear ``OVERFLOW`` and ``DROPS``
+   * - 0x04
+     - ``ERRQ_CTRL``
+     - RW
+     - 0
+     - 0 ``IRQ_EN``
+   * - 0x08
+     - ``ERRQ_REC0``
+     - RO
+     - 0
+     - 31:0 address bits 31:0 of the oldest record
+   * - 0x0C
+     - ``ERRQ_REC1``
+     - RO, pops
+     - 0
+     - 7:0 address bits 39:32, 15:8 ``TAG``, 20:16 ``CODE``, 31 ``VALID``.
+       Reading it removes the oldest record
+
+You read ``ERRQ_REC0`` first and ``ERRQ_REC1`` last. Both read zero when
+the queue is empty, and a read of ``ERRQ_REC1`` from an empty queue removes
+nothing. When several sources raise a record in one cycle, they enter the
+queue in the order port, translation, trackers for a host queue, and
+memory managers 0 to 3 then scrub for the global queue. A record that
+finds the queue full is dropped and counted.
+
+The interrupt of a queue (``o_irq_host[q]`` or ``o_irq_global``) is high
+while ``IRQ_EN`` is set and the queue holds a record. It follows a change
+of either with a latency of one cycle.
+
+.. list-table:: Record codes
+   :header-rows: 1
+
+   * - ``CODE``
+     - Meaning
+     - Address
+   * - 1
+     - Host extent index out of range
+     - Host line address
+   * - 2
+     - Host extent entry invalid
+     - Host line address
+   * - 3
+     - Write to a read-only extent
+     - Host line address
+   * - 4
+     - Device extent not owned by the host at that index
+     - Host line address
+   * - 5
+     - Extent-table double-bit error, entry written invalid
+     - Host line address
+   * - 6
+     - Memory timeout
+     - Device line address
+   * - 7
+     - AXI error response
+     - Device line address
+   * - 8
+     - Corrected memory read
+     - Device line address
+   * - 9
+     - Uncorrectable memory read or poison
+     - Device line address
+   * - 10
+     - Write data buffer double-bit error
+     - Device line address
+   * - 11
+     - Port fail-stop
+     - ``REASON`` in bits 3:0
+   * - 12
+     - Lane marked bad
+     - Bad lanes in bits 8:0
+   * - 13
+     - Retrain
+     - Bad lanes in bits 8:0
+   * - 14
+     - Scrub write-back dropped
+     - Device line address
+   * - 15
+     - Internal memory single-bit error
+     - None
+
+``TAG`` holds the host tag where the record belongs to a request, and zero
+otherwise.

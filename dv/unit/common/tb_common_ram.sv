@@ -1,0 +1,148 @@
+// RAM wrapper models against an array
+
+module tb_common_ram;
+
+  localparam int DEPTH = 96;
+  localparam int WIDTH = 40;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int CYCLES = 20000;
+
+  logic clk = 0;
+  logic sp_en;
+  logic sp_we;
+  logic [ADDR_W-1:0] sp_addr;
+  logic [WIDTH-1:0] sp_wdata;
+  logic [WIDTH-1:0] sp_rdata;
+  logic tp_we;
+  logic [ADDR_W-1:0] tp_waddr;
+  logic [WIDTH-1:0] tp_wdata;
+  logic tp_re;
+  logic [ADDR_W-1:0] tp_raddr;
+  logic [WIDTH-1:0] tp_rdata;
+  logic [WIDTH-1:0] sp_model[DEPTH];
+  logic [WIDTH-1:0] tp_model[DEPTH];
+  logic [WIDTH-1:0] sp_expect;
+  logic [WIDTH-1:0] tp_expect;
+  logic sp_expect_valid;
+  logic tp_expect_valid;
+  int errors = 0;
+  int same_address = 0;
+
+  always #5 clk = !clk;
+
+  jpm_ram_1rw #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_single (
+      .i_clk  (clk),
+      .i_en   (sp_en),
+      .i_we   (sp_we),
+      .i_addr (sp_addr),
+      .i_wdata(sp_wdata),
+      .o_rdata(sp_rdata)
+  );
+
+  jpm_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_dual (
+      .i_clk  (clk),
+      .i_we   (tp_we),
+      .i_waddr(tp_waddr),
+      .i_wdata(tp_wdata),
+      .i_re   (tp_re),
+      .i_raddr(tp_raddr),
+      .o_rdata(tp_rdata)
+  );
+
+  function automatic logic [WIDTH-1:0] random_word();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  initial begin
+    sp_en = 0;
+    sp_we = 0;
+    tp_we = 0;
+    tp_re = 0;
+    sp_expect_valid = 0;
+    tp_expect_valid = 0;
+
+    // Fill both so every read is defined
+    for (int address = 0; address < DEPTH; address++) begin
+      @(negedge clk);
+      sp_en = 1;
+      sp_we = 1;
+      sp_addr = ADDR_W'(address);
+      sp_wdata = random_word();
+      tp_we = 1;
+      tp_waddr = ADDR_W'(address);
+      tp_wdata = random_word();
+      sp_model[address] = sp_wdata;
+      tp_model[address] = tp_wdata;
+    end
+
+    // Random reads and writes, read data one cycle later
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      if (sp_expect_valid && sp_rdata !== sp_expect) begin
+        errors++;
+        $display("%0t: 1RW read %h, expected %h", $time, sp_rdata, sp_expect);
+      end
+      if (tp_expect_valid && tp_rdata !== tp_expect) begin
+        errors++;
+        $display("%0t: 1R1W read %h, expected %h", $time, tp_rdata, tp_expect);
+      end
+
+      sp_en = $urandom_range(3) != 0;
+      sp_we = $urandom_range(1);
+      sp_addr = ADDR_W'($urandom_range(DEPTH - 1));
+      sp_wdata = random_word();
+      sp_expect_valid = sp_en && !sp_we;
+      if (sp_expect_valid) sp_expect = sp_model[sp_addr];
+      if (sp_en && sp_we) sp_model[sp_addr] = sp_wdata;
+
+      // Read and write often meet on one address, which must give the old word
+      tp_we = $urandom_range(3) != 0;
+      tp_re = $urandom_range(3) != 0;
+      tp_waddr = ADDR_W'($urandom_range(DEPTH - 1));
+      tp_raddr = $urandom_range(2) == 0 ? tp_waddr : ADDR_W'($urandom_range(DEPTH - 1));
+      tp_wdata = random_word();
+      tp_expect_valid = tp_re;
+      if (tp_re) tp_expect = tp_model[tp_raddr];
+      if (tp_we && tp_re && tp_waddr == tp_raddr) same_address++;
+      if (tp_we) tp_model[tp_waddr] = tp_wdata;
+      if (cycle % 5000 == 0) $display("cycle %0d, %0d errors", cycle, errors);
+    end
+
+    // Output holds while no read is made
+    @(negedge clk);
+    sp_en = 0;
+    tp_re = 0;
+    tp_we = 0;
+    @(negedge clk);
+    sp_expect = sp_rdata;
+    tp_expect = tp_rdata;
+    repeat (3) @(negedge clk);
+    if (sp_rdata !== sp_expect || tp_rdata !== tp_expect) begin
+      errors++;
+      $display("read data changed without a read");
+    end
+
+    $display("%0d same-address read and write cycles", same_address);
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $error("mismatch");
+    end
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(10 * (CYCLES + DEPTH) + 1000);
+    $display("TEST FAILED: watchdog");
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,4 +1,5 @@
 rtl/pkg/jpm_pkg.sv
+rtl/core/jpm_ecc_pkg.sv
 rtl/common/jpm_ram_1rw.sv
 rtl/common/jpm_ram_1r1w.sv
 rtl/common/jpm_secded_enc.sv

@@ -1,0 +1,2 @@
+dv/unit/mem/mem_ref_pkg.sv
+dv/unit/mem/tb_ecc.sv

@@ -5,6 +5,9 @@ rtl/common/jpm_ram_1r1w.sv
 rtl/common/jpm_secded_enc.sv
 rtl/common/jpm_secded_dec.sv
 rtl/common/jpm_fifo.sv
+rtl/link/jpm_lane_pkg.sv
+rtl/link/jpm_lane_rx.sv
+rtl/link/jpm_lane_tx.sv
 rtl/link/jpm_lane.sv
 rtl/link/jpm_ltsm.sv
 rtl/link/jpm_frx.sv

@@ -2,6 +2,7 @@
 
 module jpm_ltsm
   import jpm_pkg::*;
+  import jpm_lane_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -9,17 +10,17 @@ module jpm_ltsm
     input logic i_enable,
 
     // Lane control
-    output logic [1:0]           o_lane_mode,
-    output train_ctl_t           o_tx_ctl,
-    output lane_cfg_t            o_lane_cfg,
-    output logic                 o_rx_realign,
-    input  logic [NUM_LANES-1:0] i_rx_locked,
-    input  logic [NUM_LANES-1:0] i_rx_lane_ok,
-    input  logic                 i_rx_ctl_valid,
-    input  train_ctl_t           i_rx_ctl,
-    input  logic                 i_tx_block_end,
-    input  logic                 i_rx_flit_start,
-    input  logic                 i_tx_flit_start,
+    output logic       [          1:0] o_lane_mode,
+    output train_ctl_t                 o_tx_ctl,
+    output lane_cfg_t                  o_lane_cfg,
+    output logic                       o_rx_realign,
+    input  logic       [NUM_LANES-1:0] i_rx_locked,
+    input  logic       [NUM_LANES-1:0] i_rx_lane_ok,
+    input  logic                       i_rx_ctl_valid,
+    input  train_ctl_t                 i_rx_ctl,
+    input  logic                       i_tx_block_end,
+    input  logic                       i_rx_flit_start,
+    input  logic                       i_tx_flit_start,
 
     // Flit layer
     output logic  o_link_active,
@@ -45,5 +46,456 @@ module jpm_ltsm
     output logic         o_err_valid,
     output err_rec_t     o_err
 );
+
+  localparam int ATTEMPT_W = 16;
+  localparam int BLOCK_CNT_W = $clog2(TRAIN_BLOCKS + 1);
+  localparam int BUCKET_W = 8;
+  localparam int ERR_LEAK_W = 16;
+  localparam int RETRAIN_LEAK_W = 24;
+  localparam int LANE_CNT_W = $clog2(NUM_LANES + 1);
+  localparam logic [NUM_LANES-1:0] ALL_LANES = '1;
+
+  // Retrain causes, reported in the address of an ER_RETRAIN record
+  localparam logic [39:0] CAUSE_BUCKET = 40'd1;
+  localparam logic [39:0] CAUSE_CRC1 = 40'd2;
+  localparam logic [39:0] CAUSE_TIMEOUT = 40'd3;
+
+  link_state_e state_r;
+  link_state_e state_nxt;
+  logic [ATTEMPT_W-1:0] attempt_r;
+  logic [BLOCK_CNT_W-1:0] blocks_r;
+  logic [NUM_LANES-1:0] rx_good_r;
+  logic [NUM_LANES-1:0] bad_r;
+  lane_cfg_t lane_cfg_r;
+  logic session_r;
+  logic partner_resume_r;
+  seq_t partner_seq_r;
+  cred_t partner_credit_a_r;
+  cred_t partner_credit_b_r;
+  logic rx_started_r;
+  logic tx_started_r;
+  logic link_active_r;
+  logic fresh_r;
+  logic resume_valid_r;
+  logic realign_r;
+  logic retrain_r;
+
+  logic [BUCKET_W-1:0] err_bucket_r;
+  logic [ERR_LEAK_W-1:0] err_leak_r;
+  logic [BUCKET_W-1:0] retrain_bucket_r;
+  logic [RETRAIN_LEAK_W-1:0] retrain_leak_r;
+  logic err_leak;
+  logic retrain_leak;
+
+  logic fail_r;
+  fail_reason_e reason_r;
+
+  logic pend_lane_r;
+  logic pend_retrain_r;
+  logic pend_fail_r;
+  logic [39:0] retrain_cause_r;
+  logic err_valid_r;
+  err_rec_t err_r;
+
+  // Decisions of this cycle
+  logic [NUM_LANES-1:0] rx_good_now;
+  logic partner_ctl;
+  logic [NUM_LANES-1:0] bad_map;
+  logic [LANE_CNT_W-1:0] bad_count;
+  logic [LANE_ID_W-1:0] bad_low;
+  logic [LANE_ID_W-1:0] bad_high;
+  lane_cfg_t width_cfg;
+  logic in_training;
+  logic timeout;
+  logic err_over;
+  logic retrain_go;
+  logic attempt_fail;
+  logic retrain_over;
+  logic start_attempt;
+  logic enter_go;
+  logic own_fail;
+  fail_reason_e own_reason;
+  logic any_fail;
+  fail_reason_e fail_reason;
+
+  // Fields read by other units
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    i_cfg.arb_weight,
+    i_cfg.trk_timeout,
+    i_cfg.starve_limit,
+    i_cfg.replay_timeout,
+    i_cfg.scrub_enable,
+    i_cfg.scrub_interval,
+    i_cfg.port_enable,
+    i_rx_ctl.crc,
+    i_rx_ctl.reserved,
+    i_rx_ctl.lane
+  };
+
+  assign rx_good_now = i_rx_lane_ok & i_rx_locked;
+  assign partner_ctl = i_rx_ctl_valid && i_rx_ctl.state <= TS_GO;
+  assign in_training = state_r inside {LS_TRAIN, LS_MAP, LS_CONFIG, LS_READY, LS_GO, LS_RETRAIN};
+
+  // Width rule from the lanes missing on either side
+  always_comb begin
+    bad_map   = ~(rx_good_r & i_rx_ctl.rx_good);
+    bad_count = '0;
+    bad_low   = '0;
+    bad_high  = '0;
+    for (int l = NUM_LANES - 1; l >= 0; l--) begin
+      if (bad_map[l]) begin
+        bad_low = LANE_ID_W'(l);
+      end
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (bad_map[l]) begin
+        bad_count = bad_count + 1'b1;
+        bad_high  = LANE_ID_W'(l);
+      end
+    end
+    width_cfg = '0;
+    width_cfg.skip_valid = 1'b1;
+    case (bad_count)
+      LANE_CNT_W'(0): width_cfg.skip_lane = LANE_ID_W'(NUM_LANES - 1);
+      LANE_CNT_W'(1): width_cfg.skip_lane = bad_low;
+      default: begin
+        width_cfg.skip_lane = bad_high;
+        width_cfg.x4 = 1'b1;
+        width_cfg.x4_upper = bad_low < LANE_ID_W'(NUM_LOGICAL_LANES / 2);
+      end
+    endcase
+  end
+
+  // Error bucket
+  assign err_leak = i_cfg.bucket_leak != '0 && err_leak_r >= i_cfg.bucket_leak - 1'b1;
+  assign err_over = err_bucket_r > i_cfg.bucket_thresh;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r != LS_ACTIVE) begin
+      err_bucket_r <= '0;
+      err_leak_r   <= '0;
+    end else begin
+      err_leak_r <= err_leak ? '0 : err_leak_r + 1'b1;
+      if (i_flit_error && !(err_leak && err_bucket_r != '0) && err_bucket_r != '1) begin
+        err_bucket_r <= err_bucket_r + 1'b1;
+      end else if (!i_flit_error && err_leak && err_bucket_r != '0) begin
+        err_bucket_r <= err_bucket_r - 1'b1;
+      end
+    end
+  end
+
+  // Retrain bucket
+  assign timeout = in_training && i_cfg.train_timeout != '0 && attempt_r >= i_cfg.train_timeout;
+  assign retrain_go = state_r == LS_ACTIVE && (err_over || i_crc1_run);
+  assign retrain_leak = i_cfg.retrain_leak != '0 && retrain_leak_r >= i_cfg.retrain_leak - 1'b1;
+  assign retrain_over = retrain_bucket_r >= i_cfg.retrain_thresh;
+  assign attempt_fail = (retrain_go || timeout) && retrain_over;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retrain_bucket_r <= '0;
+      retrain_leak_r   <= '0;
+    end else begin
+      retrain_leak_r <= retrain_leak ? '0 : retrain_leak_r + 1'b1;
+      if ((retrain_go || timeout) && !(retrain_leak && retrain_bucket_r != '0)) begin
+        retrain_bucket_r <= retrain_bucket_r + 1'b1;
+      end else if (!(retrain_go || timeout) && retrain_leak && retrain_bucket_r != '0) begin
+        retrain_bucket_r <= retrain_bucket_r - 1'b1;
+      end
+    end
+  end
+
+  // Own fail-stop causes
+  always_comb begin
+    own_fail   = 1'b0;
+    own_reason = FS_NONE;
+    if (state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP
+        && bad_count > LANE_CNT_W'(2)) begin
+      own_fail   = 1'b1;
+      own_reason = FS_LANES;
+    end else if (state_r == LS_CONFIG && partner_ctl && i_rx_ctl.state >= TS_CONFIG
+                 && session_r && !i_rx_ctl.resume) begin
+      own_fail   = 1'b1;
+      own_reason = FS_SESSION;
+    end else if (attempt_fail) begin
+      own_fail   = 1'b1;
+      own_reason = timeout ? FS_TRAIN_TIMEOUT : FS_RETRAINS;
+    end
+  end
+
+  always_comb begin
+    any_fail = 1'b1;
+    if (own_fail) begin
+      fail_reason = own_reason;
+    end else if (i_frx_fail) begin
+      fail_reason = fail_reason_e'(i_frx_fail_reason);
+    end else if (i_ftx_fail) begin
+      fail_reason = FS_REPLAY_ECC;
+    end else if (i_msg_fail) begin
+      fail_reason = fail_reason_e'(i_msg_fail_reason);
+    end else begin
+      any_fail = 1'b0;
+      fail_reason = FS_NONE;
+    end
+  end
+
+  // Link state
+  always_comb begin
+    state_nxt = state_r;
+    start_attempt = 1'b0;
+    enter_go = 1'b0;
+    if (fail_r || any_fail) begin
+      state_nxt = LS_FAILED;
+    end else if (!i_enable) begin
+      state_nxt = LS_DISABLED;
+    end else if (timeout) begin
+      start_attempt = 1'b1;
+    end else begin
+      case (state_r)
+        LS_RESET, LS_DISABLED: start_attempt = 1'b1;
+        LS_TRAIN: begin
+          if (rx_good_now == ALL_LANES || blocks_r >= BLOCK_CNT_W'(TRAIN_BLOCKS)) begin
+            state_nxt = LS_MAP;
+          end
+        end
+        LS_MAP: begin
+          if (partner_ctl && i_rx_ctl.state >= TS_MAP) begin
+            state_nxt = LS_CONFIG;
+          end
+        end
+        LS_CONFIG: begin
+          if (partner_ctl && i_rx_ctl.state >= TS_CONFIG) begin
+            state_nxt = LS_READY;
+          end
+        end
+        LS_READY: begin
+          if (partner_ctl && i_rx_ctl.state >= TS_READY) begin
+            state_nxt = LS_GO;
+            enter_go  = 1'b1;
+          end
+        end
+        LS_GO: begin
+          if ((rx_started_r || i_rx_flit_start) && (tx_started_r || i_tx_flit_start)) begin
+            state_nxt = LS_ACTIVE;
+          end
+        end
+        LS_ACTIVE: begin
+          if (retrain_go) begin
+            state_nxt = LS_RETRAIN;
+          end
+        end
+        LS_RETRAIN: begin
+          if (i_tx_block_end) begin
+            start_attempt = 1'b1;
+          end
+        end
+        default: state_nxt = LS_FAILED;
+      endcase
+    end
+    if (start_attempt) begin
+      state_nxt = LS_TRAIN;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= LS_RESET;
+      attempt_r <= '0;
+      blocks_r <= '0;
+      rx_good_r <= '0;
+      bad_r <= '0;
+      lane_cfg_r <= '0;
+      session_r <= 1'b0;
+      partner_resume_r <= 1'b0;
+      partner_seq_r <= '0;
+      partner_credit_a_r <= '0;
+      partner_credit_b_r <= '0;
+      rx_started_r <= 1'b0;
+      tx_started_r <= 1'b0;
+      link_active_r <= 1'b0;
+      fresh_r <= 1'b0;
+      resume_valid_r <= 1'b0;
+      realign_r <= 1'b0;
+      retrain_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      fresh_r <= enter_go && !(session_r && partner_resume_r);
+      resume_valid_r <= enter_go && session_r && partner_resume_r;
+      realign_r <= start_attempt || retrain_go;
+      retrain_r <= retrain_go && !attempt_fail;
+
+      // Attempt timer and block count
+      if (start_attempt || retrain_go) begin
+        attempt_r <= '0;
+      end else if (in_training && attempt_r != '1) begin
+        attempt_r <= attempt_r + 1'b1;
+      end
+      if (start_attempt) begin
+        blocks_r <= '0;
+      end else if (state_r == LS_TRAIN && i_tx_block_end && blocks_r != '1) begin
+        blocks_r <= blocks_r + 1'b1;
+      end
+
+      // Lane map
+      if (state_r == LS_TRAIN && state_nxt == LS_MAP) begin
+        rx_good_r <= rx_good_now;
+      end
+      if (state_r == LS_MAP && state_nxt == LS_CONFIG) begin
+        bad_r <= bad_map;
+        lane_cfg_r <= width_cfg;
+      end
+
+      // Partner's session values
+      if (state_r == LS_CONFIG && state_nxt == LS_READY) begin
+        partner_resume_r <= i_rx_ctl.resume;
+        partner_seq_r <= i_rx_ctl.next_seq;
+        partner_credit_a_r <= i_rx_ctl.credit_a;
+        partner_credit_b_r <= i_rx_ctl.credit_b;
+      end
+
+      // Flit streams started
+      if (start_attempt) begin
+        rx_started_r <= 1'b0;
+        tx_started_r <= 1'b0;
+      end else begin
+        if (i_rx_flit_start && state_r inside {LS_READY, LS_GO}) begin
+          rx_started_r <= 1'b1;
+        end
+        if (i_tx_flit_start && state_r == LS_GO) begin
+          tx_started_r <= 1'b1;
+        end
+      end
+      if (state_nxt == LS_ACTIVE) begin
+        session_r <= 1'b1;
+      end
+
+      // The flit layer runs from GO until the transmit side has left its last flit
+      if (enter_go) begin
+        link_active_r <= 1'b1;
+      end else if (state_nxt inside {LS_FAILED, LS_DISABLED, LS_TRAIN}) begin
+        link_active_r <= 1'b0;
+      end
+    end
+  end
+
+  // Fail-stop, held until reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_r   <= 1'b0;
+      reason_r <= FS_NONE;
+    end else if (!fail_r && any_fail) begin
+      fail_r   <= 1'b1;
+      reason_r <= fail_reason;
+    end
+  end
+
+  // Error records, one per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_lane_r <= 1'b0;
+      pend_retrain_r <= 1'b0;
+      pend_fail_r <= 1'b0;
+      retrain_cause_r <= '0;
+      err_valid_r <= 1'b0;
+      err_r <= '0;
+    end else begin
+      if (state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP && bad_map != '0) begin
+        pend_lane_r <= 1'b1;
+      end
+      if ((retrain_go || timeout) && !attempt_fail) begin
+        pend_retrain_r  <= 1'b1;
+        retrain_cause_r <= timeout ? CAUSE_TIMEOUT : err_over ? CAUSE_BUCKET : CAUSE_CRC1;
+      end
+      if (!fail_r && any_fail) begin
+        pend_fail_r <= 1'b1;
+      end
+      err_valid_r <= 1'b0;
+      err_r <= '0;
+      if (pend_lane_r) begin
+        pend_lane_r <= 1'b0;
+        err_valid_r <= 1'b1;
+        err_r.code  <= ER_LANE;
+        err_r.addr  <= 40'(bad_r);
+      end else if (pend_retrain_r) begin
+        pend_retrain_r <= 1'b0;
+        err_valid_r <= 1'b1;
+        err_r.code <= ER_RETRAIN;
+        err_r.addr <= retrain_cause_r;
+      end else if (pend_fail_r) begin
+        pend_fail_r <= 1'b0;
+        err_valid_r <= 1'b1;
+        err_r.code  <= ER_FAIL_STOP;
+        err_r.addr  <= 40'(reason_r);
+      end
+    end
+  end
+
+  // Lane control
+  always_comb begin
+    o_tx_ctl = '0;
+    o_tx_ctl.rx_good = state_r == LS_TRAIN ? rx_good_now : rx_good_r;
+    o_tx_ctl.resume = session_r;
+    o_tx_ctl.next_seq = i_rx_next_seq;
+    o_tx_ctl.credit_a = cred_t'(RDREQ_CREDITS);
+    o_tx_ctl.credit_b = cred_t'(WRREQ_CREDITS);
+    case (state_r)
+      LS_MAP: o_tx_ctl.state = TS_MAP;
+      LS_CONFIG: o_tx_ctl.state = TS_CONFIG;
+      LS_READY, LS_GO: o_tx_ctl.state = TS_READY;
+      default: o_tx_ctl.state = TS_TRAIN;
+    endcase
+  end
+
+  always_comb begin
+    case (state_r)
+      LS_TRAIN, LS_MAP, LS_CONFIG, LS_READY, LS_RETRAIN: o_lane_mode = LM_TRAIN;
+      LS_GO, LS_ACTIVE: o_lane_mode = LM_FLITS;
+      default: o_lane_mode = LM_OFF;
+    endcase
+  end
+
+  assign o_lane_cfg = lane_cfg_r;
+  assign o_rx_realign = realign_r;
+
+  // Flit layer
+  assign o_link_active = link_active_r;
+  assign o_link_fresh = fresh_r;
+  assign o_resume_valid = resume_valid_r;
+  assign o_resume_seq = partner_seq_r;
+  assign o_partner_credit_a = partner_credit_a_r;
+  assign o_partner_credit_b = partner_credit_b_r;
+
+  // Status and records
+  assign o_fail_stop = fail_r;
+  assign o_retrain = retrain_r;
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
+
+  always_comb begin
+    o_status = '0;
+    o_status.state = state_r;
+    o_status.reason = reason_r;
+    o_status.lanes = lane_cfg_r;
+    o_status.bad_lanes = bad_r;
+    o_status.session = session_r;
+  end
+
+  // Assertions
+  a_fail_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_r |=> fail_r && state_r == LS_FAILED);
+  a_failed_is_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fail_r |-> o_lane_mode == LM_OFF && !o_link_active);
+  a_fresh_or_resume :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_link_fresh && o_resume_valid));
+  a_active_after_go :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != LS_ACTIVE && state_nxt == LS_ACTIVE |-> state_r == LS_GO);
+  a_width_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == LS_CONFIG |-> lane_cfg_r.x4 == ($countones(
+      bad_r
+  ) == 2));
 
 endmodule

@@ -64,7 +64,7 @@ module jpm_fifo #(
     end
   end
 
-  assign o_data  = data_r[head_r];
+  assign o_data  = 32'(head_r) < DEPTH ? data_r[head_r] : '0;
   assign o_empty = count_r == '0;
   assign o_full  = count_r == CNT_W'(DEPTH);
   assign o_count = count_r;

@@ -29,7 +29,7 @@ module jpm_ram_1r1w #(
   // Read port, old data on a same-address write
   always_ff @(posedge i_clk) begin
     if (i_re) begin
-      rdata_r <= mem_r[i_raddr];
+      rdata_r <= 32'(i_raddr) < DEPTH ? mem_r[i_raddr] : '0;
     end
   end
 

@@ -24,7 +24,7 @@ module jpm_ram_1rw #(
       if (i_we) begin
         mem_r[i_addr] <= i_wdata;
       end else begin
-        rdata_r <= mem_r[i_addr];
+        rdata_r <= 32'(i_addr) < DEPTH ? mem_r[i_addr] : '0;
       end
     end
   end

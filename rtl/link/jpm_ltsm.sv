@@ -341,8 +341,10 @@ module jpm_ltsm
       if (state_r == LS_TRAIN && state_nxt == LS_MAP) begin
         rx_good_r <= rx_good_now;
       end
-      if (state_r == LS_MAP && state_nxt == LS_CONFIG) begin
+      if (state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP) begin
         bad_r <= bad_map;
+      end
+      if (state_r == LS_MAP && state_nxt == LS_CONFIG) begin
         lane_cfg_r <= width_cfg;
       end
 

@@ -1,0 +1,625 @@
+// Lane and training test against a link partner
+
+`timescale 1ns / 1ps
+
+module tb_lane;
+  import jpm_pkg::*;
+  import tb_lane_pkg::*;
+
+  localparam int WATCHDOG = 400000;
+  localparam int BRINGUP_LIMIT = 20000;
+
+  logic clk = 0;
+  logic rst_n;
+  int cycle = 0;
+  int errors = 0;
+  string test;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Chip side
+  cfg_t cfg;
+  logic enable;
+  logic [NUM_LANES-1:0][LANE_W-1:0] rx_data;
+  logic [NUM_LANES-1:0] rx_valid;
+  logic [NUM_LANES-1:0][LANE_W-1:0] tx_data;
+  logic [NUM_LANES-1:0] tx_valid;
+  logic tx_ready;
+  logic [1:0] lane_mode;
+  train_ctl_t tx_ctl;
+  lane_cfg_t lane_cfg;
+  logic rx_realign;
+  logic [NUM_LANES-1:0] rx_locked;
+  logic [NUM_LANES-1:0] rx_lane_ok;
+  logic rx_ctl_valid;
+  train_ctl_t rx_ctl;
+  logic tx_block_end;
+  logic rx_flit_start;
+  logic tx_flit_start;
+  logic [NUM_LANES-1:0] prbs_error;
+  logic [BEAT_W-1:0] rx_beat;
+  logic rx_beat_valid;
+  logic rx_beat_sof;
+  logic [BEAT_W-1:0] tx_beat;
+  logic tx_beat_valid;
+  logic tx_beat_sof;
+  logic tx_beat_ready;
+  logic link_active;
+  logic link_fresh;
+  logic resume_valid;
+  seq_t resume_seq;
+  cred_t partner_credit_a;
+  cred_t partner_credit_b;
+  seq_t rx_next_seq;
+  logic flit_error;
+  logic crc1_run;
+  logic fail_stop;
+  link_status_t status;
+  logic retrain;
+  logic err_valid;
+  err_rec_t err;
+
+  // Partner side and impairments
+  logic [LANES-1:0][WORD-1:0] partner_tx_data;
+  logic [LANES-1:0] partner_tx_valid;
+  logic partner_tx_ready;
+  logic [LANES-1:0][WORD-1:0] partner_rx_data;
+  logic [LANES-1:0] partner_rx_valid;
+  int skew_in[LANES];
+  int skew_out[LANES];
+  logic [LANES-1:0] stuck;
+  int unsigned burst_threshold;
+  int bursts_in;
+  int bursts_out;
+  bit marker_fill;
+  bit lenient;
+  bit force_retrain;
+  bit forget_session;
+  bit gaps;
+
+  jpm_lane u_lane (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_rx_data      (rx_data),
+      .i_rx_valid     (rx_valid),
+      .i_rx_phy_ready (1'b1),
+      .o_tx_data      (tx_data),
+      .o_tx_valid     (tx_valid),
+      .i_tx_phy_ready (tx_ready),
+      .i_mode         (lane_mode),
+      .i_tx_ctl       (tx_ctl),
+      .i_lane_cfg     (lane_cfg),
+      .i_rx_realign   (rx_realign),
+      .o_rx_locked    (rx_locked),
+      .o_rx_lane_ok   (rx_lane_ok),
+      .o_rx_ctl_valid (rx_ctl_valid),
+      .o_rx_ctl       (rx_ctl),
+      .o_tx_block_end (tx_block_end),
+      .o_rx_flit_start(rx_flit_start),
+      .o_tx_flit_start(tx_flit_start),
+      .o_prbs_error   (prbs_error),
+      .o_rx_beat      (rx_beat),
+      .o_rx_beat_valid(rx_beat_valid),
+      .o_rx_beat_sof  (rx_beat_sof),
+      .i_tx_beat      (tx_beat),
+      .i_tx_beat_valid(tx_beat_valid),
+      .i_tx_beat_sof  (tx_beat_sof),
+      .o_tx_beat_ready(tx_beat_ready)
+  );
+
+  jpm_ltsm u_ltsm (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_enable          (enable),
+      .o_lane_mode       (lane_mode),
+      .o_tx_ctl          (tx_ctl),
+      .o_lane_cfg        (lane_cfg),
+      .o_rx_realign      (rx_realign),
+      .i_rx_locked       (rx_locked),
+      .i_rx_lane_ok      (rx_lane_ok),
+      .i_rx_ctl_valid    (rx_ctl_valid),
+      .i_rx_ctl          (rx_ctl),
+      .i_tx_block_end    (tx_block_end),
+      .i_rx_flit_start   (rx_flit_start),
+      .i_tx_flit_start   (tx_flit_start),
+      .o_link_active     (link_active),
+      .o_link_fresh      (link_fresh),
+      .o_resume_valid    (resume_valid),
+      .o_resume_seq      (resume_seq),
+      .o_partner_credit_a(partner_credit_a),
+      .o_partner_credit_b(partner_credit_b),
+      .i_rx_next_seq     (rx_next_seq),
+      .i_flit_error      (flit_error),
+      .i_crc1_run        (crc1_run),
+      .i_frx_fail        (1'b0),
+      .i_frx_fail_reason (4'd0),
+      .i_ftx_fail        (1'b0),
+      .i_msg_fail        (1'b0),
+      .i_msg_fail_reason (4'd0),
+      .o_fail_stop       (fail_stop),
+      .o_status          (status),
+      .o_retrain         (retrain),
+      .o_err_valid       (err_valid),
+      .o_err             (err)
+  );
+
+  tb_lane_phy u_phy_in (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_data         (partner_tx_data),
+      .i_valid        (partner_tx_valid),
+      .i_ready        (partner_tx_ready),
+      .o_data         (rx_data),
+      .o_valid        (rx_valid),
+      .skew           (skew_in),
+      .stuck          (stuck),
+      .burst_threshold(burst_threshold),
+      .bursts         (bursts_in)
+  );
+
+  tb_lane_phy u_phy_out (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_data         (tx_data),
+      .i_valid        (tx_valid),
+      .i_ready        (tx_ready),
+      .o_data         (partner_rx_data),
+      .o_valid        (partner_rx_valid),
+      .skew           (skew_out),
+      .stuck          (stuck),
+      .burst_threshold(burst_threshold),
+      .bursts         (bursts_out)
+  );
+
+  tb_lane_partner u_partner (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .o_tx_data     (partner_tx_data),
+      .o_tx_valid    (partner_tx_valid),
+      .i_tx_ready    (partner_tx_ready),
+      .i_rx_data     (partner_rx_data),
+      .i_rx_valid    (partner_rx_valid),
+      .marker_fill   (marker_fill),
+      .lenient       (lenient),
+      .force_retrain (force_retrain),
+      .forget_session(forget_session)
+  );
+
+  // PHY readiness, with random stalls when asked
+  always @(posedge clk) begin
+    tx_ready <= !gaps || ($urandom_range(0, 9) != 0);
+    partner_tx_ready <= !gaps || ($urandom_range(0, 9) != 0);
+  end
+
+  // Flit source of the chip, standing in for the transmit flit layer
+  logic [7:0] ftx_seq;
+  int ftx_beat;
+  flit_words_t ftx_flit;
+  int ftx_sent;
+
+  assign ftx_flit = make_flit(DIR_TO_HOST, ftx_seq, marker_fill);
+  assign tx_beat = ftx_flit[ftx_beat*8+:8];
+  assign tx_beat_valid = link_active;
+  assign tx_beat_sof = ftx_beat == 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ftx_seq  <= '0;
+      ftx_beat <= 0;
+      ftx_sent <= 0;
+    end else if (link_fresh) begin
+      ftx_seq  <= '0;
+      ftx_beat <= 0;
+    end else if (resume_valid) begin
+      ftx_seq  <= resume_seq;
+      ftx_beat <= 0;
+    end else if (tx_beat_valid && tx_beat_ready) begin
+      if (ftx_beat == 3) begin
+        ftx_beat <= 0;
+        ftx_seq  <= ftx_seq + 1'b1;
+        ftx_sent <= ftx_sent + 1;
+      end else begin
+        ftx_beat <= ftx_beat + 1;
+      end
+    end
+  end
+
+  // Flit sink of the chip, standing in for the receive flit layer
+  flit_words_t frx_buf;
+  int frx_beat;
+  bit frx_hdr_good;
+  int frx_crc1_fails;
+  logic [7:0] frx_next;
+  int frx_good;
+  int frx_bad;
+  int frx_order;
+
+  assign rx_next_seq = frx_next;
+  assign crc1_run = frx_crc1_fails >= 4;
+
+  always @(posedge clk) begin
+    flit_words_t expect_flit;
+    logic [7:0] seq;
+    flit_error <= 1'b0;
+    if (!rst_n) begin
+      frx_beat = 0;
+      frx_hdr_good = 0;
+      frx_crc1_fails = 0;
+      frx_next = 0;
+      frx_good = 0;
+      frx_bad = 0;
+      frx_order = 0;
+    end else begin
+      if (link_fresh) frx_next = 0;
+      if (rx_beat_valid) begin
+        if (rx_beat_sof) frx_beat = 0;
+        frx_buf[frx_beat*8+:8] = rx_beat;
+        if (frx_beat == 0) begin
+          frx_hdr_good = header_ok(rx_beat[63:0]);
+          if (frx_hdr_good) begin
+            frx_crc1_fails = 0;
+          end else begin
+            frx_crc1_fails++;
+            frx_bad++;
+            flit_error <= 1'b1;
+          end
+        end
+        frx_beat++;
+        if (frx_beat == 4 && frx_hdr_good) begin
+          seq = frx_buf[0][9:2];
+          expect_flit = make_flit(DIR_TO_CHIP, seq, marker_fill);
+          if (expect_flit != frx_buf) begin
+            frx_bad++;
+            flit_error <= 1'b1;
+          end else if (seq == frx_next) begin
+            frx_next++;
+            frx_good++;
+          end else if (lenient) begin
+            frx_next = seq + 1;
+            frx_good++;
+          end else begin
+            frx_order++;
+            $display("%t chip: flit %0d from the partner, expected %0d", $time, seq, frx_next);
+          end
+        end
+      end
+    end
+  end
+
+  // Error records
+  err_rec_t records[$];
+  always @(posedge clk) begin
+    if (rst_n && err_valid) begin
+      records.push_back(err);
+      $display("%t record code %0d addr 0x%0h", $time, err.code, err.addr);
+    end
+  end
+
+  // Retrains and fresh starts seen
+  int retrain_count = 0;
+  int fresh_count = 0;
+  int resume_count = 0;
+  seq_t resume_seen;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (retrain) retrain_count <= retrain_count + 1;
+      if (link_fresh) fresh_count <= fresh_count + 1;
+      if (resume_valid) begin
+        resume_count <= resume_count + 1;
+        resume_seen  <= resume_seq;
+      end
+    end
+  end
+
+  // Latency from pins to beats and from beats to pins
+  int rx_pin_cycle[$];
+  logic [63:0] rx_pin_word[$];
+  int tx_take_cycle[$];
+  logic [63:0] tx_take_word[$];
+  int rx_latency_max = 0;
+  int tx_latency_max = 0;
+  int latency_samples = 0;
+
+  always @(posedge clk) begin
+    int lane0;
+    logic [63:0] word;
+    if (rst_n && link_active && !lane_cfg.x4) begin
+      lane0 = physical_of(0, int'(lane_cfg.skip_lane));
+      word = rx_data[lane0];
+      if (rx_valid[lane0] && header_ok(word)
+          && word == make_flit(DIR_TO_CHIP, word[9:2], marker_fill)[0]) begin
+        rx_pin_cycle.push_back(cycle);
+        rx_pin_word.push_back(word);
+      end
+      if (rx_beat_valid && rx_beat_sof && rx_pin_word.size() > 0) begin
+        while (rx_pin_word.size() > 0 && rx_pin_word[0] != rx_beat[63:0]) begin
+          void'(rx_pin_word.pop_front());
+          void'(rx_pin_cycle.pop_front());
+        end
+        if (rx_pin_word.size() > 0) begin
+          if (cycle - rx_pin_cycle[0] > rx_latency_max) rx_latency_max = cycle - rx_pin_cycle[0];
+          void'(rx_pin_word.pop_front());
+          void'(rx_pin_cycle.pop_front());
+          latency_samples++;
+        end
+      end
+      if (tx_beat_valid && tx_beat_ready && tx_beat_sof) begin
+        tx_take_cycle.push_back(cycle);
+        tx_take_word.push_back(tx_beat[63:0]);
+      end
+      if (tx_ready && tx_valid[lane0] && tx_take_word.size() > 0
+          && tx_data[lane0] == tx_take_word[0]) begin
+        if (cycle - tx_take_cycle[0] > tx_latency_max) tx_latency_max = cycle - tx_take_cycle[0];
+        void'(tx_take_word.pop_front());
+        void'(tx_take_cycle.pop_front());
+      end
+    end
+  end
+
+  // Checks and helpers
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $display("%t CHECK FAILED: %s", $time, what);
+    end
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_active(input int limit, output int took);
+    int start;
+    start = cycle;
+    while (!(status.state == LS_ACTIVE && u_partner.active) && cycle - start < limit) begin
+      @(posedge clk);
+    end
+    took = cycle - start;
+    $display("%t link %s after %0d cycles, skip %0d x4 %0d upper %0d", $time,
+             status.state == LS_ACTIVE ? "active" : "NOT active", took, lane_cfg.skip_lane,
+             lane_cfg.x4, lane_cfg.x4_upper);
+    check(status.state == LS_ACTIVE && u_partner.active, "link reaches ACTIVE");
+  endtask
+
+  // Run traffic and check that flits pass in both directions
+  task automatic traffic(input int n, input bit strict);
+    int chip_good;
+    int partner_good;
+    int expected;
+    chip_good = frx_good;
+    partner_good = u_partner.good_flits;
+    wait_cycles(n);
+    expected = n / (lane_cfg.x4 ? 8 : 4);
+    $display("%t traffic: chip took %0d flits, partner took %0d, about %0d expected", $time,
+             frx_good - chip_good, u_partner.good_flits - partner_good, expected);
+    check(frx_good - chip_good > expected * (gaps ? 6 : 9) / 10, "chip receives flits");
+    check(u_partner.good_flits - partner_good > expected * (gaps ? 6 : 9) / 10,
+          "partner receives flits");
+    check(frx_order == 0 && u_partner.order_errors == 0, "flits arrive in order");
+    if (strict) begin
+      check(frx_bad == 0 && u_partner.bad_flits == 0, "no corrupted flit");
+    end
+  endtask
+
+  task automatic check_width(input logic [8:0] bad);
+    int skip;
+    bit x4;
+    bit upper;
+    void'(width_rule(bad, skip, x4, upper));
+    check(int'(lane_cfg.skip_lane) == skip && lane_cfg.x4 == x4 && (!x4 || lane_cfg.x4_upper == upper),
+          $sformatf("width rule: skip %0d x4 %0d upper %0d", skip, x4, upper));
+    check(u_partner.skip == skip && u_partner.x4 == x4, "partner chose the same width");
+  endtask
+
+  task automatic check_quiet(input int n);
+    int loud;
+    loud = 0;
+    repeat (n) begin
+      @(posedge clk);
+      if (|tx_valid) loud++;
+    end
+    check(loud == 0, "a fail-stopped port transmits nothing");
+    check(status.state == LS_FAILED && fail_stop, "the port stays fail-stopped");
+  endtask
+
+  function automatic logic [8:0] dead_mask(input int a, input int b, input int c);
+    logic [8:0] m;
+    m = '0;
+    if (a >= 0) m[a] = 1;
+    if (b >= 0) m[b] = 1;
+    if (c >= 0) m[c] = 1;
+    return m;
+  endfunction
+
+  // Tests
+  initial begin
+    int took;
+    int dead;
+    int lane;
+    int start;
+    int trip;
+    logic [7:0] partner_seq;
+
+    if (!$value$plusargs("test=%s", test)) test = "x8_skew";
+    if (!$value$plusargs("dead=%d", dead)) dead = 0;
+    $display("lane test %s", test);
+
+    cfg = '0;
+    cfg.bucket_leak = 16'd256;
+    cfg.bucket_thresh = 8'd8;
+    cfg.retrain_leak = 24'd1048576;
+    cfg.retrain_thresh = 8'd4;
+    cfg.train_timeout = 16'd16384;
+    cfg.replay_timeout = 16'd512;
+    enable = 0;
+    stuck = '0;
+    burst_threshold = 0;
+    marker_fill = 0;
+    lenient = 0;
+    force_retrain = 0;
+    forget_session = 0;
+    gaps = 0;
+    for (int l = 0; l < LANES; l++) begin
+      skew_in[l]  = test == "latency" ? 0 : $urandom_range(0, MAX_SKEW_UI);
+      skew_out[l] = 0;
+    end
+    $display("skew in UI: %0d %0d %0d %0d %0d %0d %0d %0d %0d", skew_in[0], skew_in[1],
+             skew_in[2], skew_in[3], skew_in[4], skew_in[5], skew_in[6], skew_in[7], skew_in[8]);
+
+    case (test)
+      "dead": stuck = dead_mask(dead, -1, -1);
+      "x4_upper": stuck = dead_mask(1, 5, -1);
+      "x4_lower": stuck = dead_mask(5, 7, -1);
+      "three_dead": stuck = dead_mask(2, 4, 6);
+      "marker": marker_fill = 1;
+      "ber": begin
+        burst_threshold = 32'd274878;
+        lenient = 1;
+      end
+      "gaps": gaps = 1;
+      default: ;
+    endcase
+
+    rst_n = 0;
+    wait_cycles(10);
+    rst_n = 1;
+    check(tx_valid == '0, "no transmit in the first cycle after reset");
+    wait_cycles(5);
+    enable = 1;
+
+    if (test == "three_dead") begin
+      start = cycle;
+      while (!fail_stop && cycle - start < BRINGUP_LIMIT) @(posedge clk);
+      $display("%t fail-stop after %0d cycles, reason %0d", $time, cycle - start, status.reason);
+      check(fail_stop && status.reason == FS_LANES, "three bad lanes fail-stop with FS_LANES");
+      check(status.bad_lanes == dead_mask(2, 4, 6), "bad lane map");
+      wait_cycles(2);
+      check_quiet(3000);
+      check(records.size() >= 2 && records[0].code == ER_LANE && records[0].addr == 40'(9'h54)
+            && records[1].code == ER_FAIL_STOP && records[1].addr == 40'(FS_LANES),
+            "lane and fail-stop records");
+    end else begin
+      wait_active(BRINGUP_LIMIT, took);
+      $display("MEASURE bringup_cycles %0d cycles target %0d", took, BRINGUP_LIMIT);
+      check(fresh_count == 1 && resume_count == 0, "first bring-up is fresh");
+      check(partner_credit_a == 8'd128 && partner_credit_b == 8'd128, "partner credit limits");
+      check(u_partner.chip.credit_a == 8'd128 && u_partner.chip.credit_b == 8'd96,
+            "chip credit limits seen by the partner");
+      check_width(stuck);
+
+      case (test)
+        "x8_skew", "dead", "x4_upper", "x4_lower", "gaps": begin
+          traffic(4000, 1);
+          check(retrain_count == 0, "no retrain");
+        end
+        "latency": begin
+          traffic(2000, 1);
+          $display("MEASURE rx_latency %0d cycles target 3", rx_latency_max);
+          $display("MEASURE tx_latency %0d cycles target 2", tx_latency_max);
+          check(latency_samples > 100, "latency samples");
+          check(rx_latency_max <= 3 && rx_latency_max > 0, "pins to beat within 3 cycles");
+          check(tx_latency_max <= 2 && tx_latency_max > 0, "beat to pins within 2 cycles");
+        end
+        "marker": begin
+          traffic(20000, 1);
+          check(retrain_count == 0 && u_partner.retrains == 0, "marker data causes no retrain");
+        end
+        "ber": begin
+          traffic(60000, 0);
+          $display("bursts: %0d towards the chip, %0d towards the partner", bursts_in,
+                   bursts_out);
+          $display("MEASURE ber_retrains %0d count target 0", retrain_count);
+          check(bursts_in > 5 && bursts_out > 5, "errors were injected");
+          check(retrain_count == 0 && u_partner.retrains == 0, "BER 1e-6 causes no retrain");
+        end
+        "die_active": begin
+          traffic(1000, 1);
+          lane = $urandom_range(0, 7);
+          $display("%t lane %0d sticks", $time, lane);
+          stuck[lane] = 1;
+          start = cycle;
+          while (!retrain && cycle - start < 2000) @(posedge clk);
+          trip = cycle - start;
+          $display("MEASURE stuck_trip %0d cycles target 300", trip);
+          check(retrain, "a stuck lane trips retraining");
+          check(trip <= 300, "retraining trips within a few hundred cycles");
+          wait_cycles(5);
+          wait_active(BRINGUP_LIMIT, took);
+          $display("MEASURE lane_retrain %0d cycles target 20000", cycle - start);
+          check(cycle - start <= 20000, "lane failure trained around within 20,000 cycles");
+          check_width(dead_mask(lane, -1, -1));
+          check(resume_count == 1 && fresh_count == 1, "retraining resumes the session");
+          traffic(3000, 0);
+        end
+        "resume": begin
+          traffic(1500, 1);
+          force_retrain = 1;
+          @(posedge clk);
+          force_retrain = 0;
+          start = cycle;
+          while (!retrain && cycle - start < 2000) @(posedge clk);
+          check(retrain, "the chip joins the partner's retraining");
+          wait_cycles(5);
+          partner_seq = u_partner.next_seq;
+          wait_active(BRINGUP_LIMIT, took);
+          $display("MEASURE resume_cycles %0d cycles target 20000", cycle - start);
+          check(resume_count == 1 && fresh_count == 1, "resume, not a fresh start");
+          check(resume_seen == partner_seq, $sformatf(
+                "resume sequence %0d equals the partner's next_seq %0d", resume_seen, partner_seq));
+          check(u_partner.resumed, "partner resumed");
+          traffic(3000, 0);
+          check(records.size() == 1 && records[0].code == ER_RETRAIN, "one retrain record");
+        end
+        "session": begin
+          traffic(1000, 1);
+          forget_session = 1;
+          @(posedge clk);
+          forget_session = 0;
+          start = cycle;
+          while (!fail_stop && cycle - start < BRINGUP_LIMIT) @(posedge clk);
+          $display("%t fail-stop after %0d cycles, reason %0d", $time, cycle - start,
+                   status.reason);
+          check(fail_stop && status.reason == FS_SESSION, "fresh partner fail-stops with FS_SESSION");
+          wait_cycles(2);
+          check_quiet(3000);
+        end
+        "reset": begin
+          traffic(1000, 1);
+          rst_n = 0;
+          wait_cycles(1);
+          check(tx_valid == '0 && !link_active, "quiet in reset");
+          wait_cycles(4);
+          rst_n = 1;
+          check(tx_valid == '0, "no transmit in the first cycle after reset");
+          wait_active(BRINGUP_LIMIT, took);
+          check(fresh_count == 2, "fresh start after reset");
+          traffic(2000, 1);
+        end
+        default: check(0, "unknown test");
+      endcase
+    end
+
+    $display("chip flits: sent %0d, good %0d, bad %0d; partner flits: sent %0d, good %0d, bad %0d",
+             ftx_sent, frx_good, frx_bad, u_partner.sent_flits, u_partner.good_flits,
+             u_partner.bad_flits);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $error("test failed");
+    end
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    wait (cycle >= WATCHDOG);
+    $display("TEST FAILED: watchdog");
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

@@ -58,6 +58,11 @@ module tb_lane;
   logic fail_stop;
   link_status_t status;
   logic retrain;
+  logic frx_fail = 0;
+  logic [3:0] frx_fail_reason = '0;
+  logic ftx_fail = 0;
+  logic msg_fail = 0;
+  logic [3:0] msg_fail_reason = '0;
   logic err_valid;
   err_rec_t err;
 
@@ -134,11 +139,11 @@ module tb_lane;
       .i_rx_next_seq     (rx_next_seq),
       .i_flit_error      (flit_error),
       .i_crc1_run        (crc1_run),
-      .i_frx_fail        (1'b0),
-      .i_frx_fail_reason (4'd0),
-      .i_ftx_fail        (1'b0),
-      .i_msg_fail        (1'b0),
-      .i_msg_fail_reason (4'd0),
+      .i_frx_fail        (frx_fail),
+      .i_frx_fail_reason (frx_fail_reason),
+      .i_ftx_fail        (ftx_fail),
+      .i_msg_fail        (msg_fail),
+      .i_msg_fail_reason (msg_fail_reason),
       .o_fail_stop       (fail_stop),
       .o_status          (status),
       .o_retrain         (retrain),
@@ -299,9 +304,9 @@ module tb_lane;
   end
 
   // Retrains and fresh starts seen
-  int retrain_count = 0;
-  int fresh_count = 0;
-  int resume_count = 0;
+  int   retrain_count = 0;
+  int   fresh_count = 0;
+  int   resume_count = 0;
   seq_t resume_seen;
   always @(posedge clk) begin
     if (rst_n) begin
@@ -328,9 +333,12 @@ module tb_lane;
     logic [63:0] word;
     if (rst_n && link_active && !lane_cfg.x4) begin
       lane0 = physical_of(0, int'(lane_cfg.skip_lane));
-      word = rx_data[lane0];
-      if (rx_valid[lane0] && header_ok(word)
-          && word == make_flit(DIR_TO_CHIP, word[9:2], marker_fill)[0]) begin
+      word  = rx_data[lane0];
+      if (rx_valid[lane0] && header_ok(
+              word
+          ) && word == make_flit(
+              DIR_TO_CHIP, word[9:2], marker_fill
+          ) [0]) begin
         rx_pin_cycle.push_back(cycle);
         rx_pin_word.push_back(word);
       end
@@ -409,8 +417,9 @@ module tb_lane;
     bit x4;
     bit upper;
     void'(width_rule(bad, skip, x4, upper));
-    check(int'(lane_cfg.skip_lane) == skip && lane_cfg.x4 == x4 && (!x4 || lane_cfg.x4_upper == upper),
-          $sformatf("width rule: skip %0d x4 %0d upper %0d", skip, x4, upper));
+    check(
+        int'(lane_cfg.skip_lane) == skip && lane_cfg.x4 == x4 && (!x4 || lane_cfg.x4_upper == upper),
+        $sformatf("width rule: skip %0d x4 %0d upper %0d", skip, x4, upper));
     check(u_partner.skip == skip && u_partner.x4 == x4, "partner chose the same width");
   endtask
 
@@ -466,8 +475,8 @@ module tb_lane;
       skew_in[l]  = test == "latency" ? 0 : $urandom_range(0, MAX_SKEW_UI);
       skew_out[l] = 0;
     end
-    $display("skew in UI: %0d %0d %0d %0d %0d %0d %0d %0d %0d", skew_in[0], skew_in[1],
-             skew_in[2], skew_in[3], skew_in[4], skew_in[5], skew_in[6], skew_in[7], skew_in[8]);
+    $display("skew in UI: %0d %0d %0d %0d %0d %0d %0d %0d %0d", skew_in[0], skew_in[1], skew_in[2],
+             skew_in[3], skew_in[4], skew_in[5], skew_in[6], skew_in[7], skew_in[8]);
 
     case (test)
       "dead": stuck = dead_mask(dead, -1, -1);
@@ -498,9 +507,10 @@ module tb_lane;
       check(status.bad_lanes == dead_mask(2, 4, 6), "bad lane map");
       wait_cycles(2);
       check_quiet(3000);
-      check(records.size() >= 2 && records[0].code == ER_LANE && records[0].addr == 40'(9'h54)
+      check(
+          records.size() >= 2 && records[0].code == ER_LANE && records[0].addr == 40'(9'h54)
             && records[1].code == ER_FAIL_STOP && records[1].addr == 40'(FS_LANES),
-            "lane and fail-stop records");
+          "lane and fail-stop records");
     end else begin
       wait_active(BRINGUP_LIMIT, took);
       $display("MEASURE bringup_cycles %0d cycles target %0d", took, BRINGUP_LIMIT);
@@ -514,6 +524,32 @@ module tb_lane;
         "x8_skew", "dead", "x4_upper", "x4_lower", "gaps": begin
           traffic(4000, 1);
           check(retrain_count == 0, "no retrain");
+          if (stuck != '0) begin
+            check(
+                records.size() == 1 && records[0].code == ER_LANE && records[0].addr == 40'(stuck),
+                "one lane record with the bad map");
+          end else begin
+            check(records.size() == 0, "no record");
+          end
+        end
+        "fail_input": begin
+          traffic(1000, 1);
+          @(negedge clk);
+          ftx_fail = 1;
+          msg_fail = 1;
+          msg_fail_reason = 4'(FS_LIVE_TAG);
+          @(negedge clk);
+          ftx_fail = 0;
+          msg_fail = 0;
+          check(fail_stop && status.reason == FS_REPLAY_ECC,
+                "fail-stop one cycle after the request");
+          @(negedge clk);
+          check(tx_valid == '0, "transmit stops the cycle after fail-stop");
+          check_quiet(2000);
+          check(
+              records.size() == 1 && records[0].code == ER_FAIL_STOP
+                && records[0].addr == 40'(FS_REPLAY_ECC),
+              "one fail-stop record");
         end
         "latency": begin
           traffic(2000, 1);
@@ -529,8 +565,7 @@ module tb_lane;
         end
         "ber": begin
           traffic(60000, 0);
-          $display("bursts: %0d towards the chip, %0d towards the partner", bursts_in,
-                   bursts_out);
+          $display("bursts: %0d towards the chip, %0d towards the partner", bursts_in, bursts_out);
           $display("MEASURE ber_retrains %0d count target 0", retrain_count);
           check(bursts_in > 5 && bursts_out > 5, "errors were injected");
           check(retrain_count == 0 && u_partner.retrains == 0, "BER 1e-6 causes no retrain");
@@ -582,7 +617,8 @@ module tb_lane;
           while (!fail_stop && cycle - start < BRINGUP_LIMIT) @(posedge clk);
           $display("%t fail-stop after %0d cycles, reason %0d", $time, cycle - start,
                    status.reason);
-          check(fail_stop && status.reason == FS_SESSION, "fresh partner fail-stops with FS_SESSION");
+          check(fail_stop && status.reason == FS_SESSION,
+                "fresh partner fail-stops with FS_SESSION");
           wait_cycles(2);
           check_quiet(3000);
         end

@@ -193,7 +193,7 @@ module tb_lane_partner
         p = pos[l];
         if (p == 0) begin
           if (w != MARKER) begin
-            sync[l] = 0;
+            sync[l]  = 0;
             clean[l] = 0;
             continue;
           end
@@ -207,7 +207,7 @@ module tb_lane_partner
             ctl = f;
             if (f.state == CS_GO && st >= P_READY && st <= P_GOING) begin
               go_armed = 1;
-              go_lane = l;
+              go_lane  = l;
             end
           end
         end else if (w != prbs_tab[l][p-2]) begin
@@ -223,21 +223,29 @@ module tb_lane_partner
       if (start) begin
         rx_flits = 1;
         go_armed = 0;
-        rx_beat = 0;
-        rx_half = 0;
+        rx_beat  = 0;
+        rx_half  = 0;
       end
     end else begin
       for (int i = 0; i < 8; i++) lw[i] = i_rx_data[physical_of(i, skip)];
       base = upper ? 4 : 0;
-      if (i_rx_valid[physical_of(x4 ? base : 0, skip)]) begin
+      if (i_rx_valid[physical_of(x4?base : 0, skip)]) begin
         if (!x4) begin
           take_beat(lw);
         end else if (!rx_half) begin
           for (int j = 0; j < 4; j++) rx_low[j] = lw[base+j];
           rx_half = 1;
         end else begin
-          take_beat({lw[base+3], lw[base+2], lw[base+1], lw[base], rx_low[3], rx_low[2],
-                     rx_low[1], rx_low[0]});
+          take_beat({
+                    lw[base+3],
+                    lw[base+2],
+                    lw[base+1],
+                    lw[base],
+                    rx_low[3],
+                    rx_low[2],
+                    rx_low[1],
+                    rx_low[0]
+                    });
           rx_half = 0;
         end
       end
@@ -257,7 +265,7 @@ module tb_lane_partner
     if (tx_flits && stop_req && tx_beat == 0 && !tx_half) begin
       tx_flits = 0;
       stop_req = 0;
-      tx_pos = 0;
+      tx_pos   = 0;
     end
     if (tx_flits) begin
       f = make_flit(DIR_TO_CHIP, tx_seq, marker_fill);
@@ -265,13 +273,13 @@ module tb_lane_partner
       for (int p = 0; p < LANES; p++) begin
         lp = p < skip ? p : p - 1;
         o_tx_valid[p] <= 1'b0;
-        o_tx_data[p] <= '0;
+        o_tx_data[p]  <= '0;
         if (p == skip) continue;
         if (!x4) begin
           o_tx_data[p]  <= f[tx_beat*8+lp];
           o_tx_valid[p] <= 1'b1;
         end else if (lp >= base && lp < base + 4) begin
-          o_tx_data[p]  <= f[tx_beat*8+lp-base+(tx_half?4:0)];
+          o_tx_data[p]  <= f[tx_beat*8+lp-base+(tx_half?4 : 0)];
           o_tx_valid[p] <= 1'b1;
         end
       end
@@ -375,7 +383,7 @@ module tb_lane_partner
         P_CONFIG: begin
           if (ctl_seen && ctl.state >= CS_CONFIG) begin
             chip = ctl;
-            st = P_READY;
+            st   = P_READY;
           end
         end
         P_READY: begin
@@ -385,8 +393,8 @@ module tb_lane_partner
             if (resumed) begin
               tx_seq = chip.next_seq;
             end else begin
-              session = 0;
-              tx_seq = 0;
+              session  = 0;
+              tx_seq   = 0;
               next_seq = 0;
             end
           end

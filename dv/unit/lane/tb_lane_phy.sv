@@ -16,10 +16,10 @@ module tb_lane_phy
     output logic [LANES-1:0]           o_valid,
 
     // Impairments
-    input int               skew[LANES],
-    input logic [LANES-1:0] stuck,
-    input int unsigned      burst_threshold,
-    output int              bursts
+    input  int                      skew           [LANES],
+    input  logic        [LANES-1:0] stuck,
+    input  int unsigned             burst_threshold,
+    output int                      bursts
 );
 
   logic [LANES-1:0][4*WORD-1:0] history;
@@ -40,11 +40,11 @@ module tb_lane_phy
       for (int i = 0; i < LATENCY; i++) begin
         line_valid[i] = 1'b0;
         line_lanes[i] = '0;
-        line_data[i] = '0;
+        line_data[i]  = '0;
       end
-      bursts <= 0;
+      bursts  <= 0;
       o_valid <= '0;
-      o_data <= '0;
+      o_data  <= '0;
     end else begin
       taken = i_ready && |i_valid;
       for (int l = 0; l < LANES; l++) begin
@@ -56,7 +56,7 @@ module tb_lane_phy
         line_valid[i] = line_valid[i-1];
         line_lanes[i] = line_lanes[i-1];
       end
-      line_data[0]  = skewed;
+      line_data[0] = skewed;
       line_valid[0] = taken;
       line_lanes[0] = i_valid;
 

@@ -22,13 +22,13 @@ package tb_lane_pkg;
   typedef logic [FLIT_WORDS-1:0][WORD-1:0] flit_words_t;
 
   typedef struct {
-    bit          valid;
-    int          state;
-    logic [8:0]  rx_good;
-    bit          resume;
-    logic [7:0]  next_seq;
-    logic [7:0]  credit_a;
-    logic [7:0]  credit_b;
+    bit         valid;
+    int         state;
+    logic [8:0] rx_good;
+    bit         resume;
+    logic [7:0] next_seq;
+    logic [7:0] credit_a;
+    logic [7:0] credit_b;
   } ctl_fields_t;
 
   // CRC-16 0x1021 from all ones, bit 0 of the message first
@@ -38,7 +38,7 @@ package tb_lane_pkg;
     r = 16'hFFFF;
     for (int i = 0; i < 48; i++) begin
       top = r[15];
-      r = r << 1;
+      r   = r << 1;
       if (message[i] ^ top) r = r ^ 16'h1021;
     end
     return r;
@@ -59,11 +59,9 @@ package tb_lane_pkg;
     return word;
   endfunction
 
-  function automatic logic [63:0] ctl_build(input int lane, input int state,
-                                            input logic [8:0] rx_good, input bit resume,
-                                            input logic [7:0] next_seq,
-                                            input logic [7:0] credit_a,
-                                            input logic [7:0] credit_b);
+  function automatic logic [63:0] ctl_build(
+      input int lane, input int state, input logic [8:0] rx_good, input bit resume,
+      input logic [7:0] next_seq, input logic [7:0] credit_a, input logic [7:0] credit_b);
     logic [63:0] word;
     word = '0;
     word[3:0] = 4'(lane);
@@ -131,8 +129,8 @@ package tb_lane_pkg;
     int low;
     int high;
     count = 0;
-    low = -1;
-    high = -1;
+    low   = -1;
+    high  = -1;
     for (int l = 0; l < LANES; l++) begin
       if (bad[l]) begin
         count++;

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures as futures
 import glob
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -55,7 +56,8 @@ def run_one(sim, name, args, build, timeout):
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n" + output)
     passed = code == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
-    return name, passed, time.time() - start, log, output
+    built = not re.search(r"^\S+:\d+:(\d+:)? error:", output, re.MULTILINE)
+    return name, passed, built, time.time() - start, log, output
 
 
 def main():
@@ -65,12 +67,17 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--filter", default="")
+    parser.add_argument("--exact", action="store_true", help="the filter is a whole test name")
+    parser.add_argument("--no-known", action="store_true", help="a known issue fails like any test")
     options = parser.parse_args()
 
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     os.chdir(root)
-    known = load_known(os.path.join(root, "dv", "known_issues.list"))
-    tests = [t for t in load_tests(root) if options.filter in t[0]]
+    known = {} if options.no_known else load_known(os.path.join(root, "dv", "known_issues.list"))
+    if options.exact:
+        tests = [t for t in load_tests(root) if t[0] == options.filter]
+    else:
+        tests = [t for t in load_tests(root) if options.filter in t[0]]
     if not tests:
         print("no test matched")
         return 1
@@ -87,7 +94,9 @@ def main():
         jobs = [pool.submit(run_one, options.sim, n, a, options.build, options.timeout)
                 for n, a, _ in tests]
         for job in futures.as_completed(jobs):
-            name, ok, seconds, log, output = job.result()
+            name, ok, built, seconds, log, output = job.result()
+            if not built:
+                print(f"BUILD ERROR {name} {log}", flush=True)
             if ok:
                 state = "PASS" if name not in known else "PASS (listed as known issue)"
                 passed.append(name)

@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants. These are deliberate test bugs."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"\+ 1\b", "- 1"),
+    (r"- 1\b", "+ 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![&|])&(?![&])", "|"),
+    (r"(?<![&|])\|(?![|])", "&"),
+    (r"\^", "&"),
+    (r"~", ""),
+    (r"!(?!=)", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|full|empty|busy|fail|stop|grant|pop|push|done|credit|ack|seq|lock)\b|_valid|_ready|_state|_pop|_push|_done|_fail|_grant")
+
+
+def units():
+    return {
+        "lane": "rtl/link/jpm_lane*.sv",
+        "ltsm": "rtl/link/jpm_ltsm*.sv",
+        "frx": "rtl/link/jpm_frx*.sv",
+        "ftx": "rtl/link/jpm_ftx*.sv",
+        "msg": "rtl/core/jpm_msg*.sv",
+        "dec": "rtl/core/jpm_dec*.sv",
+        "trk": "rtl/core/jpm_trk*.sv",
+        "mem": "rtl/core/jpm_mem*.sv",
+        "ecc": "rtl/core/jpm_ecc*.sv",
+        "scrub": "rtl/core/jpm_scrub*.sv",
+        "csr": "rtl/core/jpm_csr*.sv",
+    }
+
+
+def candidate_lines(path):
+    """Lines of logic outside assertions, comments and declarations."""
+    lines = []
+    in_assertions = False
+    for number, text in enumerate(open(path), 1):
+        stripped = text.strip()
+        if stripped.startswith("// Assertions"):
+            in_assertions = True
+        if in_assertions or not stripped or stripped.startswith("//"):
+            continue
+        if re.match(r"(input|output|logic|localparam|parameter|typedef|import|module|endmodule|`)", stripped):
+            continue
+        if "assert" in stripped or "$" in stripped:
+            continue
+        code = stripped.split("//")[0]
+        if mutate(code) is None:
+            continue
+        lines.append((number, text.rstrip("\n")))
+    return lines
+
+
+def mutate(text):
+    """Apply the first operator of the fixed list that matches."""
+    code, sep, comment = text.partition("//")
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return code[:match.start()] + replacement + code[match.end():] + sep + comment
+    return None
+
+
+def draw(args):
+    import glob
+    if os.path.exists(TABLE) and not args.add:
+        sys.exit("the table exists; later draws only add rows (use --add)")
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pool = {"control": [], "data": []}
+    for unit, pattern in units().items():
+        for path in sorted(glob.glob(os.path.join(ROOT, pattern))):
+            relative = os.path.relpath(path, ROOT)
+            for number, text in candidate_lines(path):
+                if (relative, str(number)) in taken:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text) else "data"
+                pool[kind].append(f"{unit}\t{relative}\t{number}")
+    picked = []
+    for kind in ("control", "data"):
+        need = args.count // 2 if kind == "control" else args.count - args.count // 2
+        source = "\n".join(pool[kind]) + "\n"
+        result = subprocess.run(["shuf", "-n", str(need), f"--random-source={args.seed_file}"],
+                                input=source, capture_output=True, text=True, check=True)
+        for entry in result.stdout.strip().splitlines():
+            unit, relative, number = entry.split("\t")
+            picked.append((unit, relative, int(number), kind))
+    next_id = len(rows) + 1
+    for unit, relative, number, kind in picked:
+        old = open(os.path.join(ROOT, relative)).read().splitlines()[number - 1]
+        new = mutate(old)
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": relative, "line": str(number),
+                     "kind": kind, "old": old.strip(), "new": new.strip(), "test": "", "note": ""})
+        next_id += 1
+        print(f"drew M{next_id - 1:02d} {relative}:{number} ({kind})")
+    write_table(rows)
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run(args):
+    rows = read_table()
+    joined = set(args.units.split(",")) if args.units else None
+    selected = [r for r in rows if (joined is None or r["unit"] in joined)
+                and r["test"] and not r["note"].startswith("waived")]
+    if not selected:
+        print("no mutant selected")
+        return 1
+    survivors, errors = [], []
+    for row in selected:
+        work = tempfile.mkdtemp(prefix=f"mutant_{row['id']}_", dir=args.build)
+        for folder in ("rtl", "dv", "scripts", "tools"):
+            shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
+        target = os.path.join(work, row["file"])
+        lines = open(target).read().splitlines(keepends=True)
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            errors.append(f"{row['id']}: line {row['file']}:{row['line']} no longer holds the drawn text")
+            continue
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        open(target, "w").writelines(lines)
+        print(f"mutant {row['id']}: {row['file']}:{row['line']} against {row['test']}", flush=True)
+        result = subprocess.run([sys.executable, os.path.join(work, "scripts", "run_tests.py"),
+                                 "--sim", args.sim, "--build", os.path.join(work, "build"),
+                                 "--filter", row["test"], "--exact", "--no-known"],
+                                cwd=work, capture_output=True, text=True)
+        log = result.stdout
+        if "no test matched" in log:
+            errors.append(f"{row['id']}: test {row['test']} not found")
+        elif "BUILD ERROR" in log:
+            errors.append(f"{row['id']}: does not build")
+        elif result.returncode == 0:
+            survivors.append(row["id"])
+            print(f"  survived")
+        else:
+            print(f"  killed")
+        if not args.keep:
+            shutil.rmtree(work, ignore_errors=True)
+    for line in errors:
+        print("error: " + line)
+    print(f"{len(selected) - len(survivors) - len(errors)} killed, {len(survivors)} survived, {len(errors)} errors")
+    return 1 if survivors or errors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--seed-file", default=os.path.join(ROOT, "dv", "mutants", "seed"))
+    p_draw.add_argument("--add", action="store_true")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--units", default="")
+    p_run.add_argument("--sim", default=os.environ.get("SIM", "poppy sim"))
+    p_run.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    p_run.add_argument("--keep", action="store_true")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    os.makedirs(args.build, exist_ok=True)
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

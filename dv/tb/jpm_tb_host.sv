@@ -1,0 +1,1061 @@
+// Host link partner
+
+module jpm_tb_host
+  import jpm_tb_pkg::*;
+#(
+    parameter int HOST = 0,
+    parameter bit CHIP_SIDE = 1'b0
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic [TB_LANES-1:0][TB_LANE_W-1:0] i_dut_tx_data,
+    input  logic [TB_LANES-1:0]                  i_dut_tx_valid,
+    output logic                                 o_dut_tx_phy_ready,
+    output logic [TB_LANES-1:0][TB_LANE_W-1:0] o_dut_rx_data,
+    output logic [TB_LANES-1:0]                  o_dut_rx_valid,
+    output logic                                 o_dut_rx_phy_ready
+);
+
+  // Receive and transmit modes
+  localparam int MODE_TRAIN = 0;
+  localparam int MODE_FLITS = 1;
+
+  // Malformed flit kinds
+  localparam int BAD_OPCODE = 0;
+  localparam int BAD_SLOT_RESERVED = 1;
+  localparam int BAD_AFTER_EMPTY = 2;
+  localparam int BAD_PART_LAST = 3;
+  localparam int BAD_FOUR_LINES = 4;
+  localparam int BAD_FLIT_TYPE = 5;
+  localparam int BAD_ACK_STATUS = 6;
+  localparam int BAD_HDR_RESERVED = 7;
+  localparam int BAD_EMPTY_BITS = 8;
+  localparam int BAD_KINDS = 9;
+  localparam bit [7:0] BAD_TAG = 8'hF8;
+
+  localparam int DESKEW_SLACK = 2;
+  localparam int HISTORY_W = 512;
+  localparam int SEARCH_LO = HISTORY_W - 2 * TB_LANE_W + 1;
+  localparam int SEARCH_HI = HISTORY_W - TB_LANE_W;
+
+  // Cable in each direction
+  logic [TB_LANES-1:0][TB_LANE_W-1:0] tx_lane_data;
+  logic [TB_LANES-1:0]                tx_lane_valid;
+  logic [TB_LANES-1:0][TB_LANE_W-1:0] rx_lane_data;
+  logic [TB_LANES-1:0]                rx_lane_valid;
+
+  jpm_tb_phy u_phy_to_dut (
+      .i_clk  (i_clk),
+      .i_data (tx_lane_data),
+      .i_valid(tx_lane_valid),
+      .o_data (o_dut_rx_data),
+      .o_valid(o_dut_rx_valid)
+  );
+
+  jpm_tb_phy u_phy_from_dut (
+      .i_clk  (i_clk),
+      .i_data (i_dut_tx_data),
+      .i_valid(i_dut_tx_valid),
+      .o_data (rx_lane_data),
+      .o_valid(rx_lane_valid)
+  );
+
+  assign o_dut_tx_phy_ready = 1'b1;
+  assign o_dut_rx_phy_ready = 1'b1;
+
+  // Status seen by the tests
+  bit link_up;
+  int width;
+  int skip_lane;
+  int half;
+  bit [8:0] bad_lanes;
+  bit session;
+  int retrains;
+  int train_failures;
+  int crc_errors;
+  int crc1_errors;
+  int crc2_errors;
+  int idle_crc_errors;
+  int naks_sent;
+  int naks_received;
+  int replay_timeouts;
+  longint flits_sent;
+  longint flits_replayed;
+  longint idle_sent;
+  longint flits_received;
+  longint rx_data_lines;
+  longint flits_delivered;
+  longint cycle;
+  int errors;
+
+  // Requests and responses
+  tb_req_t req_q[$];
+  tb_rsp_t rsp_q[$];
+  tb_req_t lost_q[$];
+  tb_req_t live_req[256];
+  longint live_pin[256];
+  int send_count[256];
+  bit live[256];
+  int live_count;
+
+  // Fail-stop observation at the pins
+  longint dut_tx_stop_cycle;
+  longint bad_flit_pin;
+  longint bad_flit_pins[$];
+  bit dut_tx_active;
+
+  // Knobs
+  int host_limit_a;
+  int host_limit_b;
+  bit hold;
+  int malformed_pending;
+  bit overrun_active;
+  int overrun_extra;
+  int overrun_sent;
+  int replay_timeout;
+  int bucket_leak;
+  int bucket_thresh;
+  int train_timeout;
+
+  // Training state
+  int rx_mode;
+  int tx_mode;
+  bit [2:0] train_state;
+  int tx_block_word;
+  int tx_blocks;
+  bit train_counting;
+  bit go_pending;
+  bit go_seen;
+  bit [8:0] rx_good;
+  bit [8:0] rx_good_frozen;
+  tb_ctrl_t peer_ctrl;
+  bit peer_ctrl_valid;
+  longint attempt_start;
+  longint activity_cycle;
+
+  // Receive lanes
+  bit [HISTORY_W-1:0] lane_history[TB_LANES];
+  bit lane_locked[TB_LANES];
+  int lane_pos[TB_LANES];
+  int lane_count[TB_LANES];
+  int lane_clean[TB_LANES];
+  bit lane_block_ok[TB_LANES];
+  int lane_misses[TB_LANES];
+  bit reference_valid;
+  int reference_count;
+  int rx_pin_delay;
+
+  // Flit receive
+  tb_flit_t rx_flit;
+  int rx_word;
+  int crc1_run;
+  bit [7:0] expected_seq;
+  bit discard;
+  bit error_pending;
+  int bucket;
+  int bucket_timer;
+
+  // Flit transmit
+  tb_flit_t tx_flit;
+  int tx_word;
+  bit tx_stop_pending;
+  bit [7:0] tail_seq;
+  bit [7:0] ack_ptr;
+  bit [7:0] tx_ptr;
+  tb_flit_t replay_body[256];
+  int replay_bad[256];
+  bit [7:0] replay_tags[256][$];
+  int replay_timer;
+  longint tx_flit_pin;
+
+  // Credits: what this side sends, what the partner returned, and what this side returns
+  longint sent_a;
+  longint sent_b;
+  longint peer_ret_a;
+  longint peer_ret_b;
+  bit [7:0] peer_field_a;
+  bit [7:0] peer_field_b;
+  int peer_limit_a;
+  int peer_limit_b;
+  longint recv_a;
+  longint recv_b;
+  longint my_ret_a;
+  longint my_ret_b;
+
+  // Chip side of the loopback self-test
+  typedef struct {
+    tb_msg_t message;
+    longint  ready;
+  } pending_rsp_t;
+  pending_rsp_t chip_rsp_q[$];
+  bit [511:0] chip_memory[bit [39:0]];
+  longint chip_req_pin[256];
+  longint chip_rsp_pin[256];
+
+  // Report a rule broken by the partner
+  function automatic void fail(input string message);
+    errors++;
+`ifdef JPM_TB_STANDALONE
+    $error("host %0d cycle %0d: %s", HOST, cycle, message);
+`else
+    tb_top.fail($sformatf("host %0d cycle %0d: %s", HOST, cycle, message));
+`endif
+  endfunction
+
+  // Knobs on both directions
+  function automatic void set_skew(input int lane, input int ui);
+    u_phy_to_dut.set_skew(lane, ui);
+    u_phy_from_dut.set_skew(lane, ui);
+  endfunction
+
+  function automatic void set_ber(input real rate, input int max_burst);
+    for (int lane = 0; lane < TB_LANES; lane++) begin
+      u_phy_to_dut.set_ber(lane, rate, max_burst);
+      u_phy_from_dut.set_ber(lane, rate, max_burst);
+    end
+  endfunction
+
+  function automatic void set_lane_ber(input int lane, input real rate, input int max_burst);
+    u_phy_to_dut.set_ber(lane, rate, max_burst);
+    u_phy_from_dut.set_ber(lane, rate, max_burst);
+  endfunction
+
+  function automatic void set_stuck(input int lane, input int mode);
+    u_phy_to_dut.set_stuck(lane, mode);
+    u_phy_from_dut.set_stuck(lane, mode);
+  endfunction
+
+  function automatic void set_credit_limits(input int limit_a, input int limit_b);
+    host_limit_a = limit_a;
+    host_limit_b = limit_b;
+  endfunction
+
+  function automatic void hold_credits(input bit on);
+    hold = on;
+  endfunction
+
+  // Queue a request, tags are managed by the caller
+  function automatic void send(input tb_req_t request);
+    request.t_issue = cycle;
+    req_q.push_back(request);
+  endfunction
+
+  function automatic void inject_malformed(input int kind);
+    malformed_pending = kind % BAD_KINDS;
+  endfunction
+
+  // Send write requests past the write-request limit, or return more
+  // read-data credits than were received
+  function automatic void overrun_credits(input int kind = 0, input int extra = 4);
+    if (kind == 0) begin
+      overrun_active = 1'b1;
+      overrun_extra = extra;
+      overrun_sent = 0;
+    end else begin
+      my_ret_b += TB_HOST_CREDIT_MAX + 1;
+    end
+  endfunction
+
+  // Two reads with one tag in one flit, or one more if the tag is live
+  function automatic void reuse_live_tag(input bit [7:0] tag);
+    tb_req_t request;
+    request.op = TB_RD;
+    request.tag = tag;
+    request.addr = '0;
+    request.data = '0;
+    request.mask = '1;
+    request.t_issue = cycle;
+    if (!live[tag]) req_q.push_back(request);
+    req_q.push_back(request);
+  endfunction
+
+  function automatic void drop_session();
+    lose_outstanding();
+    session = 1'b0;
+    fresh_link_state();
+    start_training();
+  endfunction
+
+  function automatic void lose_outstanding();
+    for (int tag = 0; tag < 256; tag++) begin
+      if (live[tag]) lost_q.push_back(live_req[tag]);
+      live[tag] = 1'b0;
+    end
+    live_count = 0;
+  endfunction
+
+  function automatic void fresh_link_state();
+    tail_seq = '0;
+    ack_ptr = '0;
+    tx_ptr = '0;
+    expected_seq = '0;
+    discard = 1'b0;
+    error_pending = 1'b0;
+    sent_a = 0;
+    sent_b = 0;
+    peer_ret_a = 0;
+    peer_ret_b = 0;
+    peer_field_a = '0;
+    peer_field_b = '0;
+    recv_a = 0;
+    recv_b = 0;
+    my_ret_a = 0;
+    my_ret_b = 0;
+    replay_timer = 0;
+    chip_rsp_q.delete();
+  endfunction
+
+  function automatic void reset_agent();
+    link_up = 1'b0;
+    width = 8;
+    skip_lane = TB_SPARE_LANE;
+    half = 0;
+    bad_lanes = '0;
+    session = 1'b0;
+    retrains = 0;
+    train_failures = 0;
+    crc_errors = 0;
+    crc1_errors = 0;
+    crc2_errors = 0;
+    idle_crc_errors = 0;
+    naks_sent = 0;
+    naks_received = 0;
+    replay_timeouts = 0;
+    flits_sent = 0;
+    flits_replayed = 0;
+    idle_sent = 0;
+    flits_received = 0;
+    rx_data_lines = 0;
+    flits_delivered = 0;
+    req_q.delete();
+    lose_outstanding();
+    dut_tx_stop_cycle = -1;
+    bad_flit_pin = -1;
+    bad_flit_pins.delete();
+    dut_tx_active = 1'b0;
+    malformed_pending = -1;
+    overrun_active = 1'b0;
+    bucket = 0;
+    bucket_timer = 0;
+    crc1_run = 0;
+    peer_limit_a = 0;
+    peer_limit_b = 0;
+    fresh_link_state();
+    start_training();
+  endfunction
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    host_limit_a = TB_HOST_CREDIT_MAX;
+    host_limit_b = TB_HOST_CREDIT_MAX;
+    hold = 1'b0;
+    replay_timeout = TB_REPLAY_TIMEOUT;
+    bucket_leak = TB_BUCKET_LEAK;
+    bucket_thresh = TB_BUCKET_THRESH;
+    train_timeout = TB_TRAIN_TIMEOUT;
+    if (!tb_crc_selftest(4)) $fatal(1, "table CRC-64 differs from the serial form");
+    reset_agent();
+    tx_lane_data = '0;
+    tx_lane_valid = '0;
+  end
+
+  // Training start, afresh or as a retrain
+  function automatic void start_training();
+    link_up = 1'b0;
+    rx_mode = MODE_TRAIN;
+    tx_mode = MODE_TRAIN;
+    train_state = TB_TS_TRAIN;
+    tx_block_word = 0;
+    tx_blocks = 0;
+    train_counting = 1'b0;
+    go_pending = 1'b0;
+    go_seen = 1'b0;
+    rx_good = '0;
+    rx_good_frozen = '0;
+    peer_ctrl_valid = 1'b0;
+    attempt_start = cycle;
+    reference_valid = 1'b0;
+    rx_word = 0;
+    tx_word = 0;
+    tx_stop_pending = 1'b0;
+    crc1_run = 0;
+    for (int lane = 0; lane < TB_LANES; lane++) begin
+      lane_locked[lane] = 1'b0;
+      lane_clean[lane] = 0;
+      lane_misses[lane] = 0;
+    end
+  endfunction
+
+  // Receive turns to training at once, transmit at the next flit boundary
+  function automatic void retrain(input string reason);
+    int mode = tx_mode;
+    $display("[%0d] host %0d: retrain, %s", cycle, HOST, reason);
+    retrains++;
+    start_training();
+    if (mode == MODE_FLITS && tx_word != 0) begin
+      tx_mode = MODE_FLITS;
+      tx_stop_pending = 1'b1;
+    end
+  endfunction
+
+  // Credit class of a message
+  function automatic bit class_b(input bit [3:0] opcode);
+    return opcode == TB_OP_WR_FULL || opcode == TB_OP_WR_PART || opcode == TB_OP_RD_DATA;
+  endfunction
+
+  // Receive lanes in training: align, deskew and check blocks
+  function automatic void train_lane(input int lane);
+    bit [63:0] word;
+    if (!lane_locked[lane]) begin
+      for (int position = SEARCH_LO; position <= SEARCH_HI; position++) begin
+        if (lane_history[lane][position+:TB_LANE_W] == TB_MARKER) begin
+          int lead;
+          int extra;
+          if (!reference_valid) begin
+            reference_valid = 1'b1;
+            reference_count = 0;
+          end
+          lead = reference_count >= 8 ? 16 - reference_count : -reference_count;
+          extra = DESKEW_SLACK + lead;
+          if (extra < 0 || extra > 2 * DESKEW_SLACK) return;
+          lane_locked[lane] = 1'b1;
+          lane_pos[lane] = position - TB_LANE_W * extra;
+          lane_count[lane] = (TB_BLOCK_WORDS + 1 - extra) % TB_BLOCK_WORDS;
+          lane_block_ok[lane] = 1'b0;
+          lane_clean[lane] = 0;
+          lane_misses[lane] = 0;
+          train_counting = 1'b1;
+          return;
+        end
+      end
+      return;
+    end
+
+    word = lane_history[lane][lane_pos[lane]+:TB_LANE_W];
+    case (lane_count[lane])
+      0: begin
+        lane_block_ok[lane] = word == TB_MARKER;
+        if (word == TB_MARKER) lane_misses[lane] = 0;
+        else if (++lane_misses[lane] >= 2) begin
+          lane_locked[lane] = 1'b0;
+          lane_clean[lane] = 0;
+          return;
+        end
+      end
+      1: begin
+        if (tb_ctrl_valid(word, lane)) begin
+          tb_ctrl_t control = tb_ctrl_t'(word);
+          peer_ctrl = control;
+          peer_ctrl_valid = 1'b1;
+          if (control.state == TB_TS_GO) go_seen = 1'b1;
+        end else begin
+          lane_block_ok[lane] = 1'b0;
+        end
+      end
+      default: begin
+        if (word != tb_prbs_word(lane, lane_count[lane] - 2)) lane_block_ok[lane] = 1'b0;
+      end
+    endcase
+    if (lane_count[lane] == TB_BLOCK_WORDS - 1) begin
+      if (lane_block_ok[lane]) lane_clean[lane]++;
+      else lane_clean[lane] = 0;
+    end
+    lane_count[lane] = (lane_count[lane] + 1) % TB_BLOCK_WORDS;
+  endfunction
+
+  // Receive one cycle of lane words
+  function automatic void receive_cycle();
+    int logical_lanes = width == 8 ? 8 : 4;
+    int first_count = -1;
+    for (int lane = 0; lane < TB_LANES; lane++) begin
+      bit [63:0] word = rx_lane_valid[lane] === 1'b1 ? rx_lane_data[lane] : '0;
+      lane_history[lane] = {word, lane_history[lane][HISTORY_W-1:TB_LANE_W]};
+    end
+
+    if (rx_mode == MODE_TRAIN) begin
+      bit any_locked = 1'b0;
+      for (int lane = 0; lane < TB_LANES; lane++) begin
+        train_lane(lane);
+        rx_good[lane] = lane_locked[lane] && lane_clean[lane] >= TB_CLEAN_BLOCKS;
+        any_locked |= lane_locked[lane];
+      end
+
+      // Forget the block phase once every lane has lost its marker
+      if (!any_locked) reference_valid = 1'b0;
+      if (reference_valid) reference_count = (reference_count + 1) % TB_BLOCK_WORDS;
+
+      // Switch to flits after the block that carried GO
+      if (go_seen && train_state >= TB_TS_READY) begin
+        int lane = tb_phys_lane(half * 4, skip_lane);
+        if (lane_locked[lane] && lane_count[lane] == 0) begin
+          rx_mode = MODE_FLITS;
+          rx_word = 0;
+          rx_pin_delay = TB_PHY_LATENCY + HISTORY_W / TB_LANE_W
+              - (lane_pos[lane] - u_phy_from_dut.skew[lane]) / TB_LANE_W;
+          if ((lane_pos[lane] - u_phy_from_dut.skew[lane]) % TB_LANE_W != 0)
+            fail("training marker not on a word boundary at the transmit pins");
+          for (int logical = 0; logical < TB_LANES - 1; logical++) begin
+            int used = tb_phys_lane(logical, skip_lane);
+            if ((width == 8 || logical / 4 == half) && !lane_locked[used])
+              fail($sformatf("flits start on lane %0d, which is not aligned", used));
+          end
+        end
+      end
+      return;
+    end
+
+    // Gather a beat or half a beat from the lanes in use
+    for (int logical = 0; logical < logical_lanes; logical++) begin
+      int lane = tb_phys_lane(width == 8 ? logical : half * 4 + logical, skip_lane);
+      bit [63:0] word = lane_history[lane][lane_pos[lane]+:TB_LANE_W];
+      if (width == 8) rx_flit[512*rx_word+64*logical+:64] = word;
+      else rx_flit[256*rx_word+64*logical+:64] = word;
+    end
+    rx_word++;
+    if (rx_word == (width == 8 ? 4 : 8)) begin
+      rx_word = 0;
+      receive_flit(rx_flit, cycle - rx_pin_delay);
+    end
+  endfunction
+
+  // Handle an error outside and inside discard mode
+  function automatic void flit_error();
+    if (!discard) begin
+      discard = 1'b1;
+      error_pending = 1'b1;
+    end
+  endfunction
+
+  function automatic void bucket_add();
+    bucket++;
+    if (bucket > bucket_thresh) begin
+      bucket = 0;
+      retrain("error bucket over its threshold");
+    end
+  endfunction
+
+  function automatic void receive_flit(input tb_flit_t flit, input longint pin_cycle);
+    tb_flit_hdr_t header = tb_flit_hdr_t'(flit[63:0]);
+    string problem;
+    bit crc2_ok;
+    flits_received++;
+    if (!tb_crc1_good(flit)) begin
+      crc_errors++;
+      crc1_errors++;
+      crc1_run++;
+      flit_error();
+      if (crc1_run >= TB_CRC1_FAIL_RETRAIN) retrain("four flits in a row failed CRC1");
+      else bucket_add();
+      return;
+    end
+    crc1_run = 0;
+    problem = tb_check_header(header);
+    if (problem != "") begin
+      fail({"malformed flit header: ", problem});
+      return;
+    end
+
+    take_ack(header.ack_seq, header.ack_status);
+    take_credits(header.credit_a, header.credit_b);
+
+    crc2_ok = tb_crc2_good(flit);
+    if (header.kind == TB_FLIT_IDLE) begin
+      if (!crc2_ok) begin
+        crc_errors++;
+        idle_crc_errors++;
+        bucket_add();
+      end
+      return;
+    end
+    if (!crc2_ok) begin
+      crc_errors++;
+      crc2_errors++;
+      if (discard && header.seq == expected_seq) error_pending = 1'b1;
+      flit_error();
+      bucket_add();
+      return;
+    end
+
+    // Sequence rules
+    begin
+      int ahead = tb_seq_diff(header.seq, expected_seq);
+      if (ahead == 0) begin
+        discard = 1'b0;
+        expected_seq++;
+        deliver_flit(flit, pin_cycle);
+      end else if (ahead >= 256 - TB_REPLAY_WINDOW) begin
+        return;
+      end else if (ahead < TB_REPLAY_WINDOW) begin
+        flit_error();
+      end else begin
+        fail($sformatf("sequence number %0d with %0d expected", header.seq, expected_seq));
+      end
+    end
+  endfunction
+
+  // Acks from the partner
+  function automatic void take_ack(input bit [7:0] ack_seq, input bit [1:0] status);
+    int outstanding = tb_seq_diff(tail_seq, ack_ptr);
+    int offset = tb_seq_diff(ack_seq, ack_ptr - 8'd1);
+    if (offset > outstanding) begin
+      if (offset <= 128)
+        fail($sformatf("ack of %0d, only up to %0d sent", ack_seq, tail_seq - 8'd1));
+      return;
+    end
+    if (ack_seq + 8'd1 != ack_ptr) replay_timer = 0;
+    ack_ptr = ack_seq + 8'd1;
+    if (tb_seq_diff(tx_ptr, ack_ptr) > tb_seq_diff(tail_seq, ack_ptr)) tx_ptr = ack_ptr;
+    if (status == TB_ACK_ERROR) begin
+      naks_received++;
+      tx_ptr = ack_ptr;
+    end
+  endfunction
+
+  // Credits returned by the partner, cumulative modulo 256
+  function automatic void take_credits(input bit [7:0] field_a, input bit [7:0] field_b);
+    int delta_a = tb_seq_diff(field_a, peer_field_a);
+    int delta_b = tb_seq_diff(field_b, peer_field_b);
+    if (delta_a > sent_a - peer_ret_a)
+      fail($sformatf("%0d class A credits returned with %0d outstanding", delta_a, sent_a - peer_ret_a));
+    if (delta_b > sent_b - peer_ret_b)
+      fail($sformatf("%0d class B credits returned with %0d outstanding", delta_b, sent_b - peer_ret_b));
+    peer_field_a = field_a;
+    peer_field_b = field_b;
+    peer_ret_a += delta_a;
+    peer_ret_b += delta_b;
+  endfunction
+
+  // Release the messages of an in-order flit
+  function automatic void deliver_flit(input tb_flit_t flit, input longint pin_cycle);
+    tb_msg_t messages[$];
+    string problem = tb_unpack_body(flit, CHIP_SIDE, messages);
+    if (problem != "") begin
+      fail({"malformed flit: ", problem});
+      return;
+    end
+    flits_delivered++;
+    foreach (messages[i]) begin
+      if (class_b(messages[i].opcode)) begin
+        recv_b++;
+        if (recv_b - my_ret_b > (CHIP_SIDE ? TB_CHIP_CREDIT_B : host_limit_b))
+          fail($sformatf("%s beyond the class B limit", tb_msg_name(messages[i].opcode)));
+      end else begin
+        recv_a++;
+        if (recv_a - my_ret_a > (CHIP_SIDE ? TB_CHIP_CREDIT_A : host_limit_a))
+          fail($sformatf("%s beyond the class A limit", tb_msg_name(messages[i].opcode)));
+      end
+      if (CHIP_SIDE) begin
+        chip_req_pin[messages[i].tag] = pin_cycle;
+        chip_take_request(messages[i]);
+      end
+      else take_response(messages[i], pin_cycle);
+    end
+  endfunction
+
+  function automatic void take_response(input tb_msg_t message, input longint pin_cycle);
+    tb_rsp_t response;
+    bit read = message.opcode == TB_OP_RD_DATA;
+    if (!live[message.tag]) begin
+      fail($sformatf("%s for tag %0d, which is not live", tb_msg_name(message.opcode), message.tag));
+      return;
+    end
+    if (read != (live_req[message.tag].op == TB_RD)) begin
+      fail($sformatf("%s for tag %0d, a %s", tb_msg_name(message.opcode), message.tag,
+                     live_req[message.tag].op.name()));
+      return;
+    end
+    if (read && message.status == TB_ST_ERROR && message.data != '0)
+      fail($sformatf("RD_DATA with ERROR for tag %0d carries data", message.tag));
+    if (!read && message.status == TB_ST_POISON) fail($sformatf("CPL with POISON for tag %0d", message.tag));
+    if (read) rx_data_lines++;
+    response.op = read ? TB_RD_DATA : TB_CPL;
+    response.tag = message.tag;
+    response.status = message.status;
+    response.data = message.data;
+    response.t_req_pin = live_pin[message.tag];
+    response.t_rsp_pin = pin_cycle;
+    rsp_q.push_back(response);
+    live[message.tag] = 1'b0;
+    live_count--;
+  endfunction
+
+  // Chip side: store writes and answer after a short delay
+  function automatic void chip_take_request(input tb_msg_t message);
+    pending_rsp_t pending;
+    bit [511:0] line = chip_memory.exists(message.addr) ? chip_memory[message.addr] : '0;
+    pending.message = message;
+    pending.message.addr = '0;
+    pending.message.mask = '1;
+    pending.message.status = TB_ST_OK;
+    pending.ready = cycle + $urandom_range(60, 10);
+    if (message.opcode == TB_OP_RD_REQ) begin
+      pending.message.opcode = TB_OP_RD_DATA;
+      pending.message.data = line;
+    end else begin
+      for (int i = 0; i < 64; i++) if (message.mask[i]) line[8*i+:8] = message.data[8*i+:8];
+      chip_memory[message.addr] = line;
+      pending.message.opcode = TB_OP_CPL;
+      pending.message.data = '0;
+    end
+    chip_rsp_q.push_back(pending);
+    if (class_b(message.opcode)) my_ret_b++;
+    else my_ret_a++;
+  endfunction
+
+  // Messages for a new flit, in queue order, within credits
+  function automatic void take_messages(output tb_msg_t messages[$]);
+    int slots = 0;
+    int lines = 0;
+    messages = {};
+    if (CHIP_SIDE) begin
+      while (chip_rsp_q.size() > 0 && chip_rsp_q[0].ready <= cycle && slots < TB_HDR_SLOTS) begin
+        tb_msg_t message = chip_rsp_q[0].message;
+        bit data = message.opcode == TB_OP_RD_DATA;
+        if (data && lines == TB_DATA_SLOTS) break;
+        if (data ? sent_b - peer_ret_b >= peer_limit_b : sent_a - peer_ret_a >= peer_limit_a) break;
+        void'(chip_rsp_q.pop_front());
+        if (data) sent_b++;
+        else sent_a++;
+        lines += data;
+        slots++;
+        messages.push_back(message);
+        chip_rsp_pin[message.tag] = last_beat_pin();
+        send_count[message.tag] = 1;
+      end
+      return;
+    end
+
+    while (req_q.size() > 0) begin
+      tb_req_t request = req_q[0];
+      tb_msg_t message;
+      bit data = request.op != TB_RD;
+      int need = request.op == TB_WR_PART ? 2 : 1;
+      bit over = overrun_active && data && overrun_sent < overrun_extra;
+      if (slots + need > TB_HDR_SLOTS || (data && lines == TB_DATA_SLOTS)) break;
+      if (data ? sent_b - peer_ret_b >= peer_limit_b && !over : sent_a - peer_ret_a >= peer_limit_a) break;
+      if (data && sent_b - peer_ret_b >= peer_limit_b) overrun_sent++;
+      void'(req_q.pop_front());
+      message.opcode = request.op == TB_RD ? TB_OP_RD_REQ : request.op == TB_WR_FULL ? TB_OP_WR_FULL : TB_OP_WR_PART;
+      message.tag = request.tag;
+      message.status = TB_ST_OK;
+      message.addr = request.addr;
+      message.mask = request.mask;
+      message.data = request.data;
+      if (data) sent_b++;
+      else sent_a++;
+      lines += data;
+      slots += need;
+      messages.push_back(message);
+      if (!live[request.tag]) live_count++;
+      live[request.tag] = 1'b1;
+      live_req[request.tag] = request;
+      live_pin[request.tag] = tx_flit_pin;
+      send_count[request.tag] = 1;
+    end
+  endfunction
+
+  // Malformed flit body
+  function automatic tb_flit_t malformed_body(input int kind);
+    tb_msg_t messages[$];
+    tb_msg_t message = '{opcode: TB_OP_RD_REQ, tag: BAD_TAG, status: 0, addr: 0, mask: '1, data: '0};
+    tb_flit_t body;
+    case (kind)
+      BAD_PART_LAST: begin
+        for (int i = 0; i < 5; i++) begin
+          messages.push_back(message);
+          message.tag++;
+        end
+      end
+      BAD_FOUR_LINES: begin
+        message.opcode = TB_OP_WR_FULL;
+        for (int i = 0; i < 4; i++) begin
+          messages.push_back(message);
+          message.tag++;
+        end
+      end
+      default: messages.push_back(message);
+    endcase
+    body = tb_pack_body(messages);
+    case (kind)
+      BAD_OPCODE: body[64+:4] = 4'd5;
+      BAD_SLOT_RESERVED: body[64+14] = 1'b1;
+      BAD_AFTER_EMPTY: begin
+        body[128+:64] = body[64+:64];
+        body[64+:64] = '0;
+      end
+      BAD_PART_LAST: body[64+64*5+:64] = {40'd0, 10'd0, 2'd0, BAD_TAG + 8'd5, TB_OP_WR_PART};
+      BAD_EMPTY_BITS: body[128+:64] = 64'h100;
+      default: ;
+    endcase
+    return body;
+  endfunction
+
+  function automatic void count_overrun_flit(input bit over);
+    if (over) begin
+      bad_flit_pin = last_beat_pin();
+      bad_flit_pins.push_back(bad_flit_pin);
+    end
+  endfunction
+
+  // Build the next flit at a flit boundary
+  function automatic void build_flit();
+    tb_flit_hdr_t header = '0;
+    tb_flit_t body;
+    int bad = -1;
+    tx_flit_pin = cycle + TB_PHY_LATENCY + pin_skew_cycles();
+    header.ack_seq = expected_seq - 8'd1;
+    header.ack_status = error_pending ? TB_ACK_ERROR : discard ? TB_ACK_IGNORED : TB_ACK_GOOD;
+    if (error_pending) naks_sent++;
+    error_pending = 1'b0;
+
+    // Return credits unless held
+    if (!hold) begin
+      my_ret_a = recv_a > my_ret_a ? recv_a : my_ret_a;
+      my_ret_b = recv_b > my_ret_b ? recv_b : my_ret_b;
+    end
+    header.credit_a = 8'(my_ret_a);
+    header.credit_b = 8'(my_ret_b);
+
+    if (tx_ptr != tail_seq) begin
+      header.kind = TB_FLIT_DATA;
+      header.seq = tx_ptr;
+      body = replay_body[tx_ptr];
+      bad = replay_bad[tx_ptr];
+      foreach (replay_tags[tx_ptr][i]) begin
+        send_count[replay_tags[tx_ptr][i]]++;
+        if (CHIP_SIDE) chip_rsp_pin[replay_tags[tx_ptr][i]] = last_beat_pin();
+      end
+      tx_ptr++;
+      flits_replayed++;
+    end else begin
+      tb_msg_t messages[$];
+      int overrun_before = overrun_sent;
+      bit new_data = 1'b0;
+      if (tb_seq_diff(tail_seq, ack_ptr) < TB_REPLAY_WINDOW) begin
+        if (malformed_pending >= 0) begin
+          bad = malformed_pending;
+          malformed_pending = -1;
+          body = malformed_body(bad);
+          new_data = 1'b1;
+          bad_flit_pin = last_beat_pin();
+          $display("[%0d] host %0d: malformed flit of kind %0d, last beat at the pins in cycle %0d",
+                   cycle, HOST, bad, bad_flit_pin);
+        end else begin
+          take_messages(messages);
+          new_data = messages.size() > 0;
+          if (new_data) body = tb_pack_body(messages);
+        end
+      end
+      if (new_data) begin
+        header.kind = TB_FLIT_DATA;
+        header.seq = tail_seq;
+        replay_body[tail_seq] = body;
+        replay_bad[tail_seq] = bad;
+        replay_tags[tail_seq].delete();
+        foreach (messages[i]) replay_tags[tail_seq].push_back(messages[i].tag);
+        tail_seq++;
+        tx_ptr = tail_seq;
+        flits_sent++;
+        count_overrun_flit(overrun_sent != overrun_before);
+      end else begin
+        header.kind = TB_FLIT_IDLE;
+        header.seq = tail_seq;
+        for (int i = 2; i < TB_CRC2_LO / 32; i++) body[32*i+:32] = $urandom();
+        idle_sent++;
+      end
+    end
+
+    case (bad)
+      BAD_FLIT_TYPE: header.kind = 2'd3;
+      BAD_ACK_STATUS: header.ack_status = 2'd3;
+      BAD_HDR_RESERVED: header.reserved = 12'h1;
+      default: ;
+    endcase
+    tx_flit = tb_seal_flit(body, header);
+  endfunction
+
+  function automatic longint last_beat_pin();
+    return tx_flit_pin + (width == 8 ? TB_FLIT_BEATS - 1 : 2 * TB_FLIT_BEATS - 1);
+  endfunction
+
+  // Whole cycles of skew on the lanes toward the block
+  function automatic int pin_skew_cycles();
+    int most = 0;
+    for (int logical = 0; logical < 8; logical++) begin
+      int lane = tb_phys_lane(logical, skip_lane);
+      if ((width == 8 || logical / 4 == half) && u_phy_to_dut.skew[lane] > most) most = u_phy_to_dut.skew[lane];
+    end
+    return (most + TB_LANE_W - 1) / TB_LANE_W;
+  endfunction
+
+  // Training transmit state, checked at each block boundary
+  function automatic void advance_training();
+    if (train_state == TB_TS_TRAIN) begin
+      if (rx_good == 9'h1FF || (train_counting && tx_blocks >= TB_TRAIN_BLOCKS)) begin
+        rx_good_frozen = rx_good;
+        train_state = TB_TS_MAP;
+      end
+    end
+    if (!peer_ctrl_valid) return;
+    if (train_state == TB_TS_MAP && peer_ctrl.state >= TB_TS_MAP && peer_ctrl.state <= TB_TS_GO) begin
+      tb_steer_t steer;
+      bad_lanes = ~(rx_good_frozen & peer_ctrl.rx_good);
+      steer = tb_width_rule(bad_lanes);
+      if (!steer.ok) begin
+        $display("[%0d] host %0d: %0d bad lanes (%b), the link cannot come up", cycle, HOST,
+                 $countones(bad_lanes), bad_lanes);
+        train_failures++;
+        start_training();
+        attempt_start = cycle;
+        return;
+      end
+      width = steer.width;
+      skip_lane = steer.skip;
+      half = steer.half;
+      train_state = TB_TS_CONFIG;
+    end else if (train_state == TB_TS_CONFIG && peer_ctrl.state >= TB_TS_CONFIG && peer_ctrl.state <= TB_TS_GO) begin
+      take_config(peer_ctrl);
+      train_state = TB_TS_READY;
+    end else if (train_state == TB_TS_READY && peer_ctrl.state >= TB_TS_READY && peer_ctrl.state <= TB_TS_GO) begin
+      go_pending = 1'b1;
+    end
+  endfunction
+
+  // Partner's CONFIG values and the session outcome
+  function automatic void take_config(input tb_ctrl_t control);
+    peer_limit_a = control.credit_a;
+    peer_limit_b = control.credit_b;
+    if (!CHIP_SIDE && (control.credit_a != TB_CHIP_CREDIT_A || control.credit_b != TB_CHIP_CREDIT_B))
+      fail($sformatf("the block grants %0d and %0d credits", control.credit_a, control.credit_b));
+    if (session && control.resume) begin
+      int span = tb_seq_diff(tail_seq, ack_ptr);
+      if (tb_seq_diff(control.next_seq, ack_ptr) > span)
+        fail($sformatf("resume at %0d outside %0d to %0d", control.next_seq, ack_ptr, tail_seq));
+      ack_ptr = control.next_seq;
+      tx_ptr = control.next_seq;
+      discard = 1'b0;
+      error_pending = 1'b0;
+      replay_timer = 0;
+    end else if (session && !control.resume) begin
+      $display("[%0d] host %0d: partner started afresh, session dropped with %0d requests outstanding",
+               cycle, HOST, live_count);
+      lose_outstanding();
+      fresh_link_state();
+      session = 1'b0;
+    end else if (!session && !control.resume) begin
+      fresh_link_state();
+    end
+  endfunction
+
+  // Lane words of the next cycle
+  function automatic void transmit_cycle(output bit [TB_LANES-1:0][63:0] data, output bit [TB_LANES-1:0] valid);
+    data = '0;
+    valid = '0;
+    if (tx_mode == MODE_TRAIN) begin
+      advance_training();
+      if (tx_block_word == 0 && go_pending) train_state = TB_TS_GO;
+      for (int lane = 0; lane < TB_LANES; lane++) begin
+        bit [63:0] control = '0;
+        if (tx_block_word == 1)
+          control = tb_ctrl_word(lane, train_state, train_state == TB_TS_TRAIN ? rx_good : rx_good_frozen,
+                                 session, expected_seq, 8'(CHIP_SIDE ? TB_CHIP_CREDIT_A : host_limit_a),
+                                 8'(CHIP_SIDE ? TB_CHIP_CREDIT_B : host_limit_b));
+        data[lane] = tb_block_word(lane, tx_block_word, control);
+        valid[lane] = 1'b1;
+      end
+      tx_block_word++;
+      if (tx_block_word == TB_BLOCK_WORDS) begin
+        tx_block_word = 0;
+        if (train_counting) tx_blocks++;
+        if (train_state == TB_TS_GO) begin
+          tx_mode = MODE_FLITS;
+          tx_word = 0;
+        end
+      end
+      return;
+    end
+
+    if (tx_word == 0 && tx_stop_pending) begin
+      tx_stop_pending = 1'b0;
+      tx_mode = MODE_TRAIN;
+      transmit_cycle(data, valid);
+      return;
+    end
+    if (tx_word == 0) build_flit();
+    if (width == 8) begin
+      for (int logical = 0; logical < 8; logical++) begin
+        int lane = tb_phys_lane(logical, skip_lane);
+        data[lane] = tx_flit[512*tx_word+64*logical+:64];
+        valid[lane] = 1'b1;
+      end
+    end else begin
+      for (int logical = 0; logical < 4; logical++) begin
+        int lane = tb_phys_lane(half * 4 + logical, skip_lane);
+        data[lane] = tx_flit[256*tx_word+64*logical+:64];
+        valid[lane] = 1'b1;
+      end
+    end
+    tx_word = (tx_word + 1) % (width == 8 ? 4 : 8);
+  endfunction
+
+  // Timers of the link layer
+  function automatic void run_timers();
+    if (tx_mode == MODE_FLITS && tail_seq != ack_ptr) begin
+      replay_timer++;
+      if (replay_timer >= replay_timeout) begin
+        replay_timer = 0;
+        replay_timeouts++;
+        tx_ptr = ack_ptr;
+      end
+    end else begin
+      replay_timer = 0;
+    end
+    if (bucket > 0 && ++bucket_timer >= bucket_leak) begin
+      bucket_timer = 0;
+      bucket--;
+    end
+    if (!link_up && cycle - attempt_start >= train_timeout) begin
+      $display("[%0d] host %0d: training attempt timed out in state %0d", cycle, HOST, train_state);
+      train_failures++;
+      retrains++;
+      start_training();
+    end
+  endfunction
+
+  // Pins of the block's transmitter
+  function automatic void watch_pins();
+    bit active = |i_dut_tx_valid;
+    if (active) dut_tx_active = 1'b1;
+    else if (dut_tx_active) begin
+      dut_tx_active = 1'b0;
+      dut_tx_stop_cycle = cycle - 1;
+      $display("[%0d] host %0d: the block stopped transmitting", cycle, HOST);
+    end
+  endfunction
+
+  always @(posedge i_clk) begin
+    bit [TB_LANES-1:0][63:0] data;
+    bit [TB_LANES-1:0] valid;
+    cycle++;
+    if (!i_rst_n) begin
+      reset_agent();
+      tx_lane_data <= '0;
+      tx_lane_valid <= '0;
+    end else begin
+      watch_pins();
+      receive_cycle();
+      transmit_cycle(data, valid);
+      run_timers();
+      if (!link_up && rx_mode == MODE_FLITS && tx_mode == MODE_FLITS) begin
+        link_up = 1'b1;
+        session = 1'b1;
+        $display("[%0d] host %0d: link up at x%0d, lane %0d skipped, bad lanes %b", cycle, HOST, width,
+                 skip_lane, bad_lanes);
+      end
+      tx_lane_data <= data;
+      tx_lane_valid <= valid;
+    end
+  end
+
+endmodule

@@ -1,0 +1,191 @@
+// Host agent against a chip-side agent
+
+module jpm_tb_host_loop;
+  import jpm_tb_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [TB_LANES-1:0][TB_LANE_W-1:0] host_to_chip_data;
+  logic [TB_LANES-1:0]                host_to_chip_valid;
+  logic [TB_LANES-1:0][TB_LANE_W-1:0] chip_to_host_data;
+  logic [TB_LANES-1:0]                chip_to_host_valid;
+  logic host_ready_out;
+  logic host_ready_in;
+  logic chip_ready_out;
+  logic chip_ready_in;
+
+  bit [511:0] model[bit [39:0]];
+  tb_req_t sent[256];
+  bit busy[256];
+  int outstanding;
+  int checked;
+  int mismatches;
+  string test;
+
+  always #1 clk = ~clk;
+
+  jpm_tb_host #(
+      .HOST(0)
+  ) u_host (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_dut_tx_data     (chip_to_host_data),
+      .i_dut_tx_valid    (chip_to_host_valid),
+      .o_dut_tx_phy_ready(host_ready_out),
+      .o_dut_rx_data     (host_to_chip_data),
+      .o_dut_rx_valid    (host_to_chip_valid),
+      .o_dut_rx_phy_ready(host_ready_in)
+  );
+
+  jpm_tb_host #(
+      .HOST     (9),
+      .CHIP_SIDE(1'b1)
+  ) u_chip (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_dut_tx_data     (host_to_chip_data),
+      .i_dut_tx_valid    (host_to_chip_valid),
+      .o_dut_tx_phy_ready(chip_ready_out),
+      .o_dut_rx_data     (chip_to_host_data),
+      .o_dut_rx_valid    (chip_to_host_valid),
+      .o_dut_rx_phy_ready(chip_ready_in)
+  );
+
+  function automatic void fail(input string message);
+    mismatches++;
+    $error("%s", message);
+  endfunction
+
+  // Check responses against the model
+  always @(posedge clk) begin
+    while (u_host.rsp_q.size() > 0) begin
+      tb_rsp_t response = u_host.rsp_q.pop_front();
+      tb_req_t request = sent[response.tag];
+      if (!busy[response.tag]) fail($sformatf("response for idle tag %0d", response.tag));
+      else if (response.op == TB_RD_DATA) begin
+        bit [511:0] expected = model.exists(request.addr) ? model[request.addr] : '0;
+        if (response.data !== expected) fail($sformatf("tag %0d read of %h returned wrong data", response.tag, request.addr));
+      end
+      if (response.t_rsp_pin <= response.t_req_pin) fail("response before its request");
+      if (u_host.send_count[response.tag] == 1 && u_chip.send_count[response.tag] == 1 &&
+          (u_chip.chip_req_pin[response.tag] != response.t_req_pin + (u_host.width == 8 ? 3 : 7) ||
+          u_chip.chip_rsp_pin[response.tag] != response.t_rsp_pin))
+        fail($sformatf("tag %0d pin cycles %0d and %0d, the chip side saw %0d and %0d", response.tag,
+                       response.t_req_pin, response.t_rsp_pin, u_chip.chip_req_pin[response.tag],
+                       u_chip.chip_rsp_pin[response.tag]));
+      busy[response.tag] = 1'b0;
+      outstanding--;
+      checked++;
+    end
+  end
+
+  // Random request on a few lines, one at a time per line
+  task automatic issue(input int percent_read);
+    tb_req_t request;
+    int tag;
+    bit line_busy;
+    do tag = $urandom_range(255, 0); while (busy[tag]);
+    request.tag = 8'(tag);
+    do begin
+      request.addr = 40'($urandom_range(1023, 0));
+      line_busy = 1'b0;
+      for (int t = 0; t < 256; t++) if (busy[t] && sent[t].addr == request.addr) line_busy = 1'b1;
+    end while (line_busy);
+    request.op = $urandom_range(99, 0) < percent_read ? TB_RD : $urandom_range(1, 0) ? TB_WR_FULL : TB_WR_PART;
+    for (int w = 0; w < 16; w++) request.data[32*w+:32] = $urandom();
+    request.mask = {$urandom(), $urandom()};
+    if (request.op == TB_WR_FULL) request.mask = '1;
+    if (request.op != TB_RD) begin
+      bit [511:0] line = model.exists(request.addr) ? model[request.addr] : '0;
+      for (int i = 0; i < 64; i++) if (request.mask[i]) line[8*i+:8] = request.data[8*i+:8];
+      model[request.addr] = line;
+    end
+    request.t_issue = 0;
+    sent[tag] = request;
+    busy[tag] = 1'b1;
+    outstanding++;
+    u_host.send(request);
+  endtask
+
+  task automatic traffic(input int count, input int limit);
+    for (int n = 0; n < count; n++) begin
+      while (outstanding >= limit) @(posedge clk);
+      issue(50);
+      if ($urandom_range(3, 0) == 0) @(posedge clk);
+    end
+  endtask
+
+  task automatic drain(input int max_cycles);
+    int waited = 0;
+    while (outstanding > 0 && waited < max_cycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (outstanding > 0) fail($sformatf("%0d requests unanswered", outstanding));
+  endtask
+
+  task automatic wait_up(input int max_cycles);
+    int waited = 0;
+    while (!(u_host.link_up && u_chip.link_up) && waited < max_cycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!u_host.link_up) fail("link did not come up");
+    $display("[%0d] link up after %0d cycles", u_host.cycle, waited);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "loop_basic";
+    $display("loopback test %s", test);
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Skew on the receive side of each agent, so each sees word-aligned pins
+    for (int lane = 0; lane < TB_LANES; lane++) begin
+      u_host.u_phy_from_dut.set_skew(lane, $urandom_range(TB_MAX_SKEW, 0));
+      u_chip.u_phy_from_dut.set_skew(lane, $urandom_range(TB_MAX_SKEW, 0));
+    end
+    if (test == "loop_x4") begin
+      u_host.set_stuck(2, 1);
+      u_chip.set_stuck(6, 3);
+    end
+    wait_up(20000);
+
+    if (test == "loop_noise") begin
+      u_host.set_ber(2e-6, 16);
+    end
+    if (test == "loop_lane_fail") begin
+      fork
+        begin
+          repeat (300) @(posedge clk);
+          $display("[%0d] lane 3 sticks", u_host.cycle);
+          u_host.set_stuck(3, 2);
+        end
+      join_none
+    end
+    traffic(test == "loop_basic" ? 400 : test == "loop_noise" ? 20000 : 1500, 64);
+    drain(30000);
+    if (test == "loop_lane_fail" && (u_host.width != 8 || u_host.skip_lane != 3))
+      fail($sformatf("link at x%0d with lane %0d skipped", u_host.width, u_host.skip_lane));
+    if (test == "loop_x4" && u_host.width != 4) fail("link not at x4");
+
+    $display("checked %0d, sent %0d flits, replayed %0d, CRC errors %0d, retrains %0d, naks %0d, timeouts %0d",
+             checked, u_host.flits_sent, u_host.flits_replayed, u_host.crc_errors, u_host.retrains,
+             u_host.naks_received, u_host.replay_timeouts);
+    if (u_host.errors + u_chip.errors + mismatches == 0 && checked > 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED");
+      $error("%0d agent errors, %0d mismatches", u_host.errors + u_chip.errors, mismatches);
+    end
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (400000) @(posedge clk);
+    $display("TEST FAILED");
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

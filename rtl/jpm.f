@@ -14,6 +14,7 @@ rtl/link/jpm_frx.sv
 rtl/link/jpm_ftx.sv
 rtl/core/jpm_msg.sv
 rtl/port/jpm_port.sv
+rtl/core/jpm_dec_host.sv
 rtl/core/jpm_dec.sv
 rtl/core/jpm_trk.sv
 rtl/core/jpm_ecc.sv

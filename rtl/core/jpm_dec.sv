@@ -21,13 +21,13 @@ module jpm_dec
     input  logic     [NUM_HOSTS-1:0] i_drain_done,
 
     // Extent commands from jpm_csr
-    input  logic       i_cmd_valid,
-    input  ext_cmd_t   i_cmd,
-    output logic       o_cmd_done,
-    output logic [1:0] o_cmd_result,
-    input  ext_idx_t   i_state_sel,
-    output owner_t     o_state,
-    output logic       o_init_done,
+    input  logic           i_cmd_valid,
+    input  ext_cmd_t       i_cmd,
+    output logic           o_cmd_done,
+    output logic     [1:0] o_cmd_result,
+    input  ext_idx_t       i_state_sel,
+    output owner_t         o_state,
+    output logic           o_init_done,
 
     // Zero-fill with jpm_scrub
     output logic     o_zero_valid,
@@ -44,5 +44,335 @@ module jpm_dec
     output err_rec_t [NUM_HOSTS-1:0] o_err,
     output logic                     o_sram_sec
 );
+
+  localparam int GROUP_W = 6;
+  localparam int GROUPS = EXT_NUM >> GROUP_W;
+  localparam int ZERO_SLOTS = NUM_HOSTS + 1;
+  localparam int ZERO_CMD = NUM_HOSTS;
+
+  typedef enum logic [2:0] {
+    CS_IDLE       = 3'd0,
+    CS_ZERO_CHECK = 3'd1,
+    CS_ZERO_HAND  = 3'd2,
+    CS_DRAIN_WAIT = 3'd3,
+    CS_HOST       = 3'd4,
+    CS_DONE       = 3'd5
+  } cmd_state_e;
+
+  owner_t [EXT_NUM-1:0] owner_r;
+
+  // Owner table writes
+  logic cmd_owner_we;
+  owner_t cmd_owner_value;
+
+  // Command sequencer
+  cmd_state_e cmd_state_r;
+  cmd_state_e cmd_state_nxt;
+  logic [1:0] cmd_result_r;
+  logic [1:0] cmd_result_nxt;
+  owner_t cmd_owner_r;
+  logic [NUM_HOSTS-1:0] host_cmd_req;
+  logic [NUM_HOSTS-1:0] host_cmd_ack;
+  logic [NUM_HOSTS-1:0] host_cmd_ok;
+  logic cmd_ack;
+  logic cmd_ok;
+
+  // Drains and zero-fill hand-off
+  logic [NUM_HOSTS-1:0] drain_busy_r;
+  ext_idx_t [NUM_HOSTS-1:0] drain_ext_r;
+  logic [ZERO_SLOTS-1:0] zero_pend_r;
+  ext_idx_t [ZERO_SLOTS-1:0] zero_ext_r;
+  logic [ZERO_SLOTS-1:0] zero_set;
+  logic [ZERO_SLOTS-1:0] zero_taken;
+  logic [ZERO_SLOTS-1:0] offer_slot_r;
+  logic [ZERO_SLOTS-1:0] offer_pick;
+
+  // Register query
+  owner_t [GROUPS-1:0] query_cand_r;
+  logic [EXT_IDX_W-GROUP_W-1:0] query_group_r;
+  owner_t state_r;
+  owner_t own_r;
+
+  logic [NUM_HOSTS-1:0] host_init_done;
+  logic init_done;
+  logic [NUM_HOSTS-1:0] host_sram_sec;
+  logic sram_sec_r;
+
+  // Translation pipelines
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    jpm_dec_host #(
+        .EXTENT_LOG2(EXTENT_LOG2),
+        .DEVICE_LOG2(DEVICE_LOG2),
+        .HOST       (h)
+    ) u_host (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req_valid(i_req_valid[h]),
+        .i_req      (i_req[h]),
+        .o_req_ready(o_req_ready[h]),
+        .o_trk_valid(o_trk_valid[h]),
+        .o_trk_req  (o_trk_req[h]),
+        .i_trk_ready(i_trk_ready[h]),
+        .i_owner    (owner_r),
+        .i_cmd_req  (host_cmd_req[h]),
+        .i_cmd      (i_cmd),
+        .i_cmd_owner(cmd_owner_r),
+        .o_cmd_ack  (host_cmd_ack[h]),
+        .o_cmd_ok   (host_cmd_ok[h]),
+        .o_init_done(host_init_done[h]),
+        .o_err_valid(o_err_valid[h]),
+        .o_err      (o_err[h]),
+        .o_sram_sec (host_sram_sec[h])
+    );
+  end
+
+  // Every table finishes its invalidation in the same cycle
+  assign init_done = &host_init_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sram_sec_r <= 1'b0;
+    end else begin
+      sram_sec_r <= |host_sram_sec;
+    end
+  end
+
+  assign o_init_done = init_done;
+  assign o_sram_sec = sram_sec_r;
+
+  // Sequence one command at a time
+  assign cmd_ack = |(host_cmd_ack & host_cmd_req);
+  assign cmd_ok = |(host_cmd_ack & host_cmd_req & host_cmd_ok);
+
+  always_comb begin
+    cmd_state_nxt  = cmd_state_r;
+    cmd_result_nxt = cmd_result_r;
+    case (cmd_state_r)
+      CS_IDLE: begin
+        if (i_cmd_valid && init_done) begin
+          case (i_cmd.op)
+            XC_ZERO:  cmd_state_nxt = CS_ZERO_CHECK;
+            XC_MAP:   cmd_state_nxt = CS_HOST;
+            XC_UNMAP: cmd_state_nxt = CS_DRAIN_WAIT;
+            default: begin
+              cmd_state_nxt  = CS_DONE;
+              cmd_result_nxt = XR_REFUSED;
+            end
+          endcase
+        end
+      end
+      CS_ZERO_CHECK: begin
+        if (cmd_owner_r.state == XS_DIRTY) begin
+          cmd_state_nxt = CS_ZERO_HAND;
+        end else begin
+          cmd_state_nxt  = CS_DONE;
+          cmd_result_nxt = XR_REFUSED;
+        end
+      end
+      CS_ZERO_HAND: begin
+        if (!zero_pend_r[ZERO_CMD]) begin
+          cmd_state_nxt  = CS_DONE;
+          cmd_result_nxt = XR_OK;
+        end
+      end
+      CS_DRAIN_WAIT: begin
+        if (!drain_busy_r[i_cmd.host]) begin
+          cmd_state_nxt = CS_HOST;
+        end
+      end
+      CS_HOST: begin
+        if (cmd_ack) begin
+          cmd_state_nxt  = CS_DONE;
+          cmd_result_nxt = cmd_ok ? XR_OK : XR_REFUSED;
+        end
+      end
+      CS_DONE: cmd_state_nxt = CS_IDLE;
+      default: cmd_state_nxt = CS_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_state_r  <= CS_IDLE;
+      cmd_result_r <= XR_OK;
+    end else begin
+      cmd_state_r  <= cmd_state_nxt;
+      cmd_result_r <= cmd_result_nxt;
+    end
+  end
+
+  // Read the owner of the command's extent. The command holds i_cmd steady, and the
+  // states a command accepts are left only by commands, so a value one cycle old is safe.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_owner_r <= '0;
+    end else begin
+      cmd_owner_r <= owner_r[i_cmd.dev];
+    end
+  end
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cmd_req
+    assign host_cmd_req[h] = cmd_state_r == CS_HOST && i_cmd.host == HOST_W'(h);
+  end
+
+  assign o_cmd_done   = cmd_state_r == CS_DONE;
+  assign o_cmd_result = cmd_result_r;
+
+  // New owner value of the command's extent
+  always_comb begin
+    cmd_owner_we    = 1'b0;
+    cmd_owner_value = '0;
+    if (cmd_state_r == CS_ZERO_CHECK && cmd_owner_r.state == XS_DIRTY) begin
+      cmd_owner_we          = 1'b1;
+      cmd_owner_value.state = XS_ZEROING;
+    end else if (cmd_state_r == CS_HOST && cmd_ack && cmd_ok) begin
+      cmd_owner_we          = 1'b1;
+      cmd_owner_value.host  = i_cmd.host;
+      cmd_owner_value.index = i_cmd.index;
+      if (i_cmd.op == XC_MAP) begin
+        cmd_owner_value.state = XS_OWNED;
+        cmd_owner_value.rw    = i_cmd.rw;
+      end else begin
+        cmd_owner_value.state = XS_DRAINING;
+        cmd_owner_value.rw    = cmd_owner_r.rw;
+      end
+    end
+  end
+
+  // Write the owner table. The writes never meet on one extent, because each source
+  // moves an extent out of a state that only it can leave.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int entry = 0; entry < EXT_NUM; entry++) begin
+        owner_r[entry] <= '0;
+      end
+    end else begin
+      if (i_zero_done_valid) begin
+        owner_r[i_zero_done_ext] <= '{state: XS_CLEAN, default: '0};
+      end
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (i_drain_done[host]) begin
+          owner_r[drain_ext_r[host]] <= '{state: XS_ZEROING, default: '0};
+        end
+      end
+      if (cmd_owner_we) begin
+        owner_r[i_cmd.dev] <= cmd_owner_value;
+      end
+    end
+  end
+
+  // Track the one drain each host may have outstanding
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_busy_r <= '0;
+      drain_ext_r  <= '0;
+    end else begin
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (host_cmd_req[host] && cmd_ack && cmd_ok && i_cmd.op == XC_UNMAP) begin
+          drain_busy_r[host] <= 1'b1;
+          drain_ext_r[host]  <= i_cmd.dev;
+        end else if (zero_taken[host]) begin
+          drain_busy_r[host] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Queue extents for zero-fill: one slot per host for drains and one for ZERO
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_zero_set
+    assign zero_set[h] = i_drain_done[h];
+  end
+  assign zero_set[ZERO_CMD] = cmd_state_r == CS_ZERO_CHECK && cmd_owner_r.state == XS_DIRTY;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zero_pend_r <= '0;
+      zero_ext_r  <= '0;
+    end else begin
+      for (int slot = 0; slot < ZERO_SLOTS; slot++) begin
+        if (zero_set[slot]) begin
+          zero_pend_r[slot] <= 1'b1;
+          zero_ext_r[slot]  <= slot == ZERO_CMD ? i_cmd.dev : drain_ext_r[slot];
+        end else if (zero_taken[slot]) begin
+          zero_pend_r[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Offer one slot at a time and hold it until taken
+  always_comb begin
+    offer_pick = '0;
+    for (int slot = ZERO_SLOTS - 1; slot >= 0; slot--) begin
+      if (zero_pend_r[slot]) begin
+        offer_pick = ZERO_SLOTS'(1) << slot;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_slot_r <= '0;
+    end else if (offer_slot_r == '0) begin
+      offer_slot_r <= offer_pick;
+    end else if (i_zero_ready) begin
+      offer_slot_r <= '0;
+    end
+  end
+
+  always_comb begin
+    o_zero_ext = '0;
+    for (int slot = 0; slot < ZERO_SLOTS; slot++) begin
+      o_zero_ext |= offer_slot_r[slot] ? zero_ext_r[slot] : '0;
+    end
+  end
+
+  assign zero_taken   = i_zero_ready ? offer_slot_r : '0;
+  assign o_zero_valid = |offer_slot_r;
+
+  // Owner lookups for the scrub engine and the register query
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_r         <= '0;
+      state_r       <= '0;
+      query_cand_r  <= '0;
+      query_group_r <= '0;
+    end else begin
+      own_r <= owner_r[i_own_ext];
+      for (int group = 0; group < GROUPS; group++) begin
+        query_cand_r[group] <= owner_r[{group[EXT_IDX_W-GROUP_W-1:0], i_state_sel[GROUP_W-1:0]}];
+      end
+      query_group_r <= i_state_sel[EXT_IDX_W-1:GROUP_W];
+      state_r       <= query_cand_r[query_group_r];
+    end
+  end
+
+  assign o_own   = own_r;
+  assign o_state = state_r;
+
+  // Assertions
+  a_cmd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_state_r != CS_IDLE && cmd_state_r != CS_DONE |-> i_cmd_valid && $stable(
+      i_cmd
+  ));
+  a_drain_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |i_drain_done |-> (i_drain_done & ~(drain_busy_r & ~zero_pend_r[NUM_HOSTS-1:0])) == '0);
+  a_zero_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_zero_done_valid |-> owner_r[i_zero_done_ext].state == XS_ZEROING);
+  a_zero_offer_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_zero_valid && !i_zero_ready |=> o_zero_valid && $stable(
+      o_zero_ext
+  ));
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_drain_assert
+    a_drain_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_drain_done[h] |-> owner_r[drain_ext_r[h]].state == XS_DRAINING);
+  end
+  a_one_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(host_cmd_ack));
 
 endmodule

@@ -1,0 +1,8 @@
+rtl/pkg/jpm_pkg.sv
+rtl/common/jpm_ram_1rw.sv
+rtl/common/jpm_secded_enc.sv
+rtl/common/jpm_secded_dec.sv
+rtl/common/jpm_fifo.sv
+rtl/core/jpm_dec_host.sv
+rtl/core/jpm_dec.sv
+dv/unit/dec/tb_dec.sv

@@ -1,0 +1,742 @@
+// Translation unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_dec;
+  import jpm_pkg::*;
+
+  localparam int EXTENT_LOG2 = 12;
+  localparam int DEVICE_LOG2 = 22;
+  localparam int LINE_OFF_W = EXTENT_LOG2 - 6;
+  localparam int DEV_EXTENTS = 1 << (DEVICE_LOG2 - EXTENT_LOG2);
+  localparam int WATCHDOG_CYCLES = 300_000;
+  localparam int ENTRY_W = 13;
+  localparam int WORD_W = 19;
+
+  typedef struct {
+    bit valid;
+    bit rw;
+    int dev;
+  } model_entry_t;
+
+  typedef struct {
+    int state;
+    int host;
+    int index;
+    bit rw;
+  } model_owner_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic [NUM_HOSTS-1:0] req_valid = '0;
+  ing_req_t [NUM_HOSTS-1:0] req = '0;
+  logic [NUM_HOSTS-1:0] req_ready;
+  logic [NUM_HOSTS-1:0] trk_valid;
+  trk_req_t [NUM_HOSTS-1:0] trk_req;
+  logic [NUM_HOSTS-1:0] trk_ready = '0;
+  logic [NUM_HOSTS-1:0] drain_done = '0;
+  logic cmd_valid = 1'b0;
+  ext_cmd_t cmd = '0;
+  logic cmd_done;
+  logic [1:0] cmd_result;
+  ext_idx_t state_sel = '0;
+  owner_t state;
+  logic init_done;
+  logic zero_valid;
+  ext_idx_t zero_ext;
+  logic zero_ready = 1'b0;
+  logic zero_done_valid = 1'b0;
+  ext_idx_t zero_done_ext = '0;
+  ext_idx_t own_ext = '0;
+  owner_t own;
+  logic [NUM_HOSTS-1:0] err_valid;
+  err_rec_t [NUM_HOSTS-1:0] err;
+  logic sram_sec;
+
+  // Reference model
+  model_entry_t table_model[NUM_HOSTS][EXT_NUM];
+  model_owner_t owner_model[EXT_NUM];
+  trk_req_t expect_q[NUM_HOSTS][$];
+  err_rec_t record_q[NUM_HOSTS][$];
+  trk_req_t seen_q[NUM_HOSTS][$];
+  int drain_q[NUM_HOSTS][$];
+  bit exact_check = 1'b1;
+  bit trk_backpressure = 1'b1;
+  int hold_drain = 0;
+  int errors = 0;
+  int sec_count = 0;
+  int cycle = 0;
+  string test_name;
+
+  jpm_dec #(
+      .EXTENT_LOG2(EXTENT_LOG2),
+      .DEVICE_LOG2(DEVICE_LOG2)
+  ) u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_req_valid      (req_valid),
+      .i_req            (req),
+      .o_req_ready      (req_ready),
+      .o_trk_valid      (trk_valid),
+      .o_trk_req        (trk_req),
+      .i_trk_ready      (trk_ready),
+      .i_drain_done     (drain_done),
+      .i_cmd_valid      (cmd_valid),
+      .i_cmd            (cmd),
+      .o_cmd_done       (cmd_done),
+      .o_cmd_result     (cmd_result),
+      .i_state_sel      (state_sel),
+      .o_state          (state),
+      .o_init_done      (init_done),
+      .o_zero_valid     (zero_valid),
+      .o_zero_ext       (zero_ext),
+      .i_zero_ready     (zero_ready),
+      .i_zero_done_valid(zero_done_valid),
+      .i_zero_done_ext  (zero_done_ext),
+      .i_own_ext        (own_ext),
+      .o_own            (own),
+      .o_err_valid      (err_valid),
+      .o_err            (err),
+      .o_sram_sec       (sram_sec)
+  );
+
+  always #1 clk = ~clk;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Count cycles and stop a hung test
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == WATCHDOG_CYCLES) begin
+      fail("watchdog expired");
+      finish_test();
+    end
+  end
+
+  // Expected translation of one request against the model
+  function automatic void expect_request(int host, ing_req_t request);
+    trk_req_t expected;
+    err_rec_t record;
+    model_entry_t entry;
+    longint index;
+    dec_err_e code;
+    index = longint'(request.addr) >> LINE_OFF_W;
+    code = DE_NONE;
+    if (index >= EXT_NUM) begin
+      code = DE_RANGE;
+    end else begin
+      entry = table_model[host][index];
+      if (!entry.valid) code = DE_UNMAPPED;
+      else if (entry.dev >= DEV_EXTENTS) code = DE_RANGE;
+      else if (request.op != REQ_RD && !entry.rw) code = DE_READONLY;
+      else if (owner_model[entry.dev].state != XS_OWNED || owner_model[entry.dev].host != host ||
+               owner_model[entry.dev].index != index)
+        code = DE_OWNER;
+    end
+    expected = '0;
+    expected.op = request.op;
+    expected.tag = request.tag;
+    expected.wdb_slot = request.wdb_slot;
+    expected.err = code;
+    if (code == DE_NONE) begin
+      expected.dline = (dline_t'(entry.dev) << LINE_OFF_W) |
+          dline_t'(request.addr[LINE_OFF_W-1:0]);
+    end
+    expect_q[host].push_back(expected);
+    if (code != DE_NONE) begin
+      record.code = 5'(code);
+      record.tag  = request.tag;
+      record.addr = request.addr;
+      record_q[host].push_back(record);
+    end
+  endfunction
+
+  // Compare what leaves toward the trackers
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (trk_valid[host] && trk_ready[host]) begin
+          if (trk_req[host].drain) begin
+            drain_q[host].push_back(int'(trk_req[host].dline[EXT_IDX_W-1:0]));
+          end
+          if (exact_check) begin
+            if (expect_q[host].size() == 0) begin
+              fail($sformatf("host %0d: unexpected output %p", host, trk_req[host]));
+            end else begin
+              trk_req_t expected;
+              expected = expect_q[host].pop_front();
+              if (trk_req[host] !== expected) begin
+                fail($sformatf("host %0d: got %p expected %p", host, trk_req[host], expected));
+              end
+            end
+          end else begin
+            seen_q[host].push_back(trk_req[host]);
+          end
+        end
+        if (err_valid[host] && exact_check) begin
+          if (record_q[host].size() == 0) begin
+            fail($sformatf("host %0d: unexpected record %p", host, err[host]));
+          end else begin
+            err_rec_t record;
+            record = record_q[host].pop_front();
+            if (err[host] !== record) begin
+              fail($sformatf("host %0d: record %p expected %p", host, err[host], record));
+            end
+          end
+        end
+      end
+      if (sram_sec) sec_count++;
+    end
+  end
+
+  // Tracker side: random ready, drain completions in marker order
+  always @(negedge clk) begin
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      trk_ready[host] <= !trk_backpressure || ($urandom_range(0, 9) < 7);
+    end
+  end
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_drain
+    initial begin
+      forever begin
+        @(negedge clk);
+        if (drain_q[h].size() != 0 && hold_drain == 0) begin
+          int extent;
+          repeat ($urandom_range(5, 30)) @(negedge clk);
+          while (hold_drain != 0) @(negedge clk);
+          extent = drain_q[h].pop_front();
+          drain_done[h] <= 1'b1;
+          @(negedge clk);
+          drain_done[h] <= 1'b0;
+        end
+      end
+    end
+
+    // The drain ends at the pulse, so the owner becomes ZEROING there
+    always @(posedge clk) begin
+      if (rst_n && drain_done[h]) begin
+        for (int extent = 0; extent < EXT_NUM; extent++) begin
+          if (owner_model[extent].state == XS_DRAINING && owner_model[extent].host == h) begin
+            owner_model[extent] = '{XS_ZEROING, 0, 0, 0};
+          end
+        end
+      end
+    end
+  end
+
+  // Scrub side: take one extent at a time and finish its zero-fill later
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && zero_valid) begin
+        int extent;
+        repeat ($urandom_range(0, 3)) @(negedge clk);
+        zero_ready <= 1'b1;
+        @(posedge clk);
+        extent = int'(zero_ext);
+        if (owner_model[extent].state != XS_ZEROING) begin
+          fail($sformatf("extent %0d handed to zero-fill in state %0d", extent,
+                         owner_model[extent].state));
+        end
+        @(negedge clk);
+        zero_ready <= 1'b0;
+        repeat ($urandom_range(5, 40)) @(negedge clk);
+        zero_done_valid <= 1'b1;
+        zero_done_ext <= ext_idx_t'(extent);
+        @(posedge clk);
+        owner_model[extent] = '{XS_CLEAN, 0, 0, 0};
+        @(negedge clk);
+        zero_done_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Drive one request and wait for it to be taken
+  task automatic send(int host, ing_req_t request);
+    @(negedge clk);
+    req_valid[host] <= 1'b1;
+    req[host] <= request;
+    forever begin
+      @(posedge clk);
+      if (req_ready[host]) break;
+    end
+    if (exact_check) expect_request(host, request);
+    @(negedge clk);
+    req_valid[host] <= 1'b0;
+  endtask
+
+  function automatic ing_req_t make_request(int host, longint line, int tag);
+    ing_req_t request;
+    int kind;
+    request = '0;
+    kind = $urandom_range(0, 2);
+    request.op = kind == 0 ? REQ_RD : (kind == 1 ? REQ_WR_FULL : REQ_WR_PART);
+    request.tag = tag_t'(tag);
+    request.addr = haddr_t'(line);
+    request.wdb_slot = request.op == REQ_RD ? '0 : wdb_idx_t'($urandom_range(0, WDB_SLOTS - 1));
+    return request;
+  endfunction
+
+  // Random requests of one host over a set of table indices, back to back where ready
+  task automatic stream(int host, int count, int indices[$], bit gaps);
+    for (int number = 0; number < count; number++) begin
+      longint line;
+      int pick;
+      ing_req_t request;
+      pick = indices[$urandom_range(0, indices.size() - 1)];
+      line = (longint'(pick) << LINE_OFF_W) | $urandom_range(0, (1 << LINE_OFF_W) - 1);
+      request = make_request(host, line, number);
+      @(negedge clk);
+      req_valid[host] <= 1'b1;
+      req[host] <= request;
+      forever begin
+        @(posedge clk);
+        if (req_ready[host]) break;
+      end
+      if (exact_check) expect_request(host, request);
+      if (gaps && $urandom_range(0, 3) == 0) begin
+        @(negedge clk);
+        req_valid[host] <= 1'b0;
+        repeat ($urandom_range(0, 3)) @(negedge clk);
+      end
+    end
+    @(negedge clk);
+    req_valid[host] <= 1'b0;
+  endtask
+
+  task automatic wait_quiet();
+    int idle;
+    idle = 0;
+    while (idle < 60) begin
+      @(negedge clk);
+      idle++;
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (expect_q[host].size() != 0 || drain_q[host].size() != 0 || trk_valid[host]) idle = 0;
+      end
+      if (zero_valid || zero_ready || zero_done_valid) idle = 0;
+    end
+  endtask
+
+  // Model outcome of a command
+  function automatic int predict(ext_cmd_op_e op, int host, int index, int dev);
+    model_owner_t owner;
+    owner = owner_model[dev];
+    case (op)
+      XC_ZERO: return owner.state == XS_DIRTY ? XR_OK : XR_REFUSED;
+      XC_MAP: return owner.state == XS_CLEAN && !table_model[host][index].valid ? XR_OK : XR_REFUSED;
+      XC_UNMAP:
+      return owner.state == XS_OWNED && owner.host == host && owner.index == index ? XR_OK : XR_REFUSED;
+      default: return XR_REFUSED;
+    endcase
+  endfunction
+
+  function automatic void apply_model(ext_cmd_op_e op, int host, int index, int dev, bit rw);
+    case (op)
+      XC_ZERO: owner_model[dev] = '{XS_ZEROING, 0, 0, 0};
+      XC_MAP: begin
+        owner_model[dev] = '{XS_OWNED, host, index, rw};
+        table_model[host][index] = '{1'b1, rw, dev};
+      end
+      XC_UNMAP: begin
+        owner_model[dev].state = XS_DRAINING;
+        if (table_model[host][index].dev == dev) table_model[host][index].valid = 1'b0;
+        if (exact_check) begin
+          trk_req_t marker;
+          marker = '0;
+          marker.drain = 1'b1;
+          marker.dline = dline_t'(dev);
+          expect_q[host].push_back(marker);
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Issue a command through the handshake and check its result
+  task automatic command(ext_cmd_op_e op, int host, int index, int dev, bit rw, output int result);
+    int expected;
+    int state_before;
+    expected = predict(op, host, index, dev);
+    state_before = owner_model[dev].state;
+    // ZERO hands the extent over before it reports done
+    if (op == XC_ZERO && expected == XR_OK) apply_model(op, host, index, dev, rw);
+    @(negedge clk);
+    cmd_valid <= 1'b1;
+    cmd.op <= op;
+    cmd.host <= HOST_W'(host);
+    cmd.index <= ext_idx_t'(index);
+    cmd.dev <= ext_idx_t'(dev);
+    cmd.rw <= rw;
+    forever begin
+      @(posedge clk);
+      if (cmd_done) break;
+    end
+    result = int'(cmd_result);
+    // A zero-fill that ends during the command may or may not be seen by it
+    if (result != expected && !(state_before == XS_ZEROING && op == XC_MAP)) begin
+      fail($sformatf("command %s host %0d index %0d dev %0d: result %0d expected %0d", op.name(),
+                     host, index, dev, result, expected));
+    end
+    if (result == XR_OK && op != XC_ZERO) apply_model(op, host, index, dev, rw);
+    @(negedge clk);
+    cmd_valid <= 1'b0;
+  endtask
+
+  task automatic zero_and_wait(int dev);
+    int result;
+    command(XC_ZERO, 0, 0, dev, 1'b0, result);
+    while (owner_model[dev].state != XS_CLEAN) @(negedge clk);
+  endtask
+
+  task automatic map(int host, int index, int dev, bit rw);
+    int result;
+    if (owner_model[dev].state == XS_DIRTY) zero_and_wait(dev);
+    command(XC_MAP, host, index, dev, rw, result);
+    if (result != XR_OK) fail($sformatf("map of dev %0d refused", dev));
+  endtask
+
+  // Compare the register query and the scrub lookup with the model
+  task automatic check_owner(int dev);
+    owner_t expected;
+    expected = '{state: owner_model[dev].state[2:0], host: owner_model[dev].host[HOST_W-1:0],
+                 index: ext_idx_t'(owner_model[dev].index), rw: owner_model[dev].rw};
+    @(negedge clk);
+    state_sel <= ext_idx_t'(dev);
+    own_ext <= ext_idx_t'(dev);
+    repeat (3) @(negedge clk);
+    if (state !== expected) fail($sformatf("query of %0d: %p expected %p", dev, state, expected));
+    if (own !== expected) fail($sformatf("lookup of %0d: %p expected %p", dev, own, expected));
+  endtask
+
+  // Table words for bit flips
+  function automatic logic [WORD_W-1:0] read_word(int host, int index);
+    case (host)
+      0: return u_dut.g_host[0].u_host.u_table.mem_r[index];
+      1: return u_dut.g_host[1].u_host.u_table.mem_r[index];
+      2: return u_dut.g_host[2].u_host.u_table.mem_r[index];
+      default: return u_dut.g_host[3].u_host.u_table.mem_r[index];
+    endcase
+  endfunction
+
+  task automatic write_word(int host, int index, logic [WORD_W-1:0] word);
+    case (host)
+      0: u_dut.g_host[0].u_host.u_table.mem_r[index] = word;
+      1: u_dut.g_host[1].u_host.u_table.mem_r[index] = word;
+      2: u_dut.g_host[2].u_host.u_table.mem_r[index] = word;
+      default: u_dut.g_host[3].u_host.u_table.mem_r[index] = word;
+    endcase
+  endtask
+
+  function automatic int sweep_index(int host);
+    case (host)
+      0: return int'(u_dut.g_host[0].u_host.sweep_index_r);
+      1: return int'(u_dut.g_host[1].u_host.sweep_index_r);
+      2: return int'(u_dut.g_host[2].u_host.sweep_index_r);
+      default: return int'(u_dut.g_host[3].u_host.sweep_index_r);
+    endcase
+  endfunction
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $display("TEST FAILED %s with %0d errors", test_name, errors);
+      $error("test failed");
+    end
+    $finish;
+  endtask
+
+  // Tests
+  task automatic test_init();
+    int start;
+    int indices[$];
+    start = cycle;
+    forever begin
+      @(posedge clk);
+      if (init_done) break;
+      if (req_ready != '0) fail("ready before the tables were written");
+    end
+    $display("MEASURE init_cycles %0d cycles target 2048", cycle - start);
+    if (cycle - start < 2048 || cycle - start > 2080) fail("initial invalidation took wrong time");
+    $display("lookups on every index of every host");
+    for (int index = 0; index < EXT_NUM; index += 7) indices.push_back(index);
+    indices.push_back(EXT_NUM - 1);
+    indices.push_back(EXT_NUM + 5);
+    fork
+      stream(0, 400, indices, 1'b1);
+      stream(1, 400, indices, 1'b0);
+      stream(2, 400, indices, 1'b1);
+      stream(3, 400, indices, 1'b0);
+    join
+    wait_quiet();
+  endtask
+
+  task automatic test_errors();
+    int indices[$];
+    $display("mapping extents of every error kind");
+    map(0, 1, 10, 1'b1);
+    map(0, 2, 11, 1'b0);
+    map(1, 5, DEV_EXTENTS + 6, 1'b1);
+    map(2, 7, 12, 1'b1);
+    map(3, 9, 13, 1'b0);
+    // Copy host 2's entry into other slots, so the owner no longer matches
+    write_word(3, 4, read_word(2, 7));
+    table_model[3][4] = table_model[2][7];
+    write_word(2, 8, read_word(2, 7));
+    table_model[2][8] = table_model[2][7];
+    indices = '{0, 1, 2, 3, 4, 5, 7, 8, 9, EXT_NUM + 1, 40000};
+    $display("random requests with backpressure");
+    fork
+      stream(0, 500, indices, 1'b1);
+      stream(1, 500, indices, 1'b0);
+      stream(2, 500, indices, 1'b1);
+      stream(3, 500, indices, 1'b0);
+    join
+    wait_quiet();
+  endtask
+
+  task automatic test_commands();
+    int result;
+    $display("refusals");
+    command(XC_MAP, 0, 0, 20, 1'b1, result);  // DIRTY
+    zero_and_wait(20);
+    command(XC_ZERO, 0, 0, 20, 1'b0, result);  // not DIRTY
+    map(0, 0, 20, 1'b1);
+    zero_and_wait(21);
+    command(XC_MAP, 0, 0, 21, 1'b1, result);  // entry valid
+    command(XC_MAP, 1, 0, 20, 1'b1, result);  // owned
+    command(XC_UNMAP, 1, 0, 20, 1'b0, result);  // wrong host
+    command(XC_UNMAP, 0, 1, 20, 1'b0, result);  // wrong index
+    command(XC_UNMAP, 0, 0, 21, 1'b0, result);  // CLEAN
+    command(XC_NONE, 0, 0, 21, 1'b0, result);
+    check_owner(20);
+    check_owner(21);
+    $display("random command sequence");
+    for (int number = 0; number < 300; number++) begin
+      ext_cmd_op_e op;
+      int kind;
+      kind = $urandom_range(0, 2);
+      op = kind == 0 ? XC_ZERO : (kind == 1 ? XC_MAP : XC_UNMAP);
+      command(op, $urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(16, 23),
+              1'($urandom_range(0, 1)), result);
+      if (number % 50 == 0) $display("  %0d commands", number);
+      repeat ($urandom_range(0, 20)) @(negedge clk);
+    end
+    wait_quiet();
+    for (int dev = 16; dev < 24; dev++) check_owner(dev);
+    $display("translations after the sequence");
+    begin
+      int indices[$];
+      indices = '{0, 1, 2, 3};
+      fork
+        stream(0, 200, indices, 1'b1);
+        stream(1, 200, indices, 1'b1);
+        stream(2, 200, indices, 1'b1);
+        stream(3, 200, indices, 1'b1);
+      join
+    end
+    wait_quiet();
+  endtask
+
+  // A command lands between two lookups of a host that sends every cycle
+  task automatic busy_switch(ext_cmd_op_e op, int index, int dev, dec_err_e old_err,
+                             dec_err_e new_err);
+    int indices[$];
+    int result;
+    int phase;
+    int accepted;
+    int markers;
+    indices = '{index};
+    exact_check = 1'b0;
+    accepted = 0;
+    fork
+      stream(0, 300, indices, 1'b0);
+      begin
+        repeat (120) @(negedge clk);
+        command(op, 0, index, dev, 1'b1, result);
+        if (result != XR_OK) fail("command in a busy stream refused");
+      end
+    join
+    wait_quiet();
+    exact_check = 1'b1;
+    phase = 0;
+    markers = 0;
+    while (seen_q[0].size() != 0) begin
+      trk_req_t seen;
+      seen = seen_q[0].pop_front();
+      if (seen.drain) begin
+        markers++;
+        if (phase != 0 || op != XC_UNMAP || seen.dline != dline_t'(dev)) fail("misplaced marker");
+        phase = 1;
+      end else begin
+        if (seen.tag != tag_t'(accepted)) fail($sformatf("tag %0d out of order", seen.tag));
+        accepted++;
+        if (phase == 0 && seen.err != old_err) begin
+          if (seen.err == new_err && op == XC_MAP) phase = 1;
+          else fail($sformatf("request %0d: err %0d before the command", accepted, seen.err));
+        end
+        if (phase == 1 && seen.err != new_err) fail($sformatf("request %0d after the command", accepted));
+        if (seen.err == DE_NONE && seen.dline >> LINE_OFF_W != dline_t'(dev)) fail("wrong dline");
+      end
+    end
+    if (accepted != 300) fail($sformatf("%0d requests left, 300 sent", accepted));
+    if (op == XC_UNMAP && markers != 1) fail("no drain marker");
+    if (phase != 1) fail("the command never took effect in the stream");
+    // Records are not checked in this phase
+    for (int host = 0; host < NUM_HOSTS; host++) record_q[host].delete();
+  endtask
+
+  task automatic test_busy();
+    $display("UNMAP during a back-to-back stream");
+    map(0, 3, 30, 1'b1);
+    busy_switch(XC_UNMAP, 3, 30, DE_NONE, DE_UNMAPPED);
+    while (owner_model[30].state != XS_CLEAN) @(negedge clk);
+    $display("MAP during a back-to-back stream");
+    zero_and_wait(31);
+    busy_switch(XC_MAP, 4, 31, DE_UNMAPPED, DE_NONE);
+    check_owner(30);
+    check_owner(31);
+  endtask
+
+  task automatic test_drain();
+    int result;
+    int first_done;
+    $display("two UNMAPs of one host, the second waits for the first drain");
+    map(0, 1, 40, 1'b1);
+    map(0, 2, 41, 1'b0);
+    map(1, 1, 42, 1'b1);
+    hold_drain = 1;
+    command(XC_UNMAP, 0, 1, 40, 1'b0, result);
+    check_owner(40);
+    fork
+      begin
+        command(XC_UNMAP, 0, 2, 41, 1'b0, result);
+        if (first_done == 0) fail("second UNMAP finished before the first drain");
+      end
+      begin
+        repeat (300) @(negedge clk);
+        if (owner_model[41].state != XS_OWNED) fail("second UNMAP applied early");
+        first_done = 1;
+        hold_drain = 0;
+      end
+    join
+    wait_quiet();
+    check_owner(40);
+    check_owner(41);
+    $display("UNMAP of another host meanwhile");
+    command(XC_UNMAP, 1, 1, 42, 1'b0, result);
+    wait_quiet();
+    check_owner(42);
+  endtask
+
+  task automatic test_ecc();
+    logic [WORD_W-1:0] word;
+    int indices[$];
+    int sec_before;
+    int index;
+    int flip_a;
+    int flip_b;
+    map(0, 5, 50, 1'b1);
+    map(1, 6, 51, 1'b1);
+    map(2, 7, 52, 1'b1);
+    indices = '{5};
+    $display("single-bit flip on a looked-up entry");
+    word = read_word(0, 5);
+    sec_before = sec_count;
+    flip_a = $urandom_range(0, WORD_W - 1);
+    write_word(0, 5, word ^ (WORD_W'(1) << flip_a));
+    stream(0, 4, indices, 1'b0);
+    wait_quiet();
+    if (sec_count == sec_before) fail("corrected error not counted");
+    if (read_word(0, 5) !== word) fail("corrected entry not written back");
+    $display("double-bit flip on a looked-up entry");
+    flip_b = (flip_a + 1 + $urandom_range(0, WORD_W - 2)) % WORD_W;
+    write_word(0, 5, word ^ (WORD_W'(1) << flip_a) ^ (WORD_W'(1) << flip_b));
+    begin
+      ing_req_t request;
+      request = make_request(0, (5 << LINE_OFF_W) | 3, 1);
+      // The model sees the entry as unreadable
+      expect_q[0].push_back('{drain: 1'b0, op: request.op, tag: request.tag, dline: '0,
+                              wdb_slot: request.wdb_slot, err: DE_TABLE_ECC});
+      record_q[0].push_back('{code: ER_TABLE_ECC, tag: request.tag, addr: request.addr});
+      exact_check = 1'b1;
+      @(negedge clk);
+      req_valid[0] <= 1'b1;
+      req[0] <= request;
+      forever begin
+        @(posedge clk);
+        if (req_ready[0]) break;
+      end
+      @(negedge clk);
+      req_valid[0] <= 1'b0;
+    end
+    wait_quiet();
+    table_model[0][5].valid = 1'b0;
+    if (read_word(0, 5) !== '0) fail("entry with a double-bit error not written invalid");
+    stream(0, 4, indices, 1'b0);
+    wait_quiet();
+    $display("single-bit flip found by the background sweep");
+    index = (sweep_index(1) + 3) % EXT_NUM;
+    word = read_word(1, index);
+    sec_before = sec_count;
+    write_word(1, index, word ^ (WORD_W'(1) << $urandom_range(0, WORD_W - 1)));
+    repeat (64 * 8) @(negedge clk);
+    if (read_word(1, index) !== word) fail("sweep did not repair the entry");
+    if (sec_count == sec_before) fail("sweep correction not counted");
+    $display("double-bit flip found by the background sweep");
+    index = (sweep_index(2) + 3) % EXT_NUM;
+    if (index == 7) index = 11;
+    word = read_word(2, index);
+    write_word(2, index, word ^ 19'h00011);
+    record_q[2].push_back('{code: ER_TABLE_ECC, tag: '0, addr: haddr_t'(index) << LINE_OFF_W});
+    repeat (64 * 8) @(negedge clk);
+    if (read_word(2, index) !== '0) fail("sweep did not invalidate the entry");
+    if (record_q[2].size() != 0) fail("no record for the sweep's double-bit error");
+    $display("sweep under a busy stream");
+    trk_backpressure = 1'b0;
+    index = (sweep_index(2) + 2) % EXT_NUM;
+    if (index == 7) index = 8;
+    word = read_word(2, index);
+    write_word(2, index, word ^ 19'h00100);
+    indices = '{7};
+    stream(2, 64 * 6, indices, 1'b0);
+    wait_quiet();
+    if (read_word(2, index) !== word) fail("sweep starved by a busy stream");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "init";
+    for (int extent = 0; extent < EXT_NUM; extent++) owner_model[extent] = '{XS_DIRTY, 0, 0, 0};
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int index = 0; index < EXT_NUM; index++) table_model[host][index] = '{1'b0, 1'b0, 0};
+    end
+    $display("tb_dec: test %s", test_name);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    if (test_name != "init") begin
+      while (!init_done) @(negedge clk);
+    end
+    case (test_name)
+      "init": test_init();
+      "errors": test_errors();
+      "commands": test_commands();
+      "busy": test_busy();
+      "drain": test_drain();
+      "ecc": test_ecc();
+      default: fail({"unknown test ", test_name});
+    endcase
+    wait_quiet();
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      if (expect_q[host].size() != 0) fail($sformatf("host %0d: %0d outputs missing", host,
+                                                      expect_q[host].size()));
+      if (record_q[host].size() != 0) fail($sformatf("host %0d: %0d records missing", host,
+                                                      record_q[host].size()));
+    end
+    finish_test();
+  end
+
+endmodule

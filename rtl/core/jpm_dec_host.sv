@@ -1,0 +1,520 @@
+// Extent translation of one host
+
+module jpm_dec_host
+  import jpm_pkg::*;
+#(
+    parameter int EXTENT_LOG2 = 28,
+    parameter int DEVICE_LOG2 = 39,
+    parameter int HOST = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Requests from jpm_msg
+    input  logic     i_req_valid,
+    input  ing_req_t i_req,
+    output logic     o_req_ready,
+
+    // Translated requests and drain markers to jpm_trk
+    output logic     o_trk_valid,
+    output trk_req_t o_trk_req,
+    input  logic     i_trk_ready,
+
+    input owner_t [EXT_NUM-1:0] i_owner,
+
+    // MAP or UNMAP of this host
+    input  logic     i_cmd_req,
+    input  ext_cmd_t i_cmd,
+    input  owner_t   i_cmd_owner,
+    output logic     o_cmd_ack,
+    output logic     o_cmd_ok,
+
+    output logic     o_init_done,
+    output logic     o_err_valid,
+    output err_rec_t o_err,
+    output logic     o_sram_sec
+);
+
+  localparam int LINE_OFF_W = EXTENT_LOG2 - 6;
+  localparam int DEV_EXT_W = DEVICE_LOG2 - EXTENT_LOG2;
+  localparam int ENTRY_W = EXT_IDX_W + 2;
+  localparam int CHECK_W = secded_check_w(ENTRY_W);
+  localparam int WORD_W = ENTRY_W + CHECK_W;
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int GROUP_W = 6;
+  localparam int GROUPS = EXT_NUM >> GROUP_W;
+  localparam int SWEEP_TIMER_W = 6;
+  localparam ext_idx_t DEV_HIGH = ext_idx_t'(~((32'd1 << DEV_EXT_W) - 1));
+  localparam ext_idx_t LAST_INDEX = ext_idx_t'(EXT_NUM - 1);
+
+  typedef struct packed {
+    logic     valid;
+    logic     rw;
+    ext_idx_t dev;
+  } entry_t;
+
+  // Owner fields that the check compares
+  typedef struct packed {
+    logic [2:0]        state;
+    logic [HOST_W-1:0] host;
+    ext_idx_t          index;
+  } owner_key_t;
+
+  // The rights bit is left out because the host entry carries the rights
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic owner_key_t owner_key(owner_t owner);
+    return '{state: owner.state, host: owner.host, index: owner.index};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  typedef enum logic [2:0] {
+    HC_IDLE  = 3'd0,
+    HC_DRAIN = 3'd1,
+    HC_READ  = 3'd2,
+    HC_CHECK = 3'd3,
+    HC_APPLY = 3'd4,
+    HC_DONE  = 3'd5
+  } host_cmd_state_e;
+
+  // Table port
+  logic ram_en;
+  logic ram_we;
+  ext_idx_t ram_addr;
+  entry_t ram_entry;
+  logic [CHECK_W-1:0] ram_check;
+  logic [WORD_W-1:0] ram_rdata;
+  entry_t read_entry;
+  logic read_sec;
+  logic read_ded;
+
+  // Initial invalidation
+  logic init_done_r;
+  ext_idx_t init_index_r;
+
+  // Lookup pipeline
+  logic lookup_go;
+  ext_idx_t req_index;
+  logic req_range;
+  logic s1_valid_r;
+  logic s1_lookup_r;
+  ing_req_t s1_req_r;
+  ext_idx_t s1_index_r;
+  logic s1_range_r;
+  logic s2_valid_r;
+  logic s2_lookup_r;
+  ing_req_t s2_req_r;
+  ext_idx_t s2_index_r;
+  logic s2_range_r;
+  entry_t s2_entry_r;
+  logic s2_ded_r;
+  owner_key_t [GROUPS-1:0] s2_cand_r;
+  owner_key_t s2_owner;
+  dec_err_e s2_err;
+  logic s2_is_write;
+  trk_req_t s2_trk;
+
+  // Output queue
+  logic out_push;
+  trk_req_t out_data;
+  logic out_full;
+  logic out_empty;
+  logic [OUT_CNT_W-1:0] out_count;
+  logic [OUT_CNT_W:0] in_flight;
+
+  // Entry repair
+  logic fix_new;
+  logic fix_go;
+  logic fix_pending_r;
+  ext_idx_t fix_index_r;
+  entry_t fix_entry_r;
+
+  // Background sweep
+  logic [SWEEP_TIMER_W-1:0] sweep_timer_r;
+  logic sweep_due_r;
+  logic sweep_force_r;
+  logic sweep_go;
+  ext_idx_t sweep_index_r;
+
+  // Commands
+  host_cmd_state_e cmd_state_r;
+  host_cmd_state_e cmd_state_nxt;
+  logic hold;
+  logic cmd_ok_r;
+  logic cmd_write_r;
+  entry_t cmd_entry_r;
+  logic is_map;
+  logic is_unmap;
+  logic owner_match;
+  logic map_ok;
+  logic unmap_ok;
+  logic unused_cmd_rw;
+
+  logic err_valid_r;
+  err_rec_t err_r;
+  logic sram_sec_r;
+
+  // Split the host line address
+  assign req_index = i_req.addr[LINE_OFF_W+:EXT_IDX_W];
+  assign req_range = |i_req.addr[HADDR_W-1:LINE_OFF_W+EXT_IDX_W];
+
+  // Accept a request when its result is sure of a place in the output queue
+  assign in_flight = (OUT_CNT_W + 1)'(s1_valid_r) + (OUT_CNT_W + 1)'(s2_valid_r) +
+      (OUT_CNT_W + 1)'(out_count);
+  assign hold = i_cmd_req || cmd_state_r != HC_IDLE;
+  assign o_req_ready = init_done_r && !hold && !fix_pending_r && !sweep_force_r &&
+      in_flight < (OUT_CNT_W + 1)'(OUT_DEPTH);
+  assign lookup_go = i_req_valid && o_req_ready;
+
+  // Share the table port
+  assign fix_go = fix_pending_r && init_done_r && cmd_state_r != HC_READ && cmd_state_r != HC_APPLY;
+  assign sweep_go = sweep_due_r && init_done_r && !hold && !fix_pending_r && !lookup_go &&
+      in_flight < (OUT_CNT_W + 1)'(OUT_DEPTH);
+
+  always_comb begin
+    ram_en    = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = '0;
+    ram_entry = '0;
+    if (!init_done_r) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = init_index_r;
+    end else if (cmd_state_r == HC_APPLY) begin
+      ram_en    = cmd_write_r;
+      ram_we    = 1'b1;
+      ram_addr  = i_cmd.index;
+      ram_entry = cmd_entry_r;
+    end else if (cmd_state_r == HC_READ) begin
+      ram_en   = 1'b1;
+      ram_addr = i_cmd.index;
+    end else if (fix_go) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = fix_index_r;
+      ram_entry = fix_entry_r;
+    end else if (lookup_go) begin
+      ram_en   = 1'b1;
+      ram_addr = req_index;
+    end else if (sweep_go) begin
+      ram_en   = 1'b1;
+      ram_addr = sweep_index_r;
+    end
+  end
+
+  jpm_secded_enc #(
+      .DATA_W(ENTRY_W)
+  ) u_enc (
+      .i_data (ram_entry),
+      .o_check(ram_check)
+  );
+
+  jpm_ram_1rw #(
+      .DEPTH(EXT_NUM),
+      .WIDTH(WORD_W)
+  ) u_table (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata({ram_check, ram_entry}),
+      .o_rdata(ram_rdata)
+  );
+
+  jpm_secded_dec #(
+      .DATA_W(ENTRY_W)
+  ) u_dec (
+      .i_data (ram_rdata[ENTRY_W-1:0]),
+      .i_check(ram_rdata[WORD_W-1:ENTRY_W]),
+      .o_data (read_entry),
+      .o_sec  (read_sec),
+      .o_ded  (read_ded)
+  );
+
+  // Write every entry invalid after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r  <= 1'b0;
+      init_index_r <= '0;
+    end else if (!init_done_r) begin
+      init_index_r <= init_index_r + 1'b1;
+      if (init_index_r == LAST_INDEX) begin
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  // Stage 1, the table read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r  <= 1'b0;
+      s1_lookup_r <= 1'b0;
+    end else begin
+      s1_valid_r  <= lookup_go || sweep_go;
+      s1_lookup_r <= lookup_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lookup_go) begin
+      s1_req_r   <= i_req;
+      s1_index_r <= req_index;
+      s1_range_r <= req_range;
+    end else if (sweep_go) begin
+      s1_req_r   <= '0;
+      s1_index_r <= sweep_index_r;
+      s1_range_r <= 1'b0;
+    end
+  end
+
+  // Stage 2, the corrected entry and the first level of the owner read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r  <= 1'b0;
+      s2_lookup_r <= 1'b0;
+    end else begin
+      s2_valid_r  <= s1_valid_r;
+      s2_lookup_r <= s1_lookup_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      s2_req_r   <= s1_req_r;
+      s2_index_r <= s1_index_r;
+      s2_range_r <= s1_range_r;
+      s2_entry_r <= read_entry;
+      s2_ded_r   <= read_ded;
+      for (int group = 0; group < GROUPS; group++) begin
+        s2_cand_r[group] <=
+            owner_key(i_owner[{group[EXT_IDX_W-GROUP_W-1:0], read_entry.dev[GROUP_W-1:0]}]);
+      end
+    end
+  end
+
+  // Check the entry and its owner
+  assign s2_owner = s2_cand_r[s2_entry_r.dev[EXT_IDX_W-1:GROUP_W]];
+  assign s2_is_write = s2_req_r.op != REQ_RD;
+
+  always_comb begin
+    s2_err = DE_NONE;
+    if (s2_range_r) begin
+      s2_err = DE_RANGE;
+    end else if (s2_ded_r) begin
+      s2_err = DE_TABLE_ECC;
+    end else if (!s2_entry_r.valid) begin
+      s2_err = DE_UNMAPPED;
+    end else if (|(s2_entry_r.dev & DEV_HIGH)) begin
+      s2_err = DE_RANGE;
+    end else if (s2_is_write && !s2_entry_r.rw) begin
+      s2_err = DE_READONLY;
+    end else if (s2_owner.state != XS_OWNED || s2_owner.host != HOST_W'(HOST) ||
+                 s2_owner.index != s2_index_r) begin
+      s2_err = DE_OWNER;
+    end
+  end
+
+  always_comb begin
+    s2_trk          = '0;
+    s2_trk.op       = s2_req_r.op;
+    s2_trk.tag      = s2_req_r.tag;
+    s2_trk.wdb_slot = s2_req_r.wdb_slot;
+    s2_trk.err      = s2_err;
+    if (s2_err == DE_NONE) begin
+      s2_trk.dline = (dline_t'(s2_entry_r.dev) << LINE_OFF_W) |
+          dline_t'(s2_req_r.addr[LINE_OFF_W-1:0]);
+    end
+  end
+
+  // Queue translated requests and drain markers in stream order
+  always_comb begin
+    out_push = s2_valid_r && s2_lookup_r;
+    out_data = s2_trk;
+    if (cmd_state_r == HC_APPLY && cmd_ok_r && is_unmap) begin
+      out_push = 1'b1;
+      out_data = '0;
+      out_data.drain = 1'b1;
+      out_data.dline = dline_t'(i_cmd.dev);
+    end
+  end
+
+  jpm_fifo #(
+      .WIDTH($bits(trk_req_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (out_push),
+      .i_data (out_data),
+      .o_full (out_full),
+      .i_pop  (o_trk_valid && i_trk_ready),
+      .o_data (o_trk_req),
+      .o_empty(out_empty),
+      .o_count(out_count)
+  );
+
+  assign o_trk_valid = !out_empty;
+
+  // Report translation errors and a double-bit error found by the sweep
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      sram_sec_r  <= 1'b0;
+    end else begin
+      err_valid_r <= s2_valid_r && (s2_lookup_r ? s2_err != DE_NONE : s2_ded_r);
+      sram_sec_r  <= read_sec && (s1_valid_r || cmd_state_r == HC_CHECK);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r) begin
+      err_r.tag <= s2_req_r.tag;
+      if (s2_lookup_r) begin
+        err_r.code <= 5'(s2_err);
+        err_r.addr <= s2_req_r.addr;
+      end else begin
+        err_r.code <= ER_TABLE_ECC;
+        err_r.addr <= haddr_t'(s2_index_r) << LINE_OFF_W;
+      end
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
+  assign o_sram_sec = sram_sec_r;
+  assign o_init_done = init_done_r;
+
+  // Rewrite an entry read with a bit error, corrected or invalid
+  assign fix_new = s1_valid_r && (read_sec || read_ded);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fix_pending_r <= 1'b0;
+    end else if (fix_new && (!fix_pending_r || fix_go)) begin
+      fix_pending_r <= 1'b1;
+    end else if (fix_go) begin
+      fix_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fix_new && (!fix_pending_r || fix_go)) begin
+      fix_index_r <= s1_index_r;
+      fix_entry_r <= read_ded ? '0 : read_entry;
+    end
+  end
+
+  // Sweep one entry per timer period, taking a lookup slot when one period was missed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_timer_r <= '0;
+      sweep_due_r   <= 1'b0;
+      sweep_force_r <= 1'b0;
+      sweep_index_r <= '0;
+    end else begin
+      sweep_timer_r <= sweep_timer_r + 1'b1;
+      if (sweep_go) begin
+        sweep_due_r   <= 1'b0;
+        sweep_force_r <= 1'b0;
+        sweep_index_r <= sweep_index_r + 1'b1;
+      end else if (&sweep_timer_r && init_done_r) begin
+        sweep_due_r   <= 1'b1;
+        sweep_force_r <= sweep_due_r;
+      end
+    end
+  end
+
+  // Apply a command once the pipeline is empty
+  assign is_map = i_cmd.op == XC_MAP;
+  assign is_unmap = i_cmd.op == XC_UNMAP;
+  assign unused_cmd_rw = i_cmd_owner.rw;
+  assign map_ok = is_map && i_cmd_owner.state == XS_CLEAN && (!read_entry.valid || read_ded);
+  assign unmap_ok = is_unmap && owner_match;
+  assign owner_match = i_cmd_owner.state == XS_OWNED && i_cmd_owner.host == i_cmd.host &&
+      i_cmd_owner.index == i_cmd.index;
+
+  always_comb begin
+    cmd_state_nxt = cmd_state_r;
+    case (cmd_state_r)
+      HC_IDLE: begin
+        if (i_cmd_req) begin
+          cmd_state_nxt = HC_DRAIN;
+        end
+      end
+      HC_DRAIN: begin
+        if (!s1_valid_r && !s2_valid_r && !fix_pending_r && !out_full) begin
+          cmd_state_nxt = HC_READ;
+        end
+      end
+      HC_READ:  cmd_state_nxt = HC_CHECK;
+      HC_CHECK: cmd_state_nxt = HC_APPLY;
+      HC_APPLY: cmd_state_nxt = HC_DONE;
+      HC_DONE: begin
+        if (!i_cmd_req) begin
+          cmd_state_nxt = HC_IDLE;
+        end
+      end
+      default:  cmd_state_nxt = HC_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_state_r <= HC_IDLE;
+    end else begin
+      cmd_state_r <= cmd_state_nxt;
+    end
+  end
+
+  // Decide from the entry read and the owner of the device extent
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_ok_r    <= 1'b0;
+      cmd_write_r <= 1'b0;
+      cmd_entry_r <= '0;
+    end else if (cmd_state_r == HC_CHECK) begin
+      cmd_entry_r <= '0;
+      if (is_map) begin
+        cmd_ok_r          <= map_ok;
+        cmd_write_r       <= map_ok;
+        cmd_entry_r.valid <= 1'b1;
+        cmd_entry_r.rw    <= i_cmd.rw;
+        cmd_entry_r.dev   <= i_cmd.dev;
+      end else begin
+        // Leave an entry that maps another extent, which a table error can leave behind
+        cmd_ok_r    <= unmap_ok;
+        cmd_write_r <= unmap_ok && (read_ded || !read_entry.valid || read_entry.dev == i_cmd.dev);
+      end
+    end else if (cmd_state_r == HC_APPLY) begin
+      cmd_write_r <= 1'b0;
+    end
+  end
+
+  assign o_cmd_ack = cmd_state_r == HC_APPLY;
+  assign o_cmd_ok  = cmd_ok_r;
+
+  // Assertions
+  a_trk_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_trk_valid && !i_trk_ready |=> o_trk_valid && $stable(
+      o_trk_req
+  ));
+  a_no_lookup_in_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_go |-> !hold);
+  a_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_flight <= (OUT_CNT_W + 1)'(OUT_DEPTH));
+  a_port_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {lookup_go, sweep_go, fix_go && cmd_state_r != HC_READ && cmd_state_r != HC_APPLY}
+  ));
+  a_command_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_state_r inside {HC_READ, HC_CHECK, HC_APPLY} |-> !lookup_go && !sweep_go);
+  a_refused_writes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_state_r == HC_APPLY && !cmd_ok_r |-> !ram_en && !out_push);
+  a_not_ready_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !o_req_ready);
+
+endmodule

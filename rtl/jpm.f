@@ -20,5 +20,6 @@ rtl/core/jpm_trk.sv
 rtl/core/jpm_ecc.sv
 rtl/core/jpm_mem.sv
 rtl/core/jpm_scrub.sv
+rtl/core/jpm_csr_errq.sv
 rtl/core/jpm_csr.sv
 rtl/jpm_top.sv

@@ -1,0 +1,573 @@
+// Register block testbench
+
+`timescale 1ns / 1ps
+
+module tb_csr;
+  import jpm_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 200_000;
+
+  // Register map, typed in from the register documentation
+  localparam int R_ID = 'h000;
+  localparam int R_VERSION = 'h004;
+  localparam int R_STATUS = 'h008;
+  localparam int R_EXT_HOST = 'h010;
+  localparam int R_EXT_INDEX = 'h014;
+  localparam int R_EXT_DEV = 'h018;
+  localparam int R_EXT_RW = 'h01C;
+  localparam int R_EXT_CMD = 'h020;
+  localparam int R_EXT_STATUS = 'h024;
+  localparam int R_EXT_QUERY = 'h028;
+  localparam int R_EXT_STATE = 'h02C;
+  localparam int R_SCRUB_PATROLS = 'h088;
+  localparam int R_SCRUB_WRITEBACKS = 'h08C;
+  localparam int R_SCRUB_DROPS = 'h090;
+  localparam int R_SRAM_SEC_DEC = 'h0A0;
+
+  typedef struct {
+    int addr;
+    int reset;
+    int mask;
+    string name;
+  } rw_reg_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0] paddr = '0;
+  logic [APB_DATA_W-1:0] pwdata = '0;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  cfg_t cfg;
+  logic cmd_valid;
+  ext_cmd_t cmd;
+  logic cmd_done = 1'b0;
+  logic [1:0] cmd_result = '0;
+  ext_idx_t state_sel;
+  owner_t state;
+  logic init_done = 1'b0;
+  link_status_t [NUM_HOSTS-1:0] link_status = '0;
+  port_events_t [NUM_HOSTS-1:0] port_events = '0;
+  logic [NUM_HOSTS-1:0] port_rst_n;
+  logic [NUM_HOSTS-1:0] host_busy = '0;
+  logic [NUM_HOSTS-1:0] rrb_held = '0;
+  logic [NUM_HOSTS-1:0][2:0] host_err_valid = '0;
+  err_rec_t [NUM_HOSTS-1:0][2:0] host_err = '0;
+  logic [NUM_AXI:0] glob_err_valid = '0;
+  err_rec_t [NUM_AXI:0] glob_err = '0;
+  logic [31:0] patrol_count = 32'h1234_5678;
+  logic [31:0] writeback_count = 32'h0BAD_F00D;
+  logic [31:0] drop_count = 32'h0000_0042;
+  logic [2:0] sram_sec = '0;
+  logic [NUM_HOSTS-1:0] irq_host;
+  logic irq_global;
+
+  rw_reg_t rw_regs[$];
+  int errors = 0;
+  int cycle = 0;
+  string test_name;
+
+  jpm_csr u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_psel           (psel),
+      .i_penable        (penable),
+      .i_pwrite         (pwrite),
+      .i_paddr          (paddr),
+      .i_pwdata         (pwdata),
+      .o_prdata         (prdata),
+      .o_pready         (pready),
+      .o_pslverr        (pslverr),
+      .o_cfg            (cfg),
+      .o_cmd_valid      (cmd_valid),
+      .o_cmd            (cmd),
+      .i_cmd_done       (cmd_done),
+      .i_cmd_result     (cmd_result),
+      .o_state_sel      (state_sel),
+      .i_state          (state),
+      .i_init_done      (init_done),
+      .i_link_status    (link_status),
+      .i_port_events    (port_events),
+      .o_port_rst_n     (port_rst_n),
+      .i_host_busy      (host_busy),
+      .i_rrb_held       (rrb_held),
+      .i_host_err_valid (host_err_valid),
+      .i_host_err       (host_err),
+      .i_glob_err_valid (glob_err_valid),
+      .i_glob_err       (glob_err),
+      .i_patrol_count   (patrol_count),
+      .i_writeback_count(writeback_count),
+      .i_drop_count     (drop_count),
+      .i_sram_sec       (sram_sec),
+      .o_irq_host       (irq_host),
+      .o_irq_global     (irq_global)
+  );
+
+  always #1 clk = ~clk;
+
+  // The owner-table query answers a pattern of the selected extent, two cycles late
+  owner_t state_d1;
+  always @(posedge clk) begin
+    state_d1 <= '{state: 3'(state_sel % 5), host: 2'(state_sel >> 3), index: ~state_sel,
+                  rw: state_sel[0]};
+    state <= state_d1;
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == WATCHDOG_CYCLES) begin
+      fail("watchdog expired");
+      finish_test();
+    end
+  end
+
+  // Bus transfers, each checked for exactly one wait state
+  task automatic apb(bit write, int addr, int data, output int rdata, output bit slverr);
+    int waits;
+    @(negedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= APB_ADDR_W'(addr);
+    pwdata <= write ? data : $urandom;
+    @(negedge clk);
+    penable <= 1'b1;
+    waits = 0;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+      waits++;
+      if (waits > 4) begin
+        fail($sformatf("no PREADY at 0x%03x", addr));
+        break;
+      end
+    end
+    if (waits != 1) fail($sformatf("%0d wait states at 0x%03x", waits, addr));
+    rdata  = int'(prdata);
+    slverr = pslverr;
+    @(negedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic write_reg(int addr, int data);
+    int rdata;
+    bit slverr;
+    apb(1'b1, addr, data, rdata, slverr);
+    if (slverr) fail($sformatf("PSLVERR on write of 0x%03x", addr));
+  endtask
+
+  task automatic read_reg(int addr, output int data);
+    bit slverr;
+    apb(1'b0, addr, 0, data, slverr);
+    if (slverr) fail($sformatf("PSLVERR on read of 0x%03x", addr));
+  endtask
+
+  task automatic expect_reg(int addr, int expected, string what);
+    int data;
+    read_reg(addr, data);
+    if (data !== expected) begin
+      fail($sformatf("%s (0x%03x): read 0x%08x expected 0x%08x", what, addr, data, expected));
+    end
+  endtask
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $display("TEST FAILED %s with %0d errors", test_name, errors);
+      $error("test failed");
+    end
+    $finish;
+  endtask
+
+  function automatic void add_rw(int addr, int reset, int mask, string name);
+    rw_reg_t entry;
+    entry.addr = addr;
+    entry.reset = reset;
+    entry.mask = mask;
+    entry.name = name;
+    rw_regs.push_back(entry);
+  endfunction
+
+  function automatic int port_base(int port);
+    return 'h100 + 'h40 * port;
+  endfunction
+
+  function automatic int queue_base(int queue);
+    return 'h200 + 'h20 * queue;
+  endfunction
+
+  // Tests
+  task automatic test_regs();
+    int data;
+    int rdata;
+    bit slverr;
+    int unmapped[$];
+    add_rw('h010, 0, 'h3, "EXT_HOST");
+    add_rw('h014, 0, 'h7FF, "EXT_INDEX");
+    add_rw('h018, 0, 'h7FF, "EXT_DEV");
+    add_rw('h01C, 0, 'h1, "EXT_RW");
+    add_rw('h028, 0, 'h7FF, "EXT_QUERY");
+    add_rw('h040, 'h44444, 'hFFFFF, "ARB_WEIGHT");
+    add_rw('h044, 64, 'hFFFF, "TRK_TIMEOUT");
+    add_rw('h048, 64, 'hFFFF, "STARVE_LIMIT");
+    add_rw('h050, 512, 'hFFFF, "REPLAY_TIMEOUT");
+    add_rw('h054, 256, 'hFFFF, "BUCKET_LEAK");
+    add_rw('h058, 8, 'hFF, "BUCKET_THRESH");
+    add_rw('h05C, 1048576, 'hFFFFFF, "RETRAIN_LEAK");
+    add_rw('h060, 4, 'hFF, "RETRAIN_THRESH");
+    add_rw('h064, 16384, 'hFFFF, "TRAIN_TIMEOUT");
+    add_rw('h080, 0, 'h1, "SCRUB_CTRL");
+    add_rw('h084, 1024, 'hFFFF, "SCRUB_INTERVAL");
+    for (int port = 0; port < NUM_HOSTS; port++) begin
+      add_rw(port_base(port) + 'h04, 1, 'h1, $sformatf("PORT_CTRL%0d", port));
+    end
+    for (int queue = 0; queue <= NUM_HOSTS; queue++) begin
+      add_rw(queue_base(queue) + 'h04, 0, 'h1, $sformatf("ERRQ_CTRL%0d", queue));
+    end
+
+    $display("reset values");
+    expect_reg(R_ID, 'h4A504D43, "ID");
+    expect_reg(R_VERSION, 'h00010000, "VERSION");
+    expect_reg(R_STATUS, 0, "STATUS");
+    expect_reg(R_EXT_STATUS, 0, "EXT_STATUS");
+    expect_reg(R_EXT_CMD, 0, "EXT_CMD");
+    foreach (rw_regs[number]) expect_reg(rw_regs[number].addr, rw_regs[number].reset,
+                                         rw_regs[number].name);
+    for (int port = 0; port < NUM_HOSTS; port++) begin
+      expect_reg(port_base(port) + 'h08, 0, "PORT_RESTART");
+      for (int offset = 'h10; offset <= 'h28; offset += 4) begin
+        expect_reg(port_base(port) + offset, 0, "port counter");
+      end
+    end
+    for (int queue = 0; queue <= NUM_HOSTS; queue++) begin
+      for (int offset = 0; offset <= 'h0C; offset += 4) begin
+        if (offset != 4) expect_reg(queue_base(queue) + offset, 0, "queue register");
+      end
+    end
+    for (int offset = 0; offset < 3; offset++) expect_reg(R_SRAM_SEC_DEC + 4 * offset, 0, "SRAM_SEC");
+
+    $display("settings reach the configuration");
+    if (cfg.arb_weight != {NUM_SRC{4'd4}} || cfg.trk_timeout != 64 || cfg.starve_limit != 64 ||
+        cfg.replay_timeout != 512 || cfg.bucket_leak != 256 || cfg.bucket_thresh != 8 ||
+        cfg.retrain_leak != 1048576 || cfg.retrain_thresh != 4 || cfg.train_timeout != 16384 ||
+        cfg.scrub_enable != 0 || cfg.scrub_interval != 1024 || cfg.port_enable != 4'hF)
+      fail($sformatf("configuration after reset %p", cfg));
+
+    $display("write and read back");
+    repeat (4) begin
+      int values[$];
+      foreach (rw_regs[number]) begin
+        data = $urandom;
+        values.push_back(data & rw_regs[number].mask);
+        write_reg(rw_regs[number].addr, data);
+      end
+      foreach (rw_regs[number]) expect_reg(rw_regs[number].addr, values[number], rw_regs[number].name);
+      if (cfg.trk_timeout != 16'(values[6]) || cfg.retrain_leak != 24'(values[11]) ||
+          cfg.arb_weight != 20'(values[5]) || cfg.scrub_interval != 16'(values[15]) ||
+          cfg.port_enable != {values[19][0], values[18][0], values[17][0], values[16][0]})
+        fail("configuration does not follow the registers");
+    end
+
+    $display("read-only registers ignore writes");
+    write_reg(R_ID, 0);
+    expect_reg(R_ID, 'h4A504D43, "ID after a write");
+    write_reg(R_VERSION, 0);
+    expect_reg(R_VERSION, 'h00010000, "VERSION after a write");
+    write_reg(R_SCRUB_PATROLS, 0);
+    expect_reg(R_SCRUB_PATROLS, 'h12345678, "SCRUB_PATROLS");
+    expect_reg(R_SCRUB_WRITEBACKS, 'h0BADF00D, "SCRUB_WRITEBACKS");
+    expect_reg(R_SCRUB_DROPS, 'h42, "SCRUB_DROPS");
+
+    $display("unmapped addresses answer PSLVERR");
+    unmapped = '{'h00C, 'h030, 'h04C, 'h068, 'h094, 'h0AC, 'h0FC, 'h10C, 'h12C, 'h13C, 'h1FC,
+                 'h210, 'h2A0, 'h300, 'h400, 'hFFC, 'h001, 'h102};
+    foreach (unmapped[number]) begin
+      apb(1'b0, unmapped[number], 0, rdata, slverr);
+      if (!slverr || rdata != 0) fail($sformatf("read of 0x%03x answered without PSLVERR",
+                                                unmapped[number]));
+      apb(1'b1, unmapped[number], -1, rdata, slverr);
+      if (!slverr) fail($sformatf("write of 0x%03x answered without PSLVERR", unmapped[number]));
+    end
+
+    $display("status, query and counters");
+    init_done = 1'b1;
+    @(negedge clk);
+    expect_reg(R_STATUS, 1, "STATUS with init done");
+    for (int dev = 0; dev < EXT_NUM; dev += 97) begin
+      owner_t expected;
+      write_reg(R_EXT_QUERY, dev);
+      if (state_sel != ext_idx_t'(dev)) fail("query select not driven");
+      expected = '{state: 3'(dev % 5), host: 2'(dev >> 3), index: ~ext_idx_t'(dev), rw: dev[0]};
+      expect_reg(R_EXT_STATE, {11'b0, expected.rw, 1'b0, expected.index, 2'b0, expected.host,
+                               1'b0, expected.state}, "EXT_STATE");
+    end
+    for (int port = 0; port < NUM_HOSTS; port++) begin
+      link_status_t status;
+      status = '{state: 4'($urandom), reason: 4'($urandom),
+                 lanes: '{x4: 1'($urandom), x4_upper: 1'($urandom), skip_valid: 1'($urandom),
+                          skip_lane: 4'($urandom)}, bad_lanes: 9'($urandom), session: 1'($urandom)};
+      link_status[port] = status;
+      expect_reg(port_base(port), {6'b0, status.session, status.bad_lanes, status.lanes.skip_lane,
+                                   1'b0, status.lanes.skip_valid, status.lanes.x4_upper,
+                                   status.lanes.x4, status.reason, status.state}, "PORT_STATUS");
+    end
+    begin
+      int counts[NUM_HOSTS][7];
+      int sram_counts[3];
+      for (int step = 0; step < 300; step++) begin
+        @(negedge clk);
+        for (int port = 0; port < NUM_HOSTS; port++) begin
+          port_events[port] = port_events_t'($urandom);
+          counts[port][0] += port_events[port].crc1_error;
+          counts[port][1] += port_events[port].crc2_error;
+          counts[port][2] += port_events[port].idle_crc_error;
+          counts[port][3] += port_events[port].nak_sent;
+          counts[port][4] += port_events[port].replay;
+          counts[port][5] += port_events[port].retrain;
+          counts[port][6] += port_events[port].fail_stop;
+        end
+        sram_sec = 3'($urandom);
+        for (int kind = 0; kind < 3; kind++) sram_counts[kind] += sram_sec[kind];
+      end
+      @(negedge clk);
+      port_events = '0;
+      sram_sec = '0;
+      repeat (3) @(negedge clk);
+      for (int port = 0; port < NUM_HOSTS; port++) begin
+        for (int counter = 0; counter < 7; counter++) begin
+          expect_reg(port_base(port) + 'h10 + 4 * counter, counts[port][counter], "port counter");
+        end
+      end
+      for (int kind = 0; kind < 3; kind++) begin
+        expect_reg(R_SRAM_SEC_DEC + 4 * kind, sram_counts[kind], "SRAM_SEC");
+      end
+    end
+  endtask
+
+  // Records, with a model queue per hardware queue
+  function automatic err_rec_t random_record();
+    err_rec_t record;
+    record.code = 5'($urandom_range(1, 15));
+    record.tag  = 8'($urandom);
+    record.addr = {8'($urandom), 32'($urandom)};
+    return record;
+  endfunction
+
+  task automatic pop_record(int queue, output err_rec_t record, output bit valid);
+    int word0;
+    int word1;
+    read_reg(queue_base(queue) + 'h08, word0);
+    read_reg(queue_base(queue) + 'h0C, word1);
+    valid = word1[31];
+    record.code = word1[20:16];
+    record.tag = word1[15:8];
+    record.addr = {word1[7:0], word0};
+  endtask
+
+  task automatic test_queues();
+    err_rec_t model_q[NUM_HOSTS+1][$];
+    int drops[NUM_HOSTS+1];
+    err_rec_t record;
+    bit valid;
+    int data;
+    $display("records from every source, several per cycle");
+    for (int round = 0; round < 3; round++) begin
+      for (int step = 0; step < 12; step++) begin
+        @(negedge clk);
+        for (int host = 0; host < NUM_HOSTS; host++) begin
+          for (int source = 0; source < 3; source++) begin
+            host_err_valid[host][source] = $urandom_range(0, 2) == 0;
+            host_err[host][source] = random_record();
+            if (host_err_valid[host][source]) begin
+              if (model_q[host].size() < 16) model_q[host].push_back(host_err[host][source]);
+              else drops[host]++;
+            end
+          end
+        end
+        for (int source = 0; source <= NUM_AXI; source++) begin
+          glob_err_valid[source] = $urandom_range(0, 3) == 0;
+          glob_err[source] = random_record();
+          if (glob_err_valid[source]) begin
+            if (model_q[NUM_HOSTS].size() < 16) model_q[NUM_HOSTS].push_back(glob_err[source]);
+            else drops[NUM_HOSTS]++;
+          end
+        end
+      end
+      @(negedge clk);
+      host_err_valid = '0;
+      glob_err_valid = '0;
+      @(negedge clk);
+      for (int queue = 0; queue <= NUM_HOSTS; queue++) begin
+        int pops;
+        read_reg(queue_base(queue), data);
+        if (data[4:0] != model_q[queue].size()) fail($sformatf("queue %0d count %0d expected %0d",
+                                                               queue, data[4:0], model_q[queue].size()));
+        if (data[8] != (drops[queue] != 0) || data[31:16] != drops[queue]) begin
+          fail($sformatf("queue %0d overflow %0d drops %0d expected %0d", queue, data[8],
+                         data[31:16], drops[queue]));
+        end
+        pops = $urandom_range(0, model_q[queue].size());
+        if (round == 2) pops = model_q[queue].size();
+        repeat (pops) begin
+          err_rec_t expected;
+          pop_record(queue, record, valid);
+          expected = model_q[queue].pop_front();
+          if (!valid || record !== expected) begin
+            fail($sformatf("queue %0d popped %p expected %p", queue, record, expected));
+          end
+        end
+        if (round == 1) begin
+          write_reg(queue_base(queue), 'h100);
+          drops[queue] = 0;
+          read_reg(queue_base(queue), data);
+          if (data[8] || data[31:16] != 0) fail("overflow not cleared");
+        end
+      end
+    end
+    $display("an empty queue pops nothing");
+    pop_record(0, record, valid);
+    if (valid || record != '0) fail("empty queue returned a record");
+    expect_reg(queue_base(0), ((drops[0] != 0) << 8) | (drops[0] << 16), "empty queue status");
+
+    $display("interrupts follow the enable and the count");
+    for (int queue = 0; queue <= NUM_HOSTS; queue++) begin
+      if ({irq_global, irq_host} != 0) fail("interrupt with empty queues");
+      @(negedge clk);
+      if (queue < NUM_HOSTS) host_err_valid[queue][1] = 1'b1;
+      else glob_err_valid[2] = 1'b1;
+      @(negedge clk);
+      host_err_valid = '0;
+      glob_err_valid = '0;
+      repeat (3) @(negedge clk);
+      if ({irq_global, irq_host} != 0) fail("interrupt while disabled");
+      write_reg(queue_base(queue) + 4, 1);
+      repeat (2) @(negedge clk);
+      if ({irq_global, irq_host} != 5'(1) << queue) fail($sformatf("interrupt of queue %0d missing",
+                                                                   queue));
+      expect_reg(R_STATUS, (1 << (4 + queue)), "STATUS interrupt bits");
+      pop_record(queue, record, valid);
+      repeat (2) @(negedge clk);
+      if ({irq_global, irq_host} != 0) fail("interrupt stays after the last pop");
+      write_reg(queue_base(queue) + 4, 0);
+    end
+  endtask
+
+  task automatic test_restart();
+    int data;
+    $display("refused while the port is up");
+    for (int port = 0; port < NUM_HOSTS; port++) link_status[port].state = LS_ACTIVE;
+    write_reg(port_base(1) + 4, 3);
+    expect_reg(port_base(1) + 8, 'h12, "PORT_RESTART not failed");
+    if (port_rst_n != '1) fail("port reset on a refused restart");
+    $display("refused while the host holds trackers or buffer slots");
+    link_status[1].state = LS_FAILED;
+    host_busy[1] = 1'b1;
+    write_reg(port_base(1) + 4, 3);
+    expect_reg(port_base(1) + 8, 'h22, "PORT_RESTART host busy");
+    host_busy[1] = 1'b0;
+    rrb_held[1] = 1'b1;
+    write_reg(port_base(1) + 4, 3);
+    expect_reg(port_base(1) + 8, 'h42, "PORT_RESTART buffer held");
+    if (port_rst_n != '1) fail("port reset on a refused restart");
+    $display("accepted once the host holds nothing");
+    rrb_held[1] = 1'b0;
+    fork
+      write_reg(port_base(1) + 4, 3);
+      begin
+        int low;
+        low = 0;
+        repeat (12) begin
+          @(posedge clk);
+          if (port_rst_n[1] == 1'b0) low++;
+          if (port_rst_n[0] == 1'b0 || port_rst_n[3:2] != 2'b11) fail("another port was reset");
+        end
+        if (low != 4) fail($sformatf("port reset held %0d cycles", low));
+      end
+    join
+    expect_reg(port_base(1) + 8, 1, "PORT_RESTART accepted");
+    expect_reg(port_base(1) + 4, 1, "PORT_CTRL after restart");
+    $display("disable a port");
+    write_reg(port_base(2) + 4, 0);
+    if (cfg.port_enable != 4'b1011) fail("port enable not cleared");
+  endtask
+
+  task automatic test_commands();
+    int data;
+    init_done = 1'b1;
+    for (int number = 0; number < 20; number++) begin
+      int host;
+      int index;
+      int dev;
+      int rw;
+      int op;
+      int result;
+      host = $urandom_range(0, 3);
+      index = $urandom_range(0, 2047);
+      dev = $urandom_range(0, 2047);
+      rw = $urandom_range(0, 1);
+      op = $urandom_range(1, 3);
+      result = $urandom_range(0, 1);
+      write_reg(R_EXT_HOST, host);
+      write_reg(R_EXT_INDEX, index);
+      write_reg(R_EXT_DEV, dev);
+      write_reg(R_EXT_RW, rw);
+      write_reg(R_EXT_CMD, op);
+      if (!cmd_valid || cmd.op != 2'(op) || cmd.host != 2'(host) || cmd.index != 11'(index) ||
+          cmd.dev != 11'(dev) || cmd.rw != 1'(rw))
+        fail($sformatf("command not presented as written: %p", cmd));
+      expect_reg(R_EXT_STATUS, 'h5 | (op << 4), "EXT_STATUS busy");
+      // A second command while busy is ignored
+      write_reg(R_EXT_DEV, dev ^ 1);
+      write_reg(R_EXT_CMD, 3 - op + 1);
+      if (cmd.dev != 11'(dev) || cmd.op != 2'(op)) fail("command changed while busy");
+      repeat ($urandom_range(0, 20)) @(negedge clk);
+      cmd_done = 1'b1;
+      cmd_result = 2'(result);
+      @(negedge clk);
+      cmd_done = 1'b0;
+      if (cmd_valid) fail("command still valid after done");
+      expect_reg(R_EXT_STATUS, (result << 1) | (op << 4), "EXT_STATUS done");
+    end
+    write_reg(R_EXT_CMD, 0);
+    if (cmd_valid) fail("op 0 started a command");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
+    $display("tb_csr: test %s", test_name);
+    // The bus stays quiet in reset even with a transfer pending
+    psel = 1'b1;
+    penable = 1'b1;
+    repeat (4) begin
+      @(posedge clk);
+      if (pready) fail("PREADY in reset");
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    psel = 1'b0;
+    penable = 1'b0;
+    @(posedge clk);
+    if (pready) fail("PREADY in the cycle reset rises");
+    repeat (2) @(negedge clk);
+    case (test_name)
+      "regs": test_regs();
+      "queues": test_queues();
+      "restart": test_restart();
+      "commands": test_commands();
+      default: fail({"unknown test ", test_name});
+    endcase
+    finish_test();
+  end
+
+endmodule

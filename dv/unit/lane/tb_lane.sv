@@ -206,8 +206,12 @@ module tb_lane;
   int ftx_sent;
 
   assign ftx_flit = make_flit(DIR_TO_HOST, ftx_seq, marker_fill);
-  assign tx_beat = ftx_flit[ftx_beat*8+:8];
-  assign tx_beat_valid = link_active;
+  assign tx_beat  = ftx_flit[ftx_beat*8+:8];
+  logic ftx_stall = 0;
+
+  assign tx_beat_valid = link_active && !ftx_stall;
+
+  always @(posedge clk) ftx_stall <= gaps && $urandom_range(0, 19) == 0;
   assign tx_beat_sof = ftx_beat == 0;
 
   always @(posedge clk) begin
@@ -451,9 +455,12 @@ module tb_lane;
     int start;
     int trip;
     logic [7:0] partner_seq;
+    string source;
+    fail_reason_e expect_reason;
 
     if (!$value$plusargs("test=%s", test)) test = "x8_skew";
     if (!$value$plusargs("dead=%d", dead)) dead = 0;
+    if (!$value$plusargs("source=%s", source)) source = "ftx";
     $display("lane test %s", test);
 
     cfg = '0;
@@ -489,6 +496,10 @@ module tb_lane;
         lenient = 1;
       end
       "gaps": gaps = 1;
+      "timeout": begin
+        stuck = dead_mask(3, -1, -1);
+        cfg.train_timeout = 16'd600;
+      end
       default: ;
     endcase
 
@@ -499,7 +510,21 @@ module tb_lane;
     wait_cycles(5);
     enable = 1;
 
-    if (test == "three_dead") begin
+    if (test == "timeout") begin
+      start = cycle;
+      while (!fail_stop && cycle - start < BRINGUP_LIMIT) @(posedge clk);
+      $display("%t fail-stop after %0d cycles, reason %0d", $time, cycle - start, status.reason);
+      check(fail_stop && status.reason == FS_TRAIN_TIMEOUT,
+            "timeouts fail-stop with FS_TRAIN_TIMEOUT");
+      check(cycle - start > 5 * 600 && cycle - start < 5 * 600 + 100,
+            "five attempts of 600 cycles");
+      wait_cycles(3);
+      check(records.size() == 5, "four retrain records and one fail-stop record");
+      for (int i = 0; i < records.size() && i < 4; i++) begin
+        check(records[i].code == ER_RETRAIN && records[i].addr == 40'd3, "timeout retrain record");
+      end
+      check_quiet(1000);
+    end else if (test == "three_dead") begin
       start = cycle;
       while (!fail_stop && cycle - start < BRINGUP_LIMIT) @(posedge clk);
       $display("%t fail-stop after %0d cycles, reason %0d", $time, cycle - start, status.reason);
@@ -535,20 +560,36 @@ module tb_lane;
         "fail_input": begin
           traffic(1000, 1);
           @(negedge clk);
-          ftx_fail = 1;
-          msg_fail = 1;
-          msg_fail_reason = 4'(FS_LIVE_TAG);
+          case (source)
+            "frx": begin
+              frx_fail = 1;
+              frx_fail_reason = 4'(FS_MALFORMED);
+              expect_reason = FS_MALFORMED;
+            end
+            "msg": begin
+              msg_fail = 1;
+              msg_fail_reason = 4'(FS_LIVE_TAG);
+              expect_reason = FS_LIVE_TAG;
+            end
+            default: begin
+              ftx_fail = 1;
+              msg_fail = 1;
+              msg_fail_reason = 4'(FS_LIVE_TAG);
+              expect_reason = FS_REPLAY_ECC;
+            end
+          endcase
           @(negedge clk);
+          frx_fail = 0;
           ftx_fail = 0;
           msg_fail = 0;
-          check(fail_stop && status.reason == FS_REPLAY_ECC,
+          check(fail_stop && status.reason == expect_reason,
                 "fail-stop one cycle after the request");
           @(negedge clk);
           check(tx_valid == '0, "transmit stops the cycle after fail-stop");
           check_quiet(2000);
           check(
               records.size() == 1 && records[0].code == ER_FAIL_STOP
-                && records[0].addr == 40'(FS_REPLAY_ECC),
+                && records[0].addr == 40'(expect_reason),
               "one fail-stop record");
         end
         "latency": begin
@@ -607,6 +648,26 @@ module tb_lane;
           check(u_partner.resumed, "partner resumed");
           traffic(3000, 0);
           check(records.size() == 1 && records[0].code == ER_RETRAIN, "one retrain record");
+        end
+        "retrain_limit": begin
+          traffic(1000, 1);
+          for (int n = 1; n <= 5; n++) begin
+            force_retrain = 1;
+            @(posedge clk);
+            force_retrain = 0;
+            start = cycle;
+            while (!retrain && !fail_stop && cycle - start < 2000) @(posedge clk);
+            if (n < 5) begin
+              check(retrain && !fail_stop, $sformatf("retrain %0d within the limit", n));
+              wait_cycles(5);
+              wait_active(BRINGUP_LIMIT, took);
+              traffic(500, 0);
+            end
+          end
+          wait_cycles(2);
+          $display("%t fail-stop %0d, reason %0d", $time, fail_stop, status.reason);
+          check(fail_stop && status.reason == FS_RETRAINS, "the fifth retrain fail-stops");
+          check_quiet(2000);
         end
         "session": begin
           traffic(1000, 1);

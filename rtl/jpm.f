@@ -23,3 +23,5 @@ rtl/core/jpm_scrub.sv
 rtl/core/jpm_csr_errq.sv
 rtl/core/jpm_csr.sv
 rtl/jpm_top.sv
+rtl/link/jpm_crc16.sv
+rtl/link/jpm_crc64.sv

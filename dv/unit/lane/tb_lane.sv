@@ -456,6 +456,8 @@ module tb_lane;
     int trip;
     logic [7:0] partner_seq;
     string source;
+    int first;
+    int second;
     fail_reason_e expect_reason;
 
     if (!$value$plusargs("test=%s", test)) test = "x8_skew";
@@ -629,6 +631,39 @@ module tb_lane;
           check_width(dead_mask(lane, -1, -1));
           check(resume_count == 1 && fresh_count == 1, "retraining resumes the session");
           traffic(3000, 0);
+        end
+        "die_sequence": begin
+          traffic(1000, 1);
+          first  = $urandom_range(0, 7);
+          second = first;
+          while (second == first) second = $urandom_range(0, 8);
+          for (int n = 0; n < 3; n++) begin
+            if (n == 0) lane = first;
+            else if (n == 1) lane = second;
+            else
+              lane = physical_of(
+                  $urandom_range(0, 3) + (lane_cfg.x4_upper ? 4 : 0), int'(lane_cfg.skip_lane)
+              );
+            $display("%t lane %0d sticks", $time, lane);
+            stuck[lane] = 1;
+            start = cycle;
+            if (n < 2) begin
+              while (!retrain && cycle - start < 2000) @(posedge clk);
+              check(retrain, "a stuck lane trips retraining");
+              wait_cycles(5);
+              wait_active(BRINGUP_LIMIT, took);
+              check(cycle - start <= 20000, "lane failure trained around within 20,000 cycles");
+              check_width(stuck);
+              traffic(2000, 0);
+            end else begin
+              while (!fail_stop && cycle - start < BRINGUP_LIMIT) @(posedge clk);
+              $display("%t fail-stop after %0d cycles, reason %0d", $time, cycle - start,
+                       status.reason);
+              check(fail_stop && status.reason == FS_LANES, "a third dead lane fail-stops");
+              wait_cycles(2);
+              check_quiet(2000);
+            end
+          end
         end
         "resume": begin
           traffic(1500, 1);

@@ -1,5 +1,6 @@
 rtl/pkg/jpm_pkg.sv
 rtl/core/jpm_ecc_pkg.sv
+rtl/core/jpm_mem_pkg.sv
 rtl/common/jpm_ram_1rw.sv
 rtl/common/jpm_ram_1r1w.sv
 rtl/common/jpm_secded_enc.sv
@@ -12,12 +13,21 @@ rtl/link/jpm_lane.sv
 rtl/link/jpm_ltsm.sv
 rtl/link/jpm_frx.sv
 rtl/link/jpm_ftx.sv
+rtl/core/jpm_msg_rx.sv
+rtl/core/jpm_msg_ingress.sv
+rtl/core/jpm_msg_wdb.sv
+rtl/core/jpm_msg_tx.sv
 rtl/core/jpm_msg.sv
 rtl/port/jpm_port.sv
 rtl/core/jpm_dec_host.sv
 rtl/core/jpm_dec.sv
 rtl/core/jpm_trk.sv
 rtl/core/jpm_ecc.sv
+rtl/core/jpm_mem_alloc.sv
+rtl/core/jpm_mem_arb.sv
+rtl/core/jpm_mem_idlist.sv
+rtl/core/jpm_mem_rrb.sv
+rtl/core/jpm_mem_port.sv
 rtl/core/jpm_mem.sv
 rtl/core/jpm_scrub.sv
 rtl/core/jpm_csr_errq.sv

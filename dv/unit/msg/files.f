@@ -1,0 +1,1 @@
+dv/unit/msg/tb_msg.sv

@@ -1,0 +1,332 @@
+// Response packer
+
+module jpm_msg_tx
+  import jpm_pkg::*;
+(
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input logic  [15:0] i_starve_limit,
+    input logic         i_stop,
+    input logic         i_fresh,
+    input logic         i_link_active,
+    input cred_t        i_partner_credit_a,
+    input cred_t        i_partner_credit_b,
+
+    // Credits the host returns
+    input logic  i_hdr_valid,
+    input cred_t i_hdr_credit_a,
+    input cred_t i_hdr_credit_b,
+
+    // Flit bodies
+    output logic       o_flit_valid,
+    output flit_body_t o_flit,
+    input  logic       i_flit_ready,
+
+    // Responses
+    input  logic i_rsp_valid,
+    // The tracker number is for jpm_trk alone
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rsp_t i_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic o_rsp_ready,
+
+    // Egress reads
+    output logic           o_egr_valid,
+    output logic     [1:0] o_egr_port,
+    output rrb_idx_t       o_egr_slot,
+    input  logic           i_egr_ready,
+    input  logic           i_egr_data_valid,
+    input  line_t          i_egr_data,
+    input  logic           i_egr_poison,
+
+    // Packed tags
+    output logic o_tag_clear_valid,
+    output tag_t o_tag_clear,
+
+    // Failures
+    output logic o_credit_return,
+    output logic o_starved
+);
+
+  localparam int HDR_CNT_W = $clog2(SLOTS_PER_FLIT + 1);
+  localparam int HDR_IDX_W = $clog2(SLOTS_PER_FLIT);
+  localparam int LINE_CNT_W = $clog2(LINES_PER_FLIT + 1);
+  localparam int LINE_IDX_W = $clog2(LINES_PER_FLIT);
+  localparam int TICK_W = $clog2(TIMEOUT_TICK);
+  localparam int EGR_DEPTH = 2 * LINES_PER_FLIT;
+
+  typedef struct packed {
+    logic [1:0]            port;
+    rrb_idx_t              slot;
+    logic                  buffer;
+    logic [LINE_IDX_W-1:0] line;
+    logic [HDR_IDX_W-1:0]  hdr;
+  } egr_req_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  buffer;
+    logic [LINE_IDX_W-1:0] line;
+    logic [HDR_IDX_W-1:0]  hdr;
+  } egr_wait_t;
+
+  // Two flit buffers: one takes responses while the other, sealed, waits for its
+  // lines and for the transmitter
+  msg_hdr_t [1:0][SLOTS_PER_FLIT-1:0] hdr_r;
+  line_t [1:0][LINES_PER_FLIT-1:0] line_r;
+  logic [1:0][HDR_CNT_W-1:0] hdr_count_r;
+  logic [1:0][LINE_CNT_W-1:0] line_count_r;
+  logic [1:0][LINE_CNT_W-1:0] pending_r;
+  logic fill_r;
+  logic sealed_r;
+
+  // Credits
+  cred_t cpl_sent_r;
+  cred_t data_sent_r;
+  cred_t cpl_returned_r;
+  cred_t data_returned_r;
+  logic credit_ok;
+  logic over_a;
+  logic over_b;
+
+  // Packing
+  logic room;
+  logic pack;
+  logic pack_line;
+  logic send;
+  logic seal;
+  logic [HDR_IDX_W-1:0] pack_hdr;
+  logic [LINE_IDX_W-1:0] pack_index;
+  msg_hdr_t pack_msg;
+
+  // Egress
+  egr_req_t egr_new;
+  egr_req_t egr_head;
+  egr_req_t egr_issue;
+  logic egr_push;
+  logic egr_pop;
+  logic egr_full;
+  logic egr_empty;
+  logic [$clog2(EGR_DEPTH+1)-1:0] egr_count;
+  egr_wait_t [RRB_READ_LAT-1:0] egr_wait_r;
+  egr_wait_t egr_arrive;
+
+  // Starvation
+  logic [TICK_W-1:0] tick_r;
+  logic [15:0] starve_r;
+  logic credit_wait;
+
+  // Check the host credit of the offered response
+  always_comb begin
+    if (i_rsp.is_data) begin
+      credit_ok = cred_t'(data_sent_r - data_returned_r) < i_partner_credit_b;
+    end else begin
+      credit_ok = cred_t'(cpl_sent_r - cpl_returned_r) < i_partner_credit_a;
+    end
+  end
+
+  // Pack one response per cycle into the filling buffer
+  assign room = hdr_count_r[fill_r] < HDR_CNT_W'(SLOTS_PER_FLIT) &&
+      (!i_rsp.is_data || line_count_r[fill_r] < LINE_CNT_W'(LINES_PER_FLIT));
+  assign o_rsp_ready = i_rst_n && i_link_active && !i_stop && credit_ok && room;
+  assign pack = i_rsp_valid && o_rsp_ready;
+  assign pack_line = pack && i_rsp.is_data && i_rsp.has_line;
+  assign pack_hdr = HDR_IDX_W'(hdr_count_r[fill_r]);
+  assign pack_index = LINE_IDX_W'(line_count_r[fill_r]);
+  assign o_tag_clear_valid = pack;
+  assign o_tag_clear = i_rsp.tag;
+
+  always_comb begin
+    pack_msg = '0;
+    pack_msg.opcode = i_rsp.is_data ? OP_RD_DATA : OP_CPL;
+    pack_msg.tag = i_rsp.tag;
+    pack_msg.status = i_rsp.status;
+  end
+
+  // Hand the sealed buffer over once its lines are in, and seal the filling one as
+  // soon as the other is free, so a lone response leaves without waiting
+  assign o_flit_valid = sealed_r && pending_r[!fill_r] == '0 && !i_stop;
+  assign o_flit = {line_r[!fill_r], hdr_r[!fill_r]};
+  assign send = o_flit_valid && i_flit_ready;
+  assign seal = !i_stop && (!sealed_r || send) && (hdr_count_r[fill_r] != '0 || pack);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) begin
+      fill_r <= 1'b0;
+      sealed_r <= 1'b0;
+      hdr_r <= '0;
+      hdr_count_r <= '0;
+      line_count_r <= '0;
+      pending_r <= '0;
+    end else begin
+      // Empty the buffer just sent
+      if (send) begin
+        hdr_r[!fill_r] <= '0;
+        hdr_count_r[!fill_r] <= '0;
+        line_count_r[!fill_r] <= '0;
+      end
+
+      // Add the response
+      if (pack) begin
+        hdr_r[fill_r][pack_hdr] <= pack_msg;
+        hdr_count_r[fill_r] <= hdr_count_r[fill_r] + 1'b1;
+        if (i_rsp.is_data) begin
+          line_count_r[fill_r] <= line_count_r[fill_r] + 1'b1;
+        end
+      end
+
+      // Take arriving lines, poison changes the status
+      if (egr_arrive.valid && i_egr_poison) begin
+        hdr_r[egr_arrive.buffer][egr_arrive.hdr].status <= RSP_POISON;
+      end
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        pending_r[buffer] <= pending_r[buffer] +
+            LINE_CNT_W'(pack_line && fill_r == buffer[0]) -
+            LINE_CNT_W'(egr_arrive.valid && egr_arrive.buffer == buffer[0]);
+      end
+
+      if (seal) begin
+        fill_r   <= !fill_r;
+        sealed_r <= 1'b1;
+      end else if (send) begin
+        sealed_r <= 1'b0;
+      end
+    end
+  end
+
+  // Line slots: zeros for a response without a line, egress data otherwise
+  always_ff @(posedge i_clk) begin
+    if (pack && i_rsp.is_data && !i_rsp.has_line) begin
+      line_r[fill_r][pack_index] <= '0;
+    end
+    if (egr_arrive.valid) begin
+      line_r[egr_arrive.buffer][egr_arrive.line] <= i_egr_data;
+    end
+  end
+
+  // Queue egress reads behind the one being offered
+  always_comb begin
+    egr_new.port = i_rsp.axi_port;
+    egr_new.slot = i_rsp.rrb_slot;
+    egr_new.buffer = fill_r;
+    egr_new.line = pack_index;
+    egr_new.hdr = pack_hdr;
+  end
+
+  assign egr_issue = egr_empty ? egr_new : egr_head;
+  assign o_egr_valid = !i_stop && (!egr_empty || pack_line);
+  assign o_egr_port = egr_issue.port;
+  assign o_egr_slot = egr_issue.slot;
+  assign egr_pop = !egr_empty && i_egr_ready && !i_stop;
+  assign egr_push = pack_line && !(egr_empty && i_egr_ready);
+
+  jpm_fifo #(
+      .WIDTH($bits(egr_req_t)),
+      .DEPTH(EGR_DEPTH)
+  ) u_egr_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_stop),
+      .i_push (egr_push),
+      .i_data (egr_new),
+      .o_full (egr_full),
+      .i_pop  (egr_pop),
+      .o_data (egr_head),
+      .o_empty(egr_empty),
+      .o_count(egr_count)
+  );
+
+  // Follow each egress read to its data
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) begin
+      egr_wait_r <= '0;
+    end else begin
+      egr_wait_r[0].valid <= o_egr_valid && i_egr_ready;
+      egr_wait_r[0].buffer <= egr_issue.buffer;
+      egr_wait_r[0].line <= egr_issue.line;
+      egr_wait_r[0].hdr <= egr_issue.hdr;
+      for (int stage = 1; stage < RRB_READ_LAT; stage++) begin
+        egr_wait_r[stage] <= egr_wait_r[stage-1];
+      end
+    end
+  end
+
+  assign egr_arrive = egr_wait_r[RRB_READ_LAT-1];
+
+  // Count what was packed, and check what the host returns
+  assign over_a = i_hdr_valid &&
+      cred_t'(i_hdr_credit_a - cpl_returned_r) > cred_t'(cpl_sent_r - cpl_returned_r);
+  assign over_b = i_hdr_valid &&
+      cred_t'(i_hdr_credit_b - data_returned_r) > cred_t'(data_sent_r - data_returned_r);
+  assign o_credit_return = over_a || over_b;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_fresh) begin
+      cpl_sent_r <= '0;
+      data_sent_r <= '0;
+      cpl_returned_r <= '0;
+      data_returned_r <= '0;
+    end else begin
+      if (pack && i_rsp.is_data) begin
+        data_sent_r <= data_sent_r + 1'b1;
+      end
+      if (pack && !i_rsp.is_data) begin
+        cpl_sent_r <= cpl_sent_r + 1'b1;
+      end
+      if (i_hdr_valid && !over_a) begin
+        cpl_returned_r <= i_hdr_credit_a;
+      end
+      if (i_hdr_valid && !over_b) begin
+        data_returned_r <= i_hdr_credit_b;
+      end
+    end
+  end
+
+  // Count coarse ticks while the offered response waits on host credits
+  assign credit_wait = i_rsp_valid && i_link_active && !credit_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_r   <= '0;
+      starve_r <= '0;
+    end else begin
+      tick_r <= tick_r + 1'b1;
+      if (!credit_wait || i_stop) begin
+        starve_r <= '0;
+      end else if (tick_r == '1 && starve_r != '1) begin
+        starve_r <= starve_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_starved = i_starve_limit != '0 && starve_r >= i_starve_limit;
+
+  // Assertions
+  a_egr_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop) egr_push |-> !egr_full);
+  a_egr_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+      egr_arrive.valid == i_egr_data_valid);
+  a_egr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+      o_egr_valid && !i_egr_ready |=> o_egr_valid && $stable(
+      {o_egr_port, o_egr_slot}
+  ));
+  a_flit_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+      o_flit_valid && !i_flit_ready |=> o_flit_valid && $stable(
+      o_flit
+  ));
+  a_pending_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pending_r[0] <= line_count_r[0] && pending_r[1] <= line_count_r[1]);
+  a_egr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop) egr_count <= $bits(
+      egr_count
+  )'(pending_r[0]) + $bits(
+      egr_count
+  )'(pending_r[1]));
+  a_rsp_has_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsp_valid && i_rsp.has_line |-> i_rsp.is_data);
+
+endmodule

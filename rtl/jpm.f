@@ -29,6 +29,7 @@ rtl/core/jpm_mem_idlist.sv
 rtl/core/jpm_mem_rrb.sv
 rtl/core/jpm_mem_port.sv
 rtl/core/jpm_mem.sv
+rtl/core/jpm_scrub_wbq.sv
 rtl/core/jpm_scrub.sv
 rtl/core/jpm_csr_errq.sv
 rtl/core/jpm_csr.sv

@@ -1,0 +1,4 @@
+rtl/pkg/jpm_pkg.sv
+rtl/core/jpm_scrub_wbq.sv
+rtl/core/jpm_scrub.sv
+dv/unit/scrub/tb_scrub.sv

@@ -15,7 +15,7 @@ package jpm_mem_pkg;
   // Output queues. W_DEPTH also bounds the writes in the encode pipeline.
   localparam int AR_DEPTH = 4;
   localparam int AW_DEPTH = 4;
-  localparam int W_DEPTH = 8;
+  localparam int W_DEPTH = 6;
   localparam int W_CNT_W = 4;
 
   // Zero-fill writes waiting for B, which bounds their response queue

@@ -50,7 +50,7 @@ Identification and status
        ports may train. 7:4 ``IRQ_HOST``, 8 ``IRQ_GLOBAL``: the interrupt
        outputs
 
-``INIT_DONE`` rises about 2,060 cycles after reset. Until then the ports do
+``INIT_DONE`` rises 2,048 cycles after reset. Until then the ports do
 not train and an extent command stays busy, but every register can be read
 and written.
 
@@ -527,11 +527,13 @@ of either with a latency of one cycle.
      - Retrain
      - Bad lanes in bits 8:0
    * - 14
-     - Scrub write-back dropped
+     - Scrub write-back dropped because its queue was full
      - Device line address
    * - 15
      - Internal memory single-bit error
      - None
 
 ``TAG`` holds the host tag where the record belongs to a request, and zero
-otherwise.
+otherwise. A double-bit error that the background sweep of an extent table
+finds raises code 5 with tag zero and the first host line address of that
+entry.

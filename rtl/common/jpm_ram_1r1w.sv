@@ -14,8 +14,80 @@ module jpm_ram_1r1w #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  // Synthesis maps this model onto the ASAP7 fakeregfile macros (one read, one write
-  // port). Testbenches inject bit flips by writing mem_r directly, so keep the name.
+`ifdef JPM_MACROS
+
+  // Arrays over 4,096 bits are built from ASAP7 fakeregfile_128x64 macros. The read
+  // data is held in flops after the read cycle, because the macro output is not
+  // specified while no read is made.
+  localparam int MACRO_DEPTH = 128;
+  localparam int MACRO_ADDR_W = 7;
+  localparam int MACRO_W = 64;
+  localparam int COLUMNS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
+
+  if (DEPTH * WIDTH > 4096) begin : g_macro
+    // The last column is padded past WIDTH and its top bits are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [ROWS-1:0][COLUMNS*MACRO_W-1:0] row_data;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [COLUMNS*MACRO_W-1:0] write_data;
+    logic [ROW_W-1:0] write_row;
+    logic [ROW_W-1:0] read_row;
+    logic [ROW_W-1:0] read_row_r;
+    logic read_r;
+    logic [WIDTH-1:0] hold_r;
+
+    assign write_data = (COLUMNS * MACRO_W)'(i_wdata);
+    assign write_row  = ROW_W'(32'(i_waddr) / MACRO_DEPTH);
+    assign read_row   = ROW_W'(32'(i_raddr) / MACRO_DEPTH);
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        fakeregfile_128x64 u_macro (
+            .rclk     (i_clk),
+            .ren_in   (i_re && read_row == ROW_W'(row)),
+            .raddr_in (MACRO_ADDR_W'(i_raddr)),
+            .rdata_out(row_data[row][column*MACRO_W+:MACRO_W]),
+            .wclk     (i_clk),
+            .wen_in   (i_we && write_row == ROW_W'(row)),
+            .waddr_in (MACRO_ADDR_W'(i_waddr)),
+            .wdata_in (write_data[column*MACRO_W+:MACRO_W]),
+            .wmask_in ({MACRO_W{1'b1}})
+        );
+      end
+    end
+
+    // Hold the last word read
+    always_ff @(posedge i_clk) begin
+      read_r <= i_re;
+      if (i_re) begin
+        read_row_r <= read_row;
+      end
+      hold_r <= o_rdata;
+    end
+
+    assign o_rdata = read_r ? WIDTH'(row_data[read_row_r]) : hold_r;
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_we) begin
+        mem_r[i_waddr] <= i_wdata;
+      end
+      if (i_re) begin
+        rdata_r <= 32'(i_raddr) < DEPTH ? mem_r[i_raddr] : '0;
+      end
+    end
+
+    assign o_rdata = rdata_r;
+  end
+
+`else
+
+  // Simulation model. Testbenches inject bit flips by writing mem_r directly, so keep
+  // the name.
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
@@ -34,6 +106,8 @@ module jpm_ram_1r1w #(
   end
 
   assign o_rdata = rdata_r;
+
+`endif
 
   // Assertions
   a_waddr_known :

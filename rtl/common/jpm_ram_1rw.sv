@@ -13,8 +13,101 @@ module jpm_ram_1rw #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  // Synthesis maps this model onto the ASAP7 single-port fakeram macros. Testbenches
-  // inject bit flips by writing mem_r directly, so keep the name.
+`ifdef JPM_MACROS
+
+  // Arrays over 4,096 bits are built from the ASAP7 single-port fakeram7 macros, the
+  // shallowest that holds DEPTH words. The read data is held in flops after the read
+  // cycle, because the macro output is not specified while no read is made.
+  localparam int MACRO_DEPTH = DEPTH <= 64 ? 64 : DEPTH <= 128 ? 128 : DEPTH <= 256 ? 256 : 2048;
+  localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam int MACRO_W = MACRO_DEPTH == 128 ? 64 : MACRO_DEPTH == 2048 ? 39 : 256;
+  localparam int COLUMNS = (WIDTH + MACRO_W - 1) / MACRO_W;
+
+  if (DEPTH > 2048) begin : g_too_deep
+    $error("jpm_ram_1rw: no macro holds %0d words", DEPTH);
+  end
+
+  if (DEPTH * WIDTH > 4096) begin : g_macro
+    // The last column is padded past WIDTH and its top bits are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [COLUMNS*MACRO_W-1:0] read_data;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [COLUMNS*MACRO_W-1:0] write_data;
+    logic [MACRO_ADDR_W-1:0] address;
+    logic read_r;
+    logic [WIDTH-1:0] hold_r;
+
+    assign write_data = (COLUMNS * MACRO_W)'(i_wdata);
+    assign address = MACRO_ADDR_W'(i_addr);
+
+    for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+      if (MACRO_DEPTH == 64) begin : g_64x256
+        fakeram7_64x256 u_macro (
+            .clk    (i_clk),
+            .ce_in  (i_en),
+            .we_in  (i_we),
+            .addr_in(address),
+            .wd_in  (write_data[column*MACRO_W+:MACRO_W]),
+            .rd_out (read_data[column*MACRO_W+:MACRO_W])
+        );
+      end else if (MACRO_DEPTH == 128) begin : g_128x64
+        fakeram7_128x64 u_macro (
+            .clk    (i_clk),
+            .ce_in  (i_en),
+            .we_in  (i_we),
+            .addr_in(address),
+            .wd_in  (write_data[column*MACRO_W+:MACRO_W]),
+            .rd_out (read_data[column*MACRO_W+:MACRO_W])
+        );
+      end else if (MACRO_DEPTH == 256) begin : g_256x256
+        fakeram7_256x256 u_macro (
+            .clk    (i_clk),
+            .ce_in  (i_en),
+            .we_in  (i_we),
+            .addr_in(address),
+            .wd_in  (write_data[column*MACRO_W+:MACRO_W]),
+            .rd_out (read_data[column*MACRO_W+:MACRO_W])
+        );
+      end else begin : g_2048x39
+        fakeram7_2048x39 u_macro (
+            .clk    (i_clk),
+            .ce_in  (i_en),
+            .we_in  (i_we),
+            .addr_in(address),
+            .wd_in  (write_data[column*MACRO_W+:MACRO_W]),
+            .rd_out (read_data[column*MACRO_W+:MACRO_W])
+        );
+      end
+    end
+
+    // Hold the last word read
+    always_ff @(posedge i_clk) begin
+      read_r <= i_en && !i_we;
+      hold_r <= o_rdata;
+    end
+
+    assign o_rdata = read_r ? WIDTH'(read_data) : hold_r;
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem_r[i_addr] <= i_wdata;
+        end else begin
+          rdata_r <= 32'(i_addr) < DEPTH ? mem_r[i_addr] : '0;
+        end
+      end
+    end
+
+    assign o_rdata = rdata_r;
+  end
+
+`else
+
+  // Simulation model. Testbenches inject bit flips by writing mem_r directly, so keep
+  // the name.
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
@@ -30,6 +123,8 @@ module jpm_ram_1rw #(
   end
 
   assign o_rdata = rdata_r;
+
+`endif
 
   // Assertions
   a_addr_known :

@@ -1,9 +1,10 @@
 // RAM wrapper models against an array
 
-module tb_common_ram;
+module tb_common_ram #(
+    parameter int DEPTH = 96,
+    parameter int WIDTH = 40
+);
 
-  localparam int DEPTH = 96;
-  localparam int WIDTH = 40;
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int CYCLES = 20000;
 
@@ -56,10 +57,15 @@ module tb_common_ram;
   );
 
   function automatic logic [WIDTH-1:0] random_word();
-    return {$urandom(), $urandom()};
+    logic [WIDTH-1:0] value;
+    for (int word = 0; word < WIDTH; word += 32) begin
+      value = {value, $urandom()};
+    end
+    return value;
   endfunction
 
   initial begin
+    $display("RAM models of %0d words of %0d bits", DEPTH, WIDTH);
     sp_en = 0;
     sp_we = 0;
     tp_we = 0;
@@ -97,8 +103,11 @@ module tb_common_ram;
       sp_we = $urandom_range(1);
       sp_addr = ADDR_W'($urandom_range(DEPTH - 1));
       sp_wdata = random_word();
-      sp_expect_valid = sp_en && !sp_we;
-      if (sp_expect_valid) sp_expect = sp_model[sp_addr];
+      // Read data holds until the next read
+      if (sp_en && !sp_we) begin
+        sp_expect = sp_model[sp_addr];
+        sp_expect_valid = 1;
+      end
       if (sp_en && sp_we) sp_model[sp_addr] = sp_wdata;
 
       // Read and write often meet on one address, which must give the old word
@@ -107,8 +116,10 @@ module tb_common_ram;
       tp_waddr = ADDR_W'($urandom_range(DEPTH - 1));
       tp_raddr = $urandom_range(2) == 0 ? tp_waddr : ADDR_W'($urandom_range(DEPTH - 1));
       tp_wdata = random_word();
-      tp_expect_valid = tp_re;
-      if (tp_re) tp_expect = tp_model[tp_raddr];
+      if (tp_re) begin
+        tp_expect = tp_model[tp_raddr];
+        tp_expect_valid = 1;
+      end
       if (tp_we && tp_re && tp_waddr == tp_raddr) same_address++;
       if (tp_we) tp_model[tp_waddr] = tp_wdata;
       if (cycle % 5000 == 0) $display("cycle %0d, %0d errors", cycle, errors);
@@ -119,10 +130,7 @@ module tb_common_ram;
     sp_en = 0;
     tp_re = 0;
     tp_we = 0;
-    @(negedge clk);
-    sp_expect = sp_rdata;
-    tp_expect = tp_rdata;
-    repeat (3) @(negedge clk);
+    repeat (4) @(negedge clk);
     if (sp_rdata !== sp_expect || tp_rdata !== tp_expect) begin
       errors++;
       $display("read data changed without a read");

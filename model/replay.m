@@ -3,9 +3,9 @@
 const
   SEQ_N: 8;  -- 3-bit sequence numbers
   WINDOW: 3;  -- unacknowledged DATA flits at most
-  MSGS: 10;  -- enough to wrap the sequence numbers once
-  FWD_CAP: 2;
-  REV_CAP: 2;
+  MSGS: 12;  -- wraps the sequence numbers once
+  FWD_CAP: 3;  -- a whole window in flight
+  REV_CAP: 3;
   ERRORS_FULL: 2;
   -- Set to accept acks from A only, the rule before the ack window was widened
   NARROW_ACCEPT: false;

@@ -55,6 +55,7 @@ module jpm_lane
 
   // Lane alignment and deskew
   logic rx_flit_r;
+  logic freeze;
   logic rx_flit_nxt;
   logic [NUM_LANES-1:0] marker;
   logic [NUM_LANES-1:0] locked;
@@ -112,7 +113,7 @@ module jpm_lane
         .i_load_desk (load_desk_r),
         .i_desk_fresh(desk_fresh_r),
         .i_clear     (i_rx_realign),
-        .i_hold      (rx_flit_r),
+        .i_hold      (freeze),
         .i_delay     (delay_r[l]),
         .i_delay_ok  (delay_ok_r[l]),
         .o_locked    (locked[l]),
@@ -127,6 +128,10 @@ module jpm_lane
   end
 
   assign o_rx_locked = locked;
+
+  // Freeze alignment from the partner's GO onwards. Lanes that run ahead in the deskew
+  // line already hold flit words, and user data equal to the marker must not move them.
+  assign freeze = go_armed_r || rx_flit_r;
 
   // Record where each lane sees its marker
   always_ff @(posedge i_clk) begin
@@ -143,7 +148,7 @@ module jpm_lane
       for (int l = 0; l < NUM_LANES; l++) begin
         if (i_rx_realign || !locked[l]) begin
           phase_valid_r[l] <= 1'b0;
-        end else if (load_desk_r && marker[l] && !rx_flit_r) begin
+        end else if (load_desk_r && marker[l] && !freeze) begin
           phase_valid_r[l] <= 1'b1;
           phase_r[l] <= index_r;
         end
@@ -169,7 +174,7 @@ module jpm_lane
     if (!i_rst_n) begin
       ref_valid_r <= 1'b0;
       ref_r <= '0;
-    end else if (!rx_flit_r) begin
+    end else if (!freeze) begin
       ref_valid_r <= |candidate;
       for (int l = NUM_LANES - 1; l >= 0; l--) begin
         if (candidate[l]) begin
@@ -186,7 +191,7 @@ module jpm_lane
       for (int l = 0; l < NUM_LANES; l++) begin
         delay_r[l] <= '0;
       end
-    end else if (!rx_flit_r) begin
+    end else if (!freeze) begin
       for (int l = 0; l < NUM_LANES; l++) begin
         lag = ref_r - phase_r[l];
         delay_r[l] <= lag[DESKEW_SEL_W-1:0];

@@ -30,6 +30,7 @@ module jpm_ram_1r1w #(
     // The last column is padded past WIDTH and its top bits are never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [ROWS-1:0][COLUMNS*MACRO_W-1:0] row_data;
+    logic [COLUMNS*MACRO_W-1:0] read_word;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [COLUMNS*MACRO_W-1:0] write_data;
     logic [ROW_W-1:0] write_row;
@@ -67,7 +68,8 @@ module jpm_ram_1r1w #(
       hold_r <= o_rdata;
     end
 
-    assign o_rdata = read_r ? WIDTH'(row_data[read_row_r]) : hold_r;
+    assign read_word = 32'(read_row_r) < ROWS ? row_data[read_row_r] : '0;
+    assign o_rdata   = read_r ? WIDTH'(read_word) : hold_r;
   end else begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;

@@ -211,7 +211,10 @@ module tb_lane;
 
   assign tx_beat_valid = link_active && !ftx_stall;
 
-  always @(posedge clk) ftx_stall <= gaps && $urandom_range(0, 19) == 0;
+  // Stall only between beats, because a valid beat must stay until it is taken
+  always @(posedge clk) begin
+    ftx_stall <= gaps && $urandom_range(0, 19) == 0 && (!tx_beat_valid || tx_beat_ready);
+  end
   assign tx_beat_sof = ftx_beat == 0;
 
   always @(posedge clk) begin
@@ -479,7 +482,7 @@ module tb_lane;
     lenient = 0;
     force_retrain = 0;
     forget_session = 0;
-    gaps = 0;
+    gaps = $test$plusargs("gaps");
     for (int l = 0; l < LANES; l++) begin
       skew_in[l]  = test == "latency" ? 0 : $urandom_range(0, MAX_SKEW_UI);
       skew_out[l] = 0;

@@ -7,7 +7,7 @@ const
   FWD_CAP: 3;  -- a whole window in flight
   REV_CAP: 3;
   ERRORS_FULL: 2;
-  -- Set to accept acks from A only, the rule before the ack window was widened
+  -- Accept acks from A only, which misses an ERROR naming A - 1
   NARROW_ACCEPT: false;
 
 type

@@ -316,9 +316,10 @@ module jpm_csr
     end
   end
 
-  assign o_pready  = resp_r;
+  // The bus answers nothing from the first cycle of a reset
+  assign o_pready  = i_rst_n && resp_r;
   assign o_prdata  = resp_r ? rdata_r : '0;
-  assign o_pslverr = resp_r && slverr_r;
+  assign o_pslverr = o_pready && slverr_r;
 
   // Settings
   always_ff @(posedge i_clk) begin
@@ -392,7 +393,7 @@ module jpm_csr
     end
   end
 
-  assign o_cmd_valid = cmd_valid_r;
+  assign o_cmd_valid = i_rst_n && cmd_valid_r;
   assign o_cmd = cmd_r;
 
   // Restart a fail-stopped port whose host holds nothing

@@ -215,7 +215,7 @@ module jpm_dec
     assign host_cmd_req[h] = cmd_state_r == CS_HOST && i_cmd.host == HOST_W'(h);
   end
 
-  assign o_cmd_done   = cmd_state_r == CS_DONE;
+  assign o_cmd_done   = i_rst_n && cmd_state_r == CS_DONE;
   assign o_cmd_result = cmd_result_r;
 
   // New owner value of the command's extent
@@ -328,7 +328,7 @@ module jpm_dec
   end
 
   assign zero_taken   = i_zero_ready ? offer_slot_r : '0;
-  assign o_zero_valid = |offer_slot_r;
+  assign o_zero_valid = i_rst_n && |offer_slot_r;
 
   // Owner lookups for the scrub engine and the register query
   always_ff @(posedge i_clk) begin

@@ -162,7 +162,7 @@ module jpm_dec_host
   assign in_flight = (OUT_CNT_W + 1)'(s1_valid_r) + (OUT_CNT_W + 1)'(s2_valid_r) +
       (OUT_CNT_W + 1)'(out_count);
   assign hold = i_cmd_req || cmd_state_r != HC_IDLE;
-  assign o_req_ready = init_done_r && !hold && !fix_pending_r && !sweep_force_r &&
+  assign o_req_ready = i_rst_n && init_done_r && !hold && !fix_pending_r && !sweep_force_r &&
       in_flight < (OUT_CNT_W + 1)'(OUT_DEPTH);
   assign lookup_go = i_req_valid && o_req_ready;
 
@@ -353,7 +353,8 @@ module jpm_dec_host
       .o_count(out_count)
   );
 
-  assign o_trk_valid = !out_empty;
+  // Handshakes stay quiet from the first cycle of a reset
+  assign o_trk_valid = i_rst_n && !out_empty;
 
   // Report translation errors and a double-bit error found by the sweep
   always_ff @(posedge i_clk) begin

@@ -233,7 +233,7 @@ module jpm_scrub
     end
   end
 
-  assign handoff = out_valid_r && i_wb_ready;
+  assign handoff = o_wb_valid && i_wb_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -251,7 +251,8 @@ module jpm_scrub
     end
   end
 
-  assign o_wb_valid = out_valid_r;
+  // Handshakes stay quiet from the first cycle of a reset
+  assign o_wb_valid = i_rst_n && out_valid_r;
   assign o_wb_dline = out_dline_r;
 
   // Remember recent hand-offs until their trackers show in i_int_busy
@@ -308,8 +309,8 @@ module jpm_scrub
     end
   end
 
-  assign o_zero_ready = zero_state_r == ZS_IDLE;
-  assign o_zero_done_valid = zero_state_r == ZS_DONE;
+  assign o_zero_ready = i_rst_n && zero_state_r == ZS_IDLE;
+  assign o_zero_done_valid = i_rst_n && zero_state_r == ZS_DONE;
   assign o_zero_done_ext = zero_ext_r;
 
   // Load each port's request register, the patrol ahead of the zero-fill. Device
@@ -348,7 +349,7 @@ module jpm_scrub
     end
   end
 
-  assign o_scr_valid = scr_valid_r;
+  assign o_scr_valid = i_rst_n ? scr_valid_r : '0;
   assign o_scr_req   = scr_req_r;
 
   always_ff @(posedge i_clk) begin

@@ -131,9 +131,10 @@ module tb_csr;
   end
 
   // Bus transfers, each checked for exactly one wait state
-  task automatic apb(bit write, int addr, int data, output int rdata, output bit slverr);
+  task automatic apb(bit write, int addr, int data, output int rdata, output bit slverr,
+                     input bit now = 1'b0);
     int waits;
-    @(negedge clk);
+    if (!now) @(negedge clk);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -543,6 +544,46 @@ module tb_csr;
     if (cmd_valid) fail("op 0 started a command");
   endtask
 
+  // Reset in the middle of a transfer, then a transfer that starts as reset ends
+  task automatic test_reset();
+    int data;
+    write_reg('h044, 'h1234);
+    write_reg(queue_base(0) + 4, 1);
+    host_err_valid[0][0] = 1'b1;
+    @(negedge clk);
+    host_err_valid[0][0] = 1'b0;
+    @(negedge clk);
+    if (!irq_host[0]) fail("interrupt missing before the reset");
+    $display("reset during the access phase");
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= 'h048;
+    pwdata <= 'h55;
+    @(negedge clk);
+    penable <= 1'b1;
+    rst_n = 1'b0;
+    repeat (5) begin
+      @(posedge clk);
+      if (pready) fail("PREADY in reset");
+    end
+    psel <= 1'b0;
+    penable <= 1'b0;
+    if (irq_host != 0 || cmd_valid || port_rst_n != '1) fail("outputs active in reset");
+    @(negedge clk);
+    $display("a transfer set up in the cycle reset rises");
+    rst_n = 1'b1;
+    begin
+      bit slverr;
+      apb(1'b0, 'h044, 0, data, slverr, 1'b1);
+      if (data != 64 || slverr) fail("TRK_TIMEOUT not back to its reset value");
+    end
+    expect_reg('h048, 64, "STARVE_LIMIT after a write cut by reset");
+    expect_reg(queue_base(0), 0, "queue status after reset");
+    expect_reg(queue_base(0) + 4, 0, "queue control after reset");
+    if (irq_host != 0) fail("interrupt after reset");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
     $display("tb_csr: test %s", test_name);
@@ -565,6 +606,7 @@ module tb_csr;
       "queues": test_queues();
       "restart": test_restart();
       "commands": test_commands();
+      "reset": test_reset();
       default: fail({"unknown test ", test_name});
     endcase
     finish_test();

@@ -63,6 +63,7 @@ module tb_dec;
   int drain_q[NUM_HOSTS][$];
   bit exact_check = 1'b1;
   bit trk_backpressure = 1'b1;
+  bit abort = 1'b0;
   int hold_drain = 0;
   int errors = 0;
   int sec_count = 0;
@@ -290,14 +291,15 @@ module tb_dec;
       pick = indices[$urandom_range(0, indices.size() - 1)];
       line = (longint'(pick) << LINE_OFF_W) | $urandom_range(0, (1 << LINE_OFF_W) - 1);
       request = make_request(host, line, number);
+      if (abort) break;
       @(negedge clk);
       req_valid[host] <= 1'b1;
       req[host] <= request;
       forever begin
         @(posedge clk);
-        if (req_ready[host]) break;
+        if (req_ready[host] || abort) break;
       end
-      if (exact_check) expect_request(host, request);
+      if (exact_check && !abort) expect_request(host, request);
       if (gaps && $urandom_range(0, 3) == 0) begin
         @(negedge clk);
         req_valid[host] <= 1'b0;
@@ -708,6 +710,69 @@ module tb_dec;
     if (read_word(2, index) !== word) fail("sweep starved by a busy stream");
   endtask
 
+  // Reset in mid-traffic, then a request in the first cycle the block takes one
+  task automatic test_reset();
+    int indices[$];
+    map(0, 1, 60, 1'b1);
+    map(1, 2, 61, 1'b0);
+    indices = '{1, 2, 3};
+    exact_check = 1'b0;
+    fork
+      stream(0, 1000, indices, 1'b0);
+      stream(1, 1000, indices, 1'b1);
+      stream(2, 1000, indices, 1'b0);
+      begin
+        repeat (150) @(negedge clk);
+        $display("reset in mid-traffic");
+        rst_n = 1'b0;
+        abort = 1'b1;
+        repeat (6) begin
+          @(posedge clk);
+          if (trk_valid != '0 || req_ready != '0 || cmd_done || zero_valid)
+            fail("handshake active in reset");
+        end
+      end
+    join
+    @(negedge clk);
+    req_valid = '0;
+    abort = 1'b0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      expect_q[host].delete();
+      record_q[host].delete();
+      seen_q[host].delete();
+      drain_q[host].delete();
+      for (int index = 0; index < EXT_NUM; index++) table_model[host][index] = '{1'b0, 1'b0, 0};
+    end
+    for (int extent = 0; extent < EXT_NUM; extent++) owner_model[extent] = '{XS_DIRTY, 0, 0, 0};
+    exact_check = 1'b1;
+    begin
+      ing_req_t request;
+      request = make_request(0, (1 << LINE_OFF_W) | 5, 9);
+      req_valid[0] = 1'b1;
+      req[0] = request;
+      @(negedge clk);
+      rst_n = 1'b1;
+      @(posedge clk);
+      if (trk_valid != '0 || req_ready != '0) fail("outputs active in the cycle reset rises");
+      forever begin
+        @(posedge clk);
+        if (init_done) break;
+        if (req_ready[0]) fail("request taken before the tables were written");
+      end
+      if (!req_ready[0]) fail("request not taken in the first cycle after initialization");
+      expect_request(0, request);
+      @(negedge clk);
+      req_valid[0] = 1'b0;
+    end
+    wait_quiet();
+    check_owner(60);
+    check_owner(61);
+    $display("translation after the reset");
+    map(0, 1, 60, 1'b1);
+    stream(0, 100, indices, 1'b1);
+    wait_quiet();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     for (int extent = 0; extent < EXT_NUM; extent++) owner_model[extent] = '{XS_DIRTY, 0, 0, 0};
@@ -727,6 +792,7 @@ module tb_dec;
       "busy": test_busy();
       "drain": test_drain();
       "ecc": test_ecc();
+      "reset": test_reset();
       default: fail({"unknown test ", test_name});
     endcase
     wait_quiet();

@@ -148,8 +148,13 @@ module tb_scrub;
       end
     end
 
+    // The managers are reset with the block and drop what they hold
     always @(negedge clk) begin
       scr_rsp_valid[p] <= 1'b0;
+      if (!rst_n) begin
+        pending_q.delete();
+        due_q.delete();
+      end
       if (due_q.size() != 0 && due_q[0] <= cycle) begin
         scrub_req_t request;
         void'(due_q.pop_front());
@@ -453,6 +458,39 @@ module tb_scrub;
     if (writeback_count != handed_q.size()) fail("write-back count wrong");
   endtask
 
+  // Reset in the middle of a zero-fill and of write-backs
+  task automatic test_reset();
+    dline_t lines[$];
+    int cycles;
+    foreach (owner_state[extent]) owner_state[extent] = XS_OWNED;
+    hold_wb = 1'b1;
+    for (int number = 0; number < 6; number++) lines.push_back(line_of(number, number));
+    send_writebacks(lines);
+    @(negedge clk);
+    zero_valid <= 1'b1;
+    zero_ext <= 11'd9;
+    @(negedge clk);
+    zero_valid <= 1'b0;
+    repeat (6) @(negedge clk);
+    $display("reset in mid-operation");
+    rst_n = 1'b0;
+    repeat (4) begin
+      @(posedge clk);
+      if (scr_valid != '0 || wb_valid || zero_done_valid || zero_ready)
+        fail("handshake active in reset");
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    hold_wb = 1'b0;
+    handed_q.delete();
+    @(posedge clk);
+    if (!zero_ready) fail("zero-fill not ready in the first cycle after reset");
+    repeat (50) @(negedge clk);
+    if (handed_q.size() != 0) fail("a write-back survived the reset");
+    $display("zero-fill after the reset");
+    zero_fill(9, cycles);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "zero";
     $display("tb_scrub: test %s", test_name);
@@ -467,6 +505,7 @@ module tb_scrub;
       "full": test_full();
       "order": test_order();
       "patrol": test_patrol();
+      "reset": test_reset();
       default: fail({"unknown test ", test_name});
     endcase
     finish_test();

@@ -222,6 +222,7 @@ module tb_mem;
     mask_t    mask;
     bit       wdb_error;
     bit       poison;
+    bit       rrb_bad;
     longint   start;
   } op_t;
 
@@ -230,6 +231,7 @@ module tb_mem;
     int    slot;
     line_t data;
     bit    check;
+    bit    poison;
   } egress_t;
 
   typedef struct {
@@ -265,6 +267,11 @@ module tb_mem;
   // Test knobs
   bit random_on = 1'b0;
   bit fault_fixed = 1'b0;
+  int flip_pct = 0;
+  int single_flips = 0;
+  int double_flips = 0;
+  int sec_seen = 0;
+  int egr_poison_seen = 0;
   int ops_target[NUM_SRC];
   int ops_issued[NUM_SRC];
   int outstanding[NUM_SRC];
@@ -359,7 +366,7 @@ module tb_mem;
     trk = trk_free.pop_front();
     ops[trk] = '{live: 1'b1, kind: kind, src: src, port: port_of(dline), dline: dline,
                  wdb_slot: 0, data: random_line(), mask: {$urandom, $urandom}, wdb_error: 1'b0,
-                 poison: 1'b0, start: cycle};
+                 poison: 1'b0, rrb_bad: 1'b0, start: cycle};
     if (kind == OP_WRITE) ops[trk].mask = '1;
     busy[dline] = 1'b1;
     outstanding[src]++;
@@ -445,6 +452,7 @@ module tb_mem;
     line_t fixed;
     bit corrected;
     int status;
+    int flips;
     if (!op.live || !(op.kind inside {OP_READ, OP_PART, OP_WB}) || op.port != port) begin
       fail($sformatf("read done for tracker %0d that has no read on port %0d", trk, port));
       return;
@@ -458,6 +466,13 @@ module tb_mem;
       if (expect_wb.exists(op.dline)) expect_wb[op.dline]++;
       else expect_wb[op.dline] = 1;
     end
+    flips = 0;
+    if (status != RSP_ERROR && $urandom_range(99, 0) < flip_pct) begin
+      flips = $urandom_range(2, 1);
+      flip_rrb(port, int'(rd_done[port].rrb_slot), flips);
+      if (flips == 1) single_flips++;
+      else double_flips++;
+    end
     if (op.kind == OP_READ) begin
       if ($urandom_range(99, 0) < release_pct) begin
         release_queue[port].push_back(int'(rd_done[port].rrb_slot));
@@ -465,12 +480,13 @@ module tb_mem;
       end else begin
         egr_queue[op.src].push_back('{port: port, slot: int'(rd_done[port].rrb_slot),
                                       data: status == RSP_ERROR ? '0 : fixed,
-                                      check: status != RSP_POISON});
+                                      check: status != RSP_POISON, poison: flips == 2});
       end
       finish_op(trk);
     end else begin
       issue_t item;
       ops[trk].poison = status != RSP_OK;
+      ops[trk].rrb_bad = flips == 2;
       item = '{trk: trk_id_t'(trk), kind: IK_PWRITE, dline: op.dline,
                wdb_slot: wdb_idx_t'(op.wdb_slot), rrb_slot: rd_done[port].rrb_slot,
                poison: status != RSP_OK, writeback: op.kind == OP_WB};
@@ -489,7 +505,7 @@ module tb_mem;
       return;
     end
     slverr = write_slverr[op.dline];
-    bad = op.poison || op.wdb_error;
+    bad = op.poison || op.wdb_error || op.rrb_bad;
     if (wr_done[port].error != (bad || slverr)) begin
       fail($sformatf("tracker %0d line %0h: write error %0d, expected %0d", trk, op.dline,
                      wr_done[port].error, bad || slverr));
@@ -643,8 +659,9 @@ module tb_mem;
             fail("egress data with no read");
           end else begin
             egress_t item = egr_expect[host].pop_front();
-            if (egr_poison[host]) fail("egress poison without an SRAM error");
-            if (item.check && egr_data[host] !== item.data) begin
+            if (egr_poison[host] != item.poison) fail("egress poison flag");
+            if (egr_poison[host]) egr_poison_seen++;
+            if (item.check && !item.poison && egr_data[host] !== item.data) begin
               fail($sformatf("host %0d egress data of port %0d slot %0d", host, item.port,
                              item.slot));
             end
@@ -675,9 +692,9 @@ module tb_mem;
     for (int port = 0; port < NUM_AXI; port++) begin
       for (int src = 0; src < NUM_SRC; src++) begin
         int index = list_index(port, src);
-        rd_valid[port][src] <= i_rst_n && rd_list[index].size() > 0;
+        rd_valid[port][src] <= rd_list[index].size() > 0;
         rd_head[port][src]  <= rd_list[index].size() > 0 ? rd_list[index][0] : issue_t'('0);
-        wr_valid[port][src] <= i_rst_n && wr_list[index].size() > 0;
+        wr_valid[port][src] <= wr_list[index].size() > 0;
         wr_head[port][src]  <= wr_list[index].size() > 0 ? wr_list[index][0] : issue_t'('0);
       end
       release_valid[port] <= 1'b0;
@@ -688,7 +705,7 @@ module tb_mem;
         release_slot[port]  <= rrb_idx_t'(slot);
         held[port][owner]--;
       end
-      scr_valid[port] <= i_rst_n && scr_queue[port].size() > 0;
+      scr_valid[port] <= scr_queue[port].size() > 0;
       scr_req[port]   <= scr_queue[port].size() > 0 ? scr_queue[port][0] : scrub_req_t'('0);
     end
     for (int host = 0; host < NUM_HOSTS; host++) begin
@@ -700,6 +717,79 @@ module tb_mem;
     end
   end
 
+
+  // Flip bits of an RRB word behind the decoder's back
+  function automatic void flip_rrb(int port, int slot, int count);
+    int first = $urandom_range(511, 0);
+    int second = (first + $urandom_range(500, 1)) % 512;
+    for (int index = 0; index < count; index++) begin
+      int position = index == 0 ? first : second;
+      case (port)
+        0: u_dut.g_port[0].u_port.u_rrb.u_ram.mem_r[slot][position] ^= 1'b1;
+        1: u_dut.g_port[1].u_port.u_rrb.u_ram.mem_r[slot][position] ^= 1'b1;
+        2: u_dut.g_port[2].u_port.u_rrb.u_ram.mem_r[slot][position] ^= 1'b1;
+        default: u_dut.g_port[3].u_port.u_rrb.u_ram.mem_r[slot][position] ^= 1'b1;
+      endcase
+    end
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && sram_sec) sec_seen++;
+  end
+
+  // Nothing is accepted in a cycle that starts in reset, which includes the cycle it rises
+  logic rst_seen_r = 1'b1;
+
+  always @(posedge i_clk) begin
+    if (!rst_seen_r) begin
+      if (axi_arvalid != '0 || axi_awvalid != '0 || axi_wvalid != '0 || axi_rready != '0 ||
+          axi_bready != '0 || rd_pop != '0 || wr_pop != '0 || egr_ready != '0 ||
+          scr_ready != '0 || rd_done_valid != '0 || wr_done_valid != '0) begin
+        fail("a port is active in reset or in the cycle it rises");
+      end
+    end
+    rst_seen_r <= i_rst_n;
+  end
+
+  // Forget everything in flight at a reset. Lines with a write in flight are set to zeros
+  // behind the memory's back, because the write may or may not have landed.
+  function automatic void clear_state();
+    for (int trk = 0; trk < TRK_IDS; trk++) begin
+      if (ops[trk].live && ops[trk].kind != OP_READ && ops[trk].kind != OP_PATROL) begin
+        store.delete(ops[trk].dline);
+        content[ops[trk].dline] = '0;
+        content_poison[ops[trk].dline] = 1'b0;
+      end
+      ops[trk].live = 1'b0;
+    end
+    trk_free.delete();
+    for (int trk = 0; trk < TRK_IDS; trk++) trk_free.push_back(trk);
+    for (int index = 0; index < LIST_NUM; index++) begin
+      rd_list[index].delete();
+      wr_list[index].delete();
+    end
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      egr_queue[host].delete();
+      egr_expect[host].delete();
+      wdb_free[host].delete();
+      for (int slot = 0; slot < WDB_SLOTS; slot++) wdb_free[host].push_back(slot);
+      wdb_pipe_valid[host] = 1'b0;
+    end
+    for (int port = 0; port < NUM_AXI; port++) begin
+      release_queue[port].delete();
+      release_owner[port].delete();
+      scr_queue[port].delete();
+      for (int src = 0; src < NUM_SRC; src++) held[port][src] = 0;
+    end
+    for (int src = 0; src < NUM_SRC; src++) begin
+      outstanding[src] = 0;
+      ops_issued[src]  = 0;
+    end
+    scr_pending.delete();
+    busy.delete();
+    expect_err.delete();
+    expect_wb.delete();
+  endfunction
 
   // Idle latency probes
   longint probe_cycle = 0;
@@ -918,6 +1008,33 @@ module tb_mem;
         if (done_seen - r_seen > 4) fail("decode and RRB write took more than 4 cycles");
         if (egr_seen - egr_ask_seen != RRB_READ_LAT) fail("egress read latency");
       end
+      "sram": begin
+        $display("sram: bit flips in the RRB before the packers and merges read it");
+        flip_pct = 40;
+        pct_read = 60;
+        pct_write = 10;
+        pct_part = 30;
+        set_random(300, 1'b1);
+      end
+      "reset": begin
+        $display("reset: reset in mid-traffic, then traffic from the first cycle after it");
+        set_random(400, 1'b1);
+        repeat (1500) @(negedge i_clk);
+        random_on = 1'b0;
+        i_rst_n = 1'b0;
+        $display("reset: asserted with %0d operations done", completed);
+        repeat (4) @(negedge i_clk);
+        clear_state();
+
+        // Offer requests while reset is still low, so they wait through the cycle it rises
+        for (int src = 0; src < NUM_SRC; src++) begin
+          void'(start_op(src == SRC_INTERNAL ? OP_PATROL : OP_READ, src, pool[src%NUM_HOSTS][src]));
+        end
+        repeat (2) @(negedge i_clk);
+        i_rst_n = 1'b1;
+        random_on = 1'b1;
+        $display("reset: released");
+      end
       "throughput": begin
         $display("throughput: four hosts, 100 to 200 cycles of memory latency");
         lat_min = 100;
@@ -944,6 +1061,12 @@ module tb_mem;
       if (rate < 0.67) fail("port throughput below 0.67 lines per cycle");
     end
     if (test == "correct" && (corrected_reads == 0 || wb_seen == 0)) fail("no correction seen");
+    if (test == "sram") begin
+      $display("sram: %0d single and %0d double flips, %0d corrections, %0d poisoned egress reads",
+               single_flips, double_flips, sec_seen, egr_poison_seen);
+      if (single_flips == 0 || sec_seen == 0 || sec_seen > single_flips) fail("SRAM corrections");
+      if (double_flips == 0 || egr_poison_seen == 0) fail("SRAM double-bit errors");
+    end
     if (test == "poison" && poison_reads == 0) fail("no poison seen");
     check_end();
     $display("%0d operations, %0d corrected reads, %0d poison reads, %0d records, %0d write-backs",

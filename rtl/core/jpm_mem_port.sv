@@ -80,7 +80,7 @@ module jpm_mem_port
 
   localparam int SRC_IDX_W = $clog2(NUM_SRC);
 
-  // Run flag, low in reset and in the cycle after it
+  // Run flag, low in reset and in the cycle reset rises
   logic run_r;
 
   always_ff @(posedge i_clk) begin
@@ -97,6 +97,8 @@ module jpm_mem_port
   // Read response stages. The R beat enters the decoder and its ID list straight from the
   // pins, and the slot, error flag and tracker follow the decoder to R4.
   logic                      r0_valid;
+  line_t                     r0_data;
+  ecc_t                      r0_check;
   rrb_idx_t                  r1_slot;
   logic                      r2_valid_r;
   rrb_idx_t                  r2_slot_r;
@@ -450,8 +452,8 @@ module jpm_mem_port
       .o_enc_data  (enc_data),
       .o_enc_check (enc_check),
       .i_dec_valid (r0_valid),
-      .i_dec_data  (i_rdata),
-      .i_dec_check (i_ruser),
+      .i_dec_data  (r0_data),
+      .i_dec_check (r0_check),
       .o_dec_valid (dec_valid),
       .o_dec_data  (dec_data),
       .o_dec_result(dec_result),
@@ -494,7 +496,11 @@ module jpm_mem_port
     end
   end
 
+  // Zero the beat of an error response on its way in, so the decoder hands the RRB a clean
+  // zero line and the write port needs no mux behind the decoder.
   assign r0_valid = i_rvalid && o_rready;
+  assign r0_data  = i_rerror ? '0 : i_rdata;
+  assign r0_check = i_rerror ? '0 : i_ruser;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -582,7 +588,7 @@ module jpm_mem_port
       .o_src_room     (rrb_room),
       .i_wr_valid     (r4_valid_r && !r4_patrol),
       .i_wr_slot      (r4_slot_r),
-      .i_wr_data      (r4_error_r ? '0 : dec_data),
+      .i_wr_data      (dec_data),
       .i_rd_valid     (rrb_rd_valid),
       .i_rd_slot      (rrb_rd_slot),
       .o_rd_data      (rrb_rd_data),

@@ -166,6 +166,7 @@ module tb_msg;
   bit auto_fail_stop = 1;
   bit flip_next_one = 0;
   bit flip_next_two = 0;
+  bit in_reset = 0;
   int over_return_a = 0;
 
   // Host view
@@ -323,7 +324,7 @@ module tb_msg;
     host_flit_t flit;
     bit have;
     flit_in_valid <= 1'b0;
-    if (rst_n && !hold_sender) begin
+    if (rst_n && !in_reset && !hold_sender) begin
       if (sender_gap > 0) begin
         sender_gap--;
       end else begin
@@ -354,10 +355,10 @@ module tb_msg;
     host_msg_t expected;
     wdb_job_t job;
     rsp_t response;
-    if (rst_n && !fail_stop && credit_a !== cred_t'(reads_popped)) begin
+    if (rst_n && !in_reset && !fail_stop && credit_a !== cred_t'(reads_popped)) begin
       report_error($sformatf("credit_a %0d, expected %0d", credit_a, cred_t'(reads_popped)));
     end
-    if (rst_n && req_valid && req_ready) begin
+    if (rst_n && !in_reset && req_valid && req_ready) begin
       if (first_req_cycle < 0) first_req_cycle = cycle;
       if (ing_expect.size() == 0) begin
         report_error($sformatf("request tag %0d with none expected", req.tag));
@@ -411,13 +412,13 @@ module tb_msg;
     bit [586:0] word;
     int flip_bit;
 
-    if (rst_n && !fail_stop && credit_b !== cred_t'(slots_freed_prev)) begin
+    if (rst_n && !in_reset && !fail_stop && credit_b !== cred_t'(slots_freed_prev)) begin
       report_error($sformatf("credit_b %0d, expected %0d", credit_b, cred_t'(slots_freed_prev)));
     end
     slots_freed_prev = slots_freed;
 
     check = wdb_pipe[2];
-    if (rst_n && check.valid) begin
+    if (rst_n && !in_reset && check.valid) begin
       if (check.flip_two) begin
         if (wdb_rd_error !== 1'b1) report_error("double flip not flagged");
         else ded_seen++;
@@ -440,7 +441,9 @@ module tb_msg;
 
     wdb_rd_valid  <= 1'b0;
     release_valid <= 1'b0;
-    if (rst_n && !fail_stop && wdb_jobs.size() != 0 && $urandom_range(99) < pct_wdb_act) begin
+    if (rst_n && !in_reset && !fail_stop && wdb_jobs.size() != 0 && $urandom_range(
+            99
+        ) < pct_wdb_act) begin
       pick = $urandom_range(wdb_jobs.size() - 1);
       job = wdb_jobs[pick];
       response = '0;
@@ -489,7 +492,7 @@ module tb_msg;
   always @(posedge clk) begin
     int   pick;
     rsp_t response;
-    if (!rst_n) begin
+    if (!rst_n || in_reset) begin
       rsp_valid <= 1'b0;
     end else begin
       if (rsp_valid && rsp_ready) begin
@@ -536,7 +539,7 @@ module tb_msg;
       rrb_busy[egr_wait_port][egr_wait_slot] = 0;
     end
     egr_wait = 0;
-    if (rst_n && egr_valid && egr_ready) begin
+    if (rst_n && !in_reset && egr_valid && egr_ready) begin
       if (!rrb_busy[egr_port][egr_slot]) begin
         report_error($sformatf("egress read of idle slot %0d.%0d", egr_port, egr_slot));
       end
@@ -554,7 +557,7 @@ module tb_msg;
     bit seen_empty;
     int lines;
     int tag;
-    if (rst_n && flit_out_valid && flit_out_ready) begin
+    if (rst_n && !in_reset && flit_out_valid && flit_out_ready) begin
       body = flit_out;
       seen_empty = 0;
       lines = 0;
@@ -663,7 +666,8 @@ module tb_msg;
   end
 
   // Test helpers
-  task automatic reset_dut();
+  task automatic reset_dut(input bit quick = 0);
+    in_reset = 1;
     rst_n <= 1'b0;
     fail_stop <= 1'b0;
     link_active <= 1'b0;
@@ -696,8 +700,17 @@ module tb_msg;
     slots_freed_prev = 0;
     fail_cycle = -1;
     offend_cycle = -1;
+    for (int stage = 0; stage < 3; stage++) wdb_pipe[stage] = '{default: 0};
+    egr_wait   = 0;
+    sender_gap = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    in_reset = 0;
+    if (quick) begin
+      // Leave the link up from the first cycle out of reset
+      link_active <= 1'b1;
+      return;
+    end
     @(posedge clk);
     link_fresh <= 1'b1;
     @(posedge clk);
@@ -1077,12 +1090,26 @@ module tb_msg;
     repeat (20) @(posedge clk);
     if (req_valid) report_error("dropped requests still offered");
 
-    // An access right after reset
-    reset_dut();
+    // An access in the first cycle after reset
+    reset_dut(1);
     ops = '{OPC_RD_REQ, OPC_WR_PART};
     queue_flit(ops, 1);
+    repeat (2) @(posedge clk);
+    if (!flit_in_valid) report_error("first flit not sent right after reset");
     wait_quiet(2000);
     check_totals();
+
+    // Reset in mid-traffic, then traffic again
+    pct_req_ready = 20;
+    auto_left = 400;
+    repeat (150) @(posedge clk);
+    pct_req_ready = 80;
+    $display("cycle %0d: reset with %0d of %0d messages answered", cycle, msgs_done, msgs_sent);
+    reset_dut();
+    auto_left = 300;
+    wait_quiet(WATCHDOG / 4);
+    check_totals();
+    $display("cycle %0d: %0d messages answered after the reset", cycle, msgs_done);
   endtask
 
   initial begin

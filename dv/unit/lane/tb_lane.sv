@@ -501,6 +501,7 @@ module tb_lane;
         lenient = 1;
       end
       "gaps": gaps = 1;
+      "retrain_leak": cfg.retrain_leak = 24'd600;
       "timeout": begin
         stuck = dead_mask(3, -1, -1);
         cfg.train_timeout = 16'd600;
@@ -706,6 +707,21 @@ module tb_lane;
           $display("%t fail-stop %0d, reason %0d", $time, fail_stop, status.reason);
           check(fail_stop && status.reason == FS_RETRAINS, "the fifth retrain fail-stops");
           check_quiet(2000);
+        end
+        "retrain_leak": begin
+          traffic(1000, 1);
+          for (int n = 1; n <= 6; n++) begin
+            force_retrain = 1;
+            @(posedge clk);
+            force_retrain = 0;
+            start = cycle;
+            while (!retrain && !fail_stop && cycle - start < 2000) @(posedge clk);
+            check(retrain && !fail_stop, $sformatf("retrain %0d leaks away", n));
+            wait_cycles(5);
+            wait_active(BRINGUP_LIMIT, took);
+            traffic(1000, 0);
+          end
+          check(!fail_stop && retrain_count == 6, "six spaced retrains stay under the limit");
         end
         "session": begin
           traffic(1000, 1);

@@ -304,14 +304,16 @@ module jpm_frx
 
   // Assertions
   a_crc_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r |-> crc_last);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !check_r || crc_last);
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {deliver, error_again, seq_fail}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(deliver && error_again) && !(deliver && seq_fail) && !(error_again && seq_fail));
+
+`ifndef SYNTHESIS
   a_release_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flit_valid |=> !o_flit_valid);
   a_fail_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fail |=> o_fail);
+`endif
 
 endmodule

@@ -439,7 +439,7 @@ module jpm_ftx
       tx_r    <= '0;
       tail_r  <= '0;
       timer_r <= '0;
-    end else if (i_resume_valid) begin
+    end else if (i_resume_valid && !resume_bad) begin
       ack_r   <= ptr_t'(i_resume_seq);
       tx_r    <= ptr_t'(i_resume_seq);
       timer_r <= '0;
@@ -479,21 +479,31 @@ module jpm_ftx
   a_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ptr_t'(tail_r - ack_r) <= ptr_t'(REPLAY_FLITS));
+  a_no_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(ram_en && ram_we) || ptr_t'(build_seq - ack_r) < ptr_t'(REPLAY_FLITS)
+      || ptr_t'(build_seq - ack_r - ptr_t'(REPLAY_FLITS)) >= ptr_t'(tail_r - ack_r));
+  a_replay_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(ram_en && !ram_we && start) || ptr_t'(build_seq - ack_r) < ptr_t'(tail_r - ack_r));
+  a_new_at_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_flit_ready && i_flit_valid) || (start && new_go && build_seq == tail_r));
+  a_replay_read_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(ram_en && !ram_we) || build_kind == BK_REPLAY);
   a_crc_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      advance && d_valid_r && d_index_r == 2'(LAST_BEAT) |-> crc_last);
+      !(advance && d_valid_r && d_index_r == 2'(LAST_BEAT)) || crc_last);
+
+`ifndef SYNTHESIS
   a_stream_unbroken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active && out_valid_r |=> out_valid_r || !active);
-  a_flit_taken_at_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_flit_ready && i_flit_valid |-> start && new_go);
-  a_replay_read_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ram_en && !ram_we |-> build_kind == BK_REPLAY);
   a_beats_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> !take || out_index_r == $past(
       out_index_r
   ) + 2'd1);
+`endif
 
 endmodule

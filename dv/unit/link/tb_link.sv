@@ -141,6 +141,9 @@ module tb_link;
   int inject_seq_jump;
   int ram_flip_seq;
   int ram_flip_bits;
+  longint blackout_start;  // every partner header lost in this span
+  longint blackout_end;
+  int window_stalls;
 
   // Chip flits to break, by sequence number and transmission count
   int target_seq[$];
@@ -414,6 +417,7 @@ module tb_link;
         p_kill_this = 1'b1;
       end
       if (near_wrap(p_expect - 8'd1) && chance_pct(rev_wrap_kill_pct)) p_kill_this = 1'b1;
+      if (cycle >= blackout_start && cycle < blackout_end) p_kill_this = 1'b1;
       if (!p_kill_this) begin
         p_last_sent_a = p_credit_a;
         p_last_sent_b = p_credit_b;
@@ -549,6 +553,10 @@ module tb_link;
     end
     if (ftx_events.sram_sec) sram_sec_seen++;
     if (frx_events.idle_crc_error) idle_errors_seen++;
+
+    // Window full, the source waits although the link is up
+    if (seq_t'(u_ftx.tail_r - u_ftx.ack_r) == WINDOW) window_stalls++;
+    if (seq_t'(u_ftx.tail_r - u_ftx.ack_r) > WINDOW) fail("more than 64 flits unacknowledged");
 
     // Unbroken transmit stream
     if (stream_started && link_active && !tx_valid) fail("transmit stream has a bubble");
@@ -712,6 +720,9 @@ module tb_link;
     inject_seq_jump = 0;
     ram_flip_seq = -1;
     ram_flip_bits = 1;
+    blackout_start = 0;
+    blackout_end = 0;
+    window_stalls = 0;
     cfg = '0;
     cfg.replay_timeout = 16'd512;
     case (test_name)
@@ -780,6 +791,11 @@ module tb_link;
         num_msgs = 300;
         inject_seq_jump = 40;
         expect_frx_fail = FS_SEQUENCE;
+      end
+      "window_full": begin
+        num_msgs = 600;
+        blackout_start = 300;
+        blackout_end = 1500;
       end
       "idle_crc": begin
         num_msgs = 300;
@@ -915,6 +931,10 @@ module tb_link;
       "sram_single": begin
         if (sram_sec_seen == 0) fail("no corrected replay word reported");
         else $display("corrected replay words %0d", sram_sec_seen);
+      end
+      "window_full": begin
+        $display("cycles with a full window %0d", window_stalls);
+        if (window_stalls < 100) fail("the window never filled");
       end
       "idle_crc": begin
         if (idle_errors_seen == 0) fail("no IDLE CRC2 error counted");

@@ -85,7 +85,7 @@ module jpm_lane
   logic [BEAT_CNT_W-1:0] rx_beat_cnt_r;
   logic rx_word;
 
-  // Take words when any lane brings one; the PHY presents all lanes together
+  // Take a word on every lane when any lane brings one, because the PHY presents all lanes together
   assign rx_step = i_rx_phy_ready && |i_rx_valid;
 
   always_ff @(posedge i_clk) begin
@@ -100,7 +100,7 @@ module jpm_lane
     end
   end
 
-  // Lanes
+  // Receive each lane
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_rx
     jpm_lane_rx #(
         .LANE(l)
@@ -156,7 +156,7 @@ module jpm_lane
     end
   end
 
-  // Pick the latest lane as the reference: no other lane is one to three words behind it
+  // Take as reference a lane that no other lane follows by one to three words
   always_comb begin
     block_pos_t lag;
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -200,7 +200,7 @@ module jpm_lane
     end
   end
 
-  // Block position of the deskewed words
+  // Track the block position of deskewed words
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pos_r <= '0;
@@ -209,7 +209,7 @@ module jpm_lane
     end
   end
 
-  // Control word from the lowest lane that carries a valid one
+  // Take the control word from the lowest valid lane
   always_comb begin
     ctl_pick = '0;
     for (int l = NUM_LANES - 1; l >= 0; l--) begin
@@ -234,7 +234,7 @@ module jpm_lane
   assign o_rx_ctl_valid = ctl_valid_r;
   assign o_rx_ctl = ctl_r;
 
-  // Flits follow the block that carried the partner's GO
+  // Start flits after the block that carried the partner's GO
   always_comb begin
     go_armed_nxt = go_armed_r;
     rx_flit_nxt  = rx_flit_r;
@@ -313,7 +313,7 @@ module jpm_lane
     end
   end
 
-  // Transmit
+  // Transmit blocks and beats
   jpm_lane_tx u_tx (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -24,7 +24,7 @@ package jpm_lane_pkg;
     LM_FLITS = 2'd2
   } lane_mode_e;
 
-  // CRC-16 of a control word, the same rule as CRC1
+  // Compute the control word CRC-16 by the rule of CRC1
   function automatic logic [15:0] ctl_crc16(input logic [CTL_DATA_W-1:0] data);
     logic [15:0] crc;
     logic feedback;
@@ -36,7 +36,7 @@ package jpm_lane_pkg;
     return crc;
   endfunction
 
-  // Next 64 PRBS-23 bits of a lane, bit 0 first
+  // Generate the next 64 PRBS-23 bits, bit 0 first
   function automatic logic [LANE_W-1:0] prbs_word(input logic [PRBS_W-1:0] state);
     logic [PRBS_W-1:0] r;
     logic [LANE_W-1:0] bits;
@@ -50,7 +50,7 @@ package jpm_lane_pkg;
     return bits;
   endfunction
 
-  // Register after a word: the last 23 bits sent, newest in bit 0
+  // Rebuild the register from the last 23 bits of a word, newest in bit 0
   function automatic logic [PRBS_W-1:0] prbs_next(input logic [LANE_W-1:0] bits);
     logic [PRBS_W-1:0] r;
     for (int j = 0; j < PRBS_W; j++) begin

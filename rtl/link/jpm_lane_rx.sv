@@ -70,7 +70,7 @@ module jpm_lane_rx
   logic [CLEAN_W-1:0] clean_nxt;
   logic prbs_error_r;
 
-  // Input and window
+  // Register the input word
   always_ff @(posedge i_clk) begin
     if (i_load_in) begin
       in_r   <= i_data;
@@ -145,7 +145,7 @@ module jpm_lane_rx
     end
   end
 
-  // Aligned word
+  // Align the word
   always_ff @(posedge i_clk) begin
     if (i_load_align) begin
       aligned_r <= window[offset_r+1+:LANE_W];
@@ -155,7 +155,7 @@ module jpm_lane_rx
   assign o_marker = locked_r && (aligned_r == TRAIN_MARKER);
   assign o_locked = locked_r;
 
-  // Deskew delay line
+  // Delay the word for deskew
   always_comb begin
     case (i_delay)
       2'd0: desk_nxt = aligned_r;

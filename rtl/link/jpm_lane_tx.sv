@@ -69,7 +69,7 @@ module jpm_lane_tx
   logic [NUM_LANES-1:0] steered_used;
   logic [NUM_LANES-1:0][LANE_W-1:0] ctl_words;
 
-  // The output register moves when the PHY takes the word, or when it holds nothing
+  // Move the output register when the PHY takes the word or when it holds nothing
   assign advance = i_tx_phy_ready || !(|valid_r);
   assign leave_flits = state_r == TX_FLIT && i_mode != LM_FLITS && beat_cnt_r == '0 && !half_r;
   assign enter_flits = state_r == TX_BLOCK && word_r == '0 && go_block_r && i_mode == LM_FLITS;
@@ -100,7 +100,7 @@ module jpm_lane_tx
     end
   end
 
-  // Control word of each lane
+  // Fill lane and CRC per lane
   always_comb begin
     train_ctl_t word;
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -112,7 +112,7 @@ module jpm_lane_tx
     end
   end
 
-  // Next word
+  // Choose the next word
   always_comb begin
     state_nxt = state_r;
     word_nxt = word_r;
@@ -149,7 +149,7 @@ module jpm_lane_tx
           valid_nxt = '0;
         end
       end else begin
-        // Training block word
+        // Send a training block word
         state_nxt = TX_BLOCK;
         if (state_r != TX_BLOCK) begin
           word_nxt = '0;

@@ -118,7 +118,7 @@ module jpm_ltsm
   logic any_fail;
   fail_reason_e fail_reason;
 
-  // Fields read by other units
+  // Sink fields that other units read
   logic unused_inputs;
   assign unused_inputs = ^{
     i_cfg.arb_weight,
@@ -137,7 +137,7 @@ module jpm_ltsm
   assign partner_ctl = i_rx_ctl_valid && i_rx_ctl.state <= TS_GO;
   assign in_training = state_r inside {LS_TRAIN, LS_MAP, LS_CONFIG, LS_READY, LS_GO, LS_RETRAIN};
 
-  // Width rule from the lanes missing on either side
+  // Apply the width rule to lanes missing on either side
   always_comb begin
     bad_map   = ~(rx_good_r & i_rx_ctl.rx_good);
     bad_count = '0;
@@ -167,7 +167,7 @@ module jpm_ltsm
     endcase
   end
 
-  // Error bucket
+  // Count flit errors with a leak
   assign err_leak = i_cfg.bucket_leak != '0 && err_leak_r >= i_cfg.bucket_leak - 1'b1;
   assign err_over = err_bucket_r > i_cfg.bucket_thresh;
 
@@ -185,7 +185,7 @@ module jpm_ltsm
     end
   end
 
-  // Retrain bucket
+  // Count retrains with a leak
   assign timeout = in_training && i_cfg.train_timeout != '0 && attempt_r >= i_cfg.train_timeout;
   assign retrain_go = state_r == LS_ACTIVE && (err_over || i_crc1_run);
   assign retrain_leak = i_cfg.retrain_leak != '0 && retrain_leak_r >= i_cfg.retrain_leak - 1'b1;
@@ -206,7 +206,7 @@ module jpm_ltsm
     end
   end
 
-  // Own fail-stop causes
+  // Detect own fail-stop causes
   always_comb begin
     own_fail   = 1'b0;
     own_reason = FS_NONE;
@@ -240,7 +240,7 @@ module jpm_ltsm
     end
   end
 
-  // Link state
+  // Step the link state
   always_comb begin
     state_nxt = state_r;
     start_attempt = 1'b0;
@@ -325,7 +325,7 @@ module jpm_ltsm
       realign_r <= start_attempt || retrain_go;
       retrain_r <= retrain_go && !attempt_fail;
 
-      // Attempt timer and block count
+      // Time the attempt and count blocks
       if (start_attempt || retrain_go) begin
         attempt_r <= '0;
       end else if (in_training && attempt_r != '1) begin
@@ -337,7 +337,7 @@ module jpm_ltsm
         blocks_r <= blocks_r + 1'b1;
       end
 
-      // Lane map
+      // Freeze the lane map
       if (state_r == LS_TRAIN && state_nxt == LS_MAP) begin
         rx_good_r <= rx_good_now;
       end
@@ -348,7 +348,7 @@ module jpm_ltsm
         lane_cfg_r <= width_cfg;
       end
 
-      // Partner's session values
+      // Keep the partner's session values
       if (state_r == LS_CONFIG && state_nxt == LS_READY) begin
         partner_resume_r <= i_rx_ctl.resume;
         partner_seq_r <= i_rx_ctl.next_seq;
@@ -356,7 +356,7 @@ module jpm_ltsm
         partner_credit_b_r <= i_rx_ctl.credit_b;
       end
 
-      // Flit streams started
+      // Note the flit streams started
       if (start_attempt) begin
         rx_started_r <= 1'b0;
         tx_started_r <= 1'b0;
@@ -372,7 +372,7 @@ module jpm_ltsm
         session_r <= 1'b1;
       end
 
-      // The flit layer runs from GO until the transmit side has left its last flit
+      // Run the flit layer from GO until the transmit side leaves its last flit
       if (enter_go) begin
         link_active_r <= 1'b1;
       end else if (state_nxt inside {LS_FAILED, LS_DISABLED, LS_TRAIN}) begin
@@ -381,7 +381,7 @@ module jpm_ltsm
     end
   end
 
-  // Fail-stop, held until reset
+  // Hold fail-stop until reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fail_r   <= 1'b0;
@@ -392,7 +392,7 @@ module jpm_ltsm
     end
   end
 
-  // Error records, one per cycle
+  // Send error records, one per cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_lane_r <= 1'b0;
@@ -433,7 +433,7 @@ module jpm_ltsm
     end
   end
 
-  // Lane control
+  // Drive the lane control
   always_comb begin
     o_tx_ctl = '0;
     o_tx_ctl.rx_good = state_r == LS_TRAIN ? rx_good_now : rx_good_r;
@@ -460,7 +460,7 @@ module jpm_ltsm
   assign o_lane_cfg = lane_cfg_r;
   assign o_rx_realign = realign_r;
 
-  // Flit layer
+  // Drive the flit layer
   assign o_link_active = link_active_r;
   assign o_link_fresh = fresh_r;
   assign o_resume_valid = resume_valid_r;
@@ -468,7 +468,7 @@ module jpm_ltsm
   assign o_partner_credit_a = partner_credit_a_r;
   assign o_partner_credit_b = partner_credit_b_r;
 
-  // Status and records
+  // Report status and records
   assign o_fail_stop = fail_r;
   assign o_retrain = retrain_r;
   assign o_err_valid = err_valid_r;

@@ -193,13 +193,13 @@ module tb_lane;
       .forget_session(forget_session)
   );
 
-  // PHY readiness, with random stalls when asked
+  // Stall the PHYs at random when asked
   always @(posedge clk) begin
     tx_ready <= !gaps || ($urandom_range(0, 9) != 0);
     partner_tx_ready <= !gaps || ($urandom_range(0, 9) != 0);
   end
 
-  // Flit source of the chip, standing in for the transmit flit layer
+  // Source chip flits in place of the transmit flit layer
   logic [7:0] ftx_seq;
   int ftx_beat;
   flit_words_t ftx_flit;
@@ -239,7 +239,7 @@ module tb_lane;
     end
   end
 
-  // Flit sink of the chip, standing in for the receive flit layer
+  // Sink chip flits in place of the receive flit layer
   flit_words_t frx_buf;
   int frx_beat;
   bit frx_hdr_good;
@@ -301,7 +301,7 @@ module tb_lane;
     end
   end
 
-  // Error records
+  // Collect error records
   err_rec_t records[$];
   always @(posedge clk) begin
     if (rst_n && err_valid) begin
@@ -310,7 +310,7 @@ module tb_lane;
     end
   end
 
-  // Retrains and fresh starts seen
+  // Count retrains and fresh starts
   int   retrain_count = 0;
   int   fresh_count = 0;
   int   resume_count = 0;
@@ -326,7 +326,7 @@ module tb_lane;
     end
   end
 
-  // Latency from pins to beats and from beats to pins
+  // Measure latency from pins to beats and back
   int rx_pin_cycle[$];
   logic [63:0] rx_pin_word[$];
   int tx_take_cycle[$];
@@ -450,7 +450,7 @@ module tb_lane;
     return m;
   endfunction
 
-  // Tests
+  // Run the selected test
   initial begin
     int took;
     int dead;
@@ -765,7 +765,7 @@ module tb_lane;
     $finish;
   end
 
-  // Watchdog
+  // Stop a hung test
   initial begin
     wait (cycle >= WATCHDOG);
     $display("TEST FAILED: watchdog");

@@ -365,7 +365,7 @@ module tb_lane_partner
         retrain_pending = 1;
       end
 
-      // Training states
+      // Step the training states
       attempt++;
       case (st)
         P_TRAIN: begin

@@ -31,7 +31,7 @@ package tb_lane_pkg;
     logic [7:0] credit_b;
   } ctl_fields_t;
 
-  // CRC-16 0x1021 from all ones, bit 0 of the message first
+  // Compute CRC-16 0x1021 from all ones, message bit 0 first
   function automatic logic [15:0] crc16(input logic [47:0] message);
     logic [15:0] r;
     logic top;
@@ -44,7 +44,7 @@ package tb_lane_pkg;
     return r;
   endfunction
 
-  // PRBS word k (0 to 13) of a lane's training block
+  // Generate PRBS word k (0 to 13) of a training block
   function automatic logic [63:0] prbs_ref(input int lane, input int k);
     logic [22:0] r;
     logic n;
@@ -87,7 +87,7 @@ package tb_lane_pkg;
     return f;
   endfunction
 
-  // Payload word of a test flit, a function of direction, sequence number and position
+  // Derive a payload word from direction, sequence number and position
   function automatic logic [63:0] payload_word(input int dir, input logic [7:0] seq, input int w);
     logic [63:0] x;
     x = {32'(dir * 7 + 3), 16'(seq), 16'(w)};
@@ -96,7 +96,7 @@ package tb_lane_pkg;
     return x;
   endfunction
 
-  // Test flit: a DATA header with CRC1, a payload, and in the CRC2 field an XOR of the rest
+  // Build a test flit with a DATA header, a payload and an XOR of the rest in the CRC2 field
   function automatic flit_words_t make_flit(input int dir, input logic [7:0] seq,
                                             input bit marker_fill);
     flit_words_t f;
@@ -122,7 +122,7 @@ package tb_lane_pkg;
     return crc16(header[47:0]) == header[63:48];
   endfunction
 
-  // Width rule: returns the skipped lane, x4 and which half x4 runs on
+  // Apply the width rule and return the number of bad lanes
   function automatic int width_rule(input logic [8:0] bad, output int skip, output bit x4,
                                     output bit upper);
     int count;
@@ -150,7 +150,7 @@ package tb_lane_pkg;
     return count;
   endfunction
 
-  // Physical lane that carries a logical lane
+  // Find the physical lane of a logical lane
   function automatic int physical_of(input int logical, input int skip);
     return logical >= skip ? logical + 1 : logical;
   endfunction

@@ -14,7 +14,9 @@ module jpm_secded_dec #(
   localparam int HAM_W = CHECK_W - 1;
   localparam int CODE_W = DATA_W + HAM_W;
 
-  // Codeword position of every data bit, the same layout as jpm_secded_enc
+  // Codeword position of every data bit, the same layout as jpm_secded_enc. The table is
+  // built at elaboration, so coverage leaves the function out.
+  /* verilator coverage_off */
   function automatic logic [DATA_W*HAM_W-1:0] data_positions();
     logic [DATA_W*HAM_W-1:0] table_bits;
     int position;
@@ -27,6 +29,7 @@ module jpm_secded_dec #(
     end
     return table_bits;
   endfunction
+  /* verilator coverage_on */
 
   localparam logic [DATA_W*HAM_W-1:0] POSITIONS = data_positions();
 

@@ -12,7 +12,9 @@ module jpm_secded_enc #(
 
   // Extended Hamming code. Data bits fill the codeword positions that are not powers
   // of two, in order from position 3. Hamming bit j sits at position 2^j, and the top
-  // check bit is the parity of the whole word.
+  // check bit is the parity of the whole word. The table is built at elaboration, so
+  // coverage leaves the function out.
+  /* verilator coverage_off */
   function automatic logic [HAM_W*DATA_W-1:0] parity_masks();
     logic [HAM_W*DATA_W-1:0] masks;
     int position;
@@ -27,6 +29,7 @@ module jpm_secded_enc #(
     end
     return masks;
   endfunction
+  /* verilator coverage_on */
 
   localparam logic [HAM_W*DATA_W-1:0] MASKS = parity_masks();
 

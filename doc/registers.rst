@@ -139,6 +139,20 @@ every request already in translation has left it, and then applies. Every
 request of that host that arrived earlier is translated with the old
 mapping, and every later one with the new mapping.
 
+To give device extent ``x`` to entry ``i`` of host ``h``:
+
+1. Write ``x`` to ``EXT_DEV`` and 1 to ``EXT_CMD`` (ZERO), unless the extent
+   is already CLEAN, and poll ``EXT_STATUS`` until ``BUSY`` is low.
+2. Write ``x`` to ``EXT_QUERY`` and poll ``EXT_STATE`` until ``STATE`` reads
+   CLEAN.
+3. Write ``h``, ``i`` and the rights to ``EXT_HOST``, ``EXT_INDEX`` and
+   ``EXT_RW``, write 2 to ``EXT_CMD`` (MAP), and poll ``EXT_STATUS`` until
+   ``BUSY`` is low. ``RESULT`` must read OK.
+
+To take it back, write 3 to ``EXT_CMD`` (UNMAP) with the same arguments.
+The extent then reads DRAINING until every earlier request of the host has
+retired, ZEROING while it is zero-filled, and CLEAN after that.
+
 Extent state query
 ------------------
 

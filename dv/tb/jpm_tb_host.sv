@@ -102,6 +102,8 @@ module jpm_tb_host
   longint dut_tx_stop_cycle;
   longint bad_flit_pin;
   longint bad_flit_pins[$];
+  bit mark_next_flit;
+  longint credit_out_pin;
   bit dut_tx_active;
 
   // Knobs
@@ -232,6 +234,7 @@ module jpm_tb_host
 
   function automatic void hold_credits(input bit on);
     hold = on;
+    credit_out_pin = -1;
   endfunction
 
   // Queue a request, tags are managed by the caller
@@ -253,6 +256,7 @@ module jpm_tb_host
       overrun_sent = 0;
     end else begin
       my_ret_b += TB_HOST_CREDIT_MAX + 1;
+      mark_next_flit = 1'b1;
     end
   endfunction
 
@@ -269,7 +273,13 @@ module jpm_tb_host
     req_q.push_back(request);
   endfunction
 
+  // Give up every queued request that has not been sent
+  function automatic void flush_requests();
+    while (req_q.size() > 0) lost_q.push_back(req_q.pop_front());
+  endfunction
+
   function automatic void drop_session();
+    flush_requests();
     lose_outstanding();
     session = 1'b0;
     fresh_link_state();
@@ -332,6 +342,8 @@ module jpm_tb_host
     dut_tx_stop_cycle = -1;
     bad_flit_pin = -1;
     bad_flit_pins.delete();
+    mark_next_flit = 1'b0;
+    credit_out_pin = -1;
     dut_tx_active = 1'b0;
     malformed_pending = -1;
     overrun_active = 1'b0;
@@ -645,6 +657,11 @@ module jpm_tb_host
         if (recv_a - my_ret_a > (CHIP_SIDE ? TB_CHIP_CREDIT_A : host_limit_a))
           fail($sformatf("%s beyond the class A limit", tb_msg_name(messages[i].opcode)));
       end
+      if (hold && credit_out_pin < 0 && !CHIP_SIDE &&
+          (recv_a - my_ret_a >= host_limit_a || recv_b - my_ret_b >= host_limit_b)) begin
+        credit_out_pin = pin_cycle;
+        $display("[%0d] host %0d: credits used up while held, flit at the pins in cycle %0d", cycle, HOST, pin_cycle);
+      end
       if (CHIP_SIDE) begin
         chip_req_pin[messages[i].tag] = pin_cycle;
         chip_take_request(messages[i]);
@@ -808,6 +825,12 @@ module jpm_tb_host
     header.ack_status = error_pending ? TB_ACK_ERROR : discard ? TB_ACK_IGNORED : TB_ACK_GOOD;
     if (error_pending) naks_sent++;
     error_pending = 1'b0;
+    if (mark_next_flit) begin
+      mark_next_flit = 1'b0;
+      bad_flit_pin = last_beat_pin();
+      $display("[%0d] host %0d: credits returned beyond those used, last beat at the pins in cycle %0d", cycle,
+               HOST, bad_flit_pin);
+    end
 
     // Return credits unless held
     if (!hold) begin
@@ -1026,6 +1049,11 @@ module jpm_tb_host
   // Pins of the block's transmitter
   function automatic void watch_pins();
     bit active = |i_dut_tx_valid;
+    bit [8:0] used = '0;
+    for (int logical = 0; logical < 8; logical++)
+      if (width == 8 || logical / 4 == half) used[tb_phys_lane(logical, skip_lane)] = 1'b1;
+    if (rx_mode == MODE_FLITS && active && (i_dut_tx_valid & used) != used)
+      fail($sformatf("valid lanes %b at the transmit pins while lanes %b carry flits", i_dut_tx_valid, used));
     if (active) dut_tx_active = 1'b1;
     else if (dut_tx_active) begin
       dut_tx_active = 1'b0;

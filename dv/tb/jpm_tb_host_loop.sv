@@ -59,8 +59,10 @@ module jpm_tb_host_loop;
   // Check responses against the model
   always @(posedge clk) begin
     while (u_host.rsp_q.size() > 0) begin
-      tb_rsp_t response = u_host.rsp_q.pop_front();
-      tb_req_t request = sent[response.tag];
+      tb_rsp_t response;
+      tb_req_t request;
+      response = u_host.rsp_q.pop_front();
+      request = sent[response.tag];
       if (!busy[response.tag]) fail($sformatf("response for idle tag %0d", response.tag));
       else if (response.op == TB_RD_DATA) begin
         bit [511:0] expected = model.exists(request.addr) ? model[request.addr] : '0;

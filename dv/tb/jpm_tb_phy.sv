@@ -113,8 +113,10 @@ module jpm_tb_phy
     bit [TB_LANES-1:0][TB_LANE_W-1:0] data;
     bit [TB_LANES-1:0] valid;
     for (int lane = 0; lane < TB_LANES; lane++) begin
-      int whole = skew[lane] / TB_LANE_W;
-      int start = (HISTORY - 1) * TB_LANE_W - skew[lane];
+      int whole;
+      int start;
+      whole = skew[lane] / TB_LANE_W;
+      start = (HISTORY - 1) * TB_LANE_W - skew[lane];
       history[lane] = {i_data[lane], history[lane][HISTORY*TB_LANE_W-1:TB_LANE_W]};
       valid_history[lane] = {i_valid[lane] === 1'b1, valid_history[lane][HISTORY-1:1]};
       data[lane] = history[lane][start+:TB_LANE_W];

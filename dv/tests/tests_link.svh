@@ -1,0 +1,554 @@
+// Link tests
+
+// Port registers
+localparam bit [11:0] LINK_PORT_BASE = 12'h100;
+localparam bit [11:0] LINK_PORT_STRIDE = 12'h040;
+localparam bit [11:0] LINK_PORT_STATUS = 12'h000;
+localparam bit [11:0] LINK_PORT_CTRL = 12'h004;
+localparam bit [11:0] LINK_PORT_RESTART = 12'h008;
+localparam bit [11:0] LINK_PORT_RETRAINS = 12'h024;
+localparam bit [11:0] LINK_PORT_FAIL_STOPS = 12'h028;
+localparam bit [11:0] LINK_STARVE_LIMIT = 12'h048;
+localparam bit [31:0] LINK_CTRL_ENABLE = 32'h1;
+localparam bit [31:0] LINK_CTRL_RESTART = 32'h2;
+
+// Port states and fail-stop reasons
+localparam int LINK_STATE_ACTIVE = 6;
+localparam int LINK_STATE_FAILED = 8;
+localparam int LINK_REASON_BAD_LANES = 1;
+localparam int LINK_REASON_MALFORMED = 4;
+localparam int LINK_REASON_CREDITS = 5;
+localparam int LINK_REASON_LIVE_TAG = 6;
+localparam int LINK_REASON_STARVED = 7;
+localparam int LINK_REASON_SESSION = 10;
+
+localparam int LINK_RETRAIN_LIMIT = 20000;
+localparam int LINK_UP_CYCLES = 60000;
+
+// The host agents sit in a generate loop, so each access names its instance
+`define JPM_LINK_DO(h, call) \
+  case (h) \
+    0: g_host[0].u_host.call; \
+    1: g_host[1].u_host.call; \
+    2: g_host[2].u_host.call; \
+    default: g_host[3].u_host.call; \
+  endcase
+
+`define JPM_LINK_GET(h, field) \
+  ((h) == 0 ? g_host[0].u_host.field : (h) == 1 ? g_host[1].u_host.field : \
+   (h) == 2 ? g_host[2].u_host.field : g_host[3].u_host.field)
+
+typedef struct {
+  int       state;
+  int       reason;
+  bit       x4;
+  bit       x4_upper;
+  int       skip;
+  bit [8:0] bad;
+  bit       session;
+} link_port_t;
+
+bit link_traffic_done;
+
+function automatic bit [11:0] link_reg(int host, bit [11:0] offset);
+  return LINK_PORT_BASE + LINK_PORT_STRIDE * 12'(host) + offset;
+endfunction
+
+task automatic link_read_port(int host, output link_port_t port);
+  bit [31:0] value;
+  apb_read(link_reg(host, LINK_PORT_STATUS), value);
+  port.state = int'(value[3:0]);
+  port.reason = int'(value[7:4]);
+  port.x4 = value[8];
+  port.x4_upper = value[9];
+  port.skip = int'(value[15:12]);
+  port.bad = value[24:16];
+  port.session = value[25];
+endtask
+
+// Compare the port's view of the link with the agent's and with what the test expects
+task automatic link_check_port(int host, int width, int skip);
+  link_port_t port;
+  int agent_width = `JPM_LINK_GET(host, width);
+  int agent_skip = `JPM_LINK_GET(host, skip_lane);
+  bit [8:0] agent_bad = `JPM_LINK_GET(host, bad_lanes);
+  link_read_port(host, port);
+  if (agent_width != width || agent_skip != skip)
+    fail($sformatf("host %0d: agent at x%0d with lane %0d skipped, expected x%0d with lane %0d", host, agent_width,
+                   agent_skip, width, skip));
+  if (port.state != LINK_STATE_ACTIVE) fail($sformatf("host %0d: port state %0d, not ACTIVE", host, port.state));
+  if (port.x4 != (width == 4) || port.skip != skip || port.bad != agent_bad)
+    fail($sformatf("host %0d: port reports x4 %0d, lane %0d skipped, bad lanes %b; agent has bad lanes %b", host,
+                   port.x4, port.skip, port.bad, agent_bad));
+  if (width == 4 && port.x4_upper != `JPM_LINK_GET(host, half))
+    fail($sformatf("host %0d: port uses the %s half at x4", host, port.x4_upper ? "upper" : "lower"));
+endtask
+
+task automatic link_wait_up(int host, longint max_cycles, output longint waited);
+  longint start = cycle;
+  while (!`JPM_LINK_GET(host, link_up)) begin
+    if (cycle - start > max_cycles) break;
+    @(posedge clk);
+  end
+  waited = cycle - start;
+  if (!`JPM_LINK_GET(host, link_up)) fail($sformatf("host %0d: link not up after %0d cycles", host, max_cycles));
+endtask
+
+task automatic link_wait_down(int host, longint max_cycles);
+  longint start = cycle;
+  while (`JPM_LINK_GET(host, link_up) && cycle - start <= max_cycles) @(posedge clk);
+endtask
+
+// Wait for the block to stop transmitting to a host after a given cycle
+task automatic link_wait_stop(int host, longint after, longint max_cycles, output longint stop);
+  longint start = cycle;
+  stop = -1;
+  while (cycle - start <= max_cycles) begin
+    longint seen = `JPM_LINK_GET(host, dut_tx_stop_cycle);
+    if (seen >= after) begin
+      stop = seen;
+      return;
+    end
+    @(posedge clk);
+  end
+  fail($sformatf("host %0d: the block kept transmitting for %0d cycles", host, max_cycles));
+endtask
+
+task automatic link_expect_failed(int host, int reason);
+  link_port_t port;
+  link_read_port(host, port);
+  if (port.state != LINK_STATE_FAILED || port.reason != reason)
+    fail($sformatf("host %0d: port state %0d reason %0d, expected FAILED with reason %0d", host, port.state,
+                   port.reason, reason));
+endtask
+
+// Restart a failed port through the registers and wait for the link
+task automatic link_restart(int host, longint max_cycles);
+  bit [31:0] result;
+  longint start = cycle;
+  longint waited;
+  int refusals = 0;
+  do begin
+    apb_write(link_reg(host, LINK_PORT_CTRL), LINK_CTRL_ENABLE | LINK_CTRL_RESTART);
+    apb_read(link_reg(host, LINK_PORT_RESTART), result);
+    if (result[1:0] == 2'd1) break;
+    if (refusals++ == 0 || cycle - start > max_cycles)
+      progress($sformatf("host %0d: restart refused, PORT_RESTART %h", host, result));
+    if (cycle - start > max_cycles) begin
+      fail($sformatf("host %0d: restart refused for %0d cycles (%h)", host, max_cycles, result));
+      return;
+    end
+    repeat (256) @(posedge clk);
+  end while (1);
+  progress($sformatf("host %0d: restart accepted after %0d cycles", host, cycle - start));
+  link_wait_up(host, LINK_UP_CYCLES, waited);
+  progress($sformatf("host %0d: link up again after %0d cycles", host, waited));
+endtask
+
+// One extent per host, device extent 8 + host
+task automatic link_map_all(bit [3:0] mask);
+  for (int h = 0; h < 4; h++) if (mask[h]) map_extent(h, 0, 8 + h, 1);
+endtask
+
+task automatic link_bring_up(bit [3:0] mask);
+  wait_links_up(mask, LINK_UP_CYCLES);
+  for (int h = 0; h < 4; h++) begin
+    if (mask[h])
+      progress($sformatf("host %0d: x%0d, lane %0d skipped, bad lanes %b", h, `JPM_LINK_GET(h, width),
+                         `JPM_LINK_GET(h, skip_lane), `JPM_LINK_GET(h, bad_lanes)));
+  end
+endtask
+
+// Background traffic that can be stopped by the test
+task automatic link_start_traffic(bit [3:0] mask, int count, int read_pct, int part_pct);
+  link_traffic_done = 0;
+  fork
+    begin
+      run_traffic(mask, count, read_pct, part_pct);
+      link_traffic_done = 1;
+    end
+  join_none
+endtask
+
+task automatic link_stop_traffic();
+  stop_traffic = 1;
+  wait (link_traffic_done);
+  stop_traffic = 0;
+endtask
+
+function automatic void link_responses(output longint counts[4]);
+  for (int h = 0; h < 4; h++) counts[h] = model.received[h];
+endfunction
+
+// Reads of host 2 on its own extent, so that its trackers are busy
+task automatic link_reads(int host, int count);
+  for (int n = 0; n < count; n++) send_one(host, TB_RD, model.host_line(0, $urandom_range(LINES_PER_EXTENT - 1)));
+endtask
+
+task automatic link_skew_all();
+  for (int h = 0; h < 4; h++) begin
+    for (int lane = 0; lane < 9; lane++) `JPM_LINK_DO(h, set_skew(lane, $urandom_range(TB_MAX_SKEW)))
+  end
+endtask
+
+task automatic link_no_retrains(bit [3:0] mask);
+  for (int h = 0; h < 4; h++) begin
+    bit [31:0] count;
+    if (!mask[h]) continue;
+    apb_read(link_reg(h, LINK_PORT_RETRAINS), count);
+    if (`JPM_LINK_GET(h, retrains) != 0 || count != 0)
+      fail($sformatf("host %0d: %0d retrains at the agent, %0d at the port", h, `JPM_LINK_GET(h, retrains),
+                     count));
+  end
+endtask
+
+task automatic test_link_bringup();
+  progress("random skew up to 96 UI on every lane in both directions");
+  link_skew_all();
+  link_bring_up(4'hF);
+  for (int h = 0; h < 4; h++) begin
+    link_check_port(h, 8, TB_SPARE_LANE);
+    if (`JPM_LINK_GET(h, bad_lanes) != '0) fail($sformatf("host %0d: lanes found bad", h));
+  end
+  link_map_all(4'hF);
+  run_traffic(4'hF, 40, 50, 30);
+  drain_and_check();
+  link_no_retrains(4'hF);
+  for (int h = 0; h < 4; h++)
+    if (`JPM_LINK_GET(h, crc_errors) != 0) fail($sformatf("host %0d: CRC errors on a clean link", h));
+endtask
+
+task automatic test_link_dead_lane();
+  int positions[$];
+  int lanes[4];
+  for (int lane = 0; lane < 9; lane++) positions.push_back(lane);
+  positions.shuffle();
+  link_skew_all();
+  for (int h = 0; h < 4; h++) begin
+    lanes[h] = positions[h];
+    case (h)
+      0: g_host[0].u_host.set_stuck(lanes[0], 1);
+      1: g_host[1].u_host.set_stuck(lanes[1], 2);
+      2: g_host[2].u_host.set_stuck(lanes[2], 3);
+      default: g_host[3].u_host.u_phy_to_dut.set_stuck(lanes[3], 3);
+    endcase
+    progress($sformatf("host %0d: lane %0d dead", h, lanes[h]));
+  end
+  link_bring_up(4'hF);
+  for (int h = 0; h < 4; h++) link_check_port(h, 8, lanes[h]);
+  link_map_all(4'hF);
+  run_traffic(4'hF, 60, 50, 30);
+  drain_and_check();
+endtask
+
+task automatic test_link_lane_fail();
+  int first;
+  int second;
+  int third;
+  longint start;
+  longint waited;
+  link_skew_all();
+  link_bring_up(4'hF);
+  link_map_all(4'hF);
+  link_start_traffic(4'hF, 100000, 50, 30);
+  repeat (3000) @(posedge clk);
+
+  // First lane: onto the spare
+  first = $urandom_range(7);
+  start = cycle;
+  progress($sformatf("host 1: lane %0d sticks at 1", first));
+  g_host[1].u_host.set_stuck(first, 2);
+  link_wait_down(1, LINK_RETRAIN_LIMIT);
+  link_wait_up(1, LINK_RETRAIN_LIMIT - (cycle - start), waited);
+  measure("link_spare_retrain", real'(cycle - start), "cycles", "at most 20000");
+  if (cycle - start > LINK_RETRAIN_LIMIT) fail("retrain onto the spare took too long");
+  link_check_port(1, 8, first);
+  repeat (3000) @(posedge clk);
+
+  // Second lane: x4
+  do second = $urandom_range(8); while (second == first);
+  start = cycle;
+  progress($sformatf("host 1: lane %0d sticks at 0", second));
+  g_host[1].u_host.set_stuck(second, 1);
+  link_wait_down(1, LINK_RETRAIN_LIMIT);
+  link_wait_up(1, LINK_RETRAIN_LIMIT - (cycle - start), waited);
+  measure("link_x4_retrain", real'(cycle - start), "cycles", "at most 20000");
+  link_check_port(1, 4, first > second ? first : second);
+  repeat (3000) @(posedge clk);
+  link_stop_traffic();
+  drain_and_check();
+
+  // Third lane: fail-stop, with nothing outstanding on host 1
+  do third = $urandom_range(8); while (third == first || third == second);
+  start = cycle;
+  progress($sformatf("host 1: lane %0d goes invalid", third));
+  g_host[1].u_host.set_stuck(third, 3);
+  link_wait_down(1, LINK_RETRAIN_LIMIT);
+  begin
+    link_port_t port;
+    do begin
+      repeat (200) @(posedge clk);
+      link_read_port(1, port);
+    end while (port.state != LINK_STATE_FAILED && cycle - start < 4 * LINK_RETRAIN_LIMIT);
+    measure("link_third_lane_fail_stop", real'(cycle - start), "cycles", "fail-stop");
+  end
+  link_expect_failed(1, LINK_REASON_BAD_LANES);
+
+  // The other hosts carry on
+  run_traffic(4'b1101, 60, 50, 30);
+  drain_and_check();
+endtask
+
+// One misbehaviour of host 2, checked from the pins and the registers
+task automatic link_bad_case(string label, int kind, int reason, ref longint worst);
+  longint started = cycle;
+  longint stop;
+  longint offending;
+  link_reads(2, 16);
+  repeat (8) @(posedge clk);
+  progress($sformatf("host 2: %s", label));
+  case (kind)
+    100: begin
+      g_host[2].u_host.overrun_credits(0, 6);
+      for (int n = 0; n < TB_CHIP_CREDIT_B + 6; n++) send_one(2, TB_WR_FULL, model.host_line(1, 5));
+    end
+    101: g_host[2].u_host.overrun_credits(1);
+    102: g_host[2].u_host.reuse_live_tag(8'(model.take_tag(2)));
+    default: g_host[2].u_host.inject_malformed(kind);
+  endcase
+  link_wait_stop(2, started, 20000, stop);
+  if (stop < 0) return;
+
+  // Measure from the last offending flit that reached the pins by the stop
+  offending = g_host[2].u_host.bad_flit_pin;
+  if (kind == 100) begin
+    offending = -1;
+    foreach (g_host[2].u_host.bad_flit_pins[i])
+      if (g_host[2].u_host.bad_flit_pins[i] <= stop) offending = g_host[2].u_host.bad_flit_pins[i];
+    g_host[2].u_host.bad_flit_pins.delete();
+  end
+  if (offending < started) fail($sformatf("host 2: %s: the block stopped ahead of any offending flit", label));
+  else begin
+    progress($sformatf("host 2: stopped %0d cycles after the offending flit", stop - offending));
+    if (stop - offending > TB_FAIL_STOP_LIMIT) fail($sformatf("host 2: %s: fail-stop took %0d cycles", label, stop - offending));
+    if (stop - offending > worst) worst = stop - offending;
+  end
+  repeat (16) @(posedge clk);
+  link_expect_failed(2, reason);
+  g_host[2].u_host.flush_requests();
+  model.abandon_host(2);
+  link_restart(2, 100000);
+endtask
+
+task automatic test_link_bad_host();
+  longint base_start;
+  longint base[4];
+  longint base_end[4];
+  longint bad_start;
+  longint bad[4];
+  longint bad_end[4];
+  longint worst = 0;
+  int first = 0;
+  int last = 11;
+  void'($value$plusargs("bad_first=%d", first));
+  void'($value$plusargs("bad_last=%d", last));
+  link_bring_up(4'hF);
+  link_map_all(4'hF);
+  map_extent(2, 1, 20, 1);
+
+  // Baseline throughput of the good hosts
+  link_start_traffic(4'b1011, 1000000, 50, 30);
+  repeat (2000) @(posedge clk);
+  link_responses(base);
+  base_start = cycle;
+  repeat (6000) @(posedge clk);
+  link_responses(base_end);
+  base_start = cycle - base_start;
+
+  // Cases 0 to 8 are the malformed kinds, then credits, credit returns and tags
+  link_responses(bad);
+  bad_start = cycle;
+  for (int number = first; number <= last; number++) begin
+    if (number < 9)
+      link_bad_case($sformatf("malformed flit of kind %0d", number), number, LINK_REASON_MALFORMED, worst);
+    else if (number == 9) link_bad_case("write requests past the credit limit", 100, LINK_REASON_CREDITS, worst);
+    else if (number == 10)
+      link_bad_case("read-data credits returned that were never used", 101, LINK_REASON_CREDITS, worst);
+    else link_bad_case("read with a live tag", 102, LINK_REASON_LIVE_TAG, worst);
+  end
+  link_responses(bad_end);
+  bad_start = cycle - bad_start;
+  measure("link_bad_host_fail_stop", real'(worst), "cycles", "at most 64");
+
+  // Out-of-range and unmapped addresses get errors and leave the port up
+  begin
+    longint stop_before = g_host[2].u_host.dut_tx_stop_cycle;
+    progress("host 2: out-of-range and unmapped requests");
+    for (int n = 0; n < 8; n++) begin
+      send_one(2, TB_RD, 40'h1_0000_0000 + 40'(n));
+      send_one(2, TB_WR_FULL, model.host_line(2047, n));
+    end
+    repeat (2000) @(posedge clk);
+    if (g_host[2].u_host.dut_tx_stop_cycle != stop_before || !g_host[2].u_host.link_up)
+      fail("host 2: out-of-range requests stopped the port");
+  end
+
+  link_stop_traffic();
+  drain_and_check();
+
+  foreach (base[h]) begin
+    real before_rate;
+    real during_rate;
+    if (h == 2) continue;
+    before_rate = real'(base_end[h] - base[h]) / real'(base_start);
+    during_rate = real'(bad_end[h] - bad[h]) / real'(bad_start);
+    measure($sformatf("link_bad_host_share_host%0d", h), before_rate > 0.0 ? during_rate / before_rate : 0.0,
+            "ratio", "at least 0.95");
+    if (during_rate < 0.95 * before_rate)
+      fail($sformatf("host %0d: throughput fell from %0.3f to %0.3f responses per cycle", h, before_rate, during_rate));
+  end
+endtask
+
+task automatic test_link_marker_data();
+  bit [39:0] lines[$];
+  link_bring_up(4'b0001);
+  link_map_all(4'b0001);
+  for (int n = 0; n < 48; n++) lines.push_back(model.host_line(0, n));
+
+  // Lines of markers, aligned to lane words and at random bit offsets
+  for (int pass = 0; pass < 4; pass++) begin
+    progress($sformatf("marker lines, pass %0d", pass));
+    foreach (lines[i]) begin
+      tb_req_t request = make_request(0, TB_WR_FULL, lines[i], 0);
+      bit [1023:0] pattern = {16{TB_MARKER}};
+      int shift = (pass == 0 || i % 2 == 0) ? 0 : $urandom_range(63, 1);
+      request.data = 512'(pattern >> shift);
+      issue(0, TB_WR_FULL, lines[i], request, 1);
+    end
+    foreach (lines[i]) send_one(0, TB_RD, lines[i]);
+  end
+  drain_and_check();
+  link_no_retrains(4'b0001);
+  if (!g_host[0].u_host.link_up) fail("host 0: link went down");
+endtask
+
+// Host 1 forgets its session, the port fails and is restarted
+task automatic link_session_drop(int reads);
+  longint stop;
+  longint started;
+  link_port_t port;
+  if (reads > 0) link_reads(1, reads);
+  repeat (20) @(posedge clk);
+  started = cycle;
+  progress($sformatf("host 1: drops its session with %0d requests outstanding", g_host[1].u_host.live_count));
+  g_host[1].u_host.drop_session();
+  link_wait_stop(1, started, 40000, stop);
+  progress($sformatf("host 1: the block stopped %0d cycles after the drop, %0d requests given up", stop - started,
+                     g_host[1].u_host.lost_q.size()));
+  repeat (64) @(posedge clk);
+  link_expect_failed(1, LINK_REASON_SESSION);
+  model.abandon_host(1);
+  link_restart(1, 100000);
+  link_read_port(1, port);
+  if (!port.session || !g_host[1].u_host.session) fail("host 1: no session after the fresh bring-up");
+endtask
+
+task automatic test_link_session();
+  link_bring_up(4'b0011);
+  link_session_drop(0);
+  link_map_all(4'b0011);
+  run_traffic(4'b0011, 40, 50, 30);
+  drain_and_check();
+  link_session_drop(24);
+  run_traffic(4'b0011, 60, 50, 30);
+  drain_and_check();
+endtask
+
+task automatic test_link_starve();
+  longint base[4];
+  longint base_end[4];
+  longint during[4];
+  longint during_end[4];
+  longint base_cycles;
+  longint during_start;
+  longint stop[4];
+  longint limit = 8 * 256;
+  apb_write(LINK_STARVE_LIMIT, 32'(limit / 256));
+  link_bring_up(4'hF);
+  link_map_all(4'hF);
+
+  // Baseline of hosts 0 and 3 while hosts 1 and 2 read
+  link_start_traffic(4'b1001, 1000000, 50, 30);
+  repeat (1000) @(posedge clk);
+  link_responses(base);
+  base_cycles = cycle;
+  run_traffic(4'b0110, 400, 100, 0);
+  link_responses(base_end);
+  base_cycles = cycle - base_cycles;
+  link_drain_hosts(4'b0110);
+
+  // Hosts 1 and 2 stop returning credits
+  progress("hosts 1 and 2 hold their credits");
+  g_host[1].u_host.hold_credits(1);
+  g_host[2].u_host.hold_credits(1);
+  link_responses(during);
+  during_start = cycle;
+  run_traffic(4'b0110, 180, 100, 0);
+  for (int h = 1; h <= 2; h++) begin
+    link_wait_stop(h, during_start, limit + 20000, stop[h]);
+    if (stop[h] >= 0) begin
+      longint out = `JPM_LINK_GET(h, credit_out_pin);
+      measure($sformatf("link_starve_host%0d", h), real'(stop[h] - out), "cycles", $sformatf("about %0d", limit));
+      if (out < 0 || stop[h] - out < limit - 256 || stop[h] - out > limit + 1024)
+        fail($sformatf("host %0d: fail-stop %0d cycles after its credits ran out, limit %0d", h, stop[h] - out,
+                       limit));
+    end
+  end
+  link_responses(during_end);
+  during_start = cycle - during_start;
+  link_expect_failed(1, LINK_REASON_STARVED);
+  link_expect_failed(2, LINK_REASON_STARVED);
+  g_host[1].u_host.flush_requests();
+  g_host[2].u_host.flush_requests();
+  model.abandon_host(1);
+  model.abandon_host(2);
+  link_stop_traffic();
+  drain_and_check();
+
+  for (int h = 0; h < 4; h += 3) begin
+    real before_rate = real'(base_end[h] - base[h]) / real'(base_cycles);
+    real during_rate = real'(during_end[h] - during[h]) / real'(during_start);
+    real share = before_rate > 0.0 ? during_rate / before_rate : 0.0;
+    measure($sformatf("link_starve_share_host%0d", h), share, "ratio", "at least 0.95");
+    if (share < 0.95) fail($sformatf("host %0d: throughput fell to %0.3f of its baseline", h, share));
+  end
+endtask
+
+// Wait until the masked hosts have no request outstanding
+task automatic link_drain_hosts(bit [3:0] mask);
+  longint start = cycle;
+  bit busy;
+  do begin
+    busy = 0;
+    for (int h = 0; h < 4; h++) if (mask[h] && model.outstanding[h] != 0) busy = 1;
+    if (busy) @(posedge clk);
+  end while (busy && cycle - start < 100000);
+  if (busy) fail($sformatf("hosts %b did not drain", mask));
+endtask
+
+task automatic run_link_test(string name, output bit handled);
+  handled = 1;
+  case (name)
+    "link_bringup": test_link_bringup();
+    "link_dead_lane": test_link_dead_lane();
+    "link_lane_fail": test_link_lane_fail();
+    "link_bad_host": test_link_bad_host();
+    "link_marker_data": test_link_marker_data();
+    "link_session": test_link_session();
+    "link_starve": test_link_starve();
+    default: handled = 0;
+  endcase
+endtask
+
+`undef JPM_LINK_DO
+`undef JPM_LINK_GET

@@ -6,37 +6,37 @@ module mem_axi_model
 #(
     parameter int PORT = 0
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_awvalid,
-    output logic                  o_awready,
-    input  logic [  AXI_ID_W-1:0] i_awid,
-    input  logic [AXI_ADDR_W-1:0] i_awaddr,
-    input  logic [           7:0] i_awlen,
-    input  logic [           2:0] i_awsize,
-    input  logic                  i_wvalid,
-    output logic                  o_wready,
-    input  line_t                 i_wdata,
-    input  logic [          63:0] i_wstrb,
-    input  logic                  i_wlast,
-    input  ecc_t                  i_wuser,
-    output logic                  o_bvalid,
-    input  logic                  i_bready,
-    output logic [  AXI_ID_W-1:0] o_bid,
-    output logic [           1:0] o_bresp,
-    input  logic                  i_arvalid,
-    output logic                  o_arready,
-    input  logic [  AXI_ID_W-1:0] i_arid,
-    input  logic [AXI_ADDR_W-1:0] i_araddr,
-    input  logic [           7:0] i_arlen,
-    input  logic [           2:0] i_arsize,
-    output logic                  o_rvalid,
-    input  logic                  i_rready,
-    output logic [  AXI_ID_W-1:0] o_rid,
-    output line_t                 o_rdata,
-    output logic [           1:0] o_rresp,
-    output logic                  o_rlast,
-    output ecc_t                  o_ruser
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_awvalid,
+    output logic                   o_awready,
+    input  logic  [  AXI_ID_W-1:0] i_awid,
+    input  logic  [AXI_ADDR_W-1:0] i_awaddr,
+    input  logic  [           7:0] i_awlen,
+    input  logic  [           2:0] i_awsize,
+    input  logic                   i_wvalid,
+    output logic                   o_wready,
+    input  line_t                  i_wdata,
+    input  logic  [          63:0] i_wstrb,
+    input  logic                   i_wlast,
+    input  ecc_t                   i_wuser,
+    output logic                   o_bvalid,
+    input  logic                   i_bready,
+    output logic  [  AXI_ID_W-1:0] o_bid,
+    output logic  [           1:0] o_bresp,
+    input  logic                   i_arvalid,
+    output logic                   o_arready,
+    input  logic  [  AXI_ID_W-1:0] i_arid,
+    input  logic  [AXI_ADDR_W-1:0] i_araddr,
+    input  logic  [           7:0] i_arlen,
+    input  logic  [           2:0] i_arsize,
+    output logic                   o_rvalid,
+    input  logic                   i_rready,
+    output logic  [  AXI_ID_W-1:0] o_rid,
+    output line_t                  o_rdata,
+    output logic  [           1:0] o_rresp,
+    output logic                   o_rlast,
+    output ecc_t                   o_ruser
 );
 
   typedef struct {
@@ -55,7 +55,7 @@ module mem_axi_model
   int protocol_errors = 0;
 
   function automatic longint due_time(inout longint last);
-    longint due = now + longint'($urandom_range(lat_max, lat_min));
+    automatic longint due = now + longint'($urandom_range(lat_max, lat_min));
     if (due <= last) due = last + 1;
     last = due;
     return due;
@@ -118,8 +118,8 @@ module mem_axi_model
 
       // Write when address and data have both arrived
       if (aw_queue.size() > 0 && w_queue.size() > 0) begin
-        pending_t item = aw_queue.pop_front();
-        beat_t beat = w_queue.pop_front();
+        automatic pending_t item = aw_queue.pop_front();
+        automatic beat_t beat = w_queue.pop_front();
         if (!(write_slverr.exists(item.dline) && write_slverr[item.dline])) begin
           store[item.dline] = beat;
         end
@@ -130,11 +130,11 @@ module mem_axi_model
       // Read data
       if (o_rvalid && i_rready) o_rvalid <= 1'b0;
       if (!o_rvalid || i_rready) begin
-        int index = pick(reads);
+        automatic int index = pick(reads);
         if (index >= 0) begin
-          pending_t item = reads[index];
-          beat_t beat = stored(item.dline);
-          bit error = read_slverr.exists(item.dline) && read_slverr[item.dline];
+          automatic pending_t item = reads[index];
+          automatic beat_t beat = stored(item.dline);
+          automatic bit error = read_slverr.exists(item.dline) && read_slverr[item.dline];
           reads.delete(index);
           if (fault.exists(item.dline)) beat = apply_fault(beat, fault[item.dline]);
           last_read[item.dline] = beat;
@@ -152,10 +152,10 @@ module mem_axi_model
       // Write responses
       if (o_bvalid && i_bready) o_bvalid <= 1'b0;
       if (!o_bvalid || i_bready) begin
-        int index = pick(writes);
+        automatic int index = pick(writes);
         if (index >= 0) begin
-          pending_t item = writes[index];
-          bit error = write_slverr.exists(item.dline) && write_slverr[item.dline];
+          automatic pending_t item = writes[index];
+          automatic bit error = write_slverr.exists(item.dline) && write_slverr[item.dline];
           writes.delete(index);
           o_bvalid <= 1'b1;
           o_bid    <= item.id;

@@ -79,7 +79,7 @@ module tb_ecc;
         fail("encoder output with nothing expected");
       end else begin
         automatic line_t data = enc_expect_data.pop_front();
-        automatic logic poison = enc_expect_poison.pop_front();
+        automatic logic  poison = enc_expect_poison.pop_front();
         checked++;
         if (poison) begin
           poison_data  = enc_out_data;
@@ -143,7 +143,7 @@ module tb_ecc;
   task automatic decode(line_t data, ecc_t check);
     line_t fixed;
     int device;
-    int result = ref_code.decode(data, check, fixed, device);
+    automatic int result = ref_code.decode(data, check, fixed, device);
     dec_expect_data.push_back(fixed);
     dec_expect_result.push_back(result);
     dec_expect_device.push_back(device);
@@ -183,11 +183,11 @@ module tb_ecc;
   task automatic run_correct(int count);
     $display("correct: %0d lines, clean, one device and two devices", count);
     for (int index = 0; index < count; index++) begin
-      line_t data = random_line();
+      automatic line_t data = random_line();
       ecc_t check = ref_code.encode(data);
-      int kind = index % 6;
-      int first = $urandom_range(9, 0);
-      int second = (first + $urandom_range(9, 1)) % 10;
+      automatic int kind = index % 6;
+      automatic int first = $urandom_range(9, 0);
+      automatic int second = (first + $urandom_range(9, 1)) % 10;
       if (kind == 1) corrupt(data, check, first, random_word());
       if (kind == 2) corrupt(data, check, first, ($urandom & 1) != 0 ? '1 : '0);
       if (kind == 3) begin
@@ -197,7 +197,7 @@ module tb_ecc;
       // Errors in different codewords of two devices, or in a few codewords of one
       if (kind >= 4) begin
         for (int codeword = 0; codeword < 8; codeword++) begin
-          int device = (kind == 5 || codeword % 2 == 0) ? first : second;
+          automatic int device = (kind == 5 || codeword % 2 == 0) ? first : second;
           if (device < 8) data[device*64+codeword*8+:8] ^= 8'($urandom_range(255, 1));
           else check[(device-8)*64+codeword*8+:8] ^= 8'($urandom_range(255, 1));
         end
@@ -235,7 +235,7 @@ module tb_ecc;
     decode(poison_data, poison_check);
     for (int stuck = 0; stuck < 10; stuck++) begin
       for (int ones = 0; ones < 2; ones++) begin
-        line_t data = poison_data;
+        automatic line_t data = poison_data;
         ecc_t check = poison_check;
         corrupt(data, check, stuck, ones != 0 ? '1 : '0);
         if (ref_code.decode(data, check, fixed, device) != REF_POISON) begin
@@ -247,7 +247,7 @@ module tb_ecc;
     decode_idle();
     $display("poison: device 8 reads zeros on a poisoned zero line");
     begin
-      line_t data = poison_data;
+      automatic line_t data = poison_data;
       ecc_t check = poison_check;
       corrupt(data, check, 8, '0);
       decode(data, check);

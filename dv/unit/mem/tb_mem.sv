@@ -300,7 +300,7 @@ module tb_mem;
   int err_seen = 0;
   longint cycle = 0;
   longint watchdog = 300000;
-  
+
   function automatic void fail(string text);
     errors++;
     if (errors < 20) $display("MISMATCH at cycle %0d: %s", cycle, text);
@@ -315,7 +315,7 @@ module tb_mem;
   endfunction
 
   function automatic line_t merge(line_t old_data, line_t new_data, mask_t mask);
-    line_t out = old_data;
+    automatic line_t out = old_data;
     for (int index = 0; index < MASK_W; index++) begin
       if (mask[index]) out[index*8+:8] = new_data[index*8+:8];
     end
@@ -331,7 +331,7 @@ module tb_mem;
   endfunction
 
   function automatic void expect_record(int code, dline_t dline);
-    string key = $sformatf("%0d:%0h", code, dline);
+    automatic string key = $sformatf("%0d:%0h", code, dline);
     if (expect_err.exists(key)) expect_err[key]++;
     else expect_err[key] = 1;
   endfunction
@@ -340,11 +340,13 @@ module tb_mem;
   function automatic void choose_fault(dline_t dline);
     fault_t item;
     if (fault_fixed) return;
-    item.kind = FAULT_NONE;
+    item.kind   = FAULT_NONE;
     item.device = $urandom_range(9, 0);
     item.second = (item.device + $urandom_range(9, 1)) % 10;
     if ($urandom_range(99, 0) < fault_pct) begin
-      case ($urandom_range(2, 0))
+      case ($urandom_range(
+          2, 0
+      ))
         0: item.kind = FAULT_ONE;
         1: item.kind = FAULT_STUCK0;
         default: item.kind = FAULT_STUCK1;
@@ -364,19 +366,40 @@ module tb_mem;
     if (trk_free.size() == 0) return -1;
     if ((kind == OP_WRITE || kind == OP_PART) && wdb_free[src].size() == 0) return -1;
     trk = trk_free.pop_front();
-    ops[trk] = '{live: 1'b1, kind: kind, src: src, port: port_of(dline), dline: dline,
-                 wdb_slot: 0, data: random_line(), mask: {$urandom, $urandom}, wdb_error: 1'b0,
-                 poison: 1'b0, rrb_bad: 1'b0, start: cycle};
+    ops[trk] = '{
+        live: 1'b1,
+        kind: kind,
+        src: src,
+        port: port_of(dline),
+        dline: dline,
+        wdb_slot: 0,
+        data: random_line(),
+        mask: {$urandom, $urandom},
+        wdb_error: 1'b0,
+        poison: 1'b0,
+        rrb_bad: 1'b0,
+        start: cycle
+    };
     if (kind == OP_WRITE) ops[trk].mask = '1;
     busy[dline] = 1'b1;
     outstanding[src]++;
-    item = '{trk: trk_id_t'(trk), kind: IK_READ, dline: dline, wdb_slot: '0, rrb_slot: '0,
-             poison: 1'b0, writeback: 1'b0};
+    item = '{
+        trk: trk_id_t'(trk),
+        kind: IK_READ,
+        dline: dline,
+        wdb_slot: '0,
+        rrb_slot: '0,
+        poison: 1'b0,
+        writeback: 1'b0
+    };
     if (kind == OP_WRITE || kind == OP_PART) begin
       ops[trk].wdb_slot = wdb_free[src].pop_front();
       ops[trk].wdb_error = $urandom_range(99, 0) < wdb_error_pct;
-      wdb[src][ops[trk].wdb_slot] = '{data: ops[trk].data, mask: ops[trk].mask,
-                                      error: ops[trk].wdb_error};
+      wdb[src][ops[trk].wdb_slot] = '{
+          data: ops[trk].data,
+          mask: ops[trk].mask,
+          error: ops[trk].wdb_error
+      };
       item.wdb_slot = wdb_idx_t'(ops[trk].wdb_slot);
     end
     write_slverr[dline] = $urandom_range(99, 0) < slverr_pct;
@@ -397,7 +420,7 @@ module tb_mem;
       default: begin
         scrub_req_t request;
         if (kind == OP_PATROL) choose_fault(dline);
-        request.kind = kind == OP_PATROL ? SK_PATROL : SK_ZERO;
+        request.kind  = kind == OP_PATROL ? SK_PATROL : SK_ZERO;
         request.dline = dline;
         scr_queue[ops[trk].port].push_back(request);
         scr_pending[dline] = ops[trk];
@@ -407,8 +430,8 @@ module tb_mem;
   endfunction
 
   function automatic void finish_op(int trk);
-    op_t op = ops[trk];
-    ops[trk].live = 1'b0;
+    automatic op_t op = ops[trk];
+    ops[trk].live  = 1'b0;
     busy[op.dline] = 1'b0;
     outstanding[op.src]--;
     completed++;
@@ -422,7 +445,7 @@ module tb_mem;
     line_t data;
     int device;
     int verdict;
-    beat_t beat = last_read[dline];
+    automatic beat_t beat = last_read[dline];
     corrected = 1'b0;
     fixed = '0;
     if (last_read_error[dline]) begin
@@ -436,7 +459,8 @@ module tb_mem;
       return RSP_POISON;
     end
     if (poisoned(dline)) fail($sformatf("poisoned line %0h decodes as good", dline));
-    else if (fixed !== logical(dline)) fail($sformatf("memory holds wrong data for line %0h", dline));
+    else if (fixed !== logical(dline))
+      fail($sformatf("memory holds wrong data for line %0h", dline));
     if (verdict == REF_CORRECTED) begin
       expect_record(ER_CORRECTED, dline);
       corrected = 1'b1;
@@ -447,8 +471,8 @@ module tb_mem;
 
   // Read completions
   task automatic handle_rd_done(int port);
-    int trk = int'(rd_done[port].trk);
-    op_t op = ops[trk];
+    automatic int trk = int'(rd_done[port].trk);
+    automatic op_t op = ops[trk];
     line_t fixed;
     bit corrected;
     int status;
@@ -459,8 +483,15 @@ module tb_mem;
     end
     status = read_outcome(op.dline, fixed, corrected);
     if (int'(rd_done[port].status) != status || rd_done[port].corrected != corrected) begin
-      fail($sformatf("tracker %0d line %0h: status %0d corrected %0d, expected %0d %0d", trk,
-                     op.dline, rd_done[port].status, rd_done[port].corrected, status, corrected));
+      fail($sformatf(
+           "tracker %0d line %0h: status %0d corrected %0d, expected %0d %0d",
+           trk,
+           op.dline,
+           rd_done[port].status,
+           rd_done[port].corrected,
+           status,
+           corrected
+           ));
     end
     if (op.kind == OP_READ && corrected) begin
       if (expect_wb.exists(op.dline)) expect_wb[op.dline]++;
@@ -479,25 +510,31 @@ module tb_mem;
         release_owner[port].push_back(op.src);
       end else begin
         egr_queue[op.src].push_back('{port: port, slot: int'(rd_done[port].rrb_slot),
-                                      data: status == RSP_ERROR ? '0 : fixed,
-                                      check: status != RSP_POISON, poison: flips == 2});
+                                    data: status == RSP_ERROR ? '0 : fixed,
+                                    check: status != RSP_POISON, poison: flips == 2});
       end
       finish_op(trk);
     end else begin
       issue_t item;
       ops[trk].poison = status != RSP_OK;
       ops[trk].rrb_bad = flips == 2;
-      item = '{trk: trk_id_t'(trk), kind: IK_PWRITE, dline: op.dline,
-               wdb_slot: wdb_idx_t'(op.wdb_slot), rrb_slot: rd_done[port].rrb_slot,
-               poison: status != RSP_OK, writeback: op.kind == OP_WB};
+      item = '{
+          trk: trk_id_t'(trk),
+          kind: IK_PWRITE,
+          dline: op.dline,
+          wdb_slot: wdb_idx_t'(op.wdb_slot),
+          rrb_slot: rd_done[port].rrb_slot,
+          poison: status != RSP_OK,
+          writeback: op.kind == OP_WB
+      };
       wr_list[list_index(port, op.src)].push_back(item);
     end
   endtask
 
   // Write completions
   task automatic handle_wr_done(int port);
-    int trk = int'(wr_done[port].trk);
-    op_t op = ops[trk];
+    automatic int trk = int'(wr_done[port].trk);
+    automatic op_t op = ops[trk];
     bit slverr;
     bit bad;
     if (!op.live || !(op.kind inside {OP_WRITE, OP_PART, OP_WB}) || op.port != port) begin
@@ -507,8 +544,13 @@ module tb_mem;
     slverr = write_slverr[op.dline];
     bad = op.poison || op.wdb_error || op.rrb_bad;
     if (wr_done[port].error != (bad || slverr)) begin
-      fail($sformatf("tracker %0d line %0h: write error %0d, expected %0d", trk, op.dline,
-                     wr_done[port].error, bad || slverr));
+      fail($sformatf(
+           "tracker %0d line %0h: write error %0d, expected %0d",
+           trk,
+           op.dline,
+           wr_done[port].error,
+           bad || slverr
+           ));
     end
     if (slverr) begin
       expect_record(ER_AXI, op.dline);
@@ -525,7 +567,7 @@ module tb_mem;
 
   // Scrub answers
   task automatic handle_scrub(int port);
-    scrub_rsp_t rsp = scr_rsp[port];
+    automatic scrub_rsp_t rsp = scr_rsp[port];
     op_t op;
     int trk;
     if (!scr_pending.exists(rsp.dline)) begin
@@ -538,14 +580,16 @@ module tb_mem;
     if (op.kind == OP_PATROL) begin
       line_t fixed;
       bit corrected;
-      int status = read_outcome(op.dline, fixed, corrected);
-      int expected = status == RSP_ERROR ? EC_AXI_ERROR :
+      automatic int status = read_outcome(op.dline, fixed, corrected);
+      automatic
+      int
+      expected = status == RSP_ERROR ? EC_AXI_ERROR :
           status == RSP_POISON ? EC_POISON : corrected ? EC_CORRECTED : EC_CLEAN;
       if (int'(rsp.result) != expected) begin
         fail($sformatf("patrol of %0h: result %0d, expected %0d", op.dline, rsp.result, expected));
       end
     end else begin
-      bit slverr = write_slverr[op.dline];
+      automatic bit slverr = write_slverr[op.dline];
       if (int'(rsp.result) != (slverr ? EC_AXI_ERROR : EC_CLEAN)) fail("zero-fill result");
       if (slverr) begin
         expect_record(ER_AXI, op.dline);
@@ -578,7 +622,7 @@ module tb_mem;
         host = src;
       end
       for (int attempt = 0; attempt < 4; attempt++) begin
-        dline = pool[host][$urandom_range(POOL_LINES - 1, 0)];
+        dline = pool[host][$urandom_range(POOL_LINES-1, 0)];
         if (only_port >= 0) dline[3:2] = 2'(only_port);
         if (start_op(kind, src, dline) >= 0) begin
           ops_issued[src]++;
@@ -600,7 +644,7 @@ module tb_mem;
       // Pops of the ready lists
       for (int port = 0; port < NUM_AXI; port++) begin
         for (int src = 0; src < NUM_SRC; src++) begin
-          int index = list_index(port, src);
+          automatic int index = list_index(port, src);
           if (rd_pop[port][src]) begin
             if (rd_list[index].size() == 0) fail("read pop of an empty list");
             else begin
@@ -615,7 +659,7 @@ module tb_mem;
           if (wr_pop[port][src]) begin
             if (wr_list[index].size() == 0) fail("write pop of an empty list");
             else begin
-              issue_t item = wr_list[index].pop_front();
+              automatic issue_t item = wr_list[index].pop_front();
               if (item.kind == IK_PWRITE) held[port][src]--;
             end
           end
@@ -640,7 +684,7 @@ module tb_mem;
           end
         end
         if (err_valid[port]) begin
-          string key = $sformatf("%0d:%0h", err[port].code, dline_t'(err[port].addr));
+          automatic string key = $sformatf("%0d:%0h", err[port].code, dline_t'(err[port].addr));
           err_seen++;
           if (!expect_err.exists(key) || expect_err[key] == 0) fail({"unexpected record ", key});
           else expect_err[key]--;
@@ -650,7 +694,7 @@ module tb_mem;
       // Packers
       for (int host = 0; host < NUM_HOSTS; host++) begin
         if (egr_ready[host]) begin
-          egress_t item = egr_queue[host].pop_front();
+          automatic egress_t item = egr_queue[host].pop_front();
           egr_expect[host].push_back(item);
           held[item.port][host]--;
         end
@@ -658,12 +702,12 @@ module tb_mem;
           if (egr_expect[host].size() == 0) begin
             fail("egress data with no read");
           end else begin
-            egress_t item = egr_expect[host].pop_front();
+            automatic egress_t item = egr_expect[host].pop_front();
             if (egr_poison[host] != item.poison) fail("egress poison flag");
             if (egr_poison[host]) egr_poison_seen++;
             if (item.check && !item.poison && egr_data[host] !== item.data) begin
-              fail($sformatf("host %0d egress data of port %0d slot %0d", host, item.port,
-                             item.slot));
+              fail($sformatf("host %0d egress data of port %0d slot %0d", host, item.port, item.slot
+                   ));
             end
           end
         end
@@ -691,7 +735,7 @@ module tb_mem;
     // Drive the lists, packers, releases and scrub requests
     for (int port = 0; port < NUM_AXI; port++) begin
       for (int src = 0; src < NUM_SRC; src++) begin
-        int index = list_index(port, src);
+        automatic int index = list_index(port, src);
         rd_valid[port][src] <= rd_list[index].size() > 0;
         rd_head[port][src]  <= rd_list[index].size() > 0 ? rd_list[index][0] : issue_t'('0);
         wr_valid[port][src] <= wr_list[index].size() > 0;
@@ -699,8 +743,8 @@ module tb_mem;
       end
       release_valid[port] <= 1'b0;
       if (i_rst_n && release_queue[port].size() > 0) begin
-        int slot = release_queue[port].pop_front();
-        int owner = release_owner[port].pop_front();
+        automatic int slot = release_queue[port].pop_front();
+        automatic int owner = release_owner[port].pop_front();
         release_valid[port] <= 1'b1;
         release_slot[port]  <= rrb_idx_t'(slot);
         held[port][owner]--;
@@ -709,8 +753,11 @@ module tb_mem;
       scr_req[port]   <= scr_queue[port].size() > 0 ? scr_queue[port][0] : scrub_req_t'('0);
     end
     for (int host = 0; host < NUM_HOSTS; host++) begin
-      bit offer = i_rst_n && egr_queue[host].size() > 0 && !egr_blocked[host] &&
-          $urandom_range(99, 0) >= egr_stall_pct;
+      automatic
+      bit
+      offer = i_rst_n && egr_queue[host].size() > 0 && !egr_blocked[host] && $urandom_range(
+          99, 0
+      ) >= egr_stall_pct;
       egr_valid[host] <= offer;
       egr_port[host]  <= offer ? 2'(egr_queue[host][0].port) : 2'($urandom);
       egr_slot[host]  <= offer ? rrb_idx_t'(egr_queue[host][0].slot) : rrb_idx_t'($urandom);
@@ -720,10 +767,10 @@ module tb_mem;
 
   // Flip bits of an RRB word behind the decoder's back
   function automatic void flip_rrb(int port, int slot, int count);
-    int first = $urandom_range(511, 0);
-    int second = (first + $urandom_range(500, 1)) % 512;
+    automatic int first = $urandom_range(511, 0);
+    automatic int second = (first + $urandom_range(500, 1)) % 512;
     for (int index = 0; index < count; index++) begin
-      int position = index == 0 ? first : second;
+      automatic int position = index == 0 ? first : second;
       case (port)
         0: u_dut.g_port[0].u_port.u_rrb.u_ram.mem_r[slot][position] ^= 1'b1;
         1: u_dut.g_port[1].u_port.u_rrb.u_ram.mem_r[slot][position] ^= 1'b1;
@@ -791,6 +838,17 @@ module tb_mem;
     expect_wb.delete();
   endfunction
 
+  // Grants while hosts 0 and 1 both wait on port 0
+  int contended_grants[NUM_HOSTS];
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && rd_valid[0][0] && rd_valid[0][1]) begin
+      for (int host = 0; host < 2; host++) begin
+        if (rd_pop[0][host]) contended_grants[host]++;
+      end
+    end
+  end
+
   // Idle latency probes
   longint probe_cycle = 0;
   longint head_seen = -1;
@@ -813,7 +871,7 @@ module tb_mem;
   end
 
   function automatic bit all_idle();
-    int busy_count = 0;
+    automatic int busy_count = 0;
     for (int src = 0; src < NUM_SRC; src++) busy_count += outstanding[src];
     for (int index = 0; index < LIST_NUM; index++) begin
       busy_count += rd_list[index].size() + wr_list[index].size();
@@ -840,7 +898,7 @@ module tb_mem;
   endfunction
 
   task automatic run_one(op_kind_e kind, int src, dline_t dline);
-    int trk = start_op(kind, src, dline);
+    automatic int trk = start_op(kind, src, dline);
     if (trk < 0) fail("directed operation did not start");
     wait_idle();
   endtask
@@ -855,7 +913,8 @@ module tb_mem;
     end
     for (int port = 0; port < NUM_AXI; port++) begin
       for (int src = 0; src < NUM_SRC; src++) begin
-        if (held[port][src] != 0) fail($sformatf("source %0d still holds slots of port %0d", src, port));
+        if (held[port][src] != 0)
+          fail($sformatf("source %0d still holds slots of port %0d", src, port));
       end
     end
     if (rrb_held != '0) fail("RRB slots still held at the end");
@@ -890,7 +949,9 @@ module tb_mem;
     for (int host = 0; host < NUM_HOSTS; host++) begin
       for (int slot = 0; slot < WDB_SLOTS; slot++) wdb_free[host].push_back(slot);
       for (int index = 0; index < POOL_LINES; index++) begin
-        pool[host][index] = dline_t'({10'($urandom_range(1023, 0)), 5'(index >> 4), 2'(host), 4'(index)});
+        pool[host][index] = dline_t'({
+          10'($urandom_range(1023, 0)), 5'(index >> 4), 2'(host), 4'(index)
+        });
       end
     end
     $display("tb_mem: test %s", test);
@@ -907,9 +968,9 @@ module tb_mem;
       "correct": begin
         $display("correct: one device fails on half the reads");
         fault_pct = 50;
-        pct_read = 60;
+        pct_read  = 60;
         pct_write = 10;
-        pct_part = 30;
+        pct_part  = 30;
         set_random(250, 1'b1);
       end
       "poison": begin
@@ -968,8 +1029,11 @@ module tb_mem;
         fault_fixed = 1'b1;
         for (int device = 0; device < 10; device++) begin
           for (int ones = 0; ones < 2; ones++) begin
-            fault[line] = '{kind: ones != 0 ? FAULT_STUCK1 : FAULT_STUCK0, device: device,
-                            second: 0};
+            fault[line] = '{
+                kind: ones != 0 ? FAULT_STUCK1 : FAULT_STUCK0,
+                device: device,
+                second: 0
+            };
             read_slverr[line] = 1'b0;
             run_one(OP_READ, 0, line);
           end
@@ -1010,10 +1074,10 @@ module tb_mem;
       end
       "sram": begin
         $display("sram: bit flips in the RRB before the packers and merges read it");
-        flip_pct = 40;
-        pct_read = 60;
+        flip_pct  = 40;
+        pct_read  = 60;
         pct_write = 10;
-        pct_part = 30;
+        pct_part  = 30;
         set_random(300, 1'b1);
       end
       "reset": begin
@@ -1021,7 +1085,7 @@ module tb_mem;
         set_random(400, 1'b1);
         repeat (1500) @(negedge i_clk);
         random_on = 1'b0;
-        i_rst_n = 1'b0;
+        i_rst_n   = 1'b0;
         $display("reset: asserted with %0d operations done", completed);
         repeat (4) @(negedge i_clk);
         clear_state();
@@ -1031,9 +1095,26 @@ module tb_mem;
           void'(start_op(src == SRC_INTERNAL ? OP_PATROL : OP_READ, src, pool[src%NUM_HOSTS][src]));
         end
         repeat (2) @(negedge i_clk);
-        i_rst_n = 1'b1;
+        i_rst_n   = 1'b1;
         random_on = 1'b1;
         $display("reset: released");
+      end
+      "weights": begin
+        $display("weights: hosts 0 and 1 share port 0 with weights 6 and 2");
+        cfg.arb_weight[0] = 4'd6;
+        cfg.arb_weight[1] = 4'd2;
+        only_port = 0;
+        lat_min = 4;
+        lat_max = 8;
+        ready_pct = 100;
+        egr_stall_pct = 0;
+        issue_pct = 100;
+        pct_read = 100;
+        pct_write = 0;
+        pct_part = 0;
+        ops_target[0] = 1200;
+        ops_target[1] = 1200;
+        random_on = 1'b1;
       end
       "throughput": begin
         $display("throughput: four hosts, 100 to 200 cycles of memory latency");
@@ -1053,7 +1134,7 @@ module tb_mem;
 
     wait_idle();
     if (test == "throughput") begin
-      longint beats = 0;
+      automatic longint beats = 0;
       real rate;
       for (int port = 0; port < NUM_AXI; port++) beats += r_beats[port] + w_beats[port];
       rate = real'(beats) / real'(NUM_AXI) / real'(cycle - start_cycle - 20);
@@ -1061,6 +1142,14 @@ module tb_mem;
       if (rate < 0.67) fail("port throughput below 0.67 lines per cycle");
     end
     if (test == "correct" && (corrected_reads == 0 || wb_seen == 0)) fail("no correction seen");
+    if (test == "weights") begin
+      real share;
+      share = real'(contended_grants[0]) / real'(contended_grants[0] + contended_grants[1] + 1);
+      $display("weights: %0d and %0d grants while both waited", contended_grants[0],
+               contended_grants[1]);
+      $display("MEASURE mem_weighted_share %0.3f of grants target 0.750", share);
+      if (contended_grants[1] == 0 || share < 0.70 || share > 0.80) fail("weighted share");
+    end
     if (test == "sram") begin
       $display("sram: %0d single and %0d double flips, %0d corrections, %0d poisoned egress reads",
                single_flips, double_flips, sec_seen, egr_poison_seen);

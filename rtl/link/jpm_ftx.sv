@@ -121,6 +121,7 @@ module jpm_ftx
   logic take;
   logic flush;
   logic start;
+  logic ready;
   logic replay_go;
   logic new_go;
   logic window_open;
@@ -162,9 +163,11 @@ module jpm_ftx
   // Choose the next flit at beat 0
   assign start = build_index_r == '0;
   assign window_open = ptr_t'(tail_r - ack_r) < ptr_t'(REPLAY_FLITS);
-  assign replay_go = active && !fail_r && tx_r != tail_r;
-  assign new_go = active && !fail_r && !replay_go && window_open && i_flit_valid;
-  assign o_flit_ready = advance && start && active && !fail_r && !replay_go && window_open;
+  // Pointers are loaded afresh on a fresh link or a resume, so no flit starts then
+  assign ready = active && !fail_r && !i_link_fresh && !i_resume_valid;
+  assign replay_go = ready && tx_r != tail_r;
+  assign new_go = ready && !replay_go && window_open && i_flit_valid;
+  assign o_flit_ready = advance && start && ready && !replay_go && window_open;
 
   always_comb begin
     if (start) begin
@@ -489,6 +492,9 @@ module jpm_ftx
   a_new_at_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(o_flit_ready && i_flit_valid) || (start && new_go && build_seq == tail_r));
+  a_no_start_on_reload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(start && advance && (i_link_fresh || i_resume_valid)) || build_kind == BK_IDLE);
   a_replay_read_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(ram_en && !ram_we) || build_kind == BK_REPLAY);

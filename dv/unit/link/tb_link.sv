@@ -215,6 +215,8 @@ module tb_link;
   int idle_errors_seen;
   int chip_error_acks;
   logic stream_started;
+  logic retraining;
+  int resume_offset;
   logic credits_frozen;
 
   // Reference CRCs, bit 0 first
@@ -345,6 +347,9 @@ module tb_link;
         fail("partner received a flit that was never sent");
       end else if (flit[FLIT_W-65:64] !== expect_at_partner[0]) begin
         fail($sformatf("partner received wrong data for seq %0d", seq));
+        for (int k = 0; k < expect_at_partner.size(); k++) begin
+          if (flit[FLIT_W-65:64] === expect_at_partner[k]) $display("  it is expected entry %0d", k);
+        end
         void'(expect_at_partner.pop_front());
       end else begin
         void'(expect_at_partner.pop_front());
@@ -564,7 +569,8 @@ module tb_link;
     // Channels
     chip_beat(fwd_out);
     partner_in = fwd_line[line_pos];
-    if (x4 == 0 || p_phase == 0) partner_beat(rev_out);
+    if (retraining) rev_out = '0;
+    else if (x4 == 0 || p_phase == 0) partner_beat(rev_out);
     else rev_out = '0;
     p_phase = x4 == 0 ? 0 : 1 - p_phase;
     chip_in = rev_line[line_pos];
@@ -663,6 +669,7 @@ module tb_link;
     chip_error_acks = 0;
     chip_errors_seen = 0;
     stream_started = 1'b0;
+    retraining = 1'b0;
     credits_frozen = 1'b0;
     delivered_at_partner = 0;
     delivered_at_chip = 0;
@@ -694,6 +701,35 @@ module tb_link;
     $display("cycle %0d: out of reset, traffic restarted", cycle);
   endtask
 
+  // Retrain at a partner flit boundary, then resume both sides from the other's E
+  task automatic retrain();
+    while (p_beat != 0) begin
+      @(posedge clk);
+      tick();
+    end
+    $display("cycle %0d: link down for retraining", cycle);
+    link_active <= 1'b0;
+    retraining = 1'b1;
+    repeat (3 * LATENCY) begin
+      @(posedge clk);
+      tick();
+    end
+    p_rx_beat = BEATS_PER_FLIT;
+    if (seq_t'(next_seq - p_ack) > seq_t'(p_tail - p_ack)) fail("chip next_seq outside the partner window");
+    p_ack = next_seq;
+    p_tx = next_seq;
+    p_timer = 0;
+    retraining = 1'b0;
+    link_active <= 1'b1;
+    resume_valid <= 1'b1;
+    resume_seq <= p_expect + seq_t'(resume_offset);
+    stream_started = 1'b0;
+    @(posedge clk);
+    tick();
+    resume_valid <= 1'b0;
+    $display("cycle %0d: resumed, chip from %0d, partner from %0d", cycle, p_expect, p_ack);
+  endtask
+
   function automatic bit all_done();
     return delivered_at_partner >= num_msgs && delivered_at_chip >= num_msgs
         && u_ftx.ack_r == u_ftx.tail_r && p_ack == p_tail && expect_at_partner.size() == 0
@@ -720,6 +756,7 @@ module tb_link;
     inject_seq_jump = 0;
     ram_flip_seq = -1;
     ram_flip_bits = 1;
+    resume_offset = 0;
     blackout_start = 0;
     blackout_end = 0;
     window_stalls = 0;
@@ -806,6 +843,17 @@ module tb_link;
         num_msgs = 1200;
         x4 = 1;
       end
+      "resume": begin
+        num_msgs = 1500;
+        fwd_burst_ppm = 1500;
+        rev_burst_ppm = 1500;
+        resume_offset = 0;
+      end
+      "resume_bad": begin
+        num_msgs = 1500;
+        resume_offset = 100;
+        expect_ftx_fail = 1;
+      end
       "reset_mid": begin
         num_msgs = 1000;
         fwd_burst_ppm = 1500;
@@ -855,6 +903,7 @@ module tb_link;
         ram_flip_bits = -ram_flip_bits;
       end
       if (test_name == "reset_mid" && cycle == 2000) mid_reset();
+      if ((test_name == "resume" || test_name == "resume_bad") && cycle % 1500 == 0) retrain();
       if (cycle % 2000 == 0) begin
         $display("cycle %0d: chip sent %0d, partner got %0d, partner sent %0d, chip got %0d",
                  cycle, sent_by_chip, delivered_at_partner, sent_by_partner, delivered_at_chip);
@@ -870,8 +919,8 @@ module tb_link;
       else if (int'(frx_reason) != expect_frx_fail) fail($sformatf("fail reason %0d", frx_reason));
       else $display("receive side fail-stopped with reason %0d", frx_reason);
     end else if (expect_ftx_fail != 0) begin
-      if (!ftx_fail) fail("transmit side did not fail-stop on a double-bit error");
-      else $display("transmit side fail-stopped on the double-bit error");
+      if (!ftx_fail) fail("transmit side did not fail-stop");
+      else $display("transmit side fail-stopped");
     end else begin
       if (!all_done()) fail("watchdog: traffic did not complete");
       if (frx_fail || ftx_fail) fail("unexpected fail-stop");

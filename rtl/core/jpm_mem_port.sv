@@ -191,7 +191,6 @@ module jpm_mem_port
   /* verilator lint_on UNUSEDSIGNAL */
   dline_t issue_dline;
   axi_id_t issue_id;
-
   logic grant_needs_wdb;
 
   assign issue_write = (grant & wr_ok) != '0;
@@ -208,6 +207,7 @@ module jpm_mem_port
       end
     end
   end
+
   assign issue_scrub = grant_valid && grant_index == SRC_IDX_W'(SRC_INTERNAL) &&
       (issue_write ? internal_wr_scrub : internal_rd_scrub);
 
@@ -417,11 +417,10 @@ module jpm_mem_port
   end
 
   // Merge and encode
-  logic [WT_SLOTS-1:0] wt_error_r;
-  logic w3_error;
-  logic enc_valid;
+  logic  w3_error;
+  logic  enc_valid;
   line_t enc_data;
-  ecc_t enc_check;
+  ecc_t  enc_check;
   line_t w3_new;
   mask_t w3_mask;
 
@@ -434,11 +433,6 @@ module jpm_mem_port
     else w3_mask = '0;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (w3_valid_r) begin
-      wt_error_r[w3_widx_r] <= w3_error;
-    end
-  end
 
   jpm_ecc u_ecc (
       .i_clk       (i_clk),
@@ -623,140 +617,44 @@ module jpm_mem_port
     o_wb_dline <= r4_meta_r.dline;
   end
 
-  // Write responses: B0 registers the channel, B1 finds the entry, B2 answers
-  logic     b0_valid_r;
-  axi_id_t  b0_id_r;
-  logic     b0_error_r;
-  wt_idx_t  b1_widx;
-  logic     b2_valid_r;
-  wt_idx_t  b2_widx_r;
-  logic     b2_error_r;
-  wr_meta_t b2_meta;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      b0_valid_r <= 1'b0;
-      b2_valid_r <= 1'b0;
-    end else begin
-      b0_valid_r <= i_bvalid && o_bready;
-      b2_valid_r <= b0_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    b0_id_r    <= i_bid;
-    b0_error_r <= i_berror;
-    b2_widx_r  <= b1_widx;
-    b2_error_r <= b0_error_r;
-  end
-
-  jpm_mem_idlist #(
-      .ENTRIES(WT_SLOTS)
-  ) u_wr_list (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push      (w1_valid_r),
-      .i_push_id   (w1_id_r),
-      .i_push_entry(w1_widx_r),
-      .i_pop       (b0_valid_r),
-      .i_pop_id    (b0_id_r),
-      .o_pop_entry (b1_widx)
-  );
-
-  jpm_ram_1r1w #(
-      .DEPTH(WT_SLOTS),
-      .WIDTH($bits(wr_meta_t))
-  ) u_wr_meta (
-      .i_clk  (i_clk),
-      .i_we   (w1_valid_r),
-      .i_waddr(w1_widx_r),
-      .i_wdata(w1_meta_r),
-      .i_re   (b0_valid_r),
-      .i_raddr(b1_widx),
-      .o_rdata(b2_meta)
-  );
-
-  jpm_mem_alloc #(
-      .ENTRIES(WT_SLOTS),
-      .FREES  (1)
-  ) u_wt_alloc (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_alloc    (issue_write),
-      .o_valid    (wt_free_valid),
-      .o_slot     (wt_free_slot),
-      .i_free     (b2_valid_r),
-      .i_free_slot(b2_widx_r)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_wr_done_valid <= 1'b0;
-    end else begin
-      o_wr_done_valid <= b2_valid_r && !b2_meta.zero;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_wr_done <= '{trk: b2_meta.trk, error: b2_error_r || wt_error_r[b2_widx_r]};
-  end
-
-  // Zero-fill answers and AXI write errors wait while the read side reports
-  scrub_rsp_t zero_rsp;
+  // Write responses and the outputs shared with the read side, which goes first
+  logic zero_valid;
   scrub_rsp_t zero_head;
-  logic zero_empty;
   logic zero_pop;
-  err_rec_t b_err;
+  logic b_err_valid;
   err_rec_t b_err_head;
-  logic b_err_empty;
-  logic b_err_full;
   logic b_err_pop;
   logic patrol_rsp_valid;
 
-  assign zero_rsp = '{
-          kind: SK_ZERO,
-          dline: b2_meta.dline,
-          result: b2_error_r ? EC_AXI_ERROR : EC_CLEAN
-      };
-  assign b_err = '{code: ER_AXI, tag: '0, addr: 40'(b2_meta.dline)};
   assign patrol_rsp_valid = r4_valid_r && r4_patrol;
-  assign zero_pop = !patrol_rsp_valid && !zero_empty;
-  assign b_err_pop = !r_err_valid && !b_err_empty;
+  assign zero_pop = !patrol_rsp_valid && zero_valid;
+  assign b_err_pop = !r_err_valid && b_err_valid;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  jpm_fifo #(
-      .WIDTH($bits(scrub_rsp_t)),
-      .DEPTH(ZERO_MAX)
-  ) u_zero_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (b2_valid_r && b2_meta.zero),
-      .i_data (zero_rsp),
-      .o_full (),
-      .i_pop  (zero_pop),
-      .o_data (zero_head),
-      .o_empty(zero_empty),
-      .o_count()
+  jpm_mem_wrsp u_wrsp (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_alloc        (issue_write),
+      .o_free_valid   (wt_free_valid),
+      .o_free_slot    (wt_free_slot),
+      .i_link_valid   (w1_valid_r),
+      .i_link_id      (w1_id_r),
+      .i_link_slot    (w1_widx_r),
+      .i_link_meta    (w1_meta_r),
+      .i_poison_valid (w3_valid_r),
+      .i_poison_slot  (w3_widx_r),
+      .i_poison       (w3_error),
+      .i_bvalid       (i_bvalid && o_bready),
+      .i_bid          (i_bid),
+      .i_berror       (i_berror),
+      .o_wr_done_valid(o_wr_done_valid),
+      .o_wr_done      (o_wr_done),
+      .o_zero_valid   (zero_valid),
+      .o_zero_rsp     (zero_head),
+      .i_zero_pop     (zero_pop),
+      .o_err_valid    (b_err_valid),
+      .o_err          (b_err_head),
+      .i_err_pop      (b_err_pop)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Drop an AXI write error record when its queue is full; the write still reports ERROR.
-  /* verilator lint_off PINCONNECTEMPTY */
-  jpm_fifo #(
-      .WIDTH($bits(err_rec_t)),
-      .DEPTH(ERR_DEPTH)
-  ) u_err_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (b2_valid_r && b2_error_r && !b_err_full),
-      .i_data (b_err),
-      .o_full (b_err_full),
-      .i_pop  (b_err_pop),
-      .o_data (b_err_head),
-      .o_empty(b_err_empty),
-      .o_count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

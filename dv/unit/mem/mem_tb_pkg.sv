@@ -25,21 +25,21 @@ package mem_tb_pkg;
   } fault_t;
 
   // Stored lines, keyed by device line
-  beat_t  store[dline_t];
+  beat_t store[dline_t];
 
   // Faults and error responses per device line
   fault_t fault[dline_t];
-  bit     read_slverr[dline_t];
-  bit     write_slverr[dline_t];
+  bit read_slverr[dline_t];
+  bit write_slverr[dline_t];
 
   // What the memory returned for the last read of a line
-  beat_t  last_read[dline_t];
-  bit     last_read_error[dline_t];
+  beat_t last_read[dline_t];
+  bit last_read_error[dline_t];
 
   // Model settings
-  int     lat_min = 20;
-  int     lat_max = 120;
-  int     ready_pct = 80;
+  int lat_min = 20;
+  int lat_max = 120;
+  int ready_pct = 80;
 
   // Channel counts for throughput
   longint r_beats[NUM_AXI];
@@ -72,7 +72,8 @@ package mem_tb_pkg;
   function automatic beat_t apply_fault(beat_t beat, fault_t item);
     beat_t out = beat;
     case (item.kind)
-      FAULT_ONE: set_device(out, item.device, device_word(beat, item.device) ^ {$urandom, $urandom});
+      FAULT_ONE:
+      set_device(out, item.device, device_word(beat, item.device) ^ {$urandom, $urandom});
       FAULT_STUCK0: set_device(out, item.device, '0);
       FAULT_STUCK1: set_device(out, item.device, '1);
       FAULT_TWO: begin

@@ -652,6 +652,17 @@ module tb_msg;
   // Link control stand-in: fail-stop a few cycles after a failure
   always @(negedge clk) cycle++;
 
+  // Retraining stand-in: the link drops for a while now and then
+  bit link_drops = 0;
+  int link_drop_count = 0;
+  always @(posedge clk) begin
+    if (link_drops && rst_n && !in_reset && cycle % 600 == 300) begin
+      link_active <= 1'b0;
+      link_drop_count++;
+    end
+    if (link_drops && rst_n && !in_reset && cycle % 600 == 360) link_active <= 1'b1;
+  end
+
   // Report progress
   always @(posedge clk) begin
     if (cycle % 2000 == 0 && cycle != 0) begin
@@ -805,8 +816,8 @@ module tb_msg;
     auto_left = count;
     wait_quiet(WATCHDOG / 2);
     check_totals();
-    $display("cycle %0d: %0d messages, %0d CPL, %0d RD_DATA in %0d flits", cycle, msgs_sent,
-             cpl_received, data_received, flits_received);
+    $display("cycle %0d: %0d messages, %0d CPL, %0d RD_DATA in %0d flits, %0d link drops", cycle,
+             msgs_sent, cpl_received, data_received, flits_received, link_drop_count);
   endtask
 
   task automatic test_malformed();
@@ -1130,6 +1141,8 @@ module tb_msg;
     wdb_rd_last = 1'b0;
     flit_in = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if ($test$plusargs("ftx_random")) ftx_every_four = 0;
+    if ($test$plusargs("link_drops")) link_drops = 1;
     $display("test %s", test_name);
     reset_dut();
     case (test_name)

@@ -65,6 +65,8 @@ module jpm_lane_tx
   logic flit_slot;
   logic beat_take;
   logic [BEAT_LANES-1:0][LANE_W-1:0] beat_lanes;
+  logic [HALF_LANES-1:0][LANE_W-1:0] high_half_r;
+  logic [HALF_LANES-1:0][LANE_W-1:0] half_lanes;
   logic [NUM_LANES-1:0][LANE_W-1:0] steered;
   logic [NUM_LANES-1:0] steered_used;
   logic [NUM_LANES-1:0][LANE_W-1:0] ctl_words;
@@ -74,9 +76,19 @@ module jpm_lane_tx
   assign leave_flits = state_r == TX_FLIT && i_mode != LM_FLITS && beat_cnt_r == '0 && !half_r;
   assign enter_flits = state_r == TX_BLOCK && word_r == '0 && go_block_r && i_mode == LM_FLITS;
   assign flit_slot = i_mode != LM_OFF && (enter_flits || (state_r == TX_FLIT && !leave_flits));
-  assign o_tx_beat_ready = advance && flit_slot && (!i_lane_cfg.x4 || half_r);
+  assign o_tx_beat_ready = advance && flit_slot && !half_r;
   assign beat_take = o_tx_beat_ready && i_tx_beat_valid;
   assign beat_lanes = i_tx_beat;
+
+  // Take an x4 beat whole in its first cycle and keep the high half. The beat can change
+  // while it waits for the take, so both halves must come from the same cycle.
+  assign half_lanes = half_r ? high_half_r : beat_lanes[HALF_LANES-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (beat_take) begin
+      high_half_r <= beat_lanes[BEAT_LANES-1:HALF_LANES];
+    end
+  end
 
   // Steer beat lanes onto physical lanes
   always_comb begin
@@ -88,14 +100,14 @@ module jpm_lane_tx
       logical = (i_lane_cfg.skip_valid && p > int'(i_lane_cfg.skip_lane)) ? p - 1 : p;
       source = 3'(logical);
       if (i_lane_cfg.x4) begin
-        source = 3'(logical - (i_lane_cfg.x4_upper ? HALF_LANES : 0) + (half_r ? HALF_LANES : 0));
+        source = 3'(logical - (i_lane_cfg.x4_upper ? HALF_LANES : 0));
       end
       if (!(i_lane_cfg.skip_valid && p == int'(i_lane_cfg.skip_lane))
           && logical < BEAT_LANES
           && (!i_lane_cfg.x4 || (logical >= (i_lane_cfg.x4_upper ? HALF_LANES : 0)
                                  && logical < (i_lane_cfg.x4_upper ? BEAT_LANES : HALF_LANES)))) begin
         steered_used[p] = 1'b1;
-        steered[p] = beat_lanes[source];
+        steered[p] = i_lane_cfg.x4 ? half_lanes[source[1:0]] : beat_lanes[source];
       end
     end
   end
@@ -136,12 +148,10 @@ module jpm_lane_tx
       end else if (flit_slot) begin
         state_nxt = TX_FLIT;
         go_block_nxt = 1'b0;
-        if (i_tx_beat_valid) begin
+        if (half_r || beat_take) begin
           data_nxt  = steered;
           valid_nxt = steered_used;
-          if (i_lane_cfg.x4) begin
-            half_nxt = !half_r;
-          end
+          half_nxt  = i_lane_cfg.x4 && !half_r;
           if (beat_take) begin
             beat_cnt_nxt = beat_cnt_r + 1'b1;
           end
@@ -225,12 +235,9 @@ module jpm_lane_tx
   a_sof_on_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       beat_take |-> i_tx_beat_sof == (beat_cnt_r == '0));
-  a_beat_held :
+  a_x4_second_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tx_beat_valid && !o_tx_beat_ready && flit_slot && i_tx_phy_ready && i_lane_cfg.x4
-      |=> i_tx_beat_valid && $stable(
-      i_tx_beat
-  ));
+      beat_take && i_lane_cfg.x4 |=> half_r && !o_tx_beat_ready);
   a_off_is_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mode == LM_OFF && advance |=> valid_r == '0);

@@ -206,7 +206,9 @@ module tb_lane;
   int ftx_sent;
 
   assign ftx_flit = make_flit(DIR_TO_HOST, ftx_seq, marker_fill);
-  assign tx_beat  = ftx_flit[ftx_beat*8+:8];
+  // Change the beat while it waits, as a header with live acks does, to show that the
+  // lanes use only what they take
+  assign tx_beat  = tx_beat_ready ? ftx_flit[ftx_beat*8+:8] : ~ftx_flit[ftx_beat*8+:8];
   logic ftx_stall = 0;
 
   assign tx_beat_valid = link_active && !ftx_stall;

@@ -129,6 +129,7 @@ module jpm_ftx
   ptr_t build_seq;
   logic build_emit;
   logic [BEAT_W-1:0] build_data;
+  logic [BEAT_W-1:0] new_data;
   logic [BEAT_W-1:0] idle_data;
 
   logic ram_en;
@@ -190,30 +191,28 @@ module jpm_ftx
     if (build_index_r == 2'(LAST_BEAT)) idle_data[BEAT_W-1-:CRC_W] = '0;
   end
 
-  // Beat of a new flit, beat 0 straight from jpm_msg
+  // Beat of a new flit, beat 0 straight from jpm_msg. The check bits are built from this
+  // beat alone, so the RAM write path does not wait for the choice of flit.
   always_comb begin
-    build_data = '0;
-    if (build_kind == BK_NEW) begin
-      case (build_index_r)
-        2'd0: build_data = {i_flit[HELD_LOW-1:0], {HEADER_W{1'b0}}};
-        2'd1: build_data = body_r[HELD_LOW+:BEAT_W];
-        2'd2: build_data = body_r[HELD_LOW+BEAT_W+:BEAT_W];
-        default: build_data = {{CRC_W{1'b0}}, body_r[HELD_LOW+2*BEAT_W+:TAIL_W]};
-      endcase
-    end else begin
-      build_data = idle_data;
-    end
+    case (build_index_r)
+      2'd0: new_data = {i_flit[HELD_LOW-1:0], {HEADER_W{1'b0}}};
+      2'd1: new_data = body_r[HELD_LOW+:BEAT_W];
+      2'd2: new_data = body_r[HELD_LOW+BEAT_W+:BEAT_W];
+      default: new_data = {{CRC_W{1'b0}}, body_r[HELD_LOW+2*BEAT_W+:TAIL_W]};
+    endcase
   end
 
+  assign build_data = build_kind == BK_NEW ? new_data : idle_data;
+
   // Write new beats through, read replayed ones
-  assign ram_en   = advance && (build_kind == BK_NEW || build_kind == BK_REPLAY);
-  assign ram_we   = build_kind == BK_NEW;
+  assign ram_en = advance && (build_kind == BK_NEW || build_kind == BK_REPLAY);
+  assign ram_we = build_kind == BK_NEW;
   assign ram_addr = {build_seq[SLOT_W-1:0], build_index_r};
 
   jpm_secded_enc #(
       .DATA_W(BEAT_W)
   ) u_enc (
-      .i_data (build_data),
+      .i_data (new_data),
       .o_check(ram_check)
   );
 
@@ -225,7 +224,7 @@ module jpm_ftx
       .i_en   (ram_en),
       .i_we   (ram_we),
       .i_addr (ram_addr),
-      .i_wdata({ram_check, build_data}),
+      .i_wdata({ram_check, new_data}),
       .o_rdata(ram_rdata)
   );
 

@@ -70,7 +70,8 @@ module jpm_dec
   cmd_state_e cmd_state_nxt;
   logic [1:0] cmd_result_r;
   logic [1:0] cmd_result_nxt;
-  owner_t cmd_owner_r;
+  logic cmd_dirty_r;
+  logic [NUM_HOSTS-1:0] host_cmd_rw;
   logic [NUM_HOSTS-1:0] host_cmd_req;
   logic [NUM_HOSTS-1:0] host_cmd_ack;
   logic [NUM_HOSTS-1:0] host_cmd_ok;
@@ -116,9 +117,9 @@ module jpm_dec
         .i_owner    (owner_r),
         .i_cmd_req  (host_cmd_req[h]),
         .i_cmd      (i_cmd),
-        .i_cmd_owner(cmd_owner_r),
         .o_cmd_ack  (host_cmd_ack[h]),
         .o_cmd_ok   (host_cmd_ok[h]),
+        .o_cmd_rw   (host_cmd_rw[h]),
         .o_init_done(host_init_done[h]),
         .o_err_valid(o_err_valid[h]),
         .o_err      (o_err[h]),
@@ -162,7 +163,7 @@ module jpm_dec
         end
       end
       CS_ZERO_CHECK: begin
-        if (cmd_owner_r.state == XS_DIRTY) begin
+        if (cmd_dirty_r) begin
           cmd_state_nxt = CS_ZERO_HAND;
         end else begin
           cmd_state_nxt  = CS_DONE;
@@ -201,13 +202,14 @@ module jpm_dec
     end
   end
 
-  // Read the owner of the command's extent. The command holds i_cmd steady, and the
-  // states a command accepts are left only by commands, so a value one cycle old is safe.
+  // ZERO needs only whether its extent is DIRTY. The command holds i_cmd steady, and
+  // DIRTY is left only by ZERO, so a value one cycle old is safe. MAP and UNMAP read
+  // the owner inside the host pipeline.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmd_owner_r <= '0;
+      cmd_dirty_r <= 1'b0;
     end else begin
-      cmd_owner_r <= owner_r[i_cmd.dev];
+      cmd_dirty_r <= owner_r[i_cmd.dev].state == XS_DIRTY;
     end
   end
 
@@ -222,7 +224,7 @@ module jpm_dec
   always_comb begin
     cmd_owner_we    = 1'b0;
     cmd_owner_value = '0;
-    if (cmd_state_r == CS_ZERO_CHECK && cmd_owner_r.state == XS_DIRTY) begin
+    if (cmd_state_r == CS_ZERO_CHECK && cmd_dirty_r) begin
       cmd_owner_we          = 1'b1;
       cmd_owner_value.state = XS_ZEROING;
     end else if (cmd_state_r == CS_HOST && cmd_ack && cmd_ok) begin
@@ -234,7 +236,7 @@ module jpm_dec
         cmd_owner_value.rw    = i_cmd.rw;
       end else begin
         cmd_owner_value.state = XS_DRAINING;
-        cmd_owner_value.rw    = cmd_owner_r.rw;
+        cmd_owner_value.rw    = |(host_cmd_ack & host_cmd_req & host_cmd_rw);
       end
     end
   end
@@ -282,7 +284,7 @@ module jpm_dec
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_zero_set
     assign zero_set[h] = i_drain_done[h];
   end
-  assign zero_set[ZERO_CMD] = cmd_state_r == CS_ZERO_CHECK && cmd_owner_r.state == XS_DIRTY;
+  assign zero_set[ZERO_CMD] = cmd_state_r == CS_ZERO_CHECK && cmd_dirty_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -25,9 +25,9 @@ module jpm_dec_host
     // MAP or UNMAP of this host
     input  logic     i_cmd_req,
     input  ext_cmd_t i_cmd,
-    input  owner_t   i_cmd_owner,
     output logic     o_cmd_ack,
     output logic     o_cmd_ok,
+    output logic     o_cmd_rw,
 
     output logic     o_init_done,
     output logic     o_err_valid,
@@ -110,6 +110,7 @@ module jpm_dec_host
   logic s2_ded_r;
   owner_key_t [GROUPS-1:0] s2_cand_r;
   owner_key_t s2_owner;
+  logic [GROUP_W-1:0] cand_dev;
   dec_err_e s2_err;
   logic s2_is_write;
   trk_req_t s2_trk;
@@ -148,7 +149,8 @@ module jpm_dec_host
   logic owner_match;
   logic map_ok;
   logic unmap_ok;
-  logic unused_cmd_rw;
+  owner_key_t cmd_owner;
+  logic cmd_rw_r;
 
   logic err_valid_r;
   err_rec_t err_r;
@@ -285,9 +287,17 @@ module jpm_dec_host
       s2_range_r <= s1_range_r;
       s2_entry_r <= read_entry;
       s2_ded_r   <= read_ded;
+    end
+  end
+
+  // A command borrows the first owner stage while the pipeline is empty, to read
+  // the owner of its own extent without a port of its own
+  assign cand_dev = s1_valid_r ? read_entry.dev[GROUP_W-1:0] : i_cmd.dev[GROUP_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r || cmd_state_r == HC_READ) begin
       for (int group = 0; group < GROUPS; group++) begin
-        s2_cand_r[group] <=
-            owner_key(i_owner[{group[EXT_IDX_W-GROUP_W-1:0], read_entry.dev[GROUP_W-1:0]}]);
+        s2_cand_r[group] <= owner_key(i_owner[{group[EXT_IDX_W-GROUP_W-1:0], cand_dev}]);
       end
     end
   end
@@ -428,11 +438,13 @@ module jpm_dec_host
   // Apply a command once the pipeline is empty
   assign is_map = i_cmd.op == XC_MAP;
   assign is_unmap = i_cmd.op == XC_UNMAP;
-  assign unused_cmd_rw = i_cmd_owner.rw;
-  assign map_ok = is_map && i_cmd_owner.state == XS_CLEAN && (!read_entry.valid || read_ded);
+  // The states a command accepts are left only by commands, so the owner read in
+  // the cycle before cannot have moved under it
+  assign cmd_owner = s2_cand_r[i_cmd.dev[EXT_IDX_W-1:GROUP_W]];
+  assign map_ok = is_map && cmd_owner.state == XS_CLEAN && (!read_entry.valid || read_ded);
   assign unmap_ok = is_unmap && owner_match;
-  assign owner_match = i_cmd_owner.state == XS_OWNED && i_cmd_owner.host == i_cmd.host &&
-      i_cmd_owner.index == i_cmd.index;
+  assign owner_match = cmd_owner.state == XS_OWNED && cmd_owner.host == i_cmd.host &&
+      cmd_owner.index == i_cmd.index;
 
   always_comb begin
     cmd_state_nxt = cmd_state_r;
@@ -473,8 +485,10 @@ module jpm_dec_host
       cmd_ok_r    <= 1'b0;
       cmd_write_r <= 1'b0;
       cmd_entry_r <= '0;
+      cmd_rw_r    <= 1'b0;
     end else if (cmd_state_r == HC_CHECK) begin
       cmd_entry_r <= '0;
+      cmd_rw_r    <= read_entry.rw;
       if (is_map) begin
         cmd_ok_r          <= map_ok;
         cmd_write_r       <= map_ok;
@@ -493,6 +507,7 @@ module jpm_dec_host
 
   assign o_cmd_ack = cmd_state_r == HC_APPLY;
   assign o_cmd_ok  = cmd_ok_r;
+  assign o_cmd_rw  = cmd_rw_r;
 
   // Assertions
   a_trk_stable :
@@ -512,6 +527,8 @@ module jpm_dec_host
   a_command_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_state_r inside {HC_READ, HC_CHECK, HC_APPLY} |-> !lookup_go && !sweep_go);
+  a_owner_stage_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_state_r == HC_READ |-> !s1_valid_r);
   a_refused_writes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_state_r == HC_APPLY && !cmd_ok_r |-> !ram_en && !out_push);

@@ -3,6 +3,7 @@
 module jpm_ram_1r1w #(
     parameter  int DEPTH  = 128,
     parameter  int WIDTH  = 64,
+    parameter  bit HOLD   = 1'b1,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
@@ -65,11 +66,13 @@ module jpm_ram_1r1w #(
       if (i_re) begin
         read_row_r <= read_row;
       end
-      hold_r <= o_rdata;
+      if (HOLD) begin
+        hold_r <= o_rdata;
+      end
     end
 
     assign read_word = 32'(read_row_r) < ROWS ? row_data[read_row_r] : '0;
-    assign o_rdata   = read_r ? WIDTH'(read_word) : hold_r;
+    assign o_rdata   = read_r || !HOLD ? WIDTH'(read_word) : hold_r;
   end else begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
@@ -92,6 +95,7 @@ module jpm_ram_1r1w #(
   // the name.
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
+  logic read_r;
 
   // Write port
   always_ff @(posedge i_clk) begin
@@ -102,12 +106,14 @@ module jpm_ram_1r1w #(
 
   // Read port, old data on a same-address write
   always_ff @(posedge i_clk) begin
+    read_r <= i_re;
     if (i_re) begin
       rdata_r <= 32'(i_raddr) < DEPTH ? mem_r[i_raddr] : '0;
     end
   end
 
-  assign o_rdata = rdata_r;
+  // Without HOLD the word is unknown after its read cycle, as from the macro
+  assign o_rdata = read_r || HOLD ? rdata_r : 'x;
 
 `endif
 

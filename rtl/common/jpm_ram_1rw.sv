@@ -3,6 +3,7 @@
 module jpm_ram_1rw #(
     parameter  int DEPTH  = 256,
     parameter  int WIDTH  = 64,
+    parameter  bit HOLD   = 1'b1,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
@@ -83,10 +84,12 @@ module jpm_ram_1rw #(
     // Hold the last word read
     always_ff @(posedge i_clk) begin
       read_r <= i_en && !i_we;
-      hold_r <= o_rdata;
+      if (HOLD) begin
+        hold_r <= o_rdata;
+      end
     end
 
-    assign o_rdata = read_r ? WIDTH'(read_data) : hold_r;
+    assign o_rdata = read_r || !HOLD ? WIDTH'(read_data) : hold_r;
   end else begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
@@ -110,9 +113,11 @@ module jpm_ram_1rw #(
   // the name.
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
+  logic read_r;
 
   // Write or read, one per cycle
   always_ff @(posedge i_clk) begin
+    read_r <= i_en && !i_we;
     if (i_en) begin
       if (i_we) begin
         mem_r[i_addr] <= i_wdata;
@@ -122,7 +127,8 @@ module jpm_ram_1rw #(
     end
   end
 
-  assign o_rdata = rdata_r;
+  // Without HOLD the word is unknown after its read cycle, as from the macro
+  assign o_rdata = read_r || HOLD ? rdata_r : 'x;
 
 `endif
 

@@ -2,7 +2,8 @@
 
 module tb_common_ram #(
     parameter int DEPTH = 96,
-    parameter int WIDTH = 40
+    parameter int WIDTH = 40,
+    parameter bit HOLD  = 1'b1
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
@@ -33,7 +34,8 @@ module tb_common_ram #(
 
   jpm_ram_1rw #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .HOLD (HOLD)
   ) u_single (
       .i_clk  (clk),
       .i_en   (sp_en),
@@ -45,7 +47,8 @@ module tb_common_ram #(
 
   jpm_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .HOLD (HOLD)
   ) u_dual (
       .i_clk  (clk),
       .i_we   (tp_we),
@@ -65,7 +68,7 @@ module tb_common_ram #(
   endfunction
 
   initial begin
-    $display("RAM models of %0d words of %0d bits", DEPTH, WIDTH);
+    $display("RAM models of %0d words of %0d bits, hold %b", DEPTH, WIDTH, HOLD);
     sp_en = 0;
     sp_we = 0;
     tp_we = 0;
@@ -103,7 +106,8 @@ module tb_common_ram #(
       sp_we = $urandom_range(1);
       sp_addr = ADDR_W'($urandom_range(DEPTH - 1));
       sp_wdata = random_word();
-      // Read data holds until the next read
+      // Read data holds until the next read, or only for one cycle without HOLD
+      sp_expect_valid = sp_expect_valid && HOLD;
       if (sp_en && !sp_we) begin
         sp_expect = sp_model[sp_addr];
         sp_expect_valid = 1;
@@ -116,6 +120,7 @@ module tb_common_ram #(
       tp_waddr = ADDR_W'($urandom_range(DEPTH - 1));
       tp_raddr = $urandom_range(2) == 0 ? tp_waddr : ADDR_W'($urandom_range(DEPTH - 1));
       tp_wdata = random_word();
+      tp_expect_valid = tp_expect_valid && HOLD;
       if (tp_re) begin
         tp_expect = tp_model[tp_raddr];
         tp_expect_valid = 1;
@@ -131,7 +136,7 @@ module tb_common_ram #(
     tp_re = 0;
     tp_we = 0;
     repeat (4) @(negedge clk);
-    if (sp_rdata !== sp_expect || tp_rdata !== tp_expect) begin
+    if (HOLD && (sp_rdata !== sp_expect || tp_rdata !== tp_expect)) begin
       errors++;
       $display("read data changed without a read");
     end

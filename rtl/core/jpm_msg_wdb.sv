@@ -133,9 +133,11 @@ module jpm_msg_wdb
       .o_check(wr_check)
   );
 
+  // The read word is registered below, so the RAM need not hold it
   jpm_ram_1r1w #(
       .DEPTH(WDB_SLOTS),
-      .WIDTH(WORD_W)
+      .WIDTH(WORD_W),
+      .HOLD (1'b0)
   ) u_ram (
       .i_clk  (i_clk),
       .i_we   (i_wr_valid),

@@ -103,6 +103,7 @@ module jpm_tb_host
   longint bad_flit_pin;
   longint bad_flit_pins[$];
   bit mark_next_flit;
+  bit tag_reused;
   longint credit_out_pin;
   bit dut_tx_active;
 
@@ -133,7 +134,6 @@ module jpm_tb_host
   tb_ctrl_t peer_ctrl;
   bit peer_ctrl_valid;
   longint attempt_start;
-  longint activity_cycle;
 
   // Receive lanes
   bit [HISTORY_W-1:0] lane_history[TB_LANES];
@@ -479,7 +479,6 @@ module jpm_tb_host
   // Receive one cycle of lane words
   function automatic void receive_cycle();
     int logical_lanes = width == 8 ? 8 : 4;
-    int first_count = -1;
     for (int lane = 0; lane < TB_LANES; lane++) begin
       bit [63:0] word = rx_lane_valid[lane] === 1'b1 ? rx_lane_data[lane] : '0;
       lane_history[lane] = {word, lane_history[lane][HISTORY_W-1:TB_LANE_W]};
@@ -764,7 +763,8 @@ module jpm_tb_host
       lines += data;
       slots += need;
       messages.push_back(message);
-      if (!live[request.tag]) live_count++;
+      if (live[request.tag]) tag_reused = 1'b1;
+      else live_count++;
       live[request.tag] = 1'b1;
       live_req[request.tag] = request;
       live_pin[request.tag] = tx_flit_pin;
@@ -865,8 +865,14 @@ module jpm_tb_host
           $display("[%0d] host %0d: malformed flit of kind %0d, last beat at the pins in cycle %0d",
                    cycle, HOST, bad, bad_flit_pin);
         end else begin
+          tag_reused = 1'b0;
           take_messages(messages);
           new_data = messages.size() > 0;
+          if (tag_reused) begin
+            bad_flit_pin = last_beat_pin();
+            $display("[%0d] host %0d: request with a live tag, last beat at the pins in cycle %0d", cycle, HOST,
+                     bad_flit_pin);
+          end
           if (new_data) body = tb_pack_body(messages);
         end
       end

@@ -278,8 +278,8 @@ task automatic test_link_lane_fail();
   link_stop_traffic();
   drain_and_check();
 
-  // Third lane: fail-stop, with nothing outstanding on host 1
-  do third = $urandom_range(8); while (third == first || third == second);
+  // Third lane, one of the four in use: fail-stop, with nothing outstanding on host 1
+  third = tb_phys_lane(g_host[1].u_host.half * 4 + $urandom_range(3), g_host[1].u_host.skip_lane);
   start = cycle;
   progress($sformatf("host 1: lane %0d goes invalid", third));
   g_host[1].u_host.set_stuck(third, 3);

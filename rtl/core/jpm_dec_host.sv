@@ -45,6 +45,7 @@ module jpm_dec_host
   localparam int GROUP_W = 6;
   localparam int GROUPS = EXT_NUM >> GROUP_W;
   localparam int SWEEP_TIMER_W = 6;
+  localparam int SWEEP_WAIT_W = 10;
   localparam ext_idx_t DEV_HIGH = ext_idx_t'(~((32'd1 << DEV_EXT_W) - 1));
   localparam ext_idx_t LAST_INDEX = ext_idx_t'(EXT_NUM - 1);
 
@@ -134,6 +135,7 @@ module jpm_dec_host
   logic [SWEEP_TIMER_W-1:0] sweep_timer_r;
   logic sweep_due_r;
   logic sweep_force_r;
+  logic [SWEEP_WAIT_W-1:0] sweep_wait_r;
   logic sweep_go;
   ext_idx_t sweep_index_r;
 
@@ -415,10 +417,12 @@ module jpm_dec_host
     end
   end
 
-  // Sweep one entry per timer period, taking a lookup slot when one period was missed
+  // Sweep one entry per timer period in a free cycle. A sweep that has waited 1,024
+  // cycles takes a lookup slot, which costs a busy host one slot in about 1,100.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_timer_r <= '0;
+      sweep_wait_r  <= '0;
       sweep_due_r   <= 1'b0;
       sweep_force_r <= 1'b0;
       sweep_index_r <= '0;
@@ -427,13 +431,17 @@ module jpm_dec_host
       if (sweep_go) begin
         sweep_due_r   <= 1'b0;
         sweep_force_r <= 1'b0;
+        sweep_wait_r  <= '0;
         sweep_index_r <= sweep_index_r + 1'b1;
+      end else if (sweep_due_r) begin
+        sweep_wait_r  <= sweep_wait_r + 1'b1;
+        sweep_force_r <= &sweep_wait_r;
       end else if (&sweep_timer_r && init_done_r) begin
-        sweep_due_r   <= 1'b1;
-        sweep_force_r <= sweep_due_r;
+        sweep_due_r <= 1'b1;
       end
     end
   end
+
 
   // Apply a command once the pipeline is empty
   assign is_map = i_cmd.op == XC_MAP;

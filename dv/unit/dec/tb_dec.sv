@@ -64,6 +64,11 @@ module tb_dec;
   bit exact_check = 1'b1;
   bit trk_backpressure = 1'b1;
   bit abort = 1'b0;
+  int accept_cycle_q[NUM_HOSTS][$];
+  int latency_max = 0;
+  int accepted_count[NUM_HOSTS];
+  int first_accept[NUM_HOSTS];
+  int last_accept[NUM_HOSTS];
   int hold_drain = 0;
   int errors = 0;
   int sec_count = 0;
@@ -161,6 +166,11 @@ module tb_dec;
     if (rst_n) begin
       for (int host = 0; host < NUM_HOSTS; host++) begin
         if (trk_valid[host] && trk_ready[host]) begin
+          if (!trk_req[host].drain && accept_cycle_q[host].size() != 0) begin
+            int latency;
+            latency = cycle - accept_cycle_q[host].pop_front();
+            if (latency > latency_max) latency_max = latency;
+          end
           if (trk_req[host].drain) begin
             drain_q[host].push_back(int'(trk_req[host].dline[EXT_IDX_W-1:0]));
           end
@@ -300,6 +310,12 @@ module tb_dec;
         if (req_ready[host] || abort) break;
       end
       if (exact_check && !abort) expect_request(host, request);
+      if (!abort) begin
+        if (accepted_count[host] == 0) first_accept[host] = cycle;
+        last_accept[host] = cycle;
+        accepted_count[host]++;
+        accept_cycle_q[host].push_back(cycle);
+      end
       if (gaps && $urandom_range(0, 3) == 0) begin
         @(negedge clk);
         req_valid[host] <= 1'b0;
@@ -700,14 +716,15 @@ module tb_dec;
     if (record_q[2].size() != 0) fail("no record for the sweep's double-bit error");
     $display("sweep under a busy stream");
     trk_backpressure = 1'b0;
-    index = (sweep_index(2) + 2) % EXT_NUM;
+    index = (sweep_index(2) + 1) % EXT_NUM;
     if (index == 7) index = 8;
     word = read_word(2, index);
     write_word(2, index, word ^ 19'h00100);
     indices = '{7};
-    stream(2, 64 * 6, indices, 1'b0);
-    wait_quiet();
+    stream(2, 2600, indices, 1'b0);
+    // Check before the stream's end leaves the table a free cycle
     if (read_word(2, index) !== word) fail("sweep starved by a busy stream");
+    wait_quiet();
   endtask
 
   // Reset in mid-traffic, then a request in the first cycle the block takes one
@@ -773,6 +790,37 @@ module tb_dec;
     wait_quiet();
   endtask
 
+  // One request per cycle on every host, and the pipeline latency
+  task automatic test_rate();
+    int indices[$];
+    real rate;
+    for (int host = 0; host < NUM_HOSTS; host++) map(host, host + 1, 70 + host, 1'b1);
+    wait_quiet();
+    trk_backpressure = 1'b0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      accepted_count[host] = 0;
+      accept_cycle_q[host].delete();
+    end
+    latency_max = 0;
+    fork
+      stream(0, 2000, '{1}, 1'b0);
+      stream(1, 2000, '{2}, 1'b0);
+      stream(2, 2000, '{3}, 1'b0);
+      stream(3, 2000, '{4}, 1'b0);
+    join
+    wait_quiet();
+    rate = 1.0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      real host_rate;
+      host_rate = real'(accepted_count[host]) / real'(last_accept[host] - first_accept[host] + 1);
+      if (host_rate < rate) rate = host_rate;
+    end
+    $display("MEASURE dec_requests_per_cycle %0.3f per cycle target 1.0", rate);
+    $display("MEASURE dec_latency %0d cycles target 3", latency_max);
+    if (rate < 0.98) fail("a host cannot send one request per cycle");
+    if (latency_max > 3) fail("translation takes more than three cycles");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     for (int extent = 0; extent < EXT_NUM; extent++) owner_model[extent] = '{XS_DIRTY, 0, 0, 0};
@@ -793,6 +841,7 @@ module tb_dec;
       "drain": test_drain();
       "ecc": test_ecc();
       "reset": test_reset();
+      "rate": test_rate();
       default: fail({"unknown test ", test_name});
     endcase
     wait_quiet();

@@ -215,6 +215,9 @@ module tb_link;
   int idle_errors_seen;
   int chip_error_acks;
   logic stream_started;
+  int naks_reported;
+  int crc1_runs_seen;
+  int flit_errors_seen;
   logic retraining;
   int resume_offset;
   logic credits_frozen;
@@ -558,6 +561,9 @@ module tb_link;
     end
     if (ftx_events.sram_sec) sram_sec_seen++;
     if (frx_events.idle_crc_error) idle_errors_seen++;
+    if (frx_events.nak_sent) naks_reported++;
+    if (crc1_run) crc1_runs_seen++;
+    if (flit_error) flit_errors_seen++;
 
     // Window full, the source waits although the link is up
     if (seq_t'(u_ftx.tail_r - u_ftx.ack_r) == WINDOW) window_stalls++;
@@ -670,6 +676,9 @@ module tb_link;
     chip_errors_seen = 0;
     stream_started = 1'b0;
     retraining = 1'b0;
+    naks_reported = 0;
+    crc1_runs_seen = 0;
+    flit_errors_seen = 0;
     credits_frozen = 1'b0;
     delivered_at_partner = 0;
     delivered_at_chip = 0;
@@ -935,6 +944,9 @@ module tb_link;
       if (seen_by_partner_a != dut_credit_a || seen_by_partner_b != dut_credit_b) begin
         fail("chip credits lost on the way to the partner");
       end
+      if (naks_reported != chip_errors_seen) begin
+        fail($sformatf("%0d ERROR headers sent but %0d reported", chip_errors_seen, naks_reported));
+      end
     end
     $display("delivered %0d to the partner and %0d to the chip in %0d cycles",
              delivered_at_partner, delivered_at_chip, cycle);
@@ -944,6 +956,7 @@ module tb_link;
     case (test_name)
       "clean": begin
         if (replay_flits != 0 || ftx_replays != 0) fail("replay on a clean link");
+        if (flit_errors_seen != 0 || crc1_runs_seen != 0) fail("flit errors on a clean link");
         $display("MEASURE ftx_flit_interval %0.2f cycles target 4", real'(last_accept - first_accept)
                  / real'(accepts - 1));
         $display("MEASURE frx_first_beat_to_release %0d cycles target 6", verdict_max);
@@ -984,6 +997,8 @@ module tb_link;
       "window_full": begin
         $display("cycles with a full window %0d", window_stalls);
         if (window_stalls < 100) fail("the window never filled");
+        if (crc1_runs_seen == 0) fail("lost headers never raised the CRC1 run");
+        $display("cycles with the CRC1 run raised %0d", crc1_runs_seen);
       end
       "idle_crc": begin
         if (idle_errors_seen == 0) fail("no IDLE CRC2 error counted");

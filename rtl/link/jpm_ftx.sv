@@ -164,6 +164,7 @@ module jpm_ftx
   // Choose the next flit at beat 0
   assign start = build_index_r == '0;
   assign window_open = ptr_t'(tail_r - ack_r) < ptr_t'(REPLAY_FLITS);
+
   // Pointers are loaded afresh on a fresh link or a resume, so no flit starts then
   assign ready = active && !fail_r && !i_link_fresh && !i_resume_valid;
   assign replay_go = ready && tx_r != tail_r;

@@ -75,6 +75,10 @@ module tb_lane;
   int skew_in[LANES];
   int skew_out[LANES];
   logic [LANES-1:0] stuck;
+  logic [LANES-1:0] stuck_in;
+  logic [LANES-1:0] stuck_out;
+  bit only_in;
+  bit only_out;
   int unsigned burst_threshold;
   int bursts_in;
   int bursts_out;
@@ -160,7 +164,7 @@ module tb_lane;
       .o_data         (rx_data),
       .o_valid        (rx_valid),
       .skew           (skew_in),
-      .stuck          (stuck),
+      .stuck          (stuck_in),
       .burst_threshold(burst_threshold),
       .bursts         (bursts_in)
   );
@@ -174,7 +178,7 @@ module tb_lane;
       .o_data         (partner_rx_data),
       .o_valid        (partner_rx_valid),
       .skew           (skew_out),
-      .stuck          (stuck),
+      .stuck          (stuck_out),
       .burst_threshold(burst_threshold),
       .bursts         (bursts_out)
   );
@@ -192,6 +196,10 @@ module tb_lane;
       .force_retrain (force_retrain),
       .forget_session(forget_session)
   );
+
+  // Kill lanes in one direction only when asked
+  assign stuck_in  = only_out ? '0 : stuck;
+  assign stuck_out = only_in ? '0 : stuck;
 
   // Stall the PHYs at random when asked
   always @(posedge clk) begin
@@ -479,6 +487,8 @@ module tb_lane;
     cfg.replay_timeout = 16'd512;
     enable = 0;
     stuck = '0;
+    only_in = $test$plusargs("only_in");
+    only_out = $test$plusargs("only_out");
     burst_threshold = 0;
     marker_fill = 0;
     lenient = 0;

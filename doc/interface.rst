@@ -313,13 +313,24 @@ ERROR once more. GOOD, ERROR and IGNORED all acknowledge every flit up to
 The transmitter keeps its ack pointer ``A`` (the oldest unacknowledged flit),
 its transmit pointer ``T`` and its tail (the next new sequence number). An
 ack is accepted when ``ack_seq`` lies between ``A - 1`` and ``tail - 1``;
-then ``A = ack_seq + 1``. Any other ack is ignored. An accepted ERROR also sets
-``T = A``, so an ERROR that names the flit just before the ack pointer still
-rewinds. While ``T`` is behind the tail, the transmitter replays from the
-buffer and sends no new flit. When ``A`` has not moved for the replay
-timeout while flits are unacknowledged, the transmitter sets ``T = A``.
-IDLE flits are sent whenever there is no DATA flit to send, and are never
-sequenced or replayed.
+then ``A = ack_seq + 1``, and ``T`` moves up to ``A`` if it was behind. Any
+other ack is ignored. An accepted ERROR also sets ``T = A``, so an ERROR that
+names the flit just before the ack pointer still rewinds. An accepted
+IGNORED sets ``T = A`` too, but only once for each position of ``A``: the
+first IGNORED after ``A`` last moved rewinds, and later ones do not. This
+recovers a lost ERROR within a round trip, because the receiver sends
+IGNORED on every header while it discards. While ``T`` is behind the tail,
+the transmitter replays from the buffer and sends no new flit. When ``A``
+has not moved for the replay timeout while flits are unacknowledged, the
+transmitter sets ``T = A``. IDLE flits are sent whenever there is no DATA
+flit to send, and are never sequenced or replayed.
+
+The ERROR of an event is held until a header carries it. Error events that
+arrive while it waits are merged into it, and an event in the cycle in which
+it is sent asks for one more ERROR. A duplicate whose CRC2 fails is treated
+as an error outside discard mode. The IDLE payload comes from a 64-bit LFSR
+(``x^64 + x^4 + x^3 + x + 1``) stepped once per beat, and logical lane ``i``
+carries it rotated left by ``8i`` bits.
 
 Lanes and training
 ------------------

@@ -213,6 +213,7 @@ module tb_msg;
   int rsp_flit_cycle = -1;
   int fail_cycle = -1;
   int offend_cycle = -1;
+  int worst_fail_latency = 0;
 
   function automatic void report_error(input string text);
     errors++;
@@ -796,6 +797,7 @@ module tb_msg;
       if (offend_cycle < 0 || seen - offend_cycle > 8) begin
         report_error($sformatf("%s: failure %0d cycles after the flit", what, seen - offend_cycle));
       end
+      if (seen - offend_cycle > worst_fail_latency) worst_fail_latency = seen - offend_cycle;
       $display("cycle %0d: %s fails the port with reason %0d, %0d cycles after the flit", cycle,
                what, fail_reason, seen - offend_cycle);
     end
@@ -1170,6 +1172,9 @@ module tb_msg;
       "fail_stop": test_fail_stop();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
+    if (worst_fail_latency > 0) begin
+      $display("MEASURE msg_fail_latency %0d cycles target 64", worst_fail_latency);
+    end
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d errors", errors);

@@ -72,6 +72,9 @@ module tb_dec;
   int hold_drain = 0;
   int errors = 0;
   int sec_count = 0;
+  int checked_ok = 0;
+  int checked_error = 0;
+  int checked_marker = 0;
   int cycle = 0;
   string test_name;
 
@@ -131,7 +134,7 @@ module tb_dec;
     longint index;
     dec_err_e code;
     index = longint'(request.addr) >> LINE_OFF_W;
-    code = DE_NONE;
+    code  = DE_NONE;
     if (index >= EXT_NUM) begin
       code = DE_RANGE;
     end else begin
@@ -149,8 +152,7 @@ module tb_dec;
     expected.wdb_slot = request.wdb_slot;
     expected.err = code;
     if (code == DE_NONE) begin
-      expected.dline = (dline_t'(entry.dev) << LINE_OFF_W) |
-          dline_t'(request.addr[LINE_OFF_W-1:0]);
+      expected.dline = (dline_t'(entry.dev) << LINE_OFF_W) | dline_t'(request.addr[LINE_OFF_W-1:0]);
     end
     expect_q[host].push_back(expected);
     if (code != DE_NONE) begin
@@ -183,6 +185,9 @@ module tb_dec;
               if (trk_req[host] !== expected) begin
                 fail($sformatf("host %0d: got %p expected %p", host, trk_req[host], expected));
               end
+              if (expected.drain) checked_marker++;
+              else if (expected.err == DE_NONE) checked_ok++;
+              else checked_error++;
             end
           end else begin
             seen_q[host].push_back(trk_req[host]);
@@ -250,14 +255,14 @@ module tb_dec;
         @(posedge clk);
         extent = int'(zero_ext);
         if (owner_model[extent].state != XS_ZEROING) begin
-          fail($sformatf("extent %0d handed to zero-fill in state %0d", extent,
-                         owner_model[extent].state));
+          fail($sformatf(
+               "extent %0d handed to zero-fill in state %0d", extent, owner_model[extent].state));
         end
         @(negedge clk);
         zero_ready <= 1'b0;
         repeat ($urandom_range(5, 40)) @(negedge clk);
         zero_done_valid <= 1'b1;
-        zero_done_ext <= ext_idx_t'(extent);
+        zero_done_ext   <= ext_idx_t'(extent);
         @(posedge clk);
         owner_model[extent] = '{XS_CLEAN, 0, 0, 0};
         @(negedge clk);
@@ -298,7 +303,7 @@ module tb_dec;
       longint line;
       int pick;
       ing_req_t request;
-      pick = indices[$urandom_range(0, indices.size() - 1)];
+      pick = indices[$urandom_range(0, indices.size()-1)];
       line = (longint'(pick) << LINE_OFF_W) | $urandom_range(0, (1 << LINE_OFF_W) - 1);
       request = make_request(host, line, number);
       if (abort) break;
@@ -345,7 +350,8 @@ module tb_dec;
     owner = owner_model[dev];
     case (op)
       XC_ZERO: return owner.state == XS_DIRTY ? XR_OK : XR_REFUSED;
-      XC_MAP: return owner.state == XS_CLEAN && !table_model[host][index].valid ? XR_OK : XR_REFUSED;
+      XC_MAP:
+      return owner.state == XS_CLEAN && !table_model[host][index].valid ? XR_OK : XR_REFUSED;
       XC_UNMAP:
       return owner.state == XS_OWNED && owner.host == host && owner.index == index ? XR_OK : XR_REFUSED;
       default: return XR_REFUSED;
@@ -396,8 +402,15 @@ module tb_dec;
     result = int'(cmd_result);
     // A zero-fill that ends during the command may or may not be seen by it
     if (result != expected && !(state_before == XS_ZEROING && op == XC_MAP)) begin
-      fail($sformatf("command %s host %0d index %0d dev %0d: result %0d expected %0d", op.name(),
-                     host, index, dev, result, expected));
+      fail($sformatf(
+           "command %s host %0d index %0d dev %0d: result %0d expected %0d",
+           op.name(),
+           host,
+           index,
+           dev,
+           result,
+           expected
+           ));
     end
     if (result == XR_OK && op != XC_ZERO) apply_model(op, host, index, dev, rw);
     @(negedge clk);
@@ -420,11 +433,15 @@ module tb_dec;
   // Compare the register query and the scrub lookup with the model
   task automatic check_owner(int dev);
     owner_t expected;
-    expected = '{state: owner_model[dev].state[2:0], host: owner_model[dev].host[HOST_W-1:0],
-                 index: ext_idx_t'(owner_model[dev].index), rw: owner_model[dev].rw};
+    expected = '{
+        state: owner_model[dev].state[2:0],
+        host: owner_model[dev].host[HOST_W-1:0],
+        index: ext_idx_t'(owner_model[dev].index),
+        rw: owner_model[dev].rw
+    };
     @(negedge clk);
     state_sel <= ext_idx_t'(dev);
-    own_ext <= ext_idx_t'(dev);
+    own_ext   <= ext_idx_t'(dev);
     repeat (3) @(negedge clk);
     if (state !== expected) fail($sformatf("query of %0d: %p expected %p", dev, state, expected));
     if (own !== expected) fail($sformatf("lookup of %0d: %p expected %p", dev, own, expected));
@@ -459,6 +476,8 @@ module tb_dec;
   endfunction
 
   task automatic finish_test();
+    $display("checked %0d translations, %0d errors and %0d drain markers", checked_ok,
+             checked_error, checked_marker);
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
     end else begin
@@ -538,7 +557,7 @@ module tb_dec;
       ext_cmd_op_e op;
       int kind;
       kind = $urandom_range(0, 2);
-      op = kind == 0 ? XC_ZERO : (kind == 1 ? XC_MAP : XC_UNMAP);
+      op   = kind == 0 ? XC_ZERO : (kind == 1 ? XC_MAP : XC_UNMAP);
       command(op, $urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(16, 23),
               1'($urandom_range(0, 1)), result);
       if (number % 50 == 0) $display("  %0d commands", number);
@@ -563,7 +582,7 @@ module tb_dec;
   // A command lands between two lookups of a host that sends every cycle
   task automatic busy_switch(ext_cmd_op_e op, int index, int dev, dec_err_e old_err,
                              dec_err_e new_err);
-    int indices[$];
+    int indices  [$];
     int result;
     int phase;
     int accepted;
@@ -597,7 +616,8 @@ module tb_dec;
           if (seen.err == new_err && op == XC_MAP) phase = 1;
           else fail($sformatf("request %0d: err %0d before the command", accepted, seen.err));
         end
-        if (phase == 1 && seen.err != new_err) fail($sformatf("request %0d after the command", accepted));
+        if (phase == 1 && seen.err != new_err)
+          fail($sformatf("request %0d after the command", accepted));
         if (seen.err == DE_NONE && seen.dline >> LINE_OFF_W != dline_t'(dev)) fail("wrong dline");
       end
     end
@@ -679,7 +699,7 @@ module tb_dec;
       request = make_request(0, (5 << LINE_OFF_W) | 3, 1);
       // The model sees the entry as unreadable
       expect_q[0].push_back('{drain: 1'b0, op: request.op, tag: request.tag, dline: '0,
-                              wdb_slot: request.wdb_slot, err: DE_TABLE_ECC});
+                            wdb_slot: request.wdb_slot, err: DE_TABLE_ECC});
       record_q[0].push_back('{code: ER_TABLE_ECC, tag: request.tag, addr: request.addr});
       exact_check = 1'b1;
       @(negedge clk);
@@ -790,9 +810,59 @@ module tb_dec;
     wait_quiet();
   endtask
 
+  // Random commands while every host sends, each request checked against the mapping
+  // in force when it was taken
+  task automatic test_mixed();
+    int indices[$];
+    bit done;
+    indices = '{0, 1, 2, 3, 4};
+    done = 1'b0;
+    fork
+      begin
+        for (int number = 0; number < 200; number++) begin
+          ext_cmd_op_e op;
+          int kind;
+          int result;
+          int host;
+          int index;
+          int dev;
+          kind = $urandom_range(0, 2);
+          op = kind == 0 ? XC_ZERO : (kind == 1 ? XC_MAP : XC_UNMAP);
+          host = $urandom_range(0, 3);
+          index = $urandom_range(0, 3);
+          dev = $urandom_range(80, 87);
+          // Aim most UNMAPs at a real owner
+          if (op == XC_UNMAP && owner_model[dev].state == XS_OWNED && $urandom_range(
+                  0, 3
+              ) != 0) begin
+            host  = owner_model[dev].host;
+            index = owner_model[dev].index;
+          end
+          command(op, host, index, dev, 1'($urandom_range(0, 1)), result);
+          if (number % 50 == 0) $display("  %0d commands under traffic", number);
+          repeat ($urandom_range(0, 10)) @(negedge clk);
+        end
+        done = 1'b1;
+      end
+      begin
+        while (!done) stream(0, 50, indices, 1'b1);
+      end
+      begin
+        while (!done) stream(1, 50, indices, 1'b0);
+      end
+      begin
+        while (!done) stream(2, 50, indices, 1'b1);
+      end
+      begin
+        while (!done) stream(3, 50, indices, 1'b0);
+      end
+    join
+    wait_quiet();
+  endtask
+
   // One request per cycle on every host, and the pipeline latency
   task automatic test_rate();
-    int indices[$];
+    int  indices[$];
     real rate;
     for (int host = 0; host < NUM_HOSTS; host++) map(host, host + 1, 70 + host, 1'b1);
     wait_quiet();
@@ -842,14 +912,15 @@ module tb_dec;
       "ecc": test_ecc();
       "reset": test_reset();
       "rate": test_rate();
+      "mixed": test_mixed();
       default: fail({"unknown test ", test_name});
     endcase
     wait_quiet();
     for (int host = 0; host < NUM_HOSTS; host++) begin
-      if (expect_q[host].size() != 0) fail($sformatf("host %0d: %0d outputs missing", host,
-                                                      expect_q[host].size()));
-      if (record_q[host].size() != 0) fail($sformatf("host %0d: %0d records missing", host,
-                                                      record_q[host].size()));
+      if (expect_q[host].size() != 0)
+        fail($sformatf("host %0d: %0d outputs missing", host, expect_q[host].size()));
+      if (record_q[host].size() != 0)
+        fail($sformatf("host %0d: %0d records missing", host, record_q[host].size()));
     end
     finish_test();
   end

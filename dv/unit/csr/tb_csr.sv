@@ -112,8 +112,12 @@ module tb_csr;
   // The owner-table query answers a pattern of the selected extent, two cycles late
   owner_t state_d1;
   always @(posedge clk) begin
-    state_d1 <= '{state: 3'(state_sel % 5), host: 2'(state_sel >> 3), index: ~state_sel,
-                  rw: state_sel[0]};
+    state_d1 <= '{
+        state: 3'(state_sel % 5),
+        host: 2'(state_sel >> 3),
+        index: ~state_sel,
+        rw: state_sel[0]
+    };
     state <= state_d1;
   end
 
@@ -193,10 +197,10 @@ module tb_csr;
 
   function automatic void add_rw(int addr, int reset, int mask, string name);
     rw_reg_t entry;
-    entry.addr = addr;
+    entry.addr  = addr;
     entry.reset = reset;
-    entry.mask = mask;
-    entry.name = name;
+    entry.mask  = mask;
+    entry.name  = name;
     rw_regs.push_back(entry);
   endfunction
 
@@ -243,8 +247,8 @@ module tb_csr;
     expect_reg(R_STATUS, 0, "STATUS");
     expect_reg(R_EXT_STATUS, 0, "EXT_STATUS");
     expect_reg(R_EXT_CMD, 0, "EXT_CMD");
-    foreach (rw_regs[number]) expect_reg(rw_regs[number].addr, rw_regs[number].reset,
-                                         rw_regs[number].name);
+    foreach (rw_regs[number])
+      expect_reg(rw_regs[number].addr, rw_regs[number].reset, rw_regs[number].name);
     for (int port = 0; port < NUM_HOSTS; port++) begin
       expect_reg(port_base(port) + 'h08, 0, "PORT_RESTART");
       for (int offset = 'h10; offset <= 'h28; offset += 4) begin
@@ -256,7 +260,8 @@ module tb_csr;
         if (offset != 4) expect_reg(queue_base(queue) + offset, 0, "queue register");
       end
     end
-    for (int offset = 0; offset < 3; offset++) expect_reg(R_SRAM_SEC_DEC + 4 * offset, 0, "SRAM_SEC");
+    for (int offset = 0; offset < 3; offset++)
+      expect_reg(R_SRAM_SEC_DEC + 4 * offset, 0, "SRAM_SEC");
 
     $display("settings reach the configuration");
     if (cfg.arb_weight != {NUM_SRC{4'd4}} || cfg.trk_timeout != 64 || cfg.starve_limit != 64 ||
@@ -273,7 +278,8 @@ module tb_csr;
         values.push_back(data & rw_regs[number].mask);
         write_reg(rw_regs[number].addr, data);
       end
-      foreach (rw_regs[number]) expect_reg(rw_regs[number].addr, values[number], rw_regs[number].name);
+      foreach (rw_regs[number])
+      expect_reg(rw_regs[number].addr, values[number], rw_regs[number].name);
       if (cfg.trk_timeout != 16'(values[6]) || cfg.retrain_leak != 24'(values[11]) ||
           cfg.arb_weight != 20'(values[5]) || cfg.scrub_interval != 16'(values[15]) ||
           cfg.port_enable != {values[19][0], values[18][0], values[17][0], values[16][0]})
@@ -291,12 +297,30 @@ module tb_csr;
     expect_reg(R_SCRUB_DROPS, 'h42, "SCRUB_DROPS");
 
     $display("unmapped addresses answer PSLVERR");
-    unmapped = '{'h00C, 'h030, 'h04C, 'h068, 'h094, 'h0AC, 'h0FC, 'h10C, 'h12C, 'h13C, 'h1FC,
-                 'h210, 'h2A0, 'h300, 'h400, 'hFFC, 'h001, 'h102};
+    unmapped = '{
+        'h00C,
+        'h030,
+        'h04C,
+        'h068,
+        'h094,
+        'h0AC,
+        'h0FC,
+        'h10C,
+        'h12C,
+        'h13C,
+        'h1FC,
+        'h210,
+        'h2A0,
+        'h300,
+        'h400,
+        'hFFC,
+        'h001,
+        'h102
+    };
     foreach (unmapped[number]) begin
       apb(1'b0, unmapped[number], 0, rdata, slverr);
-      if (!slverr || rdata != 0) fail($sformatf("read of 0x%03x answered without PSLVERR",
-                                                unmapped[number]));
+      if (!slverr || rdata != 0)
+        fail($sformatf("read of 0x%03x answered without PSLVERR", unmapped[number]));
       apb(1'b1, unmapped[number], -1, rdata, slverr);
       if (!slverr) fail($sformatf("write of 0x%03x answered without PSLVERR", unmapped[number]));
     end
@@ -310,18 +334,37 @@ module tb_csr;
       write_reg(R_EXT_QUERY, dev);
       if (state_sel != ext_idx_t'(dev)) fail("query select not driven");
       expected = '{state: 3'(dev % 5), host: 2'(dev >> 3), index: ~ext_idx_t'(dev), rw: dev[0]};
-      expect_reg(R_EXT_STATE, {11'b0, expected.rw, 1'b0, expected.index, 2'b0, expected.host,
-                               1'b0, expected.state}, "EXT_STATE");
+      expect_reg(R_EXT_STATE, {
+                 11'b0, expected.rw, 1'b0, expected.index, 2'b0, expected.host, 1'b0, expected.state
+                 }, "EXT_STATE");
     end
     for (int port = 0; port < NUM_HOSTS; port++) begin
       link_status_t status;
-      status = '{state: 4'($urandom), reason: 4'($urandom),
-                 lanes: '{x4: 1'($urandom), x4_upper: 1'($urandom), skip_valid: 1'($urandom),
-                          skip_lane: 4'($urandom)}, bad_lanes: 9'($urandom), session: 1'($urandom)};
+      status = '{
+          state: 4'($urandom),
+          reason: 4'($urandom),
+          lanes: '{
+              x4: 1'($urandom),
+              x4_upper: 1'($urandom),
+              skip_valid: 1'($urandom),
+              skip_lane: 4'($urandom)
+          },
+          bad_lanes: 9'($urandom),
+          session: 1'($urandom)
+      };
       link_status[port] = status;
-      expect_reg(port_base(port), {6'b0, status.session, status.bad_lanes, status.lanes.skip_lane,
-                                   1'b0, status.lanes.skip_valid, status.lanes.x4_upper,
-                                   status.lanes.x4, status.reason, status.state}, "PORT_STATUS");
+      expect_reg(port_base(port), {
+                 6'b0,
+                 status.session,
+                 status.bad_lanes,
+                 status.lanes.skip_lane,
+                 1'b0,
+                 status.lanes.skip_valid,
+                 status.lanes.x4_upper,
+                 status.lanes.x4,
+                 status.reason,
+                 status.state
+                 }, "PORT_STATUS");
     end
     begin
       int counts[NUM_HOSTS][7];
@@ -412,11 +455,17 @@ module tb_csr;
       for (int queue = 0; queue <= NUM_HOSTS; queue++) begin
         int pops;
         read_reg(queue_base(queue), data);
-        if (data[4:0] != model_q[queue].size()) fail($sformatf("queue %0d count %0d expected %0d",
-                                                               queue, data[4:0], model_q[queue].size()));
+        if (data[4:0] != model_q[queue].size())
+          fail($sformatf("queue %0d count %0d expected %0d", queue, data[4:0], model_q[queue].size()
+               ));
         if (data[8] != (drops[queue] != 0) || data[31:16] != drops[queue]) begin
-          fail($sformatf("queue %0d overflow %0d drops %0d expected %0d", queue, data[8],
-                         data[31:16], drops[queue]));
+          fail($sformatf(
+               "queue %0d overflow %0d drops %0d expected %0d",
+               queue,
+               data[8],
+               data[31:16],
+               drops[queue]
+               ));
         end
         pops = $urandom_range(0, model_q[queue].size());
         if (round == 2) pops = model_q[queue].size();
@@ -454,8 +503,8 @@ module tb_csr;
       if ({irq_global, irq_host} != 0) fail("interrupt while disabled");
       write_reg(queue_base(queue) + 4, 1);
       repeat (2) @(negedge clk);
-      if ({irq_global, irq_host} != 5'(1) << queue) fail($sformatf("interrupt of queue %0d missing",
-                                                                   queue));
+      if ({irq_global, irq_host} != 5'(1) << queue)
+        fail($sformatf("interrupt of queue %0d missing", queue));
       expect_reg(R_STATUS, (1 << (4 + queue)), "STATUS interrupt bits");
       pop_record(queue, record, valid);
       repeat (2) @(negedge clk);
@@ -477,7 +526,7 @@ module tb_csr;
     write_reg(port_base(1) + 4, 3);
     expect_reg(port_base(1) + 8, 'h22, "PORT_RESTART host busy");
     host_busy[1] = 1'b0;
-    rrb_held[1] = 1'b1;
+    rrb_held[1]  = 1'b1;
     write_reg(port_base(1) + 4, 3);
     expect_reg(port_base(1) + 8, 'h42, "PORT_RESTART buffer held");
     if (port_rst_n != '1) fail("port reset on a refused restart");
@@ -533,7 +582,7 @@ module tb_csr;
       write_reg(R_EXT_CMD, 3 - op + 1);
       if (cmd.dev != 11'(dev) || cmd.op != 2'(op)) fail("command changed while busy");
       repeat ($urandom_range(0, 20)) @(negedge clk);
-      cmd_done = 1'b1;
+      cmd_done   = 1'b1;
       cmd_result = 2'(result);
       @(negedge clk);
       cmd_done = 1'b0;

@@ -129,8 +129,8 @@ module tb_scrub;
 
     always @(posedge clk) begin
       if (rst_n && scr_valid[p] && scr_ready[p]) begin
-        if (scr_req[p].dline[3:2] != 2'(p)) fail($sformatf("line %0h sent to port %0d",
-                                                           scr_req[p].dline, p));
+        if (scr_req[p].dline[3:2] != 2'(p))
+          fail($sformatf("line %0h sent to port %0d", scr_req[p].dline, p));
         if (scr_req[p].kind == SK_ZERO) begin
           if (first_zero_cycle < 0) first_zero_cycle = cycle;
           if (zero_writes.exists(scr_req[p].dline)) zero_writes[scr_req[p].dline]++;
@@ -138,10 +138,20 @@ module tb_scrub;
         end else begin
           patrol_q.push_back(scr_req[p].dline);
           patrol_cycle_q.push_back(cycle);
-          if (owner_state[line_ext(scr_req[p].dline)] != XS_OWNED &&
-              owner_state[line_ext(scr_req[p].dline)] != XS_CLEAN)
-            fail($sformatf("patrol read of extent %0d in state %0d", line_ext(scr_req[p].dline),
-                           owner_state[line_ext(scr_req[p].dline)]));
+          if (owner_state[line_ext(
+                  scr_req[p].dline
+              )] != XS_OWNED && owner_state[line_ext(
+                  scr_req[p].dline
+              )] != XS_CLEAN)
+            fail($sformatf(
+                 "patrol read of extent %0d in state %0d",
+                 line_ext(
+                     scr_req[p].dline
+                 ),
+                 owner_state[line_ext(
+                     scr_req[p].dline
+                 )]
+                 ));
         end
         pending_q.push_back(scr_req[p]);
         due_q.push_back(cycle + $urandom_range(3, 20));
@@ -159,9 +169,9 @@ module tb_scrub;
         scrub_req_t request;
         void'(due_q.pop_front());
         request = pending_q.pop_front();
-        scr_rsp_valid[p] <= 1'b1;
-        scr_rsp[p].kind <= request.kind;
-        scr_rsp[p].dline <= request.dline;
+        scr_rsp_valid[p]  <= 1'b1;
+        scr_rsp[p].kind   <= request.kind;
+        scr_rsp[p].dline  <= request.dline;
         scr_rsp[p].result <= EC_CLEAN;
         if (request.kind == SK_PATROL && request.dline[LINE_OFF_W-1:0] % 5 == 1) begin
           scr_rsp[p].result <= EC_CORRECTED;
@@ -227,7 +237,7 @@ module tb_scrub;
     start = cycle;
     @(negedge clk);
     zero_valid <= 1'b1;
-    zero_ext <= ext_idx_t'(extent);
+    zero_ext   <= ext_idx_t'(extent);
     forever begin
       @(posedge clk);
       if (zero_ready) break;
@@ -243,13 +253,13 @@ module tb_scrub;
       end
     end
     cycles = cycle - start;
-    if (int'(zero_done_ext) != extent) fail($sformatf("done for extent %0d, not %0d", zero_done_ext,
-                                                      extent));
+    if (int'(zero_done_ext) != extent)
+      fail($sformatf("done for extent %0d, not %0d", zero_done_ext, extent));
     lines = 0;
     foreach (zero_writes[line]) begin
       if (line_ext(line) != extent) fail($sformatf("zero write of line %0h outside extent", line));
-      if (zero_writes[line] != 1) fail($sformatf("line %0h written %0d times", line,
-                                                 zero_writes[line]));
+      if (zero_writes[line] != 1)
+        fail($sformatf("line %0h written %0d times", line, zero_writes[line]));
       lines++;
     end
     if (lines != EXT_LINES) fail($sformatf("%0d lines zeroed of %0d", lines, EXT_LINES));
@@ -312,12 +322,12 @@ module tb_scrub;
     wb_ready_random = 1'b1;
     repeat (200) @(negedge clk);
     foreach (handed_q[number]) begin
-      if (seen.exists(handed_q[number])) fail($sformatf("line %0h written back twice",
-                                                        handed_q[number]));
+      if (seen.exists(handed_q[number]))
+        fail($sformatf("line %0h written back twice", handed_q[number]));
       seen[handed_q[number]] = 1;
     end
-    if (seen.size() != unique_lines.size()) fail($sformatf("%0d lines written back, %0d expected",
-                                                           seen.size(), unique_lines.size()));
+    if (seen.size() != unique_lines.size())
+      fail($sformatf("%0d lines written back, %0d expected", seen.size(), unique_lines.size()));
     if (drop_count != 0) fail("drops without a full queue");
     if (writeback_count != handed_q.size()) fail("write-back count wrong");
   endtask
@@ -339,8 +349,8 @@ module tb_scrub;
     $display("MEASURE writeback_queue_held %0d lines target 16", handed_q.size());
     if (handed_q.size() < 16) fail("queue held fewer than 16 lines");
     if (seen.size() != handed_q.size()) fail("a line was written back twice");
-    if (int'(drop_count) != sent - handed_q.size()) fail($sformatf("%0d drops counted, %0d lost",
-                                                                   drop_count, sent - handed_q.size()));
+    if (int'(drop_count) != sent - handed_q.size())
+      fail($sformatf("%0d drops counted, %0d lost", drop_count, sent - handed_q.size()));
     if (record_q.size() == 0) fail("no drop record");
     foreach (record_q[number]) begin
       if (record_q[number].code != ER_SCRUB_DROP || seen.exists(dline_t'(record_q[number].addr)))
@@ -358,7 +368,7 @@ module tb_scrub;
     foreach (owner_state[extent]) owner_state[extent] = XS_OWNED;
     $display("write-backs of an extent that is being unmapped are dropped");
     hold_wb = 1'b1;
-    lines = '{line_of(100, 1), line_of(101, 2)};
+    lines   = '{line_of(100, 1), line_of(101, 2)};
     for (int offset = 0; offset < 8; offset++) lines.push_back(line_of(200, offset));
     send_writebacks(lines);
     repeat (5) @(negedge clk);
@@ -374,8 +384,8 @@ module tb_scrub;
         handed_before++;
       end
     end
-    if (int'(drop_count) != 8 - handed_before) fail($sformatf("%0d drops for %0d stopped lines",
-                                                              drop_count, 8 - handed_before));
+    if (int'(drop_count) != 8 - handed_before)
+      fail($sformatf("%0d drops for %0d stopped lines", drop_count, 8 - handed_before));
     if (handed_q.size() - handed_before != 2) fail("write-backs of other extents lost");
 
     $display("zero-fill waits for an internal tracker on the extent");
@@ -441,8 +451,8 @@ module tb_scrub;
       offset = int'(patrol_q[number][LINE_OFF_W-1:0]);
       if (!(extent == last_ext && offset == last_off + 1) && !(extent > last_ext && offset == 0 &&
                                                                 last_off == EXT_LINES - 1))
-        fail($sformatf("patrol jumped from %0d/%0d to %0d/%0d", last_ext, last_off, extent,
-                       offset));
+        fail($sformatf("patrol jumped from %0d/%0d to %0d/%0d", last_ext, last_off, extent, offset
+             ));
       last_ext = extent;
       last_off = offset;
     end
@@ -468,7 +478,7 @@ module tb_scrub;
     send_writebacks(lines);
     @(negedge clk);
     zero_valid <= 1'b1;
-    zero_ext <= 11'd9;
+    zero_ext   <= 11'd9;
     @(negedge clk);
     zero_valid <= 1'b0;
     repeat (6) @(negedge clk);
@@ -480,7 +490,7 @@ module tb_scrub;
         fail("handshake active in reset");
     end
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     hold_wb = 1'b0;
     handed_q.delete();
     @(posedge clk);
@@ -500,13 +510,13 @@ module tb_scrub;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     case (test_name)
-      "zero": test_zero();
-      "merge": test_merge();
-      "full": test_full();
-      "order": test_order();
+      "zero":   test_zero();
+      "merge":  test_merge();
+      "full":   test_full();
+      "order":  test_order();
       "patrol": test_patrol();
-      "reset": test_reset();
-      default: fail({"unknown test ", test_name});
+      "reset":  test_reset();
+      default:  fail({"unknown test ", test_name});
     endcase
     finish_test();
   end

@@ -460,10 +460,28 @@ boundary, sends training blocks, realigns every lane and goes through the
 same states with ``resume = 1``. The receiver never looks for the marker in
 ACTIVE, so user data equal to the marker is harmless.
 
-The error bucket adds one for every flit that fails CRC1 or CRC2 and leaks
-one every ``bucket_leak`` cycles. The retrain bucket adds one for every
-retrain and every failed training attempt, leaks one every ``retrain_leak``
-cycles, and fail-stops the port when it passes its threshold.
+The error bucket adds one for every flit that fails CRC1 or CRC2 while
+ACTIVE, leaks one every ``bucket_leak`` cycles, and starts a retrain when its
+count is greater than ``bucket_thresh``. It is cleared when a retrain starts.
+The retrain bucket adds one for every retrain and every failed training
+attempt and leaks one every ``retrain_leak`` cycles. An event that arrives
+while its count is already ``retrain_thresh`` or more fail-stops the port,
+so with the defaults the fifth retrain within the leak time fail-stops. A
+training attempt times out ``train_timeout`` cycles after it entered TRAIN.
+A retraining side finishes the flit in progress (four beats, or eight lane
+words at x4) before its first training block. A leak period or timeout of
+zero turns that leak or timeout off.
+
+Lane words
+^^^^^^^^^^
+
+A PHY presents the words of all lanes in the same cycles. A cycle in which
+``i_rx_valid`` is low on every lane is a gap that carries no word, and the
+receiver skips it. The block sends such a gap, with ``o_tx_valid`` low on
+every lane, when it has no word to send, and a link partner must skip it in
+the same way. While training, a lane that has locked to the marker and then
+sees no marker for 64 words drops its lock and searches again. The control
+word state of a block is fixed at its marker word.
 
 .. list-table:: Link defaults
    :header-rows: 1

@@ -56,6 +56,7 @@ module tb_scrub;
   bit wb_ready_random = 1'b0;
   bit hold_wb = 1'b0;
   int tracker_show_delay = 2;
+  int tracker_min_busy = 20;
   int first_zero_cycle = -1;
   int errors = 0;
   int cycle = 0;
@@ -215,7 +216,7 @@ module tb_scrub;
       void'(show_cycle_q.pop_front());
       int_busy[slot] = 1'b1;
       int_dline[slot] = show_line_q.pop_front();
-      release_cycle[slot] = cycle + $urandom_range(20, 60);
+      release_cycle[slot] = cycle + $urandom_range(tracker_min_busy, tracker_min_busy + 40);
     end
   end
 
@@ -501,6 +502,24 @@ module tb_scrub;
     zero_fill(9, cycles);
   endtask
 
+  // Write-back rate when corrected reads arrive faster than the guaranteed rate
+  task automatic test_rate();
+    dline_t lines[$];
+    int start;
+    real rate;
+    foreach (owner_state[extent]) owner_state[extent] = XS_OWNED;
+    tracker_min_busy = 4;
+    for (int number = 0; number < 600; number++) lines.push_back(line_of(number, number % 64));
+    start = cycle;
+    send_writebacks(lines);
+    repeat (40) @(negedge clk);
+    rate = real'(handed_q.size()) / real'(handed_cycle[handed_cycle.size()-1] - start + 1);
+    $display("MEASURE writeback_rate %0.3f per cycle target 0.15", rate);
+    $display("%0d handed, %0d dropped", handed_q.size(), drop_count);
+    if (rate < 0.15) fail("write-backs slower than the guaranteed rate");
+    if (handed_q.size() + int'(drop_count) != 600) fail("write-backs lost without a count");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "zero";
     $display("tb_scrub: test %s", test_name);
@@ -516,6 +535,7 @@ module tb_scrub;
       "order":  test_order();
       "patrol": test_patrol();
       "reset":  test_reset();
+      "rate":   test_rate();
       default:  fail({"unknown test ", test_name});
     endcase
     finish_test();

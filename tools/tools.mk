@@ -1,7 +1,9 @@
 # Tool commands of the flow. Everything that names a tool lives here.
 
 SIM          ?= poppy sim
-SIM_RANDOM    = --two-state=random:$(1) --two-state-module $(2)
+# Random initial state of a module; the runner fills in seed and module and
+# repeats the second option for each further module
+SIM_RANDOM_FMT = --two-state=random:{seed} --two-state-module {module}
 SYNTH        ?= gatesyn
 SYNTH_LINT    = gatesyn lint --top jpm_top --rules chip --no-latches -f rtl/jpm.f
 VERILATOR    ?= verilator

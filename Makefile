@@ -22,7 +22,7 @@ lint-slang:
 	$(SLANG) --top $(TOP) -f $(RTL_F) --error-limit=50
 
 test:
-	python3 scripts/run_tests.py --sim "$(SIM)" --build $(BUILD)/test --jobs $(JOBS)
+	python3 scripts/run_tests.py --sim "$(SIM)" --random-fmt "$(SIM_RANDOM_FMT)" --build $(BUILD)/test --jobs $(JOBS)
 
 elab:
 	@echo "elab: synthesis lint of $(TOP)"

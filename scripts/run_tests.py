@@ -24,6 +24,27 @@ def load_known(path):
     return known
 
 
+def expand_random(args, fmt):
+    """Turn '--random-init SEED:MODULE[,MODULE]' into the simulator's own options."""
+    out = []
+    index = 0
+    while index < len(args):
+        if args[index] == "--random-init":
+            seed, _, modules = args[index + 1].partition(":")
+            if not fmt or not modules:
+                raise ValueError("--random-init needs SEED:MODULE and a simulator format")
+            words = []
+            for count, module in enumerate(modules.split(",")):
+                text = fmt.format(seed=seed, module=module)
+                words += shlex.split(text) if count == 0 else shlex.split(text)[1:]
+            out += words
+            index += 2
+        else:
+            out.append(args[index])
+            index += 1
+    return out
+
+
 def load_tests(root):
     tests = []
     for path in sorted(glob.glob(os.path.join(root, "dv", "**", "tests.list"), recursive=True)):
@@ -66,6 +87,8 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--random-fmt", default=os.environ.get("SIM_RANDOM_FMT", ""),
+                        help="simulator options for a random initial state, with {seed} and {module}")
     parser.add_argument("--filter", default="")
     parser.add_argument("--exact", action="store_true", help="the filter is a whole test name")
     parser.add_argument("--no-known", action="store_true", help="a known issue fails like any test")
@@ -86,6 +109,12 @@ def main():
     duplicates = {n for n in names if names.count(n) > 1}
     if duplicates:
         print("duplicate test names: " + " ".join(sorted(duplicates)))
+        return 1
+
+    try:
+        tests = [(n, expand_random(a, options.random_fmt), p) for n, a, p in tests]
+    except ValueError as error:
+        print(f"cannot expand a test line: {error}")
         return 1
 
     print(f"running {len(tests)} tests on {options.jobs} jobs", flush=True)

@@ -1,0 +1,1 @@
+dv/unit/ecc/tb_ecc_cases.sv

@@ -21,6 +21,8 @@ rtl/core/jpm_msg.sv
 rtl/port/jpm_port.sv
 rtl/core/jpm_dec_host.sv
 rtl/core/jpm_dec.sv
+rtl/core/jpm_trk_pick.sv
+rtl/core/jpm_trk_list.sv
 rtl/core/jpm_trk.sv
 rtl/core/jpm_ecc.sv
 rtl/core/jpm_mem_alloc.sv

@@ -5,7 +5,10 @@ module jpm_trk
 (
     input logic i_clk,
     input logic i_rst_n,
+    // Only the tracker timeout is read from the configuration
+    /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Requests from jpm_dec
     input  logic     [NUM_HOSTS-1:0] i_req_valid,
@@ -18,11 +21,11 @@ module jpm_trk
     output logic [NUM_HOSTS-1:0] o_host_busy,
 
     // Write-backs from jpm_scrub on internal trackers
-    input  logic                        i_wb_valid,
-    input  dline_t                      i_wb_dline,
-    output logic                        o_wb_ready,
-    output logic [INT_TRK-1:0]          o_int_busy,
-    output dline_t [INT_TRK-1:0]        o_int_dline,
+    input  logic                 i_wb_valid,
+    input  dline_t               i_wb_dline,
+    output logic                 o_wb_ready,
+    output logic   [INT_TRK-1:0] o_int_busy,
+    output dline_t [INT_TRK-1:0] o_int_dline,
 
     // Ready lists per AXI port and source
     output logic   [NUM_AXI-1:0][NUM_SRC-1:0] o_rd_valid,
@@ -52,5 +55,1127 @@ module jpm_trk
     output logic     [NUM_HOSTS-1:0] o_err_valid,
     output err_rec_t [NUM_HOSTS-1:0] o_err
 );
+
+  localparam int NUM_ALLOC = NUM_SRC;
+  localparam int ALLOC_W = $clog2(NUM_ALLOC);
+  localparam int BANK_TRK = HOST_TRK / NUM_HOSTS;
+  localparam int BANK_IDX_W = $clog2(BANK_TRK);
+  localparam int INT_IDX_W = $clog2(INT_TRK);
+  localparam int NUM_CLASSES = 2;  // read list, write list
+  localparam int CLASS_RD = 0;
+  localparam int CLASS_WR = 1;
+  localparam int LIST_DEPTH = 4;
+  localparam int LIST_CNT_W = $clog2(LIST_DEPTH + 1);
+  localparam int RSP_DEPTH = 4;
+  localparam int RSP_CNT_W = $clog2(RSP_DEPTH + 1);
+  localparam int USED_W = $clog2(TRK_HOST_MAX + 1);
+  localparam int SHARED_TRK = HOST_TRK - NUM_HOSTS * TRK_RESERVED;
+  localparam int SHARED_W = $clog2(SHARED_TRK + 1);
+  localparam int TICK_W = $clog2(TIMEOUT_TICK);
+  localparam int STAMP_W = 16;
+  localparam int PORT_LSB = 2;
+  localparam int NUM_WAKES = 3 * NUM_AXI;
+
+  typedef enum logic [2:0] {
+    M_PEND   = 3'd0,  // in the allocation pipeline
+    M_WAIT   = 3'd1,  // chained behind another tracker of the line
+    M_READY  = 3'd2,  // ready, not yet in a list
+    M_LISTED = 3'd3,  // in a ready list or on its way there
+    M_ISSUED = 3'd4,
+    M_DONE   = 3'd5   // memory work finished
+  } mstate_e;
+
+  typedef enum logic [1:0] {
+    R_NONE   = 2'd0,
+    R_PEND   = 2'd1,
+    R_QUEUED = 2'd2,
+    R_SENT   = 2'd3   // sent, dropped or never owed
+  } rstate_e;
+
+  typedef logic [NUM_TRK-1:0] trk_vec_t;
+
+  // Fields read by tracker number, padded to a power of two
+  localparam int TRK_SLOTS = 1 << TRK_ID_W;
+
+  typedef struct packed {
+    logic              valid;
+    logic              active;
+    logic              next_valid;
+    logic              rrb_held;
+    logic              timed_out;
+    logic              poison;
+    logic              is_read;
+    logic              has_line;
+    logic              writeback;
+    logic              cancel;
+    logic              done;
+    logic              rd_hit;
+    logic              wr_hit;
+    logic [2:0]        mstate;
+    logic [1:0]        status;
+    issue_kind_e       kind;
+    logic [HOST_W-1:0] host;
+    logic [2:0]        src;
+    tag_t              tag;
+    dline_t            dline;
+    wdb_idx_t          wdb;
+    rrb_idx_t          rrb;
+    trk_id_t           next;
+    logic [15:0]       stamp;
+  } trk_view_t;
+
+  // Tracker table
+  trk_vec_t valid_r, valid_nxt;
+  trk_vec_t active_r, active_nxt;
+  trk_vec_t tail_r, tail_nxt;
+  trk_vec_t next_valid_r, next_valid_nxt;
+  trk_vec_t rrb_held_r, rrb_held_nxt;
+  trk_vec_t timed_out_r, timed_out_nxt;
+  trk_vec_t poison_r, poison_nxt;
+  trk_vec_t is_read_r, is_read_nxt;
+  trk_vec_t has_line_r, has_line_nxt;
+  trk_vec_t writeback_r, writeback_nxt;
+  trk_vec_t retire_q_r, retire_q_nxt;
+  mstate_e [NUM_TRK-1:0] mstate_r, mstate_nxt;
+  rstate_e [NUM_TRK-1:0] rstate_r, rstate_nxt;
+  logic [NUM_TRK-1:0][HOST_W-1:0] host_r, host_nxt;
+  tag_t [NUM_TRK-1:0] tag_r, tag_nxt;
+  dline_t [NUM_TRK-1:0] dline_r, dline_nxt;
+  wdb_idx_t [NUM_TRK-1:0] wdb_r, wdb_nxt;
+  rrb_idx_t [NUM_TRK-1:0] rrb_r, rrb_nxt;
+  issue_kind_e [NUM_TRK-1:0] kind_r, kind_nxt;
+  logic [NUM_TRK-1:0][1:0] status_r, status_nxt;
+  trk_id_t [NUM_TRK-1:0] next_r, next_nxt;
+  logic [NUM_TRK-1:0][STAMP_W-1:0] stamp_r, stamp_nxt;
+
+  // Per-tracker views
+  trk_vec_t is_host;
+  trk_vec_t cancel;
+  logic [NUM_TRK-1:0][1:0] port_of;
+  logic [NUM_TRK-1:0][ALLOC_W-1:0] src_of;
+
+  trk_view_t [TRK_SLOTS-1:0] view;
+
+  // Events of this cycle, one bit per tracker
+  trk_vec_t alloc_hit;
+  trk_vec_t rd_hit;
+  trk_vec_t wr_hit;
+  trk_vec_t rd_final;
+  trk_vec_t done_now;
+  trk_vec_t wake_hit;
+  trk_vec_t pop_hit;
+  trk_vec_t list_pick_hit;
+  trk_vec_t rsp_pick_hit;
+  trk_vec_t rsp_sent_hit;
+  trk_vec_t ret_pick_hit;
+  trk_vec_t ret_exec_hit;
+  trk_vec_t tmo_hit;
+  trk_vec_t bulk_free;
+  trk_vec_t free_now;
+  trk_vec_t free_r;
+  trk_vec_t waiting;
+
+  // Allocation
+  logic [NUM_ALLOC-1:0] lane_take;
+  logic [NUM_ALLOC-1:0] lane_line;
+  logic [NUM_ALLOC-1:0] lane_err;
+  trk_id_t [NUM_ALLOC-1:0] lane_id;
+  dline_t [NUM_ALLOC-1:0] lane_dline;
+  issue_kind_e [NUM_ALLOC-1:0] lane_kind;
+  logic [NUM_ALLOC-1:0][1:0] lane_op;
+  tag_t [NUM_ALLOC-1:0] lane_tag;
+  wdb_idx_t [NUM_ALLOC-1:0] lane_wdb;
+  logic [NUM_HOSTS-1:0] cand_valid_r;
+  trk_id_t [NUM_HOSTS-1:0] cand_id_r;
+  logic int_cand_valid_r;
+  trk_id_t int_cand_id_r;
+  logic [1:0] rotate_r;
+  logic [USED_W-1:0] used_r[NUM_HOSTS];
+  logic [SHARED_W-1:0] shared_used;
+  logic [SHARED_W-1:0] shared_free;
+  logic [NUM_HOSTS-1:0] from_shared;
+  logic [NUM_HOSTS-1:0] limit_ok;
+  logic running_r;
+  logic [INT_TRK-1:0] int_free;
+  logic [INT_TRK-1:0] int_grant;
+  logic [INT_IDX_W-1:0] int_index;
+  logic [USED_W-1:0] freed[NUM_HOSTS];
+
+  // Line check pipeline, stage 1
+  logic [NUM_ALLOC-1:0] s1_valid_r;
+  trk_id_t [NUM_ALLOC-1:0] s1_id_r;
+  dline_t [NUM_ALLOC-1:0] s1_dline_r;
+  issue_kind_e [NUM_ALLOC-1:0] s1_kind_r;
+  wdb_idx_t [NUM_ALLOC-1:0] s1_wdb_r;
+
+  // Line check pipeline, stage 2
+  logic [NUM_ALLOC-1:0] s2_valid_r;
+  trk_id_t [NUM_ALLOC-1:0] s2_id_r;
+  dline_t [NUM_ALLOC-1:0] s2_dline_r;
+  issue_kind_e [NUM_ALLOC-1:0] s2_kind_r;
+  wdb_idx_t [NUM_ALLOC-1:0] s2_wdb_r;
+  logic [NUM_ALLOC-1:0] s2_peer_any_r;
+  trk_id_t [NUM_ALLOC-1:0] s2_peer_id_r;
+  logic [NUM_ALLOC-1:0] s2_older_any_r;
+  trk_id_t [NUM_ALLOC-1:0] s2_older_id_r;
+  trk_vec_t [NUM_ALLOC-1:0] s2_match_r;
+  logic [NUM_ALLOC-1:0] s2_peer_any;
+  trk_id_t [NUM_ALLOC-1:0] s2_peer_id;
+  logic [NUM_ALLOC-1:0] s2_older_any;
+  trk_id_t [NUM_ALLOC-1:0] s2_older_id;
+  trk_vec_t [NUM_ALLOC-1:0] s2_match;
+
+  // Resolution in stage 2
+  trk_vec_t [NUM_ALLOC-1:0] pred_vec;
+  logic [NUM_ALLOC-1:0] res_link;
+  logic [NUM_ALLOC-1:0] res_direct;
+  logic [NUM_ALLOC-1:0][1:0] res_port;
+  logic [NUM_ALLOC-1:0] res_class;
+  trk_vec_t link_hit;
+  trk_id_t [NUM_TRK-1:0] link_succ;
+
+  // Ready lists
+  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_push_a;
+  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_push_b;
+  issue_t [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_data_a;
+  issue_t [NUM_AXI-1:0][NUM_CLASSES-1:0] list_data_b;
+  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_pop;
+  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_valid;
+  issue_t [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_head;
+  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0][LIST_CNT_W-1:0] list_count;
+  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0][LIST_CNT_W:0] list_occ;
+  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_room;
+  logic [NUM_ALLOC-1:0] lane_flush;
+  logic [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_valid_r;
+  trk_id_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_id_r;
+  logic [NUM_AXI-1:0][NUM_CLASSES-1:0][ALLOC_W-1:0] lpick_src_r;
+  trk_vec_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_req;
+  logic [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_valid;
+  trk_id_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_id;
+  trk_vec_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_grant;
+  logic [NUM_AXI-1:0][NUM_CLASSES-1:0] pop_any;
+  trk_id_t [NUM_AXI-1:0][NUM_CLASSES-1:0] pop_id;
+
+  // Responses
+  logic [NUM_HOSTS-1:0] rpick_valid_r;
+  trk_id_t [NUM_HOSTS-1:0] rpick_id_r;
+  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] rpick_req;
+  logic [NUM_HOSTS-1:0] rpick_valid;
+  trk_id_t [NUM_HOSTS-1:0] rpick_id;
+  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] rpick_grant;
+  logic [NUM_HOSTS-1:0] rsp_push;
+  rsp_t [NUM_HOSTS-1:0] rsp_push_data;
+  logic [NUM_HOSTS-1:0] rsp_queue_valid;
+  logic [NUM_HOSTS-1:0][RSP_CNT_W-1:0] rsp_count;
+  logic [NUM_HOSTS-1:0] rsp_room;
+  logic [NUM_HOSTS-1:0] rsp_fire;
+
+  // Retirement of cancelled trackers and RRB releases
+  logic [NUM_AXI-1:0] ret_valid_r;
+  trk_id_t [NUM_AXI-1:0] ret_id_r;
+  trk_vec_t [NUM_AXI-1:0] ret_req;
+  logic [NUM_AXI-1:0] ret_valid;
+  trk_id_t [NUM_AXI-1:0] ret_id;
+  trk_vec_t [NUM_AXI-1:0] ret_grant;
+
+  // Successor wake-ups
+  logic [NUM_WAKES-1:0] wake_valid;
+  trk_id_t [NUM_WAKES-1:0] wake_id;
+
+  // Timeouts
+  logic [TICK_W-1:0] tick_div_r;
+  logic [STAMP_W-1:0] tick_r;
+  trk_id_t sweep_r;
+  logic sweep_fire;
+  logic [STAMP_W-1:0] sweep_age;
+
+  // Drains
+  logic [NUM_HOSTS-1:0] drain_pend_r;
+  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] drain_snap_r;
+  logic [NUM_HOSTS-1:0] drain_take;
+  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] owned;
+  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] left;
+
+  // Outputs held in flops
+  logic [NUM_HOSTS-1:0] wdb_release_valid_r;
+  wdb_idx_t [NUM_HOSTS-1:0] wdb_release_slot_r;
+  logic [NUM_HOSTS-1:0] err_valid_r;
+  err_rec_t [NUM_HOSTS-1:0] err_r;
+  logic [NUM_HOSTS-1:0] host_busy_r;
+  logic [NUM_HOSTS-1:0] drain_done_r;
+
+  // Derive tracker views
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      is_host[i] = i < HOST_TRK;
+      port_of[i] = dline_r[i][PORT_LSB+:2];
+      src_of[i]  = is_host[i] ? ALLOC_W'(host_r[i]) : ALLOC_W'(SRC_INTERNAL);
+      cancel[i]  = valid_r[i] && is_host[i] && i_fail_stop[host_r[i]];
+      waiting[i] = valid_r[i] && mstate_r[i] == M_WAIT;
+    end
+  end
+
+  // Collect the fields that are read by tracker number
+  always_comb begin
+    for (int i = NUM_TRK; i < TRK_SLOTS; i++) view[i] = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      view[i].valid = valid_r[i];
+      view[i].active = active_r[i];
+      view[i].next_valid = next_valid_r[i];
+      view[i].rrb_held = rrb_held_r[i];
+      view[i].timed_out = timed_out_r[i];
+      view[i].poison = poison_r[i];
+      view[i].is_read = is_read_r[i];
+      view[i].has_line = has_line_r[i];
+      view[i].writeback = writeback_r[i];
+      view[i].cancel = cancel[i];
+      view[i].done = done_now[i];
+      view[i].rd_hit = rd_hit[i];
+      view[i].wr_hit = wr_hit[i];
+      view[i].mstate = mstate_r[i];
+      view[i].status = status_r[i];
+      view[i].kind = kind_r[i];
+      view[i].host = host_r[i];
+      view[i].src = 3'(src_of[i]);
+      view[i].tag = tag_r[i];
+      view[i].dline = dline_r[i];
+      view[i].wdb = wdb_r[i];
+      view[i].rrb = rrb_r[i];
+      view[i].next = next_r[i];
+      view[i].stamp = stamp_r[i];
+    end
+  end
+
+  // Count host trackers against the reservation
+  always_comb begin
+    shared_used = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (used_r[h] > USED_W'(TRK_RESERVED)) begin
+        shared_used += SHARED_W'(used_r[h] - USED_W'(TRK_RESERVED));
+      end
+    end
+    shared_free = SHARED_W'(SHARED_TRK) - shared_used;
+  end
+
+  // Grant the shared pool in host order within a cycle
+  always_comb begin
+    logic [2:0] taken;
+    taken = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      from_shared[h] = used_r[h] >= USED_W'(TRK_RESERVED);
+      limit_ok[h] = !from_shared[h] ||
+          (used_r[h] < USED_W'(TRK_HOST_MAX) && SHARED_W'(taken) < shared_free);
+      o_req_ready[h] = running_r && (i_req[h].drain ? !drain_pend_r[h] : (cand_valid_r[h] && limit_ok[h]));
+      if (i_req_valid[h] && !i_req[h].drain && cand_valid_r[h] && limit_ok[h] && from_shared[h]) begin
+        taken += 3'd1;
+      end
+    end
+  end
+
+  assign o_wb_ready = running_r && int_cand_valid_r;
+
+  // Present each accepted request as an allocation lane
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      drain_take[h] = i_req_valid[h] && o_req_ready[h] && i_req[h].drain;
+      lane_take[h] = i_req_valid[h] && o_req_ready[h] && !i_req[h].drain;
+      lane_err[h] = i_req[h].err != DE_NONE;
+      lane_line[h] = lane_take[h] && !lane_err[h];
+      lane_id[h] = cand_id_r[h];
+      lane_dline[h] = i_req[h].dline;
+      lane_op[h] = i_req[h].op;
+      lane_tag[h] = i_req[h].tag;
+      lane_wdb[h] = i_req[h].wdb_slot;
+      case (i_req[h].op)
+        REQ_WR_FULL: lane_kind[h] = IK_WRITE;
+        REQ_WR_PART: lane_kind[h] = IK_PREAD;
+        default:     lane_kind[h] = IK_READ;
+      endcase
+    end
+    lane_take[SRC_INTERNAL] = i_wb_valid && o_wb_ready;
+    lane_err[SRC_INTERNAL] = 1'b0;
+    lane_line[SRC_INTERNAL] = lane_take[SRC_INTERNAL];
+    lane_id[SRC_INTERNAL] = int_cand_id_r;
+    lane_dline[SRC_INTERNAL] = i_wb_dline;
+    lane_op[SRC_INTERNAL] = REQ_WR_PART;
+    lane_tag[SRC_INTERNAL] = '0;
+    lane_wdb[SRC_INTERNAL] = '0;
+    lane_kind[SRC_INTERNAL] = IK_PREAD;
+  end
+
+  always_comb begin
+    alloc_hit = '0;
+    for (int l = 0; l < NUM_ALLOC; l++) begin
+      if (lane_take[l]) alloc_hit[lane_id[l]] = 1'b1;
+    end
+  end
+
+  // Pick the next free tracker of each host from a rotating bank
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cand
+    logic [1:0] bank;
+    logic [BANK_TRK-1:0] bank_free;
+    logic [BANK_TRK-1:0] bank_grant;
+    logic [BANK_IDX_W-1:0] bank_index;
+
+    always_comb begin
+      bank = 2'(h) + rotate_r;
+      bank_free = '0;
+      for (int b = 0; b < NUM_HOSTS; b++) begin
+        if (bank == 2'(b)) begin
+          bank_free = ~valid_r[b*BANK_TRK+:BANK_TRK] & ~alloc_hit[b*BANK_TRK+:BANK_TRK];
+        end
+      end
+      bank_grant = bank_free & (~bank_free + 1'b1);
+      bank_index = '0;
+      for (int i = 0; i < BANK_TRK; i++) begin
+        if (bank_grant[i]) bank_index |= BANK_IDX_W'(i);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cand_valid_r[h] <= 1'b0;
+        cand_id_r[h] <= '0;
+      end else begin
+        cand_valid_r[h] <= |bank_free;
+        cand_id_r[h] <= TRK_ID_W'(32'(bank) * BANK_TRK + 32'(bank_index));
+      end
+    end
+  end
+
+  // Pick the next free internal tracker
+  always_comb begin
+    int_free  = ~valid_r[HOST_TRK+:INT_TRK] & ~alloc_hit[HOST_TRK+:INT_TRK];
+    int_grant = int_free & (~int_free + 1'b1);
+    int_index = '0;
+    for (int i = 0; i < INT_TRK; i++) begin
+      if (int_grant[i]) int_index |= INT_IDX_W'(i);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int_cand_valid_r <= 1'b0;
+      int_cand_id_r <= '0;
+      rotate_r <= '0;
+      running_r <= 1'b0;
+    end else begin
+      int_cand_valid_r <= |int_free;
+      int_cand_id_r <= TRK_ID_W'(HOST_TRK + 32'(int_index));
+      rotate_r <= rotate_r + 2'd1;
+      running_r <= 1'b1;
+    end
+  end
+
+  // Count host trackers, with frees seen one cycle late
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      freed[h] = '0;
+      for (int i = 0; i < HOST_TRK; i++) begin
+        if (free_r[i] && host_r[i] == HOST_W'(h)) freed[h] += USED_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (!i_rst_n) begin
+        used_r[h] <= '0;
+      end else begin
+        used_r[h] <= used_r[h] + USED_W'(lane_take[h]) - freed[h];
+      end
+    end
+  end
+
+  // Stage 1: compare with earlier lanes, stage 2 and the live tails
+  always_comb begin
+    for (int l = 0; l < NUM_ALLOC; l++) begin
+      s2_peer_any[l]  = 1'b0;
+      s2_peer_id[l]   = '0;
+      s2_older_any[l] = 1'b0;
+      s2_older_id[l]  = '0;
+      for (int j = 0; j < NUM_ALLOC; j++) begin
+        if (j < l && s1_valid_r[j] && s1_dline_r[j] == s1_dline_r[l]) begin
+          s2_peer_any[l] = 1'b1;
+          s2_peer_id[l]  = s1_id_r[j];
+        end
+        if (s2_valid_r[j] && s2_dline_r[j] == s1_dline_r[l]) begin
+          s2_older_any[l] = 1'b1;
+          s2_older_id[l]  = s2_id_r[j];
+        end
+      end
+      for (int i = 0; i < NUM_TRK; i++) begin
+        s2_match[l][i] = active_r[i] && tail_r[i] && dline_r[i] == s1_dline_r[l];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= '0;
+      s2_valid_r <= '0;
+    end else begin
+      s1_valid_r <= lane_line;
+      s2_valid_r <= s1_valid_r;
+    end
+    s1_id_r <= lane_id;
+    s1_dline_r <= lane_dline;
+    s1_kind_r <= lane_kind;
+    s1_wdb_r <= lane_wdb;
+    s2_id_r <= s1_id_r;
+    s2_dline_r <= s1_dline_r;
+    s2_kind_r <= s1_kind_r;
+    s2_wdb_r <= s1_wdb_r;
+    s2_peer_any_r <= s2_peer_any;
+    s2_peer_id_r <= s2_peer_id;
+    s2_older_any_r <= s2_older_any;
+    s2_older_id_r <= s2_older_id;
+    s2_match_r <= s2_match;
+  end
+
+  // Stage 2: chain behind the youngest tracker of the line. A predecessor
+  // whose line work ends in this cycle is passed over, so no link can name a
+  // tracker that is about to be freed.
+  always_comb begin
+    link_hit  = '0;
+    link_succ = next_r;
+    for (int l = 0; l < NUM_ALLOC; l++) begin
+      pred_vec[l] = '0;
+      if (s2_peer_any_r[l]) begin
+        pred_vec[l][s2_peer_id_r[l]] = 1'b1;
+      end else if (s2_older_any_r[l]) begin
+        pred_vec[l][s2_older_id_r[l]] = 1'b1;
+      end else begin
+        pred_vec[l] = s2_match_r[l];
+      end
+      res_link[l] = s2_valid_r[l] && (s2_peer_any_r[l] || (|(pred_vec[l] & active_r & ~done_now)));
+      res_port[l] = s2_dline_r[l][PORT_LSB+:2];
+      res_class[l] = (s2_kind_r[l] == IK_WRITE) ? 1'(CLASS_WR) : 1'(CLASS_RD);
+      res_direct[l] = s2_valid_r[l] && !res_link[l] && !lane_flush[l] &&
+          list_room[res_port[l]][l][res_class[l]];
+      if (res_link[l]) begin
+        for (int i = 0; i < NUM_TRK; i++) begin
+          if (pred_vec[l][i]) begin
+            link_hit[i]  = 1'b1;
+            link_succ[i] = s2_id_r[l];
+          end
+        end
+      end
+    end
+  end
+
+  // Ready lists, one per AXI port, source and class
+  assign lane_flush = {1'b0, i_fail_stop};
+
+  always_comb begin
+    list_push_a = '0;
+    list_push_b = '0;
+    list_data_a = '0;
+    list_data_b = '0;
+    for (int p = 0; p < NUM_AXI; p++) begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        list_data_b[p][k].trk = lpick_id_r[p][k];
+        list_data_b[p][k].kind = view[lpick_id_r[p][k]].kind;
+        list_data_b[p][k].dline = view[lpick_id_r[p][k]].dline;
+        list_data_b[p][k].wdb_slot = view[lpick_id_r[p][k]].wdb;
+        list_data_b[p][k].rrb_slot = view[lpick_id_r[p][k]].rrb;
+        list_data_b[p][k].poison = view[lpick_id_r[p][k]].poison;
+        list_data_b[p][k].writeback = view[lpick_id_r[p][k]].writeback;
+        for (int s = 0; s < NUM_ALLOC; s++) begin
+          list_push_b[p][s][k] = lpick_valid_r[p][k] && lpick_src_r[p][k] == ALLOC_W'(s) &&
+              !lane_flush[s];
+          list_push_a[p][s][k] = res_direct[s] && res_port[s] == 2'(p) && res_class[s] == 1'(k);
+          list_data_a[p][s][k].trk = s2_id_r[s];
+          list_data_a[p][s][k].kind = s2_kind_r[s];
+          list_data_a[p][s][k].dline = s2_dline_r[s];
+          list_data_a[p][s][k].wdb_slot = s2_wdb_r[s];
+          list_data_a[p][s][k].writeback = s == SRC_INTERNAL;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_AXI; p++) begin : g_port
+    for (genvar s = 0; s < NUM_ALLOC; s++) begin : g_src
+      for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_class
+        jpm_trk_list #(
+            .WIDTH($bits(issue_t)),
+            .DEPTH(LIST_DEPTH)
+        ) u_list (
+            .i_clk   (i_clk),
+            .i_rst_n (i_rst_n),
+            .i_flush (lane_flush[s]),
+            .i_push_a(list_push_a[p][s][k]),
+            .i_data_a(list_data_a[p][s][k]),
+            .i_push_b(list_push_b[p][s][k]),
+            .i_data_b(list_data_b[p][k]),
+            .i_pop   (list_pop[p][s][k]),
+            .o_valid (list_valid[p][s][k]),
+            .o_data  (list_head[p][s][k]),
+            .o_count (list_count[p][s][k])
+        );
+
+        // Keep room for a direct push in each of the next two cycles
+        assign list_occ[p][s][k] = (LIST_CNT_W + 1)'(list_count[p][s][k]) +
+            (LIST_CNT_W + 1)'(lpick_valid_r[p][k] && lpick_src_r[p][k] == ALLOC_W'(s));
+        assign list_room[p][s][k] = list_occ[p][s][k] < (LIST_CNT_W + 1)'(LIST_DEPTH);
+      end
+
+      assign o_rd_valid[p][s] = list_valid[p][s][CLASS_RD] && !lane_flush[s];
+      assign o_rd_head[p][s] = list_head[p][s][CLASS_RD];
+      assign o_wr_valid[p][s] = list_valid[p][s][CLASS_WR] && !lane_flush[s];
+      assign o_wr_head[p][s] = list_head[p][s][CLASS_WR];
+      assign list_pop[p][s][CLASS_RD] = i_rd_pop[p][s];
+      assign list_pop[p][s][CLASS_WR] = i_wr_pop[p][s];
+    end
+
+    // Move one ready tracker per class into a list with room
+    for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_lpick
+      always_comb begin
+        for (int i = 0; i < NUM_TRK; i++) begin
+          logic room;
+          room = 1'b0;
+          for (int s = 0; s < NUM_ALLOC; s++) begin
+            if (src_of[i] == ALLOC_W'(s)) begin
+              room = list_occ[p][s][k] <= (LIST_CNT_W + 1)'(LIST_DEPTH - 3);
+            end
+          end
+          lpick_req[p][k][i] = valid_r[i] && mstate_r[i] == M_READY && !cancel[i] &&
+              !retire_q_r[i] && port_of[i] == 2'(p) &&
+              ((kind_r[i] == IK_WRITE || kind_r[i] == IK_PWRITE) == (k == CLASS_WR)) && room;
+        end
+      end
+
+      jpm_trk_pick #(
+          .N(NUM_TRK)
+      ) u_lpick (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_req    (lpick_req[p][k]),
+          .i_advance(1'b1),
+          .o_valid  (lpick_valid[p][k]),
+          .o_index  (lpick_id[p][k]),
+          .o_grant  (lpick_grant[p][k])
+      );
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          lpick_valid_r[p][k] <= 1'b0;
+        end else begin
+          lpick_valid_r[p][k] <= lpick_valid[p][k];
+        end
+        lpick_id_r[p][k]  <= lpick_id[p][k];
+        lpick_src_r[p][k] <= view[lpick_id[p][k]].src;
+      end
+
+      // Find the tracker that memory takes, one per port and class
+      always_comb begin
+        pop_any[p][k] = 1'b0;
+        pop_id[p][k]  = '0;
+        for (int s = 0; s < NUM_ALLOC; s++) begin
+          if (list_pop[p][s][k]) begin
+            pop_any[p][k] = 1'b1;
+            pop_id[p][k]  = list_head[p][s][k].trk;
+          end
+        end
+      end
+    end
+
+    // Retire cancelled trackers and release RRB slots, one per port
+    always_comb begin
+      for (int i = 0; i < NUM_TRK; i++) begin
+        ret_req[p][i] = valid_r[i] && !retire_q_r[i] && port_of[i] == 2'(p) &&
+            ((cancel[i] && (mstate_r[i] == M_READY || mstate_r[i] == M_LISTED)) ||
+             (mstate_r[i] == M_DONE && rstate_r[i] == R_SENT && rrb_held_r[i]));
+      end
+    end
+
+    jpm_trk_pick #(
+        .N(NUM_TRK)
+    ) u_ret_pick (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (ret_req[p]),
+        .i_advance(1'b1),
+        .o_valid  (ret_valid[p]),
+        .o_index  (ret_id[p]),
+        .o_grant  (ret_grant[p])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ret_valid_r[p] <= 1'b0;
+      end else begin
+        ret_valid_r[p] <= ret_valid[p];
+      end
+      ret_id_r[p] <= ret_id[p];
+    end
+
+    assign o_rrb_release_valid[p] = ret_valid_r[p] && view[ret_id_r[p]].rrb_held;
+    assign o_rrb_release_slot[p]  = view[ret_id_r[p]].rrb;
+  end
+
+  // Decode pops, completions and engine steps
+  always_comb begin
+    pop_hit = '0;
+    list_pick_hit = '0;
+    ret_pick_hit = '0;
+    ret_exec_hit = '0;
+    rd_hit = '0;
+    wr_hit = '0;
+    for (int p = 0; p < NUM_AXI; p++) begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        if (pop_any[p][k]) pop_hit[pop_id[p][k]] = 1'b1;
+        list_pick_hit |= lpick_grant[p][k];
+      end
+      ret_pick_hit |= ret_grant[p];
+      if (ret_valid_r[p]) ret_exec_hit[ret_id_r[p]] = 1'b1;
+      if (i_rd_done_valid[p]) rd_hit[i_rd_done[p].trk] = 1'b1;
+      if (i_wr_done_valid[p]) wr_hit[i_wr_done[p].trk] = 1'b1;
+    end
+  end
+
+  // Mark the line work that ends in this cycle
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      logic [1:0] status;
+      status = i_rd_done[port_of[i]].status;
+      rd_final[i] = kind_r[i] == IK_READ || cancel[i] || timed_out_r[i] || status == 2'(RSP_ERROR);
+      done_now[i] = (rd_hit[i] && rd_final[i]) || wr_hit[i] || (ret_exec_hit[i] && active_r[i]);
+    end
+  end
+
+  // Wake the successor of each tracker whose line work ends
+  always_comb begin
+    for (int p = 0; p < NUM_AXI; p++) begin
+      trk_id_t rd_trk;
+      trk_id_t wr_trk;
+      rd_trk = i_rd_done[p].trk;
+      wr_trk = i_wr_done[p].trk;
+      wake_valid[3*p] = i_rd_done_valid[p] && view[rd_trk].done && view[rd_trk].next_valid;
+      wake_id[3*p] = view[rd_trk].next;
+      wake_valid[3*p+1] = i_wr_done_valid[p] && view[wr_trk].next_valid;
+      wake_id[3*p+1] = view[wr_trk].next;
+      wake_valid[3*p+2] = ret_valid_r[p] && view[ret_id_r[p]].active && view[ret_id_r[p]].next_valid;
+      wake_id[3*p+2] = view[ret_id_r[p]].next;
+    end
+    wake_hit = '0;
+    for (int w = 0; w < NUM_WAKES; w++) begin
+      if (wake_valid[w]) wake_hit[wake_id[w]] = 1'b1;
+    end
+  end
+
+  // Responses, picked per host into a short queue
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_rsp
+    always_comb begin
+      for (int i = 0; i < HOST_TRK; i++) begin
+        rpick_req[h][i] = valid_r[i] && host_r[i] == HOST_W'(h) && rstate_r[i] == R_PEND &&
+            !cancel[i] && rsp_room[h];
+      end
+    end
+
+    jpm_trk_pick #(
+        .N(HOST_TRK)
+    ) u_rpick (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (rpick_req[h]),
+        .i_advance(1'b1),
+        .o_valid  (rpick_valid[h]),
+        .o_index  (rpick_id[h]),
+        .o_grant  (rpick_grant[h])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rpick_valid_r[h] <= 1'b0;
+      end else begin
+        rpick_valid_r[h] <= rpick_valid[h];
+      end
+      rpick_id_r[h] <= rpick_id[h];
+    end
+
+    assign rsp_push[h] = rpick_valid_r[h] && !i_fail_stop[h];
+    assign rsp_room[h] = 32'(rsp_count[h]) + 32'(rpick_valid_r[h]) < RSP_DEPTH;
+
+    always_comb begin
+      rsp_push_data[h].is_data = view[rpick_id_r[h]].is_read;
+      rsp_push_data[h].tag = view[rpick_id_r[h]].tag;
+      rsp_push_data[h].status = view[rpick_id_r[h]].status;
+      rsp_push_data[h].trk = rpick_id_r[h];
+      rsp_push_data[h].has_line = view[rpick_id_r[h]].has_line;
+      rsp_push_data[h].axi_port = view[rpick_id_r[h]].dline[PORT_LSB+:2];
+      rsp_push_data[h].rrb_slot = view[rpick_id_r[h]].rrb;
+    end
+
+    jpm_trk_list #(
+        .WIDTH($bits(rsp_t)),
+        .DEPTH(RSP_DEPTH)
+    ) u_rsp_queue (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_flush (i_fail_stop[h]),
+        .i_push_a(rsp_push[h]),
+        .i_data_a(rsp_push_data[h]),
+        .i_push_b(1'b0),
+        .i_data_b('0),
+        .i_pop   (rsp_fire[h]),
+        .o_valid (rsp_queue_valid[h]),
+        .o_data  (o_rsp[h]),
+        .o_count (rsp_count[h])
+    );
+
+    assign o_rsp_valid[h] = rsp_queue_valid[h] && !i_fail_stop[h];
+    assign rsp_fire[h] = o_rsp_valid[h] && i_rsp_ready[h];
+  end
+
+  always_comb begin
+    rsp_pick_hit = '0;
+    rsp_sent_hit = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      rsp_pick_hit[HOST_TRK-1:0] |= rpick_grant[h];
+      if (rsp_fire[h]) rsp_sent_hit[o_rsp[h].trk] = 1'b1;
+    end
+  end
+
+  // Sweep issued host trackers for timeouts, one per cycle
+  always_comb begin
+    sweep_age = tick_r - view[sweep_r].stamp;
+    sweep_fire = view[sweep_r].valid && view[sweep_r].mstate == M_ISSUED && !view[sweep_r].timed_out &&
+        !view[sweep_r].cancel && !view[sweep_r].rd_hit && !view[sweep_r].wr_hit &&
+        i_cfg.trk_timeout != '0 && sweep_age >= i_cfg.trk_timeout;
+    tmo_hit = '0;
+    tmo_hit[sweep_r] = sweep_fire;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_div_r <= '0;
+      tick_r <= '0;
+      sweep_r <= '0;
+      err_valid_r <= '0;
+    end else begin
+      tick_div_r <= tick_div_r + 1'b1;
+      if (tick_div_r == TICK_W'(TIMEOUT_TICK - 1)) tick_r <= tick_r + 1'b1;
+      sweep_r <= (sweep_r == TRK_ID_W'(HOST_TRK - 1)) ? '0 : sweep_r + 1'b1;
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        err_valid_r[h] <= sweep_fire && view[sweep_r].host == HOST_W'(h);
+      end
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      err_r[h].code <= ER_TIMEOUT;
+      err_r[h].tag  <= view[sweep_r].tag;
+      err_r[h].addr <= 40'(view[sweep_r].dline);
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
+
+  // Free trackers whose work and response are finished
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      bulk_free[i] = valid_r[i] && mstate_r[i] == M_DONE && rstate_r[i] == R_SENT &&
+          !rrb_held_r[i] && !retire_q_r[i];
+    end
+    free_now = bulk_free | ret_exec_hit;
+  end
+
+  // Next state of every tracker
+  always_comb begin
+    valid_nxt = valid_r;
+    active_nxt = active_r;
+    tail_nxt = tail_r;
+    next_valid_nxt = next_valid_r;
+    rrb_held_nxt = rrb_held_r;
+    timed_out_nxt = timed_out_r;
+    poison_nxt = poison_r;
+    is_read_nxt = is_read_r;
+    has_line_nxt = has_line_r;
+    writeback_nxt = writeback_r;
+    retire_q_nxt = retire_q_r;
+    mstate_nxt = mstate_r;
+    rstate_nxt = rstate_r;
+    host_nxt = host_r;
+    tag_nxt = tag_r;
+    dline_nxt = dline_r;
+    wdb_nxt = wdb_r;
+    rrb_nxt = rrb_r;
+    kind_nxt = kind_r;
+    status_nxt = status_r;
+    next_nxt = link_succ;
+    stamp_nxt = stamp_r;
+
+    // Allocate at stage 0
+    for (int l = 0; l < NUM_ALLOC; l++) begin
+      if (lane_take[l]) begin
+        valid_nxt[lane_id[l]] = 1'b1;
+        active_nxt[lane_id[l]] = 1'b0;
+        tail_nxt[lane_id[l]] = 1'b0;
+        next_valid_nxt[lane_id[l]] = 1'b0;
+        rrb_held_nxt[lane_id[l]] = 1'b0;
+        timed_out_nxt[lane_id[l]] = 1'b0;
+        poison_nxt[lane_id[l]] = 1'b0;
+        is_read_nxt[lane_id[l]] = lane_op[l] == REQ_RD;
+        has_line_nxt[lane_id[l]] = 1'b0;
+        writeback_nxt[lane_id[l]] = l == SRC_INTERNAL;
+        retire_q_nxt[lane_id[l]] = 1'b0;
+        host_nxt[lane_id[l]] = HOST_W'(l);
+        tag_nxt[lane_id[l]] = lane_tag[l];
+        dline_nxt[lane_id[l]] = lane_dline[l];
+        wdb_nxt[lane_id[l]] = lane_wdb[l];
+        kind_nxt[lane_id[l]] = lane_kind[l];
+        if (lane_err[l]) begin
+          mstate_nxt[lane_id[l]] = M_DONE;
+          rstate_nxt[lane_id[l]] = R_PEND;
+          status_nxt[lane_id[l]] = 2'(RSP_ERROR);
+        end else begin
+          mstate_nxt[lane_id[l]] = M_PEND;
+          rstate_nxt[lane_id[l]] = R_NONE;
+          status_nxt[lane_id[l]] = 2'(RSP_OK);
+        end
+      end
+    end
+
+    // Resolve at stage 2, before the links of later lanes clear the tail
+    for (int l = 0; l < NUM_ALLOC; l++) begin
+      if (s2_valid_r[l]) begin
+        active_nxt[s2_id_r[l]] = 1'b1;
+        tail_nxt[s2_id_r[l]]   = 1'b1;
+        if (res_link[l]) mstate_nxt[s2_id_r[l]] = M_WAIT;
+        else if (res_direct[l]) mstate_nxt[s2_id_r[l]] = M_LISTED;
+        else mstate_nxt[s2_id_r[l]] = M_READY;
+      end
+    end
+
+    for (int i = 0; i < NUM_TRK; i++) begin
+      // Link a successor
+      if (link_hit[i]) begin
+        next_valid_nxt[i] = 1'b1;
+        tail_nxt[i] = 1'b0;
+      end
+
+      // Move through the memory states
+      if (wake_hit[i]) mstate_nxt[i] = M_READY;
+      if (list_pick_hit[i]) mstate_nxt[i] = M_LISTED;
+      if (pop_hit[i]) begin
+        mstate_nxt[i] = M_ISSUED;
+        stamp_nxt[i]  = tick_r;
+        if (kind_r[i] == IK_PWRITE) rrb_held_nxt[i] = 1'b0;
+      end
+
+      // Take a read completion
+      if (rd_hit[i]) begin
+        rrb_held_nxt[i] = 1'b1;
+        rrb_nxt[i] = i_rd_done[port_of[i]].rrb_slot;
+        if (!rd_final[i]) begin
+          kind_nxt[i]   = IK_PWRITE;
+          poison_nxt[i] = i_rd_done[port_of[i]].status == 2'(RSP_POISON);
+          mstate_nxt[i] = M_READY;
+        end else if (cancel[i] || !is_host[i]) begin
+          rstate_nxt[i] = R_SENT;
+        end else if (!timed_out_r[i]) begin
+          rstate_nxt[i]   = R_PEND;
+          status_nxt[i]   = i_rd_done[port_of[i]].status;
+          has_line_nxt[i] = kind_r[i] == IK_READ && i_rd_done[port_of[i]].status != 2'(RSP_ERROR);
+          if (kind_r[i] != IK_READ) status_nxt[i] = 2'(RSP_ERROR);
+        end
+      end
+
+      // Take a write completion
+      if (wr_hit[i]) begin
+        if (cancel[i] || !is_host[i]) begin
+          rstate_nxt[i] = R_SENT;
+        end else if (!timed_out_r[i]) begin
+          rstate_nxt[i] = R_PEND;
+          status_nxt[i] = (i_wr_done[port_of[i]].error || poison_r[i]) ? 2'(RSP_ERROR) : 2'(RSP_OK);
+        end
+      end
+
+      // End the line work
+      if (done_now[i]) begin
+        mstate_nxt[i] = M_DONE;
+        active_nxt[i] = 1'b0;
+        tail_nxt[i] = 1'b0;
+        next_valid_nxt[i] = 1'b0;
+      end
+
+      // Answer a timeout at once
+      if (tmo_hit[i]) begin
+        timed_out_nxt[i] = 1'b1;
+        rstate_nxt[i] = R_PEND;
+        status_nxt[i] = 2'(RSP_ERROR);
+        has_line_nxt[i] = 1'b0;
+      end
+
+      // Send responses, or drop them on a fail-stop
+      if (rsp_pick_hit[i]) rstate_nxt[i] = R_QUEUED;
+      if (rsp_sent_hit[i]) begin
+        rstate_nxt[i] = R_SENT;
+        if (has_line_r[i]) rrb_held_nxt[i] = 1'b0;
+      end
+      if (cancel[i] && (rstate_r[i] == R_PEND || rstate_r[i] == R_QUEUED)) begin
+        rstate_nxt[i] = R_SENT;
+      end
+
+      // Retire and free
+      if (ret_pick_hit[i]) retire_q_nxt[i] = 1'b1;
+      if (free_now[i]) begin
+        valid_nxt[i] = 1'b0;
+        active_nxt[i] = 1'b0;
+        tail_nxt[i] = 1'b0;
+        next_valid_nxt[i] = 1'b0;
+        rrb_held_nxt[i] = 1'b0;
+        retire_q_nxt[i] = 1'b0;
+        mstate_nxt[i] = M_DONE;
+        rstate_nxt[i] = R_SENT;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      active_r <= '0;
+      tail_r <= '0;
+      next_valid_r <= '0;
+      rrb_held_r <= '0;
+      timed_out_r <= '0;
+      retire_q_r <= '0;
+      free_r <= '0;
+      for (int i = 0; i < NUM_TRK; i++) begin
+        mstate_r[i] <= M_DONE;
+        rstate_r[i] <= R_SENT;
+      end
+    end else begin
+      valid_r <= valid_nxt;
+      active_r <= active_nxt;
+      tail_r <= tail_nxt;
+      next_valid_r <= next_valid_nxt;
+      rrb_held_r <= rrb_held_nxt;
+      timed_out_r <= timed_out_nxt;
+      retire_q_r <= retire_q_nxt;
+      free_r <= free_now;
+      mstate_r <= mstate_nxt;
+      rstate_r <= rstate_nxt;
+    end
+    poison_r <= poison_nxt;
+    is_read_r <= is_read_nxt;
+    has_line_r <= has_line_nxt;
+    writeback_r <= writeback_nxt;
+    host_r <= host_nxt;
+    tag_r <= tag_nxt;
+    dline_r <= dline_nxt;
+    wdb_r <= wdb_nxt;
+    rrb_r <= rrb_nxt;
+    kind_r <= kind_nxt;
+    status_r <= status_nxt;
+    next_r <= next_nxt;
+    stamp_r <= stamp_nxt;
+  end
+
+  // Release the WDB slot of an error write at allocation
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdb_release_valid_r <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        wdb_release_valid_r[h] <= lane_take[h] && lane_err[h] && lane_op[h] != REQ_RD;
+      end
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      wdb_release_slot_r[h] <= lane_wdb[h];
+    end
+  end
+
+  assign o_wdb_release_valid = wdb_release_valid_r;
+  assign o_wdb_release_slot  = wdb_release_slot_r;
+
+  // Snapshot a host at its drain marker and report when those trackers are gone
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int i = 0; i < HOST_TRK; i++) begin
+        owned[h][i] = valid_r[i] && host_r[i] == HOST_W'(h);
+      end
+      left[h] = drain_snap_r[h] & valid_r[HOST_TRK-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (!i_rst_n) begin
+        drain_pend_r[h] <= 1'b0;
+        drain_done_r[h] <= 1'b0;
+        drain_snap_r[h] <= '0;
+        host_busy_r[h]  <= 1'b0;
+      end else begin
+        host_busy_r[h]  <= |owned[h];
+        drain_done_r[h] <= drain_pend_r[h] && !drain_take[h] && left[h] == '0;
+        if (drain_take[h]) begin
+          drain_pend_r[h] <= 1'b1;
+          drain_snap_r[h] <= owned[h];
+        end else begin
+          if (left[h] == '0) drain_pend_r[h] <= 1'b0;
+          drain_snap_r[h] <= left[h];
+        end
+      end
+    end
+  end
+
+  assign o_drain_done = drain_done_r;
+  assign o_host_busy  = host_busy_r;
+
+  // Show the internal trackers to the scrub engine
+  always_comb begin
+    for (int k = 0; k < INT_TRK; k++) begin
+      o_int_busy[k]  = valid_r[HOST_TRK+k];
+      o_int_dline[k] = dline_r[HOST_TRK+k];
+    end
+  end
+
+  // Assertions
+  for (genvar p = 0; p < NUM_AXI; p++) begin : g_assert_port
+    a_one_read_pop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_rd_pop[p]));
+    a_one_write_pop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_wr_pop[p]));
+    a_read_pop_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd_pop[p] & ~o_rd_valid[p]) == '0);
+    a_write_pop_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_pop[p] & ~o_wr_valid[p]) == '0);
+    a_read_done_issued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_done_valid[p] |-> valid_r[i_rd_done[p].trk] && mstate_r[i_rd_done[p].trk] == M_ISSUED &&
+          (kind_r[i_rd_done[p].trk] == IK_READ || kind_r[i_rd_done[p].trk] == IK_PREAD));
+    a_write_done_issued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_done_valid[p] |-> valid_r[i_wr_done[p].trk] && mstate_r[i_wr_done[p].trk] == M_ISSUED &&
+          (kind_r[i_wr_done[p].trk] == IK_WRITE || kind_r[i_wr_done[p].trk] == IK_PWRITE));
+  end
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_assert_host
+    a_host_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[h] <= USED_W'(TRK_HOST_MAX));
+    a_rsp_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rsp_valid[h] && !i_rsp_ready[h] |=> i_fail_stop[h] || (o_rsp_valid[h] && $stable(
+        o_rsp[h]
+    )));
+  end
+
+  for (genvar l = 0; l < NUM_ALLOC; l++) begin : g_assert_lane
+    a_link_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      res_link[l] |-> (pred_vec[l] & ~valid_r) == '0 && $onehot(
+        pred_vec[l]
+    ));
+  end
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_hit & valid_r) == '0);
+  a_one_successor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (link_hit & next_valid_r) == '0);
+  a_wake_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wake_hit & ~waiting) == '0);
 
 endmodule

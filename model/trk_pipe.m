@@ -4,7 +4,7 @@ const
   HOST_TRK: 2;
   NUM_TRK: 3;       -- trackers 0 and 1 belong to the host, 2 is internal
   NUM_LINES: 2;
-  NUM_VALS: 3;
+  NUM_VALS: 2;
   NUM_LANES: 2;     -- lane 0 is the host, lane 1 the scrub engine
 
 type
@@ -163,7 +163,7 @@ begin
       n.t[k].kind := K_PWRITE;
       n.t[k].m := M_READY;
       if !s.t[k].writeback then
-        n.t[k].data := (s.mem[line] + 2) % NUM_VALS;
+        n.t[k].data := (s.mem[line] + 1) % NUM_VALS;
       end;
     end;
     if done_now[k] then
@@ -276,7 +276,7 @@ begin
       case 2:
         n.t[free_id].kind := K_PREAD;
         n.t[free_id].data := n.ghost[line];
-        n.ghost[line] := (n.ghost[line] + 2) % NUM_VALS;
+        n.ghost[line] := (n.ghost[line] + 1) % NUM_VALS;
       end;
       n.s1[0].valid := true;
       n.s1[0].id := free_id;

@@ -1,0 +1,5 @@
+rtl/pkg/jpm_pkg.sv
+rtl/core/jpm_trk_pick.sv
+rtl/core/jpm_trk_list.sv
+rtl/core/jpm_trk.sv
+dv/unit/trk/tb_trk.sv

@@ -1,0 +1,994 @@
+// Tracker testbench
+
+`timescale 1ns / 1ps
+
+module tb_trk;
+  import jpm_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int NUM_TAGS = 256;
+  localparam int PORT_LSB = 2;
+
+  typedef struct packed {
+    logic        drain;
+    logic [1:0]  op;
+    logic [2:0]  err;
+    dline_t      dline;
+    tag_t        tag;
+    wdb_idx_t    wdb;
+    logic [31:0] value;
+  } host_item_t;
+
+  typedef struct packed {
+    int          due;
+    trk_id_t     trk;
+    logic [1:0]  kind;
+    dline_t      dline;
+    rrb_idx_t    slot;
+    logic [31:0] value;
+    logic        poison;
+  } mem_op_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_t cfg = '0;
+
+  logic [NUM_HOSTS-1:0] req_valid = '0;
+  trk_req_t [NUM_HOSTS-1:0] req = '0;
+  logic [NUM_HOSTS-1:0] req_ready;
+  logic [NUM_HOSTS-1:0] drain_done;
+  logic [NUM_HOSTS-1:0] fail_stop = '0;
+  logic [NUM_HOSTS-1:0] host_busy;
+  logic wb_valid = 1'b0;
+  dline_t wb_dline = '0;
+  logic wb_ready;
+  logic [INT_TRK-1:0] int_busy;
+  dline_t [INT_TRK-1:0] int_dline;
+  logic [NUM_AXI-1:0][NUM_SRC-1:0] rd_valid;
+  issue_t [NUM_AXI-1:0][NUM_SRC-1:0] rd_head;
+  logic [NUM_AXI-1:0][NUM_SRC-1:0] rd_pop;
+  logic [NUM_AXI-1:0][NUM_SRC-1:0] wr_valid;
+  issue_t [NUM_AXI-1:0][NUM_SRC-1:0] wr_head;
+  logic [NUM_AXI-1:0][NUM_SRC-1:0] wr_pop;
+  logic [NUM_AXI-1:0][NUM_SRC-1:0] rd_want = '0;
+  logic [NUM_AXI-1:0][NUM_SRC-1:0] wr_want = '0;
+  logic [NUM_AXI-1:0] rd_done_valid = '0;
+  rd_done_t [NUM_AXI-1:0] rd_done = '0;
+  logic [NUM_AXI-1:0] wr_done_valid = '0;
+  wr_done_t [NUM_AXI-1:0] wr_done = '0;
+  logic [NUM_AXI-1:0] rrb_release_valid;
+  rrb_idx_t [NUM_AXI-1:0] rrb_release_slot;
+  logic [NUM_HOSTS-1:0] rsp_valid;
+  rsp_t [NUM_HOSTS-1:0] rsp;
+  logic [NUM_HOSTS-1:0] rsp_ready = '0;
+  logic [NUM_HOSTS-1:0] wdb_release_valid;
+  wdb_idx_t [NUM_HOSTS-1:0] wdb_release_slot;
+  logic [NUM_HOSTS-1:0] err_valid;
+  err_rec_t [NUM_HOSTS-1:0] err;
+
+  // Stimulus queues
+  host_item_t host_q[NUM_HOSTS][$];
+  dline_t wb_q[$];
+
+  // Reference model: expected responses and memory in arrival order
+  bit exp_live[NUM_HOSTS][NUM_TAGS];
+  bit exp_is_data[NUM_HOSTS][NUM_TAGS];
+  bit exp_write[NUM_HOSTS][NUM_TAGS];
+  bit exp_err_req[NUM_HOSTS][NUM_TAGS];
+  bit exp_check[NUM_HOSTS][NUM_TAGS];
+  bit exp_held[NUM_HOSTS][NUM_TAGS];
+  logic [1:0] exp_status[NUM_HOSTS][NUM_TAGS];
+  logic [31:0] exp_value[NUM_HOSTS][NUM_TAGS];
+  wdb_idx_t exp_wdb[NUM_HOSTS][NUM_TAGS];
+  bit tag_busy[NUM_HOSTS][NUM_TAGS];
+  bit wdb_busy[NUM_HOSTS][WDB_SLOTS];
+  logic [31:0] wdb_data[NUM_HOSTS][WDB_SLOTS];
+  bit wdb_release_pend[NUM_HOSTS][WDB_SLOTS];
+  logic [31:0] ref_mem[dline_t];
+  bit ref_poison[dline_t];
+  bit ref_unknown[dline_t];
+
+  // Memory model
+  logic [31:0] mem[dline_t];
+  bit mem_poison[dline_t];
+  bit hold_line[dline_t];
+  bit err_line[dline_t];
+  bit hold_all = 1'b0;
+  mem_op_t rd_pend[NUM_AXI][$];
+  mem_op_t wr_pend[NUM_AXI][$];
+  bit rrb_busy[NUM_AXI][RRB_SLOTS];
+  logic [31:0] rrb_data[NUM_AXI][RRB_SLOTS];
+  bit rrb_pois[NUM_AXI][RRB_SLOTS];
+  bit trk_issued[NUM_TRK];
+  int rrb_limit = 32;
+  int lat_min = 4;
+  int lat_max = 40;
+  int rsp_ready_pct = 80;
+  int pop_pct = 90;
+  int fixed_lat = 0;
+
+  // Drains, fail-stop and counters
+  bit drain_pend[NUM_HOSTS];
+  bit drain_tags[NUM_HOSTS][NUM_TAGS];
+  bit failed[NUM_HOSTS];
+  bit host_enable[NUM_HOSTS];
+  int accepted[NUM_HOSTS];
+  int probe_start = -1;
+  int probe_latency = -1;
+  int responses = 0;
+  int ops_issued = 0;
+  int ops_expected = 0;
+  int timeouts_seen = 0;
+  int drains_done = 0;
+  int wb_accepted = 0;
+  int releases_seen = 0;
+  int bypass_hits = 0;
+  int older_hits = 0;
+  int peer_hits = 0;
+  int errors = 0;
+  int cycle = 0;
+  string test_name;
+
+  always #1 clk = ~clk;
+
+  assign rd_pop = rd_want & rd_valid;
+  assign wr_pop = wr_want & wr_valid;
+
+  jpm_trk u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_cfg              (cfg),
+      .i_req_valid        (req_valid),
+      .i_req              (req),
+      .o_req_ready        (req_ready),
+      .o_drain_done       (drain_done),
+      .i_fail_stop        (fail_stop),
+      .o_host_busy        (host_busy),
+      .i_wb_valid         (wb_valid),
+      .i_wb_dline         (wb_dline),
+      .o_wb_ready         (wb_ready),
+      .o_int_busy         (int_busy),
+      .o_int_dline        (int_dline),
+      .o_rd_valid         (rd_valid),
+      .o_rd_head          (rd_head),
+      .i_rd_pop           (rd_pop),
+      .o_wr_valid         (wr_valid),
+      .o_wr_head          (wr_head),
+      .i_wr_pop           (wr_pop),
+      .i_rd_done_valid    (rd_done_valid),
+      .i_rd_done          (rd_done),
+      .i_wr_done_valid    (wr_done_valid),
+      .i_wr_done          (wr_done),
+      .o_rrb_release_valid(rrb_release_valid),
+      .o_rrb_release_slot (rrb_release_slot),
+      .o_rsp_valid        (rsp_valid),
+      .o_rsp              (rsp),
+      .i_rsp_ready        (rsp_ready),
+      .o_wdb_release_valid(wdb_release_valid),
+      .o_wdb_release_slot (wdb_release_slot),
+      .o_err_valid        (err_valid),
+      .o_err              (err)
+  );
+
+  function automatic void fail(input string msg);
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  function automatic logic [31:0] initial_value(input dline_t line);
+    return 32'(line) * 32'h9E37_79B1 + 32'h1234_5678;
+  endfunction
+
+  // The merge of a partial write depends on the old line, so order matters
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data);
+    return {old[28:0], old[31:29]} ^ data ^ 32'h5A5A_0001;
+  endfunction
+
+  function automatic logic [31:0] ref_read(input dline_t line);
+    return ref_mem.exists(line) ? ref_mem[line] : initial_value(line);
+  endfunction
+
+  function automatic logic [31:0] mem_read(input dline_t line);
+    return mem.exists(line) ? mem[line] : initial_value(line);
+  endfunction
+
+  function automatic int port_of(input dline_t line);
+    return int'(line[PORT_LSB+:2]);
+  endfunction
+
+  function automatic int random_latency();
+    if (fixed_lat > 0) return fixed_lat;
+    return lat_min + int'($urandom_range(0, lat_max - lat_min));
+  endfunction
+
+  // Update the reference model when a request is accepted
+  function automatic void accept(input int h, input host_item_t item);
+    int t;
+    dline_t line;
+    logic [31:0] old_value;
+    t = int'(item.tag);
+    line = item.dline;
+    old_value = ref_read(line);
+    if (item.drain) begin
+      if (drain_pend[h]) fail($sformatf("host %0d second drain accepted", h));
+      drain_pend[h] = 1'b1;
+      for (int i = 0; i < NUM_TAGS; i++) drain_tags[h][i] = exp_live[h][i];
+      return;
+    end
+    accepted[h]++;
+    if (h == 0 && probe_start < 0) probe_start = cycle;
+    exp_live[h][t] = 1'b1;
+    exp_is_data[h][t] = item.op == REQ_RD;
+    exp_write[h][t] = item.op != REQ_RD;
+    exp_err_req[h][t] = item.err != DE_NONE;
+    exp_wdb[h][t] = item.wdb;
+    exp_check[h][t] = 1'b0;
+    exp_held[h][t] = 1'b0;
+    exp_value[h][t] = '0;
+    if (item.err != DE_NONE) begin
+      exp_status[h][t] = RSP_ERROR;
+      if (item.op != REQ_RD) wdb_release_pend[h][item.wdb] = 1'b1;
+      return;
+    end
+    ops_expected += (item.op == REQ_WR_PART) ? 2 : 1;
+    exp_held[h][t] = hold_line.exists(line);
+    case (item.op)
+      REQ_RD: begin
+        exp_status[h][t] = ref_poison.exists(line) ? RSP_POISON : RSP_OK;
+        exp_value[h][t]  = ref_read(line);
+        exp_check[h][t]  = !ref_poison.exists(line) && !ref_unknown.exists(line);
+      end
+      REQ_WR_FULL: begin
+        exp_status[h][t] = RSP_OK;
+        ref_mem[line] = item.value;
+        if (ref_poison.exists(line)) ref_poison.delete(line);
+      end
+      default: begin
+        exp_status[h][t] = ref_poison.exists(line) ? RSP_ERROR : RSP_OK;
+        ref_mem[line] = merge(ref_read(line), item.value);
+      end
+    endcase
+    // A partial write whose read fails or times out never writes
+    if (err_line.exists(line)) begin
+      exp_status[h][t]  = RSP_ERROR;
+      exp_check[h][t]   = 1'b0;
+      ref_unknown[line] = 1'b1;
+      if (item.op == REQ_WR_PART) ops_expected--;
+    end
+    if (exp_held[h][t]) begin
+      exp_status[h][t] = RSP_ERROR;
+      exp_check[h][t]  = 1'b0;
+      if (item.op == REQ_WR_PART) begin
+        ops_expected--;
+        ref_mem[line] = old_value;
+      end
+    end
+  endfunction
+
+  // Check one response against the reference model
+  function automatic void check_rsp(input int h, input rsp_t r);
+    int t;
+    t = int'(r.tag);
+    responses++;
+    if (failed[h]) begin
+      fail($sformatf("host %0d response after fail-stop", h));
+      return;
+    end
+    if (!exp_live[h][t]) begin
+      fail($sformatf("host %0d tag %0d response not expected", h, t));
+      return;
+    end
+    if (r.is_data != exp_is_data[h][t] || r.status != exp_status[h][t]) begin
+      fail($sformatf(
+           "host %0d tag %0d got data=%0d status=%0d, expected data=%0d status=%0d",
+           h,
+           t,
+           r.is_data,
+           r.status,
+           exp_is_data[h][t],
+           exp_status[h][t]
+           ));
+    end
+    if (r.is_data && r.status != RSP_ERROR) begin
+      if (!r.has_line) begin
+        fail($sformatf("host %0d tag %0d read data without a line", h, t));
+      end else if (!rrb_busy[r.axi_port][r.rrb_slot]) begin
+        fail($sformatf("host %0d tag %0d names a free RRB slot", h, t));
+      end else begin
+        if (exp_check[h][t] && rrb_data[r.axi_port][r.rrb_slot] != exp_value[h][t]) begin
+          fail($sformatf(
+               "host %0d tag %0d read %h, expected %h",
+               h,
+               t,
+               rrb_data[r.axi_port][r.rrb_slot],
+               exp_value[h][t]
+               ));
+        end
+        rrb_busy[r.axi_port][r.rrb_slot] = 1'b0;
+      end
+    end else if (r.has_line) begin
+      fail($sformatf("host %0d tag %0d has a line with status %0d", h, t, r.status));
+    end
+    if (exp_write[h][t] && !exp_err_req[h][t]) wdb_busy[h][exp_wdb[h][t]] = 1'b0;
+    exp_live[h][t]   = 1'b0;
+    tag_busy[h][t]   = 1'b0;
+    drain_tags[h][t] = 1'b0;
+  endfunction
+
+  // Memory model takes a popped tracker
+  function automatic void mem_issue(input int p, input int s, input issue_t x, input bit from_rd);
+    mem_op_t op;
+    int slot;
+    ops_issued++;
+    if (from_rd != (x.kind == IK_READ || x.kind == IK_PREAD)) begin
+      fail($sformatf("tracker %0d kind %0d on the wrong ready list", x.trk, x.kind));
+    end
+    if (port_of(x.dline) != p) fail($sformatf("tracker %0d on the wrong port", x.trk));
+    if (trk_issued[x.trk]) fail($sformatf("tracker %0d issued twice", x.trk));
+    if (s < NUM_HOSTS && failed[s]) fail($sformatf("host %0d issued after fail-stop", s));
+    trk_issued[x.trk] = 1'b1;
+    op = '0;
+    op.due = cycle + random_latency();
+    op.trk = x.trk;
+    op.kind = x.kind;
+    op.dline = x.dline;
+    case (x.kind)
+      IK_READ, IK_PREAD: begin
+        if (x.writeback != (s == SRC_INTERNAL)) fail("write-back flag on the wrong source");
+        slot = -1;
+        for (int i = 0; i < rrb_limit; i++) begin
+          if (slot < 0 && !rrb_busy[p][i]) slot = i;
+        end
+        if (slot < 0) begin
+          fail("read popped with no RRB slot");
+          slot = 0;
+        end
+        rrb_busy[p][slot] = 1'b1;
+        op.slot = rrb_idx_t'(slot);
+        rd_pend[p].push_back(op);
+      end
+      IK_WRITE: begin
+        if (s >= NUM_HOSTS || !wdb_busy[s][x.wdb_slot]) fail("full write names a free WDB slot");
+        op.value = wdb_data[s<NUM_HOSTS?s : 0][x.wdb_slot];
+        wr_pend[p].push_back(op);
+      end
+      default: begin
+        if (!rrb_busy[p][x.rrb_slot]) fail("merge names a free RRB slot");
+        if (x.poison != rrb_pois[p][x.rrb_slot]) fail("merge poison flag differs from its read");
+        if (x.writeback) op.value = rrb_data[p][x.rrb_slot];
+        else op.value = merge(rrb_data[p][x.rrb_slot], wdb_data[s<NUM_HOSTS?s : 0][x.wdb_slot]);
+        op.poison = rrb_pois[p][x.rrb_slot];
+        rrb_busy[p][x.rrb_slot] = 1'b0;
+        wr_pend[p].push_back(op);
+      end
+    endcase
+  endfunction
+
+  function automatic int free_slots(input int p);
+    int n;
+    n = 0;
+    for (int i = 0; i < rrb_limit; i++) if (!rrb_busy[p][i]) n++;
+    return n;
+  endfunction
+
+  function automatic bit held(input dline_t line);
+    return hold_all || hold_line.exists(line);
+  endfunction
+
+  // Testbench clock step: observe the cycle that ends, then drive the next
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // Observe drain completions before the markers accepted in the same cycle
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (drain_done[h]) begin
+          drains_done++;
+          if (!drain_pend[h]) fail($sformatf("host %0d drain done without a marker", h));
+          for (int i = 0; i < NUM_TAGS; i++) begin
+            if (drain_tags[h][i] && exp_live[h][i] && !failed[h]) begin
+              fail($sformatf("host %0d drain done before tag %0d answered", h, i));
+            end
+          end
+          drain_pend[h] = 1'b0;
+        end
+      end
+
+      // Observe accepted requests in lane order
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (req_valid[h] && req_ready[h]) accept(h, host_q[h].pop_front());
+      end
+      if (probe_start >= 0 && probe_latency < 0 && rd_valid[1][0]) begin
+        probe_latency = cycle - probe_start;
+      end
+      if (wb_valid && wb_ready) begin
+        void'(wb_q.pop_front());
+        wb_accepted++;
+        ops_expected += 2;
+      end
+
+      // Observe pops, releases, responses and records
+      for (int p = 0; p < NUM_AXI; p++) begin
+        for (int s = 0; s < NUM_SRC; s++) begin
+          if (rd_pop[p][s]) mem_issue(p, s, rd_head[p][s], 1'b1);
+          if (wr_pop[p][s]) mem_issue(p, s, wr_head[p][s], 1'b0);
+        end
+        if (rrb_release_valid[p]) begin
+          releases_seen++;
+          if (!rrb_busy[p][rrb_release_slot[p]])
+            fail($sformatf("port %0d released a free slot", p));
+          rrb_busy[p][rrb_release_slot[p]] = 1'b0;
+        end
+      end
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (rsp_valid[h] && rsp_ready[h]) check_rsp(h, rsp[h]);
+        if (rsp_valid[h] && fail_stop[h])
+          fail($sformatf("host %0d response valid in fail-stop", h));
+        if (wdb_release_valid[h]) begin
+          if (!wdb_release_pend[h][wdb_release_slot[h]]) fail("unexpected WDB release");
+          wdb_release_pend[h][wdb_release_slot[h]] = 1'b0;
+          wdb_busy[h][wdb_release_slot[h]] = 1'b0;
+        end
+        if (err_valid[h]) begin
+          timeouts_seen++;
+          if (err[h].code != ER_TIMEOUT) fail("record is not a timeout");
+          if (!exp_live[h][err[h].tag] || !exp_held[h][err[h].tag]) begin
+            fail($sformatf("host %0d timeout for tag %0d that was not held", h, err[h].tag));
+          end
+        end
+      end
+
+      // Count the line-check cases that the directed tests aim at
+      for (int l = 0; l < NUM_SRC; l++) begin
+        if (u_dut.s2_valid_r[l]) begin
+          if (u_dut.s2_peer_any_r[l]) peer_hits++;
+          else if (u_dut.s2_older_any_r[l]) older_hits++;
+          if (!u_dut.s2_peer_any_r[l] && |(u_dut.pred_vec[l] & u_dut.done_now)) bypass_hits++;
+        end
+      end
+    end
+
+    // Drive requests
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      req_valid[h] <= host_enable[h] && host_q[h].size() > 0;
+      if (host_q[h].size() > 0) begin
+        req[h].drain <= host_q[h][0].drain;
+        req[h].op <= req_op_e'(host_q[h][0].op);
+        req[h].tag <= host_q[h][0].tag;
+        req[h].dline <= host_q[h][0].dline;
+        req[h].wdb_slot <= host_q[h][0].wdb;
+        req[h].err <= dec_err_e'(host_q[h][0].err);
+      end
+      rsp_ready[h] <= ($urandom_range(0, 99) < rsp_ready_pct);
+    end
+    wb_valid <= wb_q.size() > 0;
+    if (wb_q.size() > 0) wb_dline <= wb_q[0];
+
+    // Memory takes at most one read and one write per port
+    for (int p = 0; p < NUM_AXI; p++) begin
+      int choice;
+      rd_want[p] <= '0;
+      wr_want[p] <= '0;
+      if ($urandom_range(0, 99) < pop_pct && free_slots(p) > 0) begin
+        choice = int'($urandom_range(0, NUM_SRC - 1));
+        rd_want[p][choice] <= 1'b1;
+      end
+      if ($urandom_range(0, 99) < pop_pct) begin
+        choice = int'($urandom_range(0, NUM_SRC - 1));
+        wr_want[p][choice] <= 1'b1;
+      end
+    end
+
+    // Memory completes one read and one write per port, in any order
+    for (int p = 0; p < NUM_AXI; p++) begin
+      int pick;
+      int count;
+      mem_op_t op;
+      rd_done_valid[p] <= 1'b0;
+      wr_done_valid[p] <= 1'b0;
+      pick  = -1;
+      count = 0;
+      for (int i = 0; i < rd_pend[p].size(); i++) begin
+        if (rd_pend[p][i].due <= cycle && !held(rd_pend[p][i].dline)) begin
+          count++;
+          if ($urandom_range(1, count) == 1) pick = i;
+        end
+      end
+      if (pick >= 0 && rst_n) begin
+        op = rd_pend[p][pick];
+        rd_pend[p].delete(pick);
+        trk_issued[op.trk]   = 1'b0;
+        rrb_data[p][op.slot] = mem_read(op.dline);
+        rrb_pois[p][op.slot] = mem_poison.exists(op.dline);
+        rd_done_valid[p] <= 1'b1;
+        rd_done[p].trk <= op.trk;
+        rd_done[p].rrb_slot <= op.slot;
+        rd_done[p].corrected <= 1'b0;
+        if (err_line.exists(op.dline)) rd_done[p].status <= RSP_ERROR;
+        else if (mem_poison.exists(op.dline)) rd_done[p].status <= RSP_POISON;
+        else rd_done[p].status <= RSP_OK;
+      end
+      pick  = -1;
+      count = 0;
+      for (int i = 0; i < wr_pend[p].size(); i++) begin
+        if (wr_pend[p][i].due <= cycle && !held(wr_pend[p][i].dline)) begin
+          count++;
+          if ($urandom_range(1, count) == 1) pick = i;
+        end
+      end
+      if (pick >= 0 && rst_n) begin
+        op = wr_pend[p][pick];
+        wr_pend[p].delete(pick);
+        trk_issued[op.trk] = 1'b0;
+        mem[op.dline] = op.value;
+        if (op.poison) mem_poison[op.dline] = 1'b1;
+        else if (mem_poison.exists(op.dline)) mem_poison.delete(op.dline);
+        wr_done_valid[p] <= 1'b1;
+        wr_done[p].trk   <= op.trk;
+        wr_done[p].error <= err_line.exists(op.dline);
+      end
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("ERROR watchdog expired in test %s", test_name);
+      $display("TEST FAILED");
+      $error("watchdog");
+      $finish;
+    end
+  end
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Queue a request with a free tag and, for writes, a free WDB slot
+  task automatic send(input int h, input req_op_e op, input dline_t line,
+                      input dec_err_e error = DE_NONE);
+    host_item_t item;
+    int t;
+    int w;
+    t = -1;
+    while (t < 0) begin
+      for (int i = 0; i < NUM_TAGS; i++) begin
+        if (t < 0 && !tag_busy[h][i]) t = i;
+      end
+      if (t < 0) @(posedge clk);
+    end
+    tag_busy[h][t] = 1'b1;
+    w = 0;
+    if (op != REQ_RD) begin
+      w = -1;
+      while (w < 0) begin
+        for (int i = 0; i < WDB_SLOTS; i++) begin
+          if (w < 0 && !wdb_busy[h][i]) w = i;
+        end
+        if (w < 0) @(posedge clk);
+      end
+      wdb_busy[h][w] = 1'b1;
+      wdb_data[h][w] = $urandom;
+    end
+    item = '0;
+    item.op = op;
+    item.err = error;
+    item.dline = line;
+    item.tag = tag_t'(t);
+    item.wdb = wdb_idx_t'(w);
+    item.value = wdb_data[h][w];
+    host_q[h].push_back(item);
+  endtask
+
+  task automatic send_drain(input int h);
+    host_item_t item;
+    item = '0;
+    item.drain = 1'b1;
+    host_q[h].push_back(item);
+  endtask
+
+  function automatic int live_count(input int h);
+    int n;
+    n = 0;
+    for (int i = 0; i < NUM_TAGS; i++) if (exp_live[h][i]) n++;
+    return n;
+  endfunction
+
+  function automatic bit all_quiet();
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (host_q[h].size() > 0 && host_enable[h]) return 1'b0;
+      if (!failed[h] && live_count(h) > 0) return 1'b0;
+    end
+    for (int p = 0; p < NUM_AXI; p++) begin
+      if (rd_pend[p].size() > 0 || wr_pend[p].size() > 0) return 1'b0;
+    end
+    return wb_q.size() == 0 && int_busy == '0;
+  endfunction
+
+  // Wait for every request to finish, then check that nothing is left behind
+  task automatic drain_all(input string what);
+    $display("[%0d] %s: waiting for outstanding requests", cycle, what);
+    while (!all_quiet()) @(posedge clk);
+    wait_cycles(40);
+    for (int p = 0; p < NUM_AXI; p++) begin
+      for (int i = 0; i < RRB_SLOTS; i++) begin
+        if (rrb_busy[p][i]) fail($sformatf("port %0d RRB slot %0d never released", p, i));
+        rrb_busy[p][i] = 1'b0;
+      end
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (host_busy[h] && !failed[h]) fail($sformatf("host %0d still busy", h));
+      for (int i = 0; i < WDB_SLOTS; i++) begin
+        if (wdb_release_pend[h][i]) fail($sformatf("host %0d WDB slot %0d never released", h, i));
+      end
+      if (drain_pend[h]) fail($sformatf("host %0d drain never completed", h));
+    end
+    if (ops_issued != ops_expected) begin
+      fail($sformatf("memory saw %0d operations, expected %0d", ops_issued, ops_expected));
+    end
+    $display("[%0d] %s: done, %0d responses, %0d memory operations", cycle, what, responses,
+             ops_issued);
+  endtask
+
+  function automatic dline_t host_line(input int h, input int index, input int port);
+    dline_t line;
+    line = dline_t'(h) << 20;
+    line |= dline_t'(index) << 4;
+    line |= dline_t'(port) << PORT_LSB;
+    return line;
+  endfunction
+
+  function automatic req_op_e random_op();
+    int r;
+    r = int'($urandom_range(0, 2));
+    return req_op_e'(r);
+  endfunction
+
+  // Back-to-back requests of one host to one line
+  task automatic test_chain();
+    req_op_e seq[5] = '{REQ_WR_FULL, REQ_WR_PART, REQ_RD, REQ_WR_PART, REQ_RD};
+    for (int round = 0; round < 120; round++) begin
+      int h;
+      dline_t line;
+      h = round % NUM_HOSTS;
+      line = host_line(h, round % 6, round % NUM_AXI);
+      if (round % 3 == 0) begin
+        foreach (seq[i]) send(h, seq[i], line);
+      end else begin
+        for (int i = 0; i < 4; i++) send(h, random_op(), line);
+      end
+      if (round % 10 == 9) $display("[%0d] chain: %0d rounds queued", cycle, round + 1);
+      wait_cycles(int'($urandom_range(0, 8)));
+    end
+    drain_all("chain");
+    $display("MEASURE chain_pipeline_hits %0d count target 1", older_hits);
+    if (older_hits == 0) fail("no request matched one still in the allocation pipeline");
+  endtask
+
+  // Requests of several sources to one line in one cycle
+  task automatic test_same_cycle();
+    for (int round = 0; round < 100; round++) begin
+      dline_t line;
+      line = host_line(0, round % 4, round % NUM_AXI);
+      while (host_q[0].size() != 0 || host_q[1].size() != 0 || host_q[2].size() != 0 ||
+             wb_q.size() != 0) begin
+        @(posedge clk);
+      end
+      @(posedge clk);
+      for (int h = 0; h < 3; h++) begin
+        if ($urandom_range(0, 3) != 0) send(h, random_op(), line);
+      end
+      wb_q.push_back(line);
+      if (round % 25 == 24) $display("[%0d] same cycle: %0d rounds", cycle, round + 1);
+      wait_cycles(int'($urandom_range(0, 5)));
+    end
+    drain_all("same cycle");
+    $display("MEASURE same_cycle_hits %0d count target 1", peer_hits);
+    if (peer_hits == 0) fail("no same-cycle allocation matched another");
+  endtask
+
+  // A second request meets the first as its memory work ends
+  task automatic test_bypass();
+    fixed_lat = 6;
+    pop_pct = 100;
+    rsp_ready_pct = 100;
+    for (int round = 0; round < 128; round++) begin
+      dline_t line;
+      line = host_line(1, round % 8, round % NUM_AXI);
+      send(1, (round % 2) ? REQ_WR_FULL : REQ_WR_PART, line);
+      wait_cycles(4 + (round % 16));
+      send(1, (round % 3) ? REQ_RD : REQ_WR_PART, line);
+      if (round % 32 == 31) $display("[%0d] bypass: %0d rounds", cycle, round + 1);
+      wait_cycles(30);
+    end
+    drain_all("bypass");
+    $display("MEASURE bypass_hits %0d count target 1", bypass_hits);
+    if (bypass_hits == 0) fail("no completion met a line match in the same cycle");
+  endtask
+
+  // A host at its limit is held, and the others keep their reservation
+  task automatic test_limits();
+    int expect_count[NUM_HOSTS];
+    int shared_left;
+    hold_all = 1'b1;
+    for (int h = 0; h < NUM_HOSTS; h++) host_enable[h] = 1'b0;
+    shared_left = HOST_TRK - NUM_HOSTS * TRK_RESERVED;
+    foreach (expect_count[h]) expect_count[h] = 0;
+
+    // Fill host 0, then host 2, then the other two
+    for (int step = 0; step < 4; step++) begin
+      int h;
+      int want;
+      int shared_use;
+      h = (step == 0) ? 0 : (step == 1) ? 2 : (step == 2) ? 1 : 3;
+      host_enable[h] = 1'b1;
+      for (int i = 0; i < 250; i++) send(h, REQ_RD, host_line(h, i, i % NUM_AXI));
+      wait_cycles(400);
+      shared_use = shared_left < TRK_HOST_MAX - TRK_RESERVED ? shared_left :
+          TRK_HOST_MAX - TRK_RESERVED;
+      want = TRK_RESERVED + shared_use;
+      shared_left -= shared_use;
+      expect_count[h] = want;
+      $display("[%0d] limits: host %0d holds %0d trackers, expected %0d", cycle, h, accepted[h],
+               want);
+      $display("MEASURE host%0d_trackers %0d trackers target %0d", h, accepted[h], want);
+      if (accepted[h] != want) fail($sformatf("host %0d holds %0d trackers", h, accepted[h]));
+      if (req_ready[h]) fail($sformatf("host %0d still ready at its limit", h));
+    end
+    for (int i = 0; i < INT_TRK; i++) wb_q.push_back(host_line(3, 300 + i, i % NUM_AXI));
+    wait_cycles(50);
+    if (wb_accepted != INT_TRK) fail($sformatf("only %0d write-backs taken", wb_accepted));
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      while (host_q[h].size() > 0) begin
+        host_item_t item;
+        item = host_q[h].pop_back();
+        tag_busy[h][item.tag] = 1'b0;
+      end
+    end
+    hold_all = 1'b0;
+    drain_all("limits");
+  endtask
+
+  // Many lines, random latency, responses out of order
+  task automatic test_ooo();
+    int start;
+    int latency;
+    int total;
+
+    // Measure one read from idle
+    send(0, REQ_RD, host_line(0, 1, 1));
+    wait_cycles(20);
+    latency = probe_latency;
+    $display("MEASURE alloc_latency %0d cycles target 3", latency);
+    if (latency < 0 || latency > 3) fail("allocation and line check over budget");
+    drain_all("idle read");
+
+    // Measure the allocation rate of four hosts
+    lat_min = 2;
+    lat_max = 6;
+    rsp_ready_pct = 100;
+    total = 0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      total -= accepted[h];
+      host_enable[h] = 1'b0;
+      for (int i = 0; i < 120; i++) send(h, REQ_RD, host_line(h, 2000 + i, i % NUM_AXI));
+    end
+    @(posedge clk);
+    for (int h = 0; h < NUM_HOSTS; h++) host_enable[h] = 1'b1;
+    start = cycle;
+    wait_cycles(100);
+    for (int h = 0; h < NUM_HOSTS; h++) total += accepted[h];
+    $display("MEASURE alloc_rate %0.2f requests/cycle target 4.00", real'(total) / 100.0);
+    if (total < 4 * 90) fail("allocation rate too low");
+    drain_all("rate");
+
+    // Random traffic over many lines
+    lat_min = 3;
+    lat_max = 120;
+    rsp_ready_pct = 60;
+    for (int i = 0; i < 2000; i++) begin
+      int h;
+      h = int'($urandom_range(0, NUM_HOSTS - 1));
+      send(h, random_op(), host_line(h, int'($urandom_range(0, 400)), int'($urandom_range(0, 3))));
+      if (i % 500 == 499) $display("[%0d] out of order: %0d requests queued", cycle, i + 1);
+      if ($urandom_range(0, 3) == 0) @(posedge clk);
+    end
+    drain_all("out of order");
+  endtask
+
+  // Issued requests time out, answer at once and keep the tracker
+  task automatic test_timeout();
+    dline_t lines[8];
+    cfg.trk_timeout = 16'd2;
+    foreach (lines[i]) begin
+      lines[i] = host_line(i % NUM_HOSTS, 50 + i, i % NUM_AXI);
+      hold_line[lines[i]] = 1'b1;
+    end
+    foreach (lines[i])
+      send(i % NUM_HOSTS, (i % 3 == 0) ? REQ_WR_PART : (i % 3 == 1) ? REQ_RD : REQ_WR_FULL,
+           lines[i]);
+    for (int i = 0; i < 200; i++) begin
+      int h;
+      h = int'($urandom_range(0, NUM_HOSTS - 1));
+      send(h, random_op(), host_line(h, int'($urandom_range(0, 40)), int'($urandom_range(0, 3))));
+    end
+    $display("[%0d] timeout: waiting for the timeouts", cycle);
+    wait_cycles(3000);
+    $display("MEASURE timeouts %0d records target 8", timeouts_seen);
+    if (timeouts_seen != 8) fail($sformatf("%0d timeout records", timeouts_seen));
+    if (host_busy == '0) fail("timed-out trackers freed before their responses");
+
+    // Late responses release the trackers
+    foreach (lines[i]) hold_line.delete(lines[i]);
+    for (int i = 0; i < 8; i++) send(i % NUM_HOSTS, REQ_RD, lines[i]);
+    drain_all("timeout");
+    cfg.trk_timeout = '0;
+  endtask
+
+  // Error requests answer at once and free their WDB slots
+  task automatic test_error();
+    for (int i = 0; i < 6; i++) err_line[host_line(1, 600+i, i%NUM_AXI)] = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      mem_poison[host_line(2, 700+i, i%NUM_AXI)] = 1'b1;
+      ref_poison[host_line(2, 700+i, i%NUM_AXI)] = 1'b1;
+    end
+    for (int i = 0; i < 600; i++) begin
+      int h;
+      int kind;
+      h = int'($urandom_range(0, NUM_HOSTS - 1));
+      kind = int'($urandom_range(0, 9));
+      if (kind < 4) begin
+        send(h, random_op(), host_line(h, i, i % NUM_AXI), DE_UNMAPPED);
+      end else if (kind < 6) begin
+        send(1, random_op(), host_line(1, 600 + (i % 6), i % 6 % NUM_AXI));
+      end else if (kind < 8) begin
+        send(2, random_op(), host_line(2, 700 + (i % 6), i % 6 % NUM_AXI));
+      end else begin
+        send(h, random_op(), host_line(h, i % 20, i % NUM_AXI));
+      end
+      if (i % 200 == 199) $display("[%0d] error: %0d requests queued", cycle, i + 1);
+    end
+    drain_all("error");
+  endtask
+
+  // Drain markers complete after the requests before them
+  task automatic test_drain();
+    lat_max = 200;
+    for (int round = 0; round < 30; round++) begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        for (int i = 0; i < int'($urandom_range(0, 12)); i++) begin
+          send(h, random_op(), host_line(h, int'($urandom_range(0, 30)), int'($urandom_range(0, 3))
+               ));
+        end
+        if ($urandom_range(0, 1) == 0) begin
+          while (drain_pend[h]) @(posedge clk);
+          send_drain(h);
+        end
+      end
+      wait_cycles(int'($urandom_range(0, 60)));
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      send_drain(h);
+      while (drain_pend[h] || host_q[h].size() != 0) @(posedge clk);
+    end
+    drain_all("drain");
+    $display("MEASURE drains %0d markers target 1", drains_done);
+    if (drains_done == 0) fail("no drain completed");
+  endtask
+
+  // Host 2 fail-stops with a write issued and a read chained behind it
+  task automatic test_failstop();
+    dline_t line;
+    int start;
+    line = host_line(2, 5, 1);
+    hold_line[line] = 1'b1;
+    send(2, REQ_WR_FULL, line);
+    send(2, REQ_RD, line);
+    send(2, REQ_WR_PART, line);
+    wb_q.push_back(line);
+    for (int i = 0; i < 40; i++) send(2, random_op(), host_line(2, 100 + i, i % NUM_AXI));
+    for (int i = 0; i < 300; i++) begin
+      int h;
+      h = (i % 3 == 0) ? 0 : (i % 3 == 1) ? 1 : 3;
+      send(h, random_op(), host_line(h, int'($urandom_range(0, 60)), int'($urandom_range(0, 3))));
+    end
+    wait_cycles(60);
+    $display("[%0d] fail-stop: host 2 stops with %0d live requests", cycle, live_count(2));
+    fail_stop[2] <= 1'b1;
+    host_enable[2] = 1'b0;
+    @(posedge clk);
+    failed[2] = 1'b1;
+    start = cycle;
+    wait_cycles(200);
+    hold_line.delete(line);
+    while (host_busy[2]) @(posedge clk);
+    $display("MEASURE failstop_retire %0d cycles target 400", cycle - start);
+    if (cycle - start > 400) fail("host 2 trackers retire late");
+
+    // Forget host 2's lines and state, then restart it
+    while (host_q[2].size() > 0) void'(host_q[2].pop_front());
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      exp_live[2][i] = 1'b0;
+      tag_busy[2][i] = 1'b0;
+    end
+    for (int i = 0; i < WDB_SLOTS; i++) begin
+      wdb_busy[2][i] = 1'b0;
+      wdb_release_pend[2][i] = 1'b0;
+    end
+    drain_pend[2] = 1'b0;
+    fail_stop[2] <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    failed[2] = 1'b0;
+    host_enable[2] = 1'b1;
+    while (!all_quiet()) @(posedge clk);
+    ops_expected = ops_issued;
+    for (int i = 0; i < 200; i++) send(2, random_op(), host_line(2, 1000 + (i % 30), i % NUM_AXI));
+    drain_all("fail-stop");
+  endtask
+
+  // Partial writes to one AXI port with few RRB slots
+  task automatic test_pwrite_port();
+    rrb_limit = 4;
+    for (int i = 0; i < 600; i++) begin
+      int h;
+      h = i % NUM_HOSTS;
+      send(h, REQ_WR_PART, host_line(h, int'($urandom_range(0, 10)), 0));
+      if (i % 7 == 0) wb_q.push_back(host_line(h, int'($urandom_range(0, 10)), 0));
+      if (i % 200 == 199) $display("[%0d] partial writes: %0d queued", cycle, i + 1);
+    end
+    drain_all("partial writes");
+    for (int i = 0; i < 40; i++) send(i % NUM_HOSTS, REQ_RD, host_line(i % NUM_HOSTS, i % 11, 0));
+    drain_all("partial write readback");
+  endtask
+
+  // Everything at once
+  task automatic test_random();
+    for (int i = 0; i < 3000; i++) begin
+      int h;
+      int kind;
+      h = int'($urandom_range(0, NUM_HOSTS - 1));
+      kind = int'($urandom_range(0, 19));
+      if (kind == 0) send(h, random_op(), host_line(h, i, 0), DE_OWNER);
+      else if (kind == 1)
+        wb_q.push_back(host_line(h, int'($urandom_range(0, 15)), int'($urandom_range(0, 3))));
+      else if (kind == 2 && !drain_pend[h]) send_drain(h);
+      else
+        send(h, random_op(), host_line(h, int'($urandom_range(0, 15)), int'($urandom_range(0, 3))));
+      if ($urandom_range(0, 2) == 0) @(posedge clk);
+      if (i % 1000 == 999) $display("[%0d] random: %0d requests queued", cycle, i + 1);
+    end
+    drain_all("random");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    $display("[0] tracker test %s", test_name);
+    for (int h = 0; h < NUM_HOSTS; h++) host_enable[h] = 1'b1;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    case (test_name)
+      "chain":      test_chain();
+      "same_cycle": test_same_cycle();
+      "bypass":     test_bypass();
+      "limits":     test_limits();
+      "ooo":        test_ooo();
+      "timeout":    test_timeout();
+      "error":      test_error();
+      "drain":      test_drain();
+      "failstop":   test_failstop();
+      "pwrite":     test_pwrite_port();
+      "random":     test_random();
+      default:      fail({"unknown test ", test_name});
+    endcase
+    if (errors == 0 && responses > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+      $error("tracker test failed");
+    end
+    $finish;
+  end
+
+endmodule

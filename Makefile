@@ -1,6 +1,7 @@
 # Jinan-PMC build and test
 
 include tools/tools.mk
+include scripts/cases.mk
 
 BUILD   ?= build
 JOBS    ?= $(shell nproc)
@@ -21,7 +22,7 @@ lint-slang:
 	@echo "lint: slang on $(TOP)"
 	$(SLANG) --top $(TOP) -f $(RTL_F) --error-limit=50
 
-test:
+test: cases
 	python3 scripts/run_tests.py --sim "$(SIM)" --random-fmt "$(SIM_RANDOM_FMT)" --build $(BUILD)/test --jobs $(JOBS)
 
 elab:

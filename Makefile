@@ -3,6 +3,8 @@
 include tools/tools.mk
 include scripts/cases.mk
 
+.DEFAULT_GOAL := all
+
 BUILD   ?= build
 JOBS    ?= $(shell nproc)
 RTL_F    = rtl/jpm.f

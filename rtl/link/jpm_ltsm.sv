@@ -320,8 +320,8 @@ module jpm_ltsm
       retrain_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      fresh_r <= enter_go && !(session_r && partner_resume_r);
-      resume_valid_r <= enter_go && session_r && partner_resume_r;
+      fresh_r <= enter_go && !session_r;
+      resume_valid_r <= enter_go && session_r;
       realign_r <= start_attempt || retrain_go;
       retrain_r <= retrain_go && !attempt_fail;
 
@@ -489,6 +489,8 @@ module jpm_ltsm
   a_failed_is_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fail_r |-> o_lane_mode == LM_OFF && !o_link_active);
+  a_session_needs_partner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enter_go && session_r |-> partner_resume_r);
   a_fresh_or_resume :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_link_fresh && o_resume_valid));
   a_active_after_go :

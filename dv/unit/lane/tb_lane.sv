@@ -58,6 +58,7 @@ module tb_lane;
   logic fail_stop;
   link_status_t status;
   logic retrain;
+  logic extra_error = 0;
   logic frx_fail = 0;
   logic [3:0] frx_fail_reason = '0;
   logic ftx_fail = 0;
@@ -141,7 +142,7 @@ module tb_lane;
       .o_partner_credit_a(partner_credit_a),
       .o_partner_credit_b(partner_credit_b),
       .i_rx_next_seq     (rx_next_seq),
-      .i_flit_error      (flit_error),
+      .i_flit_error      (flit_error || extra_error),
       .i_crc1_run        (crc1_run),
       .i_frx_fail        (frx_fail),
       .i_frx_fail_reason (frx_fail_reason),
@@ -309,6 +310,13 @@ module tb_lane;
         end
       end
     end
+  end
+
+  // Check that a block ends on its last PRBS word
+  logic [63:0] last_prbs_word = prbs_ref(0, 13);
+  int block_end_errors = 0;
+  always @(posedge clk) begin
+    if (rst_n && tx_block_end && tx_data[0] != last_prbs_word) block_end_errors++;
   end
 
   // Collect error records
@@ -496,7 +504,8 @@ module tb_lane;
     forget_session = 0;
     gaps = $test$plusargs("gaps");
     for (int l = 0; l < LANES; l++) begin
-      skew_in[l]  = test == "latency" ? 0 : $urandom_range(0, MAX_SKEW_UI);
+      skew_in[l] = test == "latency" ? 0 : $urandom_range(0, MAX_SKEW_UI);
+      if ($test$plusargs("wide_skew")) skew_in[l] = l < 4 ? 0 : 192;
       skew_out[l] = 0;
     end
     $display("skew in UI: %0d %0d %0d %0d %0d %0d %0d %0d %0d", skew_in[0], skew_in[1], skew_in[2],
@@ -720,6 +729,34 @@ module tb_lane;
           check(fail_stop && status.reason == FS_RETRAINS, "the fifth retrain fail-stops");
           check_quiet(2000);
         end
+        "bucket": begin
+          traffic(1000, 1);
+          cfg.bucket_leak = 16'd0;
+          for (int n = 1; n <= 9; n++) begin
+            @(negedge clk);
+            extra_error = 1;
+            @(negedge clk);
+            extra_error = 0;
+            repeat (3) @(negedge clk);
+            if (n == 8) check(retrain_count == 0, "eight flit errors stay under the threshold");
+          end
+          wait_cycles(3);
+          check(retrain_count == 1, "the ninth flit error retrains");
+          check(records.size() == 1 && records[0].addr == 40'd1,
+                "retrain record names the error bucket");
+          cfg.bucket_leak = 16'd256;
+          wait_cycles(5);
+          wait_active(BRINGUP_LIMIT, took);
+          traffic(1000, 0);
+          for (int n = 1; n <= 20; n++) begin
+            @(negedge clk);
+            extra_error = 1;
+            @(negedge clk);
+            extra_error = 0;
+            wait_cycles(300);
+          end
+          check(retrain_count == 1, "errors spaced past the leak never retrain");
+        end
         "retrain_leak": begin
           traffic(1000, 1);
           for (int n = 1; n <= 6; n++) begin
@@ -768,6 +805,7 @@ module tb_lane;
     $display("chip flits: sent %0d, good %0d, bad %0d; partner flits: sent %0d, good %0d, bad %0d",
              ftx_sent, frx_good, frx_bad, u_partner.sent_flits, u_partner.good_flits,
              u_partner.bad_flits);
+    check(block_end_errors == 0, "block ends mark the last word of a block");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -1,0 +1,470 @@
+// Memory-path tests
+
+// Wait for the extent tables and the links
+task automatic bring_up(bit [HOSTS-1:0] mask);
+  /* verilator no_inline_task */
+  bit [31:0] id;
+  apb_read(REG_ID, id);
+  if (id != ID_VALUE) fail($sformatf("ID reads %h", id));
+  wait_init(20000);
+  progress("extent tables initialized");
+  wait_links_up(mask, 100000);
+endtask
+
+// Give each host in the mask its own extents at indices 0 and up
+task automatic map_host_extents(bit [HOSTS-1:0] mask, int count);
+  /* verilator no_inline_task */
+  for (int h = 0; h < HOSTS; h++) begin
+    if (!mask[h]) continue;
+    for (int k = 0; k < count; k++) map_extent(h, k, 64 * h + 8 + k, 1);
+  end
+  progress($sformatf("mapped %0d extents on hosts %b", count, mask));
+endtask
+
+task automatic wait_host_idle(int host, longint max_cycles);
+  /* verilator no_inline_task */
+  longint start = cycle;
+  while (model.outstanding[host] != 0) begin
+    if (cycle - start > max_cycles) begin
+      fail($sformatf("host %0d: %0d requests still waiting", host, model.outstanding[host]));
+      model.report_lost(10);
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
+function automatic longint device_line_of(int host, int index, int offset);
+  return (longint'(model.table_entry[host][index].device_extent) << (EXTENT_LOG2 - 6)) | offset;
+endfunction
+
+// Pop one record and compare it
+task automatic expect_record(int queue, int code, int tag, bit [39:0] addr, bit check_addr);
+  /* verilator no_inline_task */
+  bit [31:0] status;
+  bit [31:0] rec0;
+  bit [31:0] rec1;
+  longint start = cycle;
+  do begin
+    apb_read(reg_errq_status(queue), status);
+    if (cycle - start > 500) begin
+      fail($sformatf("queue %0d: no record with code %0d", queue, code));
+      return;
+    end
+  end while (status[4:0] == 0);
+  apb_read(reg_errq_rec0(queue), rec0);
+  apb_read(reg_errq_rec1(queue), rec1);
+  if (!rec1[REC1_VALID_BIT] || int'(rec1[20:16]) != code || (tag >= 0 && int'(rec1[15:8]) != tag) ||
+      (check_addr && {rec1[7:0], rec0} != addr)) begin
+    fail($sformatf("queue %0d: record code %0d tag %0d address %h, expected code %0d tag %0d address %h", queue,
+                   rec1[20:16], rec1[15:8], {rec1[7:0], rec0}, code, tag, addr));
+  end
+endtask
+
+task automatic clear_records(int queue);
+  /* verilator no_inline_task */
+  bit [31:0] status;
+  bit [31:0] word;
+  apb_read(reg_errq_status(queue), status);
+  for (int n = 0; n < int'(status[4:0]); n++) begin
+    apb_read(reg_errq_rec0(queue), word);
+    apb_read(reg_errq_rec1(queue), word);
+  end
+  apb_write(reg_errq_status(queue), 32'h1 << ERRQ_OVERFLOW_BIT);
+endtask
+
+// Pop every record of a queue and count one code
+task automatic count_records(int queue, int code, output int matched, output int total);
+  /* verilator no_inline_task */
+  bit [31:0] status;
+  bit [31:0] word;
+  matched = 0;
+  total = 0;
+  apb_read(reg_errq_status(queue), status);
+  for (int n = 0; n < int'(status[4:0]); n++) begin
+    apb_read(reg_errq_rec0(queue), word);
+    apb_read(reg_errq_rec1(queue), word);
+    total++;
+    if (int'(word[20:16]) == code) matched++;
+  end
+endtask
+
+task automatic check_port_active(int host);
+  /* verilator no_inline_task */
+  bit [31:0] status;
+  apb_read(reg_port_status(host), status);
+  if (int'(status[3:0]) != PORT_STATE_ACTIVE) begin
+    fail($sformatf("port %0d in state %0d, reason %0d, expected ACTIVE", host, status[3:0], status[7:4]));
+  end
+endtask
+
+task automatic test_smoke();
+  /* verilator no_inline_task */
+  bring_up(4'b0001);
+  map_extent(0, 0, 5, 1);
+  progress("directed reads and writes");
+  send_one(0, TB_WR_FULL, model.host_line(0, 0));
+  send_one(0, TB_RD, model.host_line(0, 0));
+  send_one(0, TB_WR_PART, model.host_line(0, 0));
+  send_one(0, TB_RD, model.host_line(0, 0));
+  send_one(0, TB_RD, model.host_line(0, 1));
+  send_one(0, TB_WR_PART, model.host_line(0, 2));
+  send_one(0, TB_RD, model.host_line(0, 2));
+  for (int offset = 4; offset < 12; offset++) send_one(0, TB_WR_FULL, model.host_line(0, offset));
+  for (int offset = 4; offset < 12; offset++) send_one(0, TB_RD, model.host_line(0, offset));
+  drain_and_check();
+endtask
+
+task automatic test_one_host();
+  /* verilator no_inline_task */
+  set_memory(70, 20);
+  bring_up(4'b0001);
+  map_host_extents(4'b0001, 4);
+  run_traffic(4'b0001, 3000, 50, 30);
+  drain_and_check();
+endtask
+
+task automatic test_four_hosts();
+  /* verilator no_inline_task */
+  set_memory(70, 20);
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 3);
+  run_traffic(4'b1111, 1500, 50, 30);
+  drain_and_check();
+endtask
+
+// Goodput at a per-lane BER of 1e-6 against the same run without errors
+task automatic test_noisy();
+  /* verilator no_inline_task */
+  longint start;
+  longint clean_cycles;
+  longint noisy_cycles;
+  int count = 1500;
+  void'($value$plusargs("count=%d", count));
+  set_memory(80, 10);
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 3);
+
+  progress("reference run at zero BER");
+  start = cycle;
+  run_traffic(4'b1111, count, 60, 30);
+  drain_and_check();
+  clean_cycles = cycle - start;
+
+  progress("run at BER 1e-6 with bursts up to 16 bits");
+  for (int h = 0; h < HOSTS; h++) host_set_ber(h, 1.0e-6, 16);
+  start = cycle;
+  run_traffic(4'b1111, count, 60, 30);
+  drain_and_check();
+  noisy_cycles = cycle - start;
+  for (int h = 0; h < HOSTS; h++) host_set_ber(h, 0.0, 1);
+
+  measure("noisy_goodput", 100.0 * real'(clean_cycles) / real'(noisy_cycles), "%", ">= 92");
+  if (real'(clean_cycles) / real'(noisy_cycles) < 0.92) progress("goodput target missed");
+endtask
+
+task automatic test_measure();
+  /* verilator no_inline_task */
+  longint reads_before[PORTS];
+  longint worst = 0;
+  longint start_cycle;
+  longint start_lines;
+  int count = 3000;
+  void'($value$plusargs("count=%d", count));
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 4);
+
+  // Idle read latency, one read at a time
+  progress("idle read latency");
+  for (int n = 0; n < 8; n++) begin
+    longint total;
+    longint memory;
+    memory_read_counts(reads_before);
+    send_one(0, TB_RD, model.host_line(n % 4, 8 * n));
+    wait_host_idle(0, 5000);
+    total = model.last_response[0].t_rsp_pin - model.last_response[0].t_req_pin;
+    memory = memory_last_read_latency(reads_before);
+    progress($sformatf("read %0d: %0d cycles pin to pin, %0d in memory", n, total, memory));
+    if (total - memory > worst) worst = total - memory;
+    repeat (200) @(posedge clk);
+  end
+  measure("idle_read_latency", real'(worst), "cycles", "<= 48");
+
+  // One host's read data share of raw link bits
+  progress("read data share of one host");
+  fork
+    run_traffic(4'b0001, count, 100, 0);
+    begin
+      while (model.read_lines[0] < 400) @(posedge clk);
+      start_cycle = cycle;
+      start_lines = model.read_lines[0];
+      while (model.read_lines[0] < count - 200) @(posedge clk);
+      measure("read_link_share",
+              100.0 * real'(model.read_lines[0] - start_lines) / real'(cycle - start_cycle), "%", ">= 70");
+    end
+  join
+  drain_and_check();
+
+  // Four hosts against the memory bandwidth
+  progress("memory bandwidth share of four hosts");
+  fork
+    run_traffic(4'b1111, count, 70, 0);
+    begin
+      repeat (1500) @(posedge clk);
+      start_cycle = cycle;
+      start_lines = memory_lines();
+      repeat (3000) @(posedge clk);
+      measure("memory_share",
+              100.0 * real'(memory_lines() - start_lines) / (real'(cycle - start_cycle) * PORTS * 5.0 / 6.0),
+              "%", ">= 80");
+    end
+  join
+  drain_and_check();
+endtask
+
+task automatic test_errors();
+  /* verilator no_inline_task */
+  bit accepted;
+  bit [31:0] status;
+  int matched;
+  int total;
+  bring_up(4'b0011);
+  map_extent(0, 0, 10, 1);
+  map_extent(0, 1, 11, 0);
+  map_extent(1, 0, 20, 1);
+  clear_records(0);
+  clear_records(1);
+
+  progress("unmapped, out-of-range and read-only accesses");
+  send_one(0, TB_RD, model.host_line(5, 3));
+  wait_host_idle(0, 5000);
+  expect_record(0, ER_UNMAPPED, model.last_response[0].tag, model.host_line(5, 3), 1);
+  send_one(0, TB_WR_FULL, model.host_line(NUM_INDICES, 1));
+  wait_host_idle(0, 5000);
+  expect_record(0, ER_RANGE, model.last_response[0].tag, model.host_line(NUM_INDICES, 1), 1);
+  send_one(0, TB_WR_PART, model.host_line(1, 7));
+  wait_host_idle(0, 5000);
+  expect_record(0, ER_READONLY, model.last_response[0].tag, model.host_line(1, 7), 1);
+  send_one(0, TB_RD, model.host_line(1, 7));
+  send_one(0, TB_RD, model.host_line(NUM_INDICES + 9, 0));
+  wait_host_idle(0, 5000);
+
+  progress("owner mismatch: host 1 cannot take host 0's extent");
+  model.begin_map(1, 1);
+  ext_command(CMD_MAP, 1, 1, 10, 1, accepted);
+  model.end_map(1, 1, 10, 1, accepted);
+  ext_command(CMD_UNMAP, 1, 0, 10, 0, accepted);
+  ext_command(CMD_ZERO, 0, 0, 10, 0, accepted);
+  send_one(1, TB_RD, model.host_line(1, 0));
+  send_one(1, TB_WR_FULL, model.host_line(1, 0));
+  wait_host_idle(1, 5000);
+  check_port_active(0);
+  check_port_active(1);
+
+  progress("300 error writes, then good writes");
+  targets[0] = '{5, 1, NUM_INDICES + 3};
+  run_traffic(4'b0001, 300, 0, 50);
+  wait_host_idle(0, 20000);
+  apb_read(reg_errq_status(0), status);
+  if (status[4:0] != 16 || !status[ERRQ_OVERFLOW_BIT]) begin
+    fail($sformatf("host 0 queue status %h after 300 errors, expected 16 records and overflow", status));
+  end
+  targets[0] = '{0};
+  run_traffic(4'b0001, 400, 30, 50);
+  drain_and_check();
+  check_port_active(0);
+  check_port_active(1);
+  count_records(1, ER_UNMAPPED, matched, total);
+  if (matched == 0) fail("host 1 logged no record for its access to an extent it does not own");
+endtask
+
+// Move extents from host 0 to host 1 while host 0 hammers them
+task automatic test_reassign();
+  /* verilator no_inline_task */
+  int rounds = 20;
+  void'($value$plusargs("rounds=%d", rounds));
+  set_memory(80, 10);
+  bring_up(4'b0011);
+  map_host_extents(4'b0001, 4);
+  max_outstanding = 64;
+  stop_traffic = 0;
+  fork
+    traffic_host(0, 1000000, 50, 40);
+    begin
+      for (int round = 0; round < rounds; round++) begin
+        int index = round % 4;
+        int device_extent = model.table_entry[0][index].device_extent;
+        progress($sformatf("round %0d: extent %0d from host 0 index %0d to host 1", round, device_extent, index));
+
+        // Hold lines with masked writes across the UNMAP
+        for (int offset = 0; offset < 6; offset++) send_one(0, TB_WR_PART, model.host_line(index, offset));
+        unmap_extent(0, index);
+
+        map_extent(1, 0, device_extent, 1);
+        for (int offset = 0; offset < LINES_PER_EXTENT; offset++) send_one(1, TB_RD, model.host_line(0, offset));
+        for (int offset = 0; offset < 8; offset++) send_one(1, TB_WR_PART, model.host_line(0, offset));
+        for (int offset = 0; offset < 8; offset++) send_one(1, TB_RD, model.host_line(0, offset));
+        wait_host_idle(1, 20000);
+
+        unmap_extent(1, 0);
+        map_extent(0, index, device_extent, 1);
+      end
+      stop_traffic = 1;
+    end
+  join
+  stop_traffic = 0;
+  drain_and_check();
+  progress($sformatf("%0d responses of host 0 near an UNMAP were ERROR", model.ambiguous_errors));
+endtask
+
+// Device faults, correction, poison and write-back
+task automatic test_device();
+  /* verilator no_inline_task */
+  fault_kind_e kinds[3] = '{FAULT_RANDOM, FAULT_ZEROS, FAULT_ONES};
+  int devices[4] = '{3, 8, 9, 0};
+  longint corrected_before;
+  bit [31:0] value;
+  int matched;
+  int total;
+  int trials = 0;
+  int poisoned = 0;
+  bring_up(4'b0001);
+  map_host_extents(4'b0001, 3);
+  clear_records(0);
+  clear_records(ERRQ_GLOBAL);
+
+  progress("fill extent 0");
+  for (int offset = 0; offset < LINES_PER_EXTENT; offset++) send_one(0, TB_WR_FULL, model.host_line(0, offset));
+  wait_host_idle(0, 20000);
+
+  // One device corrupted on every read
+  foreach (devices[d]) begin
+    fault_kind_e kind = kinds[d % 3];
+    progress($sformatf("device %0d fails as %s on every read", devices[d], kind.name()));
+    corrected_before = memory_corrected();
+    set_device_fault(100, devices[d], kind, -1);
+    for (int offset = 0; offset < LINES_PER_EXTENT; offset++) send_one(0, TB_RD, model.host_line(0, offset));
+    for (int offset = 0; offset < 8; offset++) send_one(0, TB_WR_PART, model.host_line(0, offset));
+    wait_host_idle(0, 20000);
+    repeat (2000) @(posedge clk);
+    if (memory_corrected() - corrected_before < LINES_PER_EXTENT) begin
+      fail($sformatf("only %0d reads were corrupted", memory_corrected() - corrected_before));
+    end
+  end
+  set_device_fault(0, 0, FAULT_RANDOM, -1);
+  repeat (2000) @(posedge clk);
+  apb_read(REG_SCRUB_DROPS, value);
+  progress($sformatf("%0d corrected reads, %0d lines written back, %0d not written back, %0d drops",
+                     memory_corrected(), memory_writebacks(), memory_unwritten_corrections(), value));
+  if (memory_unwritten_corrections() > value) begin
+    fail($sformatf("%0d corrected lines were neither written back nor counted as drops",
+                   memory_unwritten_corrections() - value));
+  end
+  count_records(ERRQ_GLOBAL, ER_CORRECTED, matched, total);
+  if (matched == 0) fail("no corrected-read record in the global queue");
+
+  // Two devices corrupted on chosen lines
+  progress("two-device faults on reads");
+  for (int offset = 0; offset < 32; offset++) begin
+    int dev_a = $urandom_range(9);
+    int dev_b = (dev_a + 1 + $urandom_range(8)) % 10;
+    set_line_fault(device_line_of(0, 0, offset), 2, kinds[$urandom_range(2)], dev_a, dev_b, 0);
+    send_one(0, TB_RD, model.host_line(0, offset));
+    wait_host_idle(0, 5000);
+    trials++;
+    if (model.last_response[0].status == TB_ST_POISON) poisoned++;
+    clear_line_fault(device_line_of(0, 0, offset));
+  end
+  progress($sformatf("%0d of %0d two-device reads returned POISON", poisoned, trials));
+  for (int offset = 0; offset < 32; offset++) send_one(0, TB_RD, model.host_line(0, offset));
+  wait_host_idle(0, 20000);
+
+  // Masked writes over two failed devices poison the line
+  progress("masked writes to lines with two failed devices");
+  for (int offset = 0; offset < 8; offset++) begin
+    longint line = device_line_of(0, 1, offset);
+    set_line_fault(line, 2, kinds[offset % 3], offset % 10, (offset + 3) % 10, 0);
+    send_one(0, TB_WR_PART, model.host_line(1, offset));
+    wait_host_idle(0, 5000);
+    clear_line_fault(line);
+    send_one(0, TB_RD, model.host_line(1, offset));
+    wait_host_idle(0, 5000);
+  end
+
+  progress("poisoned zero lines with device 8 at zeros, then other single faults");
+  for (int offset = 0; offset < 8; offset++) begin
+    set_line_fault(device_line_of(0, 1, offset), 1, (offset < 4) ? FAULT_ZEROS : FAULT_ONES,
+                   (offset < 4) ? 8 : offset, 0, 0);
+    send_one(0, TB_RD, model.host_line(1, offset));
+  end
+  wait_host_idle(0, 5000);
+  for (int offset = 0; offset < 8; offset++) clear_line_fault(device_line_of(0, 1, offset));
+
+  progress("full writes clear poison");
+  for (int offset = 0; offset < 8; offset++) send_one(0, TB_WR_FULL, model.host_line(1, offset));
+  for (int offset = 0; offset < 8; offset++) send_one(0, TB_RD, model.host_line(1, offset));
+  wait_host_idle(0, 5000);
+
+  progress("AXI error responses");
+  for (int offset = 0; offset < 4; offset++) begin
+    set_line_fault(device_line_of(0, 2, offset), 0, FAULT_RANDOM, 0, 0, 1);
+    send_one(0, TB_RD, model.host_line(2, offset));
+  end
+  wait_host_idle(0, 5000);
+  for (int offset = 0; offset < 4; offset++) clear_line_fault(device_line_of(0, 2, offset));
+  count_records(ERRQ_GLOBAL, ER_AXI, matched, total);
+  if (matched == 0) fail("no AXI error record in the global queue");
+  drain_and_check();
+endtask
+
+// Global reset in mid-traffic, then an access in the first cycle after it
+task automatic test_reset();
+  /* verilator no_inline_task */
+  bit [31:0] id;
+  bit slverr;
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 2);
+  set_memory(80, 10);
+  stop_traffic = 0;
+  fork
+    run_traffic(4'b1111, 100000, 50, 30);
+    begin
+      repeat (3000) @(posedge clk);
+      progress("reset in mid-traffic");
+      stop_traffic = 1;
+      @(posedge clk);
+      rst_n <= 0;
+      model.reset();
+      for (int h = 0; h < HOSTS; h++) targets[h].delete();
+      repeat (20) @(posedge clk);
+      rst_n <= 1;
+    end
+  join
+  stop_traffic = 0;
+
+  progress("register read in the first cycle after reset");
+  u_apb.read(REG_ID, id, slverr);
+  if (id != ID_VALUE || slverr) fail($sformatf("first read after reset: %h, PSLVERR %0d", id, slverr));
+
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 2);
+  run_traffic(4'b1111, 800, 50, 30);
+  drain_and_check();
+endtask
+
+task automatic run_mem_test(string name, output bit handled);
+  /* verilator no_inline_task */
+  handled = 1;
+  case (name)
+    "mem_smoke": test_smoke();
+    "mem_one_host": test_one_host();
+    "mem_four_hosts": test_four_hosts();
+    "mem_noisy": test_noisy();
+    "mem_measure": test_measure();
+    "mem_errors": test_errors();
+    "mem_reassign": test_reassign();
+    "mem_device": test_device();
+    "mem_reset": test_reset();
+    default: handled = 0;
+  endcase
+endtask

@@ -23,6 +23,9 @@ rtl/core/jpm_dec_host.sv
 rtl/core/jpm_dec.sv
 rtl/core/jpm_trk_pick.sv
 rtl/core/jpm_trk_list.sv
+rtl/core/jpm_trk_check.sv
+rtl/core/jpm_trk_ready.sv
+rtl/core/jpm_trk_rsp.sv
 rtl/core/jpm_trk.sv
 rtl/core/jpm_ecc.sv
 rtl/core/jpm_mem_alloc.sv

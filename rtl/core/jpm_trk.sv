@@ -62,12 +62,7 @@ module jpm_trk
   localparam int BANK_IDX_W = $clog2(BANK_TRK);
   localparam int INT_IDX_W = $clog2(INT_TRK);
   localparam int NUM_CLASSES = 2;  // read list, write list
-  localparam int CLASS_RD = 0;
   localparam int CLASS_WR = 1;
-  localparam int LIST_DEPTH = 4;
-  localparam int LIST_CNT_W = $clog2(LIST_DEPTH + 1);
-  localparam int RSP_DEPTH = 4;
-  localparam int RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam int USED_W = $clog2(TRK_HOST_MAX + 1);
   localparam int SHARED_TRK = HOST_TRK - NUM_HOSTS * TRK_RESERVED;
   localparam int SHARED_W = $clog2(SHARED_TRK + 1);
@@ -201,73 +196,39 @@ module jpm_trk
   logic [INT_IDX_W-1:0] int_index;
   logic [USED_W-1:0] freed[NUM_HOSTS];
 
-  // Line check pipeline, stage 1
-  logic [NUM_ALLOC-1:0] s1_valid_r;
-  trk_id_t [NUM_ALLOC-1:0] s1_id_r;
-  dline_t [NUM_ALLOC-1:0] s1_dline_r;
-  issue_kind_e [NUM_ALLOC-1:0] s1_kind_r;
-  wdb_idx_t [NUM_ALLOC-1:0] s1_wdb_r;
-
-  // Line check pipeline, stage 2
-  logic [NUM_ALLOC-1:0] s2_valid_r;
-  trk_id_t [NUM_ALLOC-1:0] s2_id_r;
-  dline_t [NUM_ALLOC-1:0] s2_dline_r;
-  issue_kind_e [NUM_ALLOC-1:0] s2_kind_r;
-  wdb_idx_t [NUM_ALLOC-1:0] s2_wdb_r;
-  logic [NUM_ALLOC-1:0] s2_peer_any_r;
-  trk_id_t [NUM_ALLOC-1:0] s2_peer_id_r;
-  logic [NUM_ALLOC-1:0] s2_older_any_r;
-  trk_id_t [NUM_ALLOC-1:0] s2_older_id_r;
-  trk_vec_t [NUM_ALLOC-1:0] s2_match_r;
-  logic [NUM_ALLOC-1:0] s2_peer_any;
-  trk_id_t [NUM_ALLOC-1:0] s2_peer_id;
-  logic [NUM_ALLOC-1:0] s2_older_any;
-  trk_id_t [NUM_ALLOC-1:0] s2_older_id;
-  trk_vec_t [NUM_ALLOC-1:0] s2_match;
-
-  // Resolution in stage 2
+  // Line check results in stage 2
+  logic [NUM_ALLOC-1:0] s2_valid;
+  trk_id_t [NUM_ALLOC-1:0] s2_id;
+  dline_t [NUM_ALLOC-1:0] s2_dline;
+  issue_kind_e [NUM_ALLOC-1:0] s2_kind;
+  wdb_idx_t [NUM_ALLOC-1:0] s2_wdb;
   trk_vec_t [NUM_ALLOC-1:0] pred_vec;
   logic [NUM_ALLOC-1:0] res_link;
   logic [NUM_ALLOC-1:0] res_direct;
   logic [NUM_ALLOC-1:0][1:0] res_port;
-  logic [NUM_ALLOC-1:0] res_class;
+  logic [NUM_ALLOC-1:0] res_write;
+  trk_vec_t matchable;
   trk_vec_t link_hit;
   trk_id_t [NUM_TRK-1:0] link_succ;
 
   // Ready lists
-  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_push_a;
-  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_push_b;
-  issue_t [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_data_a;
-  issue_t [NUM_AXI-1:0][NUM_CLASSES-1:0] list_data_b;
-  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_pop;
-  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_valid;
-  issue_t [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_head;
-  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0][LIST_CNT_W-1:0] list_count;
-  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0][LIST_CNT_W:0] list_occ;
-  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_room;
   logic [NUM_ALLOC-1:0] lane_flush;
-  logic [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_valid_r;
-  trk_id_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_id_r;
-  logic [NUM_AXI-1:0][NUM_CLASSES-1:0][ALLOC_W-1:0] lpick_src_r;
+  logic [NUM_AXI-1:0][NUM_ALLOC-1:0] direct_push;
+  issue_t [NUM_ALLOC-1:0] direct_data;
+  logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_room;
   trk_vec_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_req;
-  logic [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_valid;
-  trk_id_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_id;
   trk_vec_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_grant;
+  trk_id_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_id_r;
+  issue_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_data;
+  logic [NUM_TRK-1:0][SRC_W-1:0] src_vec;
   logic [NUM_AXI-1:0][NUM_CLASSES-1:0] pop_any;
   trk_id_t [NUM_AXI-1:0][NUM_CLASSES-1:0] pop_id;
 
   // Responses
-  logic [NUM_HOSTS-1:0] rpick_valid_r;
-  trk_id_t [NUM_HOSTS-1:0] rpick_id_r;
   logic [NUM_HOSTS-1:0][HOST_TRK-1:0] rpick_req;
-  logic [NUM_HOSTS-1:0] rpick_valid;
-  trk_id_t [NUM_HOSTS-1:0] rpick_id;
   logic [NUM_HOSTS-1:0][HOST_TRK-1:0] rpick_grant;
-  logic [NUM_HOSTS-1:0] rsp_push;
+  trk_id_t [NUM_HOSTS-1:0] rpick_id_r;
   rsp_t [NUM_HOSTS-1:0] rsp_push_data;
-  logic [NUM_HOSTS-1:0] rsp_queue_valid;
-  logic [NUM_HOSTS-1:0][RSP_CNT_W-1:0] rsp_count;
-  logic [NUM_HOSTS-1:0] rsp_room;
   logic [NUM_HOSTS-1:0] rsp_fire;
 
   // Retirement of cancelled trackers and RRB releases
@@ -487,199 +448,111 @@ module jpm_trk
     end
   end
 
-  // Stage 1: compare with earlier lanes, stage 2 and the live tails
-  always_comb begin
-    for (int l = 0; l < NUM_ALLOC; l++) begin
-      s2_peer_any[l]  = 1'b0;
-      s2_peer_id[l]   = '0;
-      s2_older_any[l] = 1'b0;
-      s2_older_id[l]  = '0;
-      for (int j = 0; j < NUM_ALLOC; j++) begin
-        if (j < l && s1_valid_r[j] && s1_dline_r[j] == s1_dline_r[l]) begin
-          s2_peer_any[l] = 1'b1;
-          s2_peer_id[l]  = s1_id_r[j];
-        end
-        if (s2_valid_r[j] && s2_dline_r[j] == s1_dline_r[l]) begin
-          s2_older_any[l] = 1'b1;
-          s2_older_id[l]  = s2_id_r[j];
-        end
-      end
-      for (int i = 0; i < NUM_TRK; i++) begin
-        s2_match[l][i] = active_r[i] && tail_r[i] && dline_r[i] == s1_dline_r[l];
-      end
-    end
-  end
+  // Check the line of every new tracker
+  assign matchable = active_r & tail_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r <= '0;
-      s2_valid_r <= '0;
-    end else begin
-      s1_valid_r <= lane_line;
-      s2_valid_r <= s1_valid_r;
-    end
-    s1_id_r <= lane_id;
-    s1_dline_r <= lane_dline;
-    s1_kind_r <= lane_kind;
-    s1_wdb_r <= lane_wdb;
-    s2_id_r <= s1_id_r;
-    s2_dline_r <= s1_dline_r;
-    s2_kind_r <= s1_kind_r;
-    s2_wdb_r <= s1_wdb_r;
-    s2_peer_any_r <= s2_peer_any;
-    s2_peer_id_r <= s2_peer_id;
-    s2_older_any_r <= s2_older_any;
-    s2_older_id_r <= s2_older_id;
-    s2_match_r <= s2_match;
-  end
+  jpm_trk_check u_check (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_lane_valid(lane_line),
+      .i_lane_id   (lane_id),
+      .i_lane_dline(lane_dline),
+      .i_lane_kind (lane_kind),
+      .i_lane_wdb  (lane_wdb),
+      .i_tail      (matchable),
+      .i_active    (active_r),
+      .i_done      (done_now),
+      .i_dline     (dline_r),
+      .o_valid     (s2_valid),
+      .o_id        (s2_id),
+      .o_dline     (s2_dline),
+      .o_kind      (s2_kind),
+      .o_wdb       (s2_wdb),
+      .o_link      (res_link),
+      .o_pred      (pred_vec)
+  );
 
-  // Stage 2: chain behind the youngest tracker of the line. A predecessor
-  // whose line work ends in this cycle is passed over, so no link can name a
-  // tracker that is about to be freed.
+  // Link each chained request and send the others to their lists
+  assign lane_flush = {1'b0, i_fail_stop};
+
   always_comb begin
-    link_hit  = '0;
+    link_hit = '0;
     link_succ = next_r;
+    direct_push = '0;
     for (int l = 0; l < NUM_ALLOC; l++) begin
-      pred_vec[l] = '0;
-      if (s2_peer_any_r[l]) begin
-        pred_vec[l][s2_peer_id_r[l]] = 1'b1;
-      end else if (s2_older_any_r[l]) begin
-        pred_vec[l][s2_older_id_r[l]] = 1'b1;
-      end else begin
-        pred_vec[l] = s2_match_r[l];
-      end
-      res_link[l] = s2_valid_r[l] && (s2_peer_any_r[l] || (|(pred_vec[l] & active_r & ~done_now)));
-      res_port[l] = s2_dline_r[l][PORT_LSB+:2];
-      res_class[l] = (s2_kind_r[l] == IK_WRITE) ? 1'(CLASS_WR) : 1'(CLASS_RD);
-      res_direct[l] = s2_valid_r[l] && !res_link[l] && !lane_flush[l] &&
-          list_room[res_port[l]][l][res_class[l]];
+      res_port[l] = s2_dline[l][PORT_LSB+:2];
+      res_write[l] = s2_kind[l] == IK_WRITE;
+      res_direct[l] = s2_valid[l] && !res_link[l] && !lane_flush[l] &&
+          list_room[res_port[l]][l][res_write[l]];
+      direct_push[res_port[l]][l] = res_direct[l];
+      direct_data[l] = '0;
+      direct_data[l].trk = s2_id[l];
+      direct_data[l].kind = s2_kind[l];
+      direct_data[l].dline = s2_dline[l];
+      direct_data[l].wdb_slot = s2_wdb[l];
+      direct_data[l].writeback = l == SRC_INTERNAL;
       if (res_link[l]) begin
         for (int i = 0; i < NUM_TRK; i++) begin
           if (pred_vec[l][i]) begin
             link_hit[i]  = 1'b1;
-            link_succ[i] = s2_id_r[l];
+            link_succ[i] = s2_id[l];
           end
         end
       end
     end
   end
 
-  // Ready lists, one per AXI port, source and class
-  assign lane_flush = {1'b0, i_fail_stop};
-
+  // Offer ready trackers to the lists of their port and class
   always_comb begin
-    list_push_a = '0;
-    list_push_b = '0;
-    list_data_a = '0;
-    list_data_b = '0;
-    for (int p = 0; p < NUM_AXI; p++) begin
-      for (int k = 0; k < NUM_CLASSES; k++) begin
-        list_data_b[p][k].trk = lpick_id_r[p][k];
-        list_data_b[p][k].kind = view[lpick_id_r[p][k]].kind;
-        list_data_b[p][k].dline = view[lpick_id_r[p][k]].dline;
-        list_data_b[p][k].wdb_slot = view[lpick_id_r[p][k]].wdb;
-        list_data_b[p][k].rrb_slot = view[lpick_id_r[p][k]].rrb;
-        list_data_b[p][k].poison = view[lpick_id_r[p][k]].poison;
-        list_data_b[p][k].writeback = view[lpick_id_r[p][k]].writeback;
-        for (int s = 0; s < NUM_ALLOC; s++) begin
-          list_push_b[p][s][k] = lpick_valid_r[p][k] && lpick_src_r[p][k] == ALLOC_W'(s) &&
-              !lane_flush[s];
-          list_push_a[p][s][k] = res_direct[s] && res_port[s] == 2'(p) && res_class[s] == 1'(k);
-          list_data_a[p][s][k].trk = s2_id_r[s];
-          list_data_a[p][s][k].kind = s2_kind_r[s];
-          list_data_a[p][s][k].dline = s2_dline_r[s];
-          list_data_a[p][s][k].wdb_slot = s2_wdb_r[s];
-          list_data_a[p][s][k].writeback = s == SRC_INTERNAL;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      src_vec[i] = SRC_W'(src_of[i]);
+      for (int p = 0; p < NUM_AXI; p++) begin
+        for (int k = 0; k < NUM_CLASSES; k++) begin
+          lpick_req[p][k][i] = valid_r[i] && mstate_r[i] == M_READY && !cancel[i] &&
+              !retire_q_r[i] && port_of[i] == 2'(p) &&
+              ((kind_r[i] == IK_WRITE || kind_r[i] == IK_PWRITE) == (k == CLASS_WR));
         end
       end
     end
   end
 
   for (genvar p = 0; p < NUM_AXI; p++) begin : g_port
-    for (genvar s = 0; s < NUM_ALLOC; s++) begin : g_src
-      for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_class
-        jpm_trk_list #(
-            .WIDTH($bits(issue_t)),
-            .DEPTH(LIST_DEPTH)
-        ) u_list (
-            .i_clk   (i_clk),
-            .i_rst_n (i_rst_n),
-            .i_flush (lane_flush[s]),
-            .i_push_a(list_push_a[p][s][k]),
-            .i_data_a(list_data_a[p][s][k]),
-            .i_push_b(list_push_b[p][s][k]),
-            .i_data_b(list_data_b[p][k]),
-            .i_pop   (list_pop[p][s][k]),
-            .o_valid (list_valid[p][s][k]),
-            .o_data  (list_head[p][s][k]),
-            .o_count (list_count[p][s][k])
-        );
-
-        // Keep room for a direct push in each of the next two cycles
-        assign list_occ[p][s][k] = (LIST_CNT_W + 1)'(list_count[p][s][k]) +
-            (LIST_CNT_W + 1)'(lpick_valid_r[p][k] && lpick_src_r[p][k] == ALLOC_W'(s));
-        assign list_room[p][s][k] = list_occ[p][s][k] < (LIST_CNT_W + 1)'(LIST_DEPTH);
+    // Read the picked trackers one cycle after the pick
+    for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_data
+      always_comb begin
+        lpick_data[p][k] = '0;
+        lpick_data[p][k].trk = lpick_id_r[p][k];
+        lpick_data[p][k].kind = view[lpick_id_r[p][k]].kind;
+        lpick_data[p][k].dline = view[lpick_id_r[p][k]].dline;
+        lpick_data[p][k].wdb_slot = view[lpick_id_r[p][k]].wdb;
+        lpick_data[p][k].rrb_slot = view[lpick_id_r[p][k]].rrb;
+        lpick_data[p][k].poison = view[lpick_id_r[p][k]].poison;
+        lpick_data[p][k].writeback = view[lpick_id_r[p][k]].writeback;
       end
-
-      assign o_rd_valid[p][s] = list_valid[p][s][CLASS_RD] && !lane_flush[s];
-      assign o_rd_head[p][s] = list_head[p][s][CLASS_RD];
-      assign o_wr_valid[p][s] = list_valid[p][s][CLASS_WR] && !lane_flush[s];
-      assign o_wr_head[p][s] = list_head[p][s][CLASS_WR];
-      assign list_pop[p][s][CLASS_RD] = i_rd_pop[p][s];
-      assign list_pop[p][s][CLASS_WR] = i_wr_pop[p][s];
     end
 
-    // Move one ready tracker per class into a list with room
-    for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_lpick
-      always_comb begin
-        for (int i = 0; i < NUM_TRK; i++) begin
-          logic room;
-          room = 1'b0;
-          for (int s = 0; s < NUM_ALLOC; s++) begin
-            if (src_of[i] == ALLOC_W'(s)) begin
-              room = list_occ[p][s][k] <= (LIST_CNT_W + 1)'(LIST_DEPTH - 3);
-            end
-          end
-          lpick_req[p][k][i] = valid_r[i] && mstate_r[i] == M_READY && !cancel[i] &&
-              !retire_q_r[i] && port_of[i] == 2'(p) &&
-              ((kind_r[i] == IK_WRITE || kind_r[i] == IK_PWRITE) == (k == CLASS_WR)) && room;
-        end
-      end
-
-      jpm_trk_pick #(
-          .N(NUM_TRK)
-      ) u_lpick (
-          .i_clk    (i_clk),
-          .i_rst_n  (i_rst_n),
-          .i_req    (lpick_req[p][k]),
-          .i_advance(1'b1),
-          .o_valid  (lpick_valid[p][k]),
-          .o_index  (lpick_id[p][k]),
-          .o_grant  (lpick_grant[p][k])
-      );
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          lpick_valid_r[p][k] <= 1'b0;
-        end else begin
-          lpick_valid_r[p][k] <= lpick_valid[p][k];
-        end
-        lpick_id_r[p][k]  <= lpick_id[p][k];
-        lpick_src_r[p][k] <= view[lpick_id[p][k]].src;
-      end
-
-      // Find the tracker that memory takes, one per port and class
-      always_comb begin
-        pop_any[p][k] = 1'b0;
-        pop_id[p][k]  = '0;
-        for (int s = 0; s < NUM_ALLOC; s++) begin
-          if (list_pop[p][s][k]) begin
-            pop_any[p][k] = 1'b1;
-            pop_id[p][k]  = list_head[p][s][k].trk;
-          end
-        end
-      end
-    end
+    jpm_trk_ready u_ready (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_flush       (lane_flush),
+        .i_direct_valid(direct_push[p]),
+        .i_direct_write(res_write),
+        .i_direct      (direct_data),
+        .o_room        (list_room[p]),
+        .i_ready       (lpick_req[p]),
+        .i_src         (src_vec),
+        .o_pick_grant  (lpick_grant[p]),
+        .o_pick_id     (lpick_id_r[p]),
+        .i_pick_data   (lpick_data[p]),
+        .o_rd_valid    (o_rd_valid[p]),
+        .o_rd_head     (o_rd_head[p]),
+        .i_rd_pop      (i_rd_pop[p]),
+        .o_wr_valid    (o_wr_valid[p]),
+        .o_wr_head     (o_wr_head[p]),
+        .i_wr_pop      (i_wr_pop[p]),
+        .o_pop_valid   (pop_any[p]),
+        .o_pop_id      (pop_id[p])
+    );
 
     // Retire cancelled trackers and release RRB slots, one per port
     always_comb begin
@@ -770,35 +643,8 @@ module jpm_trk
     always_comb begin
       for (int i = 0; i < HOST_TRK; i++) begin
         rpick_req[h][i] = valid_r[i] && host_r[i] == HOST_W'(h) && rstate_r[i] == R_PEND &&
-            !cancel[i] && rsp_room[h];
+            !cancel[i];
       end
-    end
-
-    jpm_trk_pick #(
-        .N(HOST_TRK)
-    ) u_rpick (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_req    (rpick_req[h]),
-        .i_advance(1'b1),
-        .o_valid  (rpick_valid[h]),
-        .o_index  (rpick_id[h]),
-        .o_grant  (rpick_grant[h])
-    );
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        rpick_valid_r[h] <= 1'b0;
-      end else begin
-        rpick_valid_r[h] <= rpick_valid[h];
-      end
-      rpick_id_r[h] <= rpick_id[h];
-    end
-
-    assign rsp_push[h] = rpick_valid_r[h] && !i_fail_stop[h];
-    assign rsp_room[h] = 32'(rsp_count[h]) + 32'(rpick_valid_r[h]) < RSP_DEPTH;
-
-    always_comb begin
       rsp_push_data[h].is_data = view[rpick_id_r[h]].is_read;
       rsp_push_data[h].tag = view[rpick_id_r[h]].tag;
       rsp_push_data[h].status = view[rpick_id_r[h]].status;
@@ -808,25 +654,19 @@ module jpm_trk
       rsp_push_data[h].rrb_slot = view[rpick_id_r[h]].rrb;
     end
 
-    jpm_trk_list #(
-        .WIDTH($bits(rsp_t)),
-        .DEPTH(RSP_DEPTH)
-    ) u_rsp_queue (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_flush (i_fail_stop[h]),
-        .i_push_a(rsp_push[h]),
-        .i_data_a(rsp_push_data[h]),
-        .i_push_b(1'b0),
-        .i_data_b('0),
-        .i_pop   (rsp_fire[h]),
-        .o_valid (rsp_queue_valid[h]),
-        .o_data  (o_rsp[h]),
-        .o_count (rsp_count[h])
+    jpm_trk_rsp u_rsp (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_flush   (i_fail_stop[h]),
+        .i_pend    (rpick_req[h]),
+        .o_grant   (rpick_grant[h]),
+        .o_pick_id (rpick_id_r[h]),
+        .i_pick_rsp(rsp_push_data[h]),
+        .o_valid   (o_rsp_valid[h]),
+        .o_rsp     (o_rsp[h]),
+        .i_ready   (i_rsp_ready[h]),
+        .o_fire    (rsp_fire[h])
     );
-
-    assign o_rsp_valid[h] = rsp_queue_valid[h] && !i_fail_stop[h];
-    assign rsp_fire[h] = o_rsp_valid[h] && i_rsp_ready[h];
   end
 
   always_comb begin
@@ -939,12 +779,12 @@ module jpm_trk
 
     // Resolve at stage 2, before the links of later lanes clear the tail
     for (int l = 0; l < NUM_ALLOC; l++) begin
-      if (s2_valid_r[l]) begin
-        active_nxt[s2_id_r[l]] = 1'b1;
-        tail_nxt[s2_id_r[l]]   = 1'b1;
-        if (res_link[l]) mstate_nxt[s2_id_r[l]] = M_WAIT;
-        else if (res_direct[l]) mstate_nxt[s2_id_r[l]] = M_LISTED;
-        else mstate_nxt[s2_id_r[l]] = M_READY;
+      if (s2_valid[l]) begin
+        active_nxt[s2_id[l]] = 1'b1;
+        tail_nxt[s2_id[l]]   = 1'b1;
+        if (res_link[l]) mstate_nxt[s2_id[l]] = M_WAIT;
+        else if (res_direct[l]) mstate_nxt[s2_id[l]] = M_LISTED;
+        else mstate_nxt[s2_id[l]] = M_READY;
       end
     end
 
@@ -1135,14 +975,6 @@ module jpm_trk
 
   // Assertions
   for (genvar p = 0; p < NUM_AXI; p++) begin : g_assert_port
-    a_one_read_pop :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_rd_pop[p]));
-    a_one_write_pop :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_wr_pop[p]));
-    a_read_pop_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd_pop[p] & ~o_rd_valid[p]) == '0);
-    a_write_pop_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_pop[p] & ~o_wr_valid[p]) == '0);
     a_read_done_issued :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_done_valid[p] |-> valid_r[i_rd_done[p].trk] && mstate_r[i_rd_done[p].trk] == M_ISSUED &&
@@ -1156,11 +988,6 @@ module jpm_trk
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_assert_host
     a_host_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[h] <= USED_W'(TRK_HOST_MAX));
-    a_rsp_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rsp_valid[h] && !i_rsp_ready[h] |=> i_fail_stop[h] || (o_rsp_valid[h] && $stable(
-        o_rsp[h]
-    )));
   end
 
   for (genvar l = 0; l < NUM_ALLOC; l++) begin : g_assert_lane

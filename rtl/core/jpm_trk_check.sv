@@ -1,0 +1,134 @@
+// Line check of new trackers
+
+module jpm_trk_check
+  import jpm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Allocations of this cycle in lane order
+    input logic        [NUM_SRC-1:0] i_lane_valid,
+    input trk_id_t     [NUM_SRC-1:0] i_lane_id,
+    input dline_t      [NUM_SRC-1:0] i_lane_dline,
+    input issue_kind_e [NUM_SRC-1:0] i_lane_kind,
+    input wdb_idx_t    [NUM_SRC-1:0] i_lane_wdb,
+
+    // Tracker table
+    input logic   [NUM_TRK-1:0] i_tail,
+    input logic   [NUM_TRK-1:0] i_active,
+    input logic   [NUM_TRK-1:0] i_done,
+    input dline_t [NUM_TRK-1:0] i_dline,
+
+    // Requests resolving in stage 2
+    output logic        [NUM_SRC-1:0]              o_valid,
+    output trk_id_t     [NUM_SRC-1:0]              o_id,
+    output dline_t      [NUM_SRC-1:0]              o_dline,
+    output issue_kind_e [NUM_SRC-1:0]              o_kind,
+    output wdb_idx_t    [NUM_SRC-1:0]              o_wdb,
+    output logic        [NUM_SRC-1:0]              o_link,
+    output logic        [NUM_SRC-1:0][NUM_TRK-1:0] o_pred
+);
+
+  // Stage 1 holds the new requests
+  logic [NUM_SRC-1:0] s1_valid_r;
+  trk_id_t [NUM_SRC-1:0] s1_id_r;
+  dline_t [NUM_SRC-1:0] s1_dline_r;
+  issue_kind_e [NUM_SRC-1:0] s1_kind_r;
+  wdb_idx_t [NUM_SRC-1:0] s1_wdb_r;
+
+  // Stage 2 holds the requests and the results of the compare
+  logic [NUM_SRC-1:0] s2_valid_r;
+  trk_id_t [NUM_SRC-1:0] s2_id_r;
+  dline_t [NUM_SRC-1:0] s2_dline_r;
+  issue_kind_e [NUM_SRC-1:0] s2_kind_r;
+  wdb_idx_t [NUM_SRC-1:0] s2_wdb_r;
+  logic [NUM_SRC-1:0] peer_any_r;
+  trk_id_t [NUM_SRC-1:0] peer_id_r;
+  logic [NUM_SRC-1:0] older_any_r;
+  trk_id_t [NUM_SRC-1:0] older_id_r;
+  logic [NUM_SRC-1:0][NUM_TRK-1:0] match_r;
+
+  logic [NUM_SRC-1:0] peer_any;
+  trk_id_t [NUM_SRC-1:0] peer_id;
+  logic [NUM_SRC-1:0] older_any;
+  trk_id_t [NUM_SRC-1:0] older_id;
+  logic [NUM_SRC-1:0][NUM_TRK-1:0] match;
+
+  // Compare with earlier lanes, with stage 2 and with the live tails
+  always_comb begin
+    for (int l = 0; l < NUM_SRC; l++) begin
+      peer_any[l]  = 1'b0;
+      peer_id[l]   = '0;
+      older_any[l] = 1'b0;
+      older_id[l]  = '0;
+      for (int j = 0; j < NUM_SRC; j++) begin
+        if (j < l && s1_valid_r[j] && s1_dline_r[j] == s1_dline_r[l]) begin
+          peer_any[l] = 1'b1;
+          peer_id[l]  = s1_id_r[j];
+        end
+        if (s2_valid_r[j] && s2_dline_r[j] == s1_dline_r[l]) begin
+          older_any[l] = 1'b1;
+          older_id[l]  = s2_id_r[j];
+        end
+      end
+      for (int i = 0; i < NUM_TRK; i++) begin
+        match[l][i] = i_tail[i] && i_dline[i] == s1_dline_r[l];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= '0;
+      s2_valid_r <= '0;
+    end else begin
+      s1_valid_r <= i_lane_valid;
+      s2_valid_r <= s1_valid_r;
+    end
+    s1_id_r <= i_lane_id;
+    s1_dline_r <= i_lane_dline;
+    s1_kind_r <= i_lane_kind;
+    s1_wdb_r <= i_lane_wdb;
+    s2_id_r <= s1_id_r;
+    s2_dline_r <= s1_dline_r;
+    s2_kind_r <= s1_kind_r;
+    s2_wdb_r <= s1_wdb_r;
+    peer_any_r <= peer_any;
+    peer_id_r <= peer_id;
+    older_any_r <= older_any;
+    older_id_r <= older_id;
+    match_r <= match;
+  end
+
+  // Chain behind the youngest tracker of the line. A predecessor whose line
+  // work ends in this cycle is passed over, so no link can name a tracker
+  // that is about to be freed.
+  always_comb begin
+    for (int l = 0; l < NUM_SRC; l++) begin
+      o_pred[l] = '0;
+      if (peer_any_r[l]) begin
+        o_pred[l][peer_id_r[l]] = 1'b1;
+      end else if (older_any_r[l]) begin
+        o_pred[l][older_id_r[l]] = 1'b1;
+      end else begin
+        o_pred[l] = match_r[l];
+      end
+      o_link[l] = s2_valid_r[l] && (peer_any_r[l] || (|(o_pred[l] & i_active & ~i_done)));
+    end
+  end
+
+  assign o_valid = s2_valid_r;
+  assign o_id = s2_id_r;
+  assign o_dline = s2_dline_r;
+  assign o_kind = s2_kind_r;
+  assign o_wdb = s2_wdb_r;
+
+  // Assertions
+  for (genvar l = 0; l < NUM_SRC; l++) begin : g_assert
+    a_one_pred :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_link[l] |-> $onehot(o_pred[l]));
+    a_one_tail :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match[l]));
+  end
+
+endmodule

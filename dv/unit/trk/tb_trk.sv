@@ -440,10 +440,10 @@ module tb_trk;
 
       // Count the line-check cases that the directed tests aim at
       for (int l = 0; l < NUM_SRC; l++) begin
-        if (u_dut.s2_valid_r[l]) begin
-          if (u_dut.s2_peer_any_r[l]) peer_hits++;
-          else if (u_dut.s2_older_any_r[l]) older_hits++;
-          if (!u_dut.s2_peer_any_r[l] && |(u_dut.pred_vec[l] & u_dut.done_now)) bypass_hits++;
+        if (u_dut.u_check.s2_valid_r[l]) begin
+          if (u_dut.u_check.peer_any_r[l]) peer_hits++;
+          else if (u_dut.u_check.older_any_r[l]) older_hits++;
+          if (!u_dut.u_check.peer_any_r[l] && |(u_dut.pred_vec[l] & u_dut.done_now)) bypass_hits++;
         end
       end
     end
@@ -695,9 +695,9 @@ module tb_trk;
     for (int round = 0; round < 128; round++) begin
       dline_t line;
       line = host_line(1, round % 8, round % NUM_AXI);
-      send(1, (round % 2) ? REQ_WR_FULL : REQ_WR_PART, line);
+      send(1, (round % 2 != 0) ? REQ_WR_FULL : REQ_WR_PART, line);
       wait_cycles(4 + (round % 16));
-      send(1, (round % 3) ? REQ_RD : REQ_WR_PART, line);
+      send(1, (round % 3 != 0) ? REQ_RD : REQ_WR_PART, line);
       if (round % 32 == 31) $display("[%0d] bypass: %0d rounds", cycle, round + 1);
       wait_cycles(30);
     end

@@ -65,7 +65,8 @@ module jpm_tb_host_loop;
       request = sent[response.tag];
       if (!busy[response.tag]) fail($sformatf("response for idle tag %0d", response.tag));
       else if (response.op == TB_RD_DATA) begin
-        bit [511:0] expected = model.exists(request.addr) ? model[request.addr] : '0;
+        bit [511:0] expected;
+        expected = model.exists(request.addr) ? model[request.addr] : '0;
         if (response.data !== expected) fail($sformatf("tag %0d read of %h returned wrong data", response.tag, request.addr));
       end
       if (response.t_rsp_pin <= response.t_req_pin) fail("response before its request");
@@ -98,7 +99,8 @@ module jpm_tb_host_loop;
     request.mask = {$urandom(), $urandom()};
     if (request.op == TB_WR_FULL) request.mask = '1;
     if (request.op != TB_RD) begin
-      bit [511:0] line = model.exists(request.addr) ? model[request.addr] : '0;
+      bit [511:0] line;
+      line = model.exists(request.addr) ? model[request.addr] : '0;
       for (int i = 0; i < 64; i++) if (request.mask[i]) line[8*i+:8] = request.data[8*i+:8];
       model[request.addr] = line;
     end

@@ -104,7 +104,8 @@ task automatic link_wait_stop(int host, longint after, longint max_cycles, outpu
   longint start = cycle;
   stop = -1;
   while (cycle - start <= max_cycles) begin
-    longint seen = `JPM_LINK_GET(host, dut_tx_stop_cycle);
+    longint seen;
+    seen = `JPM_LINK_GET(host, dut_tx_stop_cycle);
     if (seen >= after) begin
       stop = seen;
       return;
@@ -382,7 +383,8 @@ task automatic test_link_bad_host();
 
   // Out-of-range and unmapped addresses get errors and leave the port up
   begin
-    longint stop_before = g_host[2].u_host.dut_tx_stop_cycle;
+    longint stop_before;
+    stop_before = g_host[2].u_host.dut_tx_stop_cycle;
     progress("host 2: out-of-range and unmapped requests");
     for (int n = 0; n < 8; n++) begin
       send_one(2, TB_RD, 40'h1_0000_0000 + 40'(n));
@@ -419,9 +421,12 @@ task automatic test_link_marker_data();
   for (int pass = 0; pass < 4; pass++) begin
     progress($sformatf("marker lines, pass %0d", pass));
     foreach (lines[i]) begin
-      tb_req_t request = make_request(0, TB_WR_FULL, lines[i], 0);
-      bit [1023:0] pattern = {16{TB_MARKER}};
-      int shift = (pass == 0 || i % 2 == 0) ? 0 : $urandom_range(63, 1);
+      tb_req_t request;
+      bit [1023:0] pattern;
+      int shift;
+      request = make_request(0, TB_WR_FULL, lines[i], 0);
+      pattern = {16{TB_MARKER}};
+      shift = (pass == 0 || i % 2 == 0) ? 0 : $urandom_range(63, 1);
       request.data = 512'(pattern >> shift);
       issue(0, TB_WR_FULL, lines[i], request, 1);
     end
@@ -497,7 +502,8 @@ task automatic test_link_starve();
   for (int h = 1; h <= 2; h++) begin
     link_wait_stop(h, during_start, limit + 20000, stop[h]);
     if (stop[h] >= 0) begin
-      longint out = `JPM_LINK_GET(h, credit_out_pin);
+      longint out;
+      out = `JPM_LINK_GET(h, credit_out_pin);
       measure($sformatf("link_starve_host%0d", h), real'(stop[h] - out), "cycles", $sformatf("about %0d", limit));
       if (out < 0 || stop[h] - out < limit - 256 || stop[h] - out > limit + 1024)
         fail($sformatf("host %0d: fail-stop %0d cycles after its credits ran out, limit %0d", h, stop[h] - out,
@@ -516,9 +522,12 @@ task automatic test_link_starve();
   drain_and_check();
 
   for (int h = 0; h < 4; h += 3) begin
-    real before_rate = real'(base_end[h] - base[h]) / real'(base_cycles);
-    real during_rate = real'(during_end[h] - during[h]) / real'(during_start);
-    real share = before_rate > 0.0 ? during_rate / before_rate : 0.0;
+    real before_rate;
+    real during_rate;
+    real share;
+    before_rate = real'(base_end[h] - base[h]) / real'(base_cycles);
+    during_rate = real'(during_end[h] - during[h]) / real'(during_start);
+    share = before_rate > 0.0 ? during_rate / before_rate : 0.0;
     measure($sformatf("link_starve_share_host%0d", h), share, "ratio", "at least 0.95");
     if (share < 0.95) fail($sformatf("host %0d: throughput fell to %0.3f of its baseline", h, share));
   end

@@ -58,14 +58,8 @@ module jpm_trk
 
   localparam int NUM_ALLOC = NUM_SRC;
   localparam int ALLOC_W = $clog2(NUM_ALLOC);
-  localparam int BANK_TRK = HOST_TRK / NUM_HOSTS;
-  localparam int BANK_IDX_W = $clog2(BANK_TRK);
-  localparam int INT_IDX_W = $clog2(INT_TRK);
   localparam int NUM_CLASSES = 2;  // read list, write list
   localparam int CLASS_WR = 1;
-  localparam int USED_W = $clog2(TRK_HOST_MAX + 1);
-  localparam int SHARED_TRK = HOST_TRK - NUM_HOSTS * TRK_RESERVED;
-  localparam int SHARED_W = $clog2(SHARED_TRK + 1);
   localparam int TICK_W = $clog2(TIMEOUT_TICK);
   localparam int STAMP_W = 16;
   localparam int PORT_LSB = 2;
@@ -152,7 +146,6 @@ module jpm_trk
   trk_view_t [TRK_SLOTS-1:0] view;
 
   // Events of this cycle, one bit per tracker
-  trk_vec_t alloc_hit;
   trk_vec_t rd_hit;
   trk_vec_t wr_hit;
   trk_vec_t rd_final;
@@ -167,7 +160,6 @@ module jpm_trk
   trk_vec_t tmo_hit;
   trk_vec_t bulk_free;
   trk_vec_t free_now;
-  trk_vec_t free_r;
   trk_vec_t waiting;
 
   // Allocation
@@ -180,21 +172,6 @@ module jpm_trk
   logic [NUM_ALLOC-1:0][1:0] lane_op;
   tag_t [NUM_ALLOC-1:0] lane_tag;
   wdb_idx_t [NUM_ALLOC-1:0] lane_wdb;
-  logic [NUM_HOSTS-1:0] cand_valid_r;
-  trk_id_t [NUM_HOSTS-1:0] cand_id_r;
-  logic int_cand_valid_r;
-  trk_id_t int_cand_id_r;
-  logic [1:0] rotate_r;
-  logic [USED_W-1:0] used_r[NUM_HOSTS];
-  logic [SHARED_W-1:0] shared_used;
-  logic [SHARED_W-1:0] shared_free;
-  logic [NUM_HOSTS-1:0] from_shared;
-  logic [NUM_HOSTS-1:0] limit_ok;
-  logic running_r;
-  logic [INT_TRK-1:0] int_free;
-  logic [INT_TRK-1:0] int_grant;
-  logic [INT_IDX_W-1:0] int_index;
-  logic [USED_W-1:0] freed[NUM_HOSTS];
 
   // Line check results in stage 2
   logic [NUM_ALLOC-1:0] s2_valid;
@@ -250,20 +227,13 @@ module jpm_trk
   logic sweep_fire;
   logic [STAMP_W-1:0] sweep_age;
 
-  // Drains
-  logic [NUM_HOSTS-1:0] drain_pend_r;
-  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] drain_snap_r;
-  logic [NUM_HOSTS-1:0] drain_take;
-  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] owned;
-  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] left;
+  logic [NUM_HOSTS-1:0] req_drain;
 
   // Outputs held in flops
   logic [NUM_HOSTS-1:0] wdb_release_valid_r;
   wdb_idx_t [NUM_HOSTS-1:0] wdb_release_slot_r;
   logic [NUM_HOSTS-1:0] err_valid_r;
   err_rec_t [NUM_HOSTS-1:0] err_r;
-  logic [NUM_HOSTS-1:0] host_busy_r;
-  logic [NUM_HOSTS-1:0] drain_done_r;
 
   // Derive tracker views
   always_comb begin
@@ -307,42 +277,33 @@ module jpm_trk
     end
   end
 
-  // Count host trackers against the reservation
+  // Allocate trackers within the host limits
   always_comb begin
-    shared_used = '0;
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (used_r[h] > USED_W'(TRK_RESERVED)) begin
-        shared_used += SHARED_W'(used_r[h] - USED_W'(TRK_RESERVED));
-      end
-    end
-    shared_free = SHARED_W'(SHARED_TRK) - shared_used;
+    for (int h = 0; h < NUM_HOSTS; h++) req_drain[h] = i_req[h].drain;
   end
 
-  // Grant the shared pool in host order within a cycle
-  always_comb begin
-    logic [2:0] taken;
-    taken = '0;
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      from_shared[h] = used_r[h] >= USED_W'(TRK_RESERVED);
-      limit_ok[h] = !from_shared[h] ||
-          (used_r[h] < USED_W'(TRK_HOST_MAX) && SHARED_W'(taken) < shared_free);
-      o_req_ready[h] = running_r && (i_req[h].drain ? !drain_pend_r[h] : (cand_valid_r[h] && limit_ok[h]));
-      if (i_req_valid[h] && !i_req[h].drain && cand_valid_r[h] && limit_ok[h] && from_shared[h]) begin
-        taken += 3'd1;
-      end
-    end
-  end
+  jpm_trk_alloc u_alloc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req_valid (i_req_valid),
+      .i_req_drain (req_drain),
+      .o_req_ready (o_req_ready),
+      .i_wb_valid  (i_wb_valid),
+      .o_wb_ready  (o_wb_ready),
+      .o_take      (lane_take),
+      .o_id        (lane_id),
+      .i_valid     (valid_r),
+      .i_free      (free_now),
+      .i_host      (host_r[HOST_TRK-1:0]),
+      .o_drain_done(o_drain_done),
+      .o_host_busy (o_host_busy)
+  );
 
-  assign o_wb_ready = running_r && int_cand_valid_r;
-
-  // Present each accepted request as an allocation lane
+  // Present each request as an allocation lane
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      drain_take[h] = i_req_valid[h] && o_req_ready[h] && i_req[h].drain;
-      lane_take[h] = i_req_valid[h] && o_req_ready[h] && !i_req[h].drain;
       lane_err[h] = i_req[h].err != DE_NONE;
       lane_line[h] = lane_take[h] && !lane_err[h];
-      lane_id[h] = cand_id_r[h];
       lane_dline[h] = i_req[h].dline;
       lane_op[h] = i_req[h].op;
       lane_tag[h] = i_req[h].tag;
@@ -353,99 +314,13 @@ module jpm_trk
         default:     lane_kind[h] = IK_READ;
       endcase
     end
-    lane_take[SRC_INTERNAL] = i_wb_valid && o_wb_ready;
     lane_err[SRC_INTERNAL] = 1'b0;
     lane_line[SRC_INTERNAL] = lane_take[SRC_INTERNAL];
-    lane_id[SRC_INTERNAL] = int_cand_id_r;
     lane_dline[SRC_INTERNAL] = i_wb_dline;
     lane_op[SRC_INTERNAL] = REQ_WR_PART;
     lane_tag[SRC_INTERNAL] = '0;
     lane_wdb[SRC_INTERNAL] = '0;
     lane_kind[SRC_INTERNAL] = IK_PREAD;
-  end
-
-  always_comb begin
-    alloc_hit = '0;
-    for (int l = 0; l < NUM_ALLOC; l++) begin
-      if (lane_take[l]) alloc_hit[lane_id[l]] = 1'b1;
-    end
-  end
-
-  // Pick the next free tracker of each host from a rotating bank
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cand
-    logic [1:0] bank;
-    logic [BANK_TRK-1:0] bank_free;
-    logic [BANK_TRK-1:0] bank_grant;
-    logic [BANK_IDX_W-1:0] bank_index;
-
-    always_comb begin
-      bank = 2'(h) + rotate_r;
-      bank_free = '0;
-      for (int b = 0; b < NUM_HOSTS; b++) begin
-        if (bank == 2'(b)) begin
-          bank_free = ~valid_r[b*BANK_TRK+:BANK_TRK] & ~alloc_hit[b*BANK_TRK+:BANK_TRK];
-        end
-      end
-      bank_grant = bank_free & (~bank_free + 1'b1);
-      bank_index = '0;
-      for (int i = 0; i < BANK_TRK; i++) begin
-        if (bank_grant[i]) bank_index |= BANK_IDX_W'(i);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        cand_valid_r[h] <= 1'b0;
-        cand_id_r[h] <= '0;
-      end else begin
-        cand_valid_r[h] <= |bank_free;
-        cand_id_r[h] <= TRK_ID_W'(32'(bank) * BANK_TRK + 32'(bank_index));
-      end
-    end
-  end
-
-  // Pick the next free internal tracker
-  always_comb begin
-    int_free  = ~valid_r[HOST_TRK+:INT_TRK] & ~alloc_hit[HOST_TRK+:INT_TRK];
-    int_grant = int_free & (~int_free + 1'b1);
-    int_index = '0;
-    for (int i = 0; i < INT_TRK; i++) begin
-      if (int_grant[i]) int_index |= INT_IDX_W'(i);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      int_cand_valid_r <= 1'b0;
-      int_cand_id_r <= '0;
-      rotate_r <= '0;
-      running_r <= 1'b0;
-    end else begin
-      int_cand_valid_r <= |int_free;
-      int_cand_id_r <= TRK_ID_W'(HOST_TRK + 32'(int_index));
-      rotate_r <= rotate_r + 2'd1;
-      running_r <= 1'b1;
-    end
-  end
-
-  // Count host trackers, with frees seen one cycle late
-  always_comb begin
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      freed[h] = '0;
-      for (int i = 0; i < HOST_TRK; i++) begin
-        if (free_r[i] && host_r[i] == HOST_W'(h)) freed[h] += USED_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (!i_rst_n) begin
-        used_r[h] <= '0;
-      end else begin
-        used_r[h] <= used_r[h] + USED_W'(lane_take[h]) - freed[h];
-      end
-    end
   end
 
   // Check the line of every new tracker
@@ -882,7 +757,6 @@ module jpm_trk
       rrb_held_r <= '0;
       timed_out_r <= '0;
       retire_q_r <= '0;
-      free_r <= '0;
       for (int i = 0; i < NUM_TRK; i++) begin
         mstate_r[i] <= M_DONE;
         rstate_r[i] <= R_SENT;
@@ -895,7 +769,6 @@ module jpm_trk
       rrb_held_r <= rrb_held_nxt;
       timed_out_r <= timed_out_nxt;
       retire_q_r <= retire_q_nxt;
-      free_r <= free_now;
       mstate_r <= mstate_nxt;
       rstate_r <= rstate_nxt;
     end
@@ -931,40 +804,6 @@ module jpm_trk
   assign o_wdb_release_valid = wdb_release_valid_r;
   assign o_wdb_release_slot  = wdb_release_slot_r;
 
-  // Snapshot a host at its drain marker and report when those trackers are gone
-  always_comb begin
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      for (int i = 0; i < HOST_TRK; i++) begin
-        owned[h][i] = valid_r[i] && host_r[i] == HOST_W'(h);
-      end
-      left[h] = drain_snap_r[h] & valid_r[HOST_TRK-1:0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (!i_rst_n) begin
-        drain_pend_r[h] <= 1'b0;
-        drain_done_r[h] <= 1'b0;
-        drain_snap_r[h] <= '0;
-        host_busy_r[h]  <= 1'b0;
-      end else begin
-        host_busy_r[h]  <= |owned[h];
-        drain_done_r[h] <= drain_pend_r[h] && !drain_take[h] && left[h] == '0;
-        if (drain_take[h]) begin
-          drain_pend_r[h] <= 1'b1;
-          drain_snap_r[h] <= owned[h];
-        end else begin
-          if (left[h] == '0) drain_pend_r[h] <= 1'b0;
-          drain_snap_r[h] <= left[h];
-        end
-      end
-    end
-  end
-
-  assign o_drain_done = drain_done_r;
-  assign o_host_busy  = host_busy_r;
-
   // Show the internal trackers to the scrub engine
   always_comb begin
     for (int k = 0; k < INT_TRK; k++) begin
@@ -985,10 +824,6 @@ module jpm_trk
           (kind_r[i_wr_done[p].trk] == IK_WRITE || kind_r[i_wr_done[p].trk] == IK_PWRITE));
   end
 
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_assert_host
-    a_host_limit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[h] <= USED_W'(TRK_HOST_MAX));
-  end
 
   for (genvar l = 0; l < NUM_ALLOC; l++) begin : g_assert_lane
     a_link_live :
@@ -998,8 +833,6 @@ module jpm_trk
     ));
   end
 
-  a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_hit & valid_r) == '0);
   a_one_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (link_hit & next_valid_r) == '0);
   a_wake_waits :

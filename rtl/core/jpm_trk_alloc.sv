@@ -1,0 +1,225 @@
+// Tracker allocation and host limits
+
+module jpm_trk_alloc
+  import jpm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Requests offered this cycle
+    input  logic [NUM_HOSTS-1:0] i_req_valid,
+    input  logic [NUM_HOSTS-1:0] i_req_drain,
+    output logic [NUM_HOSTS-1:0] o_req_ready,
+    input  logic                 i_wb_valid,
+    output logic                 o_wb_ready,
+
+    // Trackers taken, one lane per source
+    output logic    [NUM_SRC-1:0] o_take,
+    output trk_id_t [NUM_SRC-1:0] o_id,
+
+    // Tracker table
+    input logic [ NUM_TRK-1:0]             i_valid,
+    input logic [ NUM_TRK-1:0]             i_free,
+    input logic [HOST_TRK-1:0][HOST_W-1:0] i_host,
+
+    output logic [NUM_HOSTS-1:0] o_drain_done,
+    output logic [NUM_HOSTS-1:0] o_host_busy
+);
+
+  localparam int BANK_TRK = HOST_TRK / NUM_HOSTS;
+  localparam int BANK_IDX_W = $clog2(BANK_TRK);
+  localparam int INT_IDX_W = $clog2(INT_TRK);
+  localparam int USED_W = $clog2(TRK_HOST_MAX + 1);
+  localparam int SHARED_TRK = HOST_TRK - NUM_HOSTS * TRK_RESERVED;
+  localparam int SHARED_W = $clog2(SHARED_TRK + 1);
+
+  logic [NUM_TRK-1:0] alloc;
+  logic [NUM_HOSTS-1:0] cand_valid_r;
+  trk_id_t [NUM_HOSTS-1:0] cand_id_r;
+  logic int_cand_valid_r;
+  trk_id_t int_cand_id_r;
+  logic [1:0] rotate_r;
+  logic running_r;
+  logic [INT_TRK-1:0] int_free;
+  logic [INT_TRK-1:0] int_grant;
+  logic [INT_IDX_W-1:0] int_index;
+  logic [NUM_TRK-1:0] free_r;
+  logic [USED_W-1:0] used_r[NUM_HOSTS];
+  logic [USED_W-1:0] freed[NUM_HOSTS];
+  logic [SHARED_W-1:0] shared_used;
+  logic [SHARED_W-1:0] shared_free;
+  logic [NUM_HOSTS-1:0] from_shared;
+  logic [NUM_HOSTS-1:0] limit_ok;
+  logic [NUM_HOSTS-1:0] drain_take;
+  logic [NUM_HOSTS-1:0] drain_pend_r;
+  logic [NUM_HOSTS-1:0] drain_done_r;
+  logic [NUM_HOSTS-1:0] host_busy_r;
+  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] drain_snap_r;
+  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] owned;
+  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] left;
+
+  // Count host trackers against the reservation
+  always_comb begin
+    shared_used = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (used_r[h] > USED_W'(TRK_RESERVED)) begin
+        shared_used += SHARED_W'(used_r[h] - USED_W'(TRK_RESERVED));
+      end
+    end
+    shared_free = SHARED_W'(SHARED_TRK) - shared_used;
+  end
+
+  // Grant the shared pool in host order within a cycle
+  always_comb begin
+    logic [2:0] taken;
+    taken = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      from_shared[h] = used_r[h] >= USED_W'(TRK_RESERVED);
+      limit_ok[h] = !from_shared[h] ||
+          (used_r[h] < USED_W'(TRK_HOST_MAX) && SHARED_W'(taken) < shared_free);
+      o_req_ready[h] = running_r && (i_req_drain[h] ? !drain_pend_r[h] : (cand_valid_r[h] && limit_ok[h]));
+      if (i_req_valid[h] && !i_req_drain[h] && cand_valid_r[h] && limit_ok[h] && from_shared[h]) begin
+        taken += 3'd1;
+      end
+    end
+  end
+
+  assign o_wb_ready = running_r && int_cand_valid_r;
+
+  // Take a tracker for every accepted request
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      drain_take[h] = i_req_valid[h] && o_req_ready[h] && i_req_drain[h];
+      o_take[h] = i_req_valid[h] && o_req_ready[h] && !i_req_drain[h];
+      o_id[h] = cand_id_r[h];
+    end
+    o_take[SRC_INTERNAL] = i_wb_valid && o_wb_ready;
+    o_id[SRC_INTERNAL] = int_cand_id_r;
+    alloc = '0;
+    for (int l = 0; l < NUM_SRC; l++) begin
+      if (o_take[l]) alloc[o_id[l]] = 1'b1;
+    end
+  end
+
+  // Pick the next free tracker of each host from a rotating bank
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cand
+    logic [1:0] bank;
+    logic [BANK_TRK-1:0] bank_free;
+    logic [BANK_TRK-1:0] bank_grant;
+    logic [BANK_IDX_W-1:0] bank_index;
+
+    always_comb begin
+      bank = 2'(h) + rotate_r;
+      bank_free = '0;
+      for (int b = 0; b < NUM_HOSTS; b++) begin
+        if (bank == 2'(b)) begin
+          bank_free = ~i_valid[b*BANK_TRK+:BANK_TRK] & ~alloc[b*BANK_TRK+:BANK_TRK];
+        end
+      end
+      bank_grant = bank_free & (~bank_free + 1'b1);
+      bank_index = '0;
+      for (int i = 0; i < BANK_TRK; i++) begin
+        if (bank_grant[i]) bank_index |= BANK_IDX_W'(i);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cand_valid_r[h] <= 1'b0;
+        cand_id_r[h] <= '0;
+      end else begin
+        cand_valid_r[h] <= |bank_free;
+        cand_id_r[h] <= TRK_ID_W'(32'(bank) * BANK_TRK + 32'(bank_index));
+      end
+    end
+  end
+
+  // Pick the next free internal tracker
+  always_comb begin
+    int_free  = ~i_valid[HOST_TRK+:INT_TRK] & ~alloc[HOST_TRK+:INT_TRK];
+    int_grant = int_free & (~int_free + 1'b1);
+    int_index = '0;
+    for (int i = 0; i < INT_TRK; i++) begin
+      if (int_grant[i]) int_index |= INT_IDX_W'(i);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int_cand_valid_r <= 1'b0;
+      int_cand_id_r <= '0;
+      rotate_r <= '0;
+      running_r <= 1'b0;
+      free_r <= '0;
+    end else begin
+      free_r <= i_free;
+      int_cand_valid_r <= |int_free;
+      int_cand_id_r <= TRK_ID_W'(HOST_TRK + 32'(int_index));
+      rotate_r <= rotate_r + 2'd1;
+      running_r <= 1'b1;
+    end
+  end
+
+  // Count host trackers, with frees seen one cycle late
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      freed[h] = '0;
+      for (int i = 0; i < HOST_TRK; i++) begin
+        if (free_r[i] && i_host[i] == HOST_W'(h)) freed[h] += USED_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (!i_rst_n) begin
+        used_r[h] <= '0;
+      end else begin
+        used_r[h] <= used_r[h] + USED_W'(o_take[h]) - freed[h];
+      end
+    end
+  end
+
+  // Snapshot a host at its drain marker and report when those trackers are gone
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int i = 0; i < HOST_TRK; i++) begin
+        owned[h][i] = i_valid[i] && i_host[i] == HOST_W'(h);
+      end
+      left[h] = drain_snap_r[h] & i_valid[HOST_TRK-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (!i_rst_n) begin
+        drain_pend_r[h] <= 1'b0;
+        drain_done_r[h] <= 1'b0;
+        drain_snap_r[h] <= '0;
+        host_busy_r[h]  <= 1'b0;
+      end else begin
+        host_busy_r[h]  <= |owned[h];
+        drain_done_r[h] <= drain_pend_r[h] && !drain_take[h] && left[h] == '0;
+        if (drain_take[h]) begin
+          drain_pend_r[h] <= 1'b1;
+          drain_snap_r[h] <= owned[h];
+        end else begin
+          if (left[h] == '0) drain_pend_r[h] <= 1'b0;
+          drain_snap_r[h] <= left[h];
+        end
+      end
+    end
+  end
+
+  assign o_drain_done = drain_done_r;
+  assign o_host_busy  = host_busy_r;
+
+  // Assertions
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_assert
+    a_host_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[h] <= USED_W'(TRK_HOST_MAX));
+  end
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & i_valid) == '0);
+
+endmodule

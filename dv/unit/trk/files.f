@@ -1,6 +1,7 @@
 rtl/pkg/jpm_pkg.sv
 rtl/core/jpm_trk_pick.sv
 rtl/core/jpm_trk_list.sv
+rtl/core/jpm_trk_alloc.sv
 rtl/core/jpm_trk_check.sv
 rtl/core/jpm_trk_ready.sv
 rtl/core/jpm_trk_rsp.sv

@@ -63,10 +63,8 @@ module jpm_lane
   block_pos_t phase_r[NUM_LANES];
   logic [NUM_LANES-1:0] phase_valid_r;
   logic [NUM_LANES-1:0] candidate;
-  logic ref_valid_r;
   block_pos_t ref_r;
   logic [DESKEW_SEL_W-1:0] delay_r[NUM_LANES];
-  logic [NUM_LANES-1:0] delay_ok_r;
   block_pos_t pos_r;
 
   // Deskewed words and control words
@@ -115,7 +113,6 @@ module jpm_lane
         .i_clear     (i_rx_realign),
         .i_hold      (freeze),
         .i_delay     (delay_r[l]),
-        .i_delay_ok  (delay_ok_r[l]),
         .o_locked    (locked[l]),
         .o_marker    (marker[l]),
         .i_pos       (pos_r),
@@ -172,10 +169,8 @@ module jpm_lane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ref_valid_r <= 1'b0;
       ref_r <= '0;
     end else if (!freeze) begin
-      ref_valid_r <= |candidate;
       for (int l = NUM_LANES - 1; l >= 0; l--) begin
         if (candidate[l]) begin
           ref_r <= phase_r[l];
@@ -184,18 +179,16 @@ module jpm_lane
     end
   end
 
+  // Delay each lane by its lag behind the reference. A lane that lags by more than the
+  // delay line holds fails the marker check at position 0 and is never good.
   always_ff @(posedge i_clk) begin
-    block_pos_t lag;
     if (!i_rst_n) begin
-      delay_ok_r <= '0;
       for (int l = 0; l < NUM_LANES; l++) begin
         delay_r[l] <= '0;
       end
     end else if (!freeze) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        lag = ref_r - phase_r[l];
-        delay_r[l] <= lag[DESKEW_SEL_W-1:0];
-        delay_ok_r[l] <= ref_valid_r && phase_valid_r[l] && lag < block_pos_t'(DESKEW_DEPTH);
+        delay_r[l] <= DESKEW_SEL_W'(ref_r - phase_r[l]);
       end
     end
   end
@@ -224,7 +217,7 @@ module jpm_lane
       ctl_valid_r <= 1'b0;
       ctl_r <= '0;
     end else begin
-      ctl_valid_r <= |ctl_ok && !rx_flit_r && !i_rx_realign;
+      ctl_valid_r <= |ctl_ok && !rx_flit_r;
       if (|ctl_ok) begin
         ctl_r <= ctl_pick;
       end
@@ -338,8 +331,6 @@ module jpm_lane
   a_beat_in_flit_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_beat_valid |-> rx_flit_r);
   a_no_ctl_in_flit_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_flit_r |=> !o_rx_ctl_valid || $past(
-      i_rx_realign
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_flit_r |=> !o_rx_ctl_valid);
 
 endmodule

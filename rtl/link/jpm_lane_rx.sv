@@ -20,7 +20,6 @@ module jpm_lane_rx
     input  logic                    i_clear,
     input  logic                    i_hold,
     input  logic [DESKEW_SEL_W-1:0] i_delay,
-    input  logic                    i_delay_ok,
     output logic                    o_locked,
     output logic                    o_marker,
 
@@ -189,7 +188,7 @@ module jpm_lane_rx
       block_pos_t'(1): word_error = !o_ctl_ok;
       default: word_error = prbs_mismatch;
     endcase
-    word_error = word_error || !locked_r || !i_delay_ok;
+    word_error = word_error || !locked_r;
   end
 
   always_comb begin

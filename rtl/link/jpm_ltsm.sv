@@ -361,7 +361,7 @@ module jpm_ltsm
         rx_started_r <= 1'b0;
         tx_started_r <= 1'b0;
       end else begin
-        if (i_rx_flit_start && state_r inside {LS_READY, LS_GO}) begin
+        if (i_rx_flit_start && state_r == LS_GO) begin
           rx_started_r <= 1'b1;
         end
         if (i_tx_flit_start && state_r == LS_GO) begin

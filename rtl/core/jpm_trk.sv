@@ -347,8 +347,10 @@ module jpm_trk
       .o_pred      (pred_vec)
   );
 
+  // Flush and hide the lists of a fail-stopped host, and all of them in reset
+  assign lane_flush = {!i_rst_n, i_fail_stop | {NUM_HOSTS{!i_rst_n}}};
+
   // Link each chained request and send the others to their lists
-  assign lane_flush = {1'b0, i_fail_stop};
 
   always_comb begin
     link_hit = '0;
@@ -459,7 +461,7 @@ module jpm_trk
       ret_id_r[p] <= ret_id[p];
     end
 
-    assign o_rrb_release_valid[p] = ret_valid_r[p] && view[ret_id_r[p]].rrb_held;
+    assign o_rrb_release_valid[p] = i_rst_n && ret_valid_r[p] && view[ret_id_r[p]].rrb_held;
     assign o_rrb_release_slot[p]  = view[ret_id_r[p]].rrb;
   end
 
@@ -532,7 +534,7 @@ module jpm_trk
     jpm_trk_rsp u_rsp (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
-        .i_flush   (i_fail_stop[h]),
+        .i_flush   (lane_flush[h]),
         .i_pend    (rpick_req[h]),
         .o_grant   (rpick_grant[h]),
         .o_pick_id (rpick_id_r[h]),
@@ -584,7 +586,7 @@ module jpm_trk
     end
   end
 
-  assign o_err_valid = err_valid_r;
+  assign o_err_valid = i_rst_n ? err_valid_r : '0;
   assign o_err = err_r;
 
   // Free trackers whose work and response are finished
@@ -801,7 +803,7 @@ module jpm_trk
     end
   end
 
-  assign o_wdb_release_valid = wdb_release_valid_r;
+  assign o_wdb_release_valid = i_rst_n ? wdb_release_valid_r : '0;
   assign o_wdb_release_slot  = wdb_release_slot_r;
 
   // Show the internal trackers to the scrub engine

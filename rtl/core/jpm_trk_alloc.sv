@@ -77,14 +77,14 @@ module jpm_trk_alloc
       from_shared[h] = used_r[h] >= USED_W'(TRK_RESERVED);
       limit_ok[h] = !from_shared[h] ||
           (used_r[h] < USED_W'(TRK_HOST_MAX) && SHARED_W'(taken) < shared_free);
-      o_req_ready[h] = running_r && (i_req_drain[h] ? !drain_pend_r[h] : (cand_valid_r[h] && limit_ok[h]));
+      o_req_ready[h] = i_rst_n && running_r && (i_req_drain[h] ? !drain_pend_r[h] : (cand_valid_r[h] && limit_ok[h]));
       if (i_req_valid[h] && !i_req_drain[h] && cand_valid_r[h] && limit_ok[h] && from_shared[h]) begin
         taken += 3'd1;
       end
     end
   end
 
-  assign o_wb_ready = running_r && int_cand_valid_r;
+  assign o_wb_ready = i_rst_n && running_r && int_cand_valid_r;
 
   // Take a tracker for every accepted request
   always_comb begin
@@ -211,7 +211,7 @@ module jpm_trk_alloc
     end
   end
 
-  assign o_drain_done = drain_done_r;
+  assign o_drain_done = i_rst_n ? drain_done_r : '0;
   assign o_host_busy  = host_busy_r;
 
   // Assertions

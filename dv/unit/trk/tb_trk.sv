@@ -106,6 +106,7 @@ module tb_trk;
   int rsp_ready_pct = 80;
   int pop_pct = 90;
   int fixed_lat = 0;
+  int pop_source = -1;
 
   // Drains, fail-stop and counters
   bit drain_pend[NUM_HOSTS];
@@ -114,6 +115,8 @@ module tb_trk;
   bit host_enable[NUM_HOSTS];
   int accepted[NUM_HOSTS];
   int probe_start = -1;
+  bit rst_seen = 1'b0;
+  int resets = 0;
   int probe_latency = -1;
   int responses = 0;
   int ops_issued = 0;
@@ -377,6 +380,16 @@ module tb_trk;
 
   // Testbench clock step: observe the cycle that ends, then drive the next
   always @(posedge clk) begin
+    // Nothing is accepted or offered in reset and in the cycle it ends
+    if (!rst_n || !rst_seen) begin
+      if (req_ready != '0 || wb_ready || rd_valid != '0 || wr_valid != '0 || rsp_valid != '0 ||
+          rrb_release_valid != '0 || wdb_release_valid != '0 || err_valid != '0 ||
+          drain_done != '0) begin
+        fail("transfer offered in reset or in the cycle it ends");
+      end
+    end
+    rst_seen <= rst_n;
+
     if (rst_n) begin
       cycle++;
 
@@ -470,11 +483,11 @@ module tb_trk;
       rd_want[p] <= '0;
       wr_want[p] <= '0;
       if ($urandom_range(0, 99) < pop_pct && free_slots(p) > 0) begin
-        choice = int'($urandom_range(0, NUM_SRC - 1));
+        choice = pop_source >= 0 ? pop_source : int'($urandom_range(0, NUM_SRC - 1));
         rd_want[p][choice] <= 1'b1;
       end
       if ($urandom_range(0, 99) < pop_pct) begin
-        choice = int'($urandom_range(0, NUM_SRC - 1));
+        choice = pop_source >= 0 ? pop_source : int'($urandom_range(0, NUM_SRC - 1));
         wr_want[p][choice] <= 1'b1;
       end
     end
@@ -691,6 +704,7 @@ module tb_trk;
   task automatic test_bypass();
     fixed_lat = 6;
     pop_pct = 100;
+    pop_source = 1;
     rsp_ready_pct = 100;
     for (int round = 0; round < 128; round++) begin
       dline_t line;
@@ -880,6 +894,7 @@ module tb_trk;
   task automatic test_failstop();
     dline_t line;
     int start;
+    int waiting;
     line = host_line(2, 5, 1);
     hold_line[line] = 1'b1;
     send(2, REQ_WR_FULL, line);
@@ -894,6 +909,12 @@ module tb_trk;
     end
     wait_cycles(60);
     $display("[%0d] fail-stop: host 2 stops with %0d live requests", cycle, live_count(2));
+    waiting = 0;
+    for (int i = 0; i < HOST_TRK; i++) begin
+      if (u_dut.valid_r[i] && u_dut.host_r[i] == 2'd2 && u_dut.mstate_r[i] == 3'd1) waiting++;
+    end
+    $display("MEASURE failstop_chained %0d trackers target 1", waiting);
+    if (waiting == 0) fail("no chained tracker of host 2 at the fail-stop");
     fail_stop[2] <= 1'b1;
     host_enable[2] = 1'b0;
     @(posedge clk);
@@ -942,6 +963,62 @@ module tb_trk;
     drain_all("partial write readback");
   endtask
 
+  // Reset in mid-traffic, then traffic from the first cycle after it
+  task automatic test_reset();
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 400; i++) begin
+        int h;
+        h = int'($urandom_range(0, NUM_HOSTS - 1));
+        send(h, random_op(), host_line(h, int'($urandom_range(0, 20)), int'($urandom_range(0, 3))));
+        if (i % 5 == 0)
+          wb_q.push_back(host_line(h, int'($urandom_range(0, 20)), int'($urandom_range(0, 3))));
+      end
+      wait_cycles(150 + 50 * round);
+      $display("[%0d] reset: asserted with %0d responses so far", cycle, responses);
+      rst_n <= 1'b0;
+      wait_cycles(4);
+      forget_all();
+      resets++;
+
+      // Queue requests so that they are offered in the first cycle after reset
+      for (int h = 0; h < NUM_HOSTS; h++) send(h, REQ_RD, host_line(h, 1, h));
+      wb_q.push_back(host_line(0, 2, 0));
+      rst_n <= 1'b1;
+      wait_cycles(1);
+      drain_all("after reset");
+    end
+  endtask
+
+  // Drop every outstanding request after a reset; memory keeps what was written
+  task automatic forget_all();
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      host_q[h].delete();
+      for (int i = 0; i < NUM_TAGS; i++) begin
+        exp_live[h][i]   = 1'b0;
+        tag_busy[h][i]   = 1'b0;
+        drain_tags[h][i] = 1'b0;
+      end
+      for (int i = 0; i < WDB_SLOTS; i++) begin
+        wdb_busy[h][i] = 1'b0;
+        wdb_release_pend[h][i] = 1'b0;
+      end
+      drain_pend[h] = 1'b0;
+    end
+    wb_q.delete();
+    for (int p = 0; p < NUM_AXI; p++) begin
+      rd_pend[p].delete();
+      wr_pend[p].delete();
+      for (int i = 0; i < RRB_SLOTS; i++) rrb_busy[p][i] = 1'b0;
+    end
+    for (int i = 0; i < NUM_TRK; i++) trk_issued[i] = 1'b0;
+    ref_mem.delete();
+    ref_poison.delete();
+    foreach (mem[line]) ref_mem[line] = mem[line];
+    foreach (mem_poison[line]) ref_poison[line] = 1'b1;
+    ops_expected = 0;
+    ops_issued   = 0;
+  endtask
+
   // Everything at once
   task automatic test_random();
     for (int i = 0; i < 3000; i++) begin
@@ -980,6 +1057,7 @@ module tb_trk;
       "failstop":   test_failstop();
       "pwrite":     test_pwrite_port();
       "random":     test_random();
+      "reset":      test_reset();
       default:      fail({"unknown test ", test_name});
     endcase
     if (errors == 0 && responses > 0) begin

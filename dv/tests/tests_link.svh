@@ -66,13 +66,23 @@ task automatic link_read_port(int host, output link_port_t port);
   port.session = value[25];
 endtask
 
+// The agent sees the link up before its own flits reach the port
+task automatic link_wait_port_active(int host, output link_port_t port);
+  longint start = cycle;
+  do begin
+    link_read_port(host, port);
+    if (port.state == LINK_STATE_ACTIVE) return;
+    repeat (16) @(posedge clk);
+  end while (cycle - start < 1000);
+endtask
+
 // Compare the port's view of the link with the agent's and with what the test expects
 task automatic link_check_port(int host, int width, int skip);
   link_port_t port;
   int agent_width = `JPM_LINK_GET(host, width);
   int agent_skip = `JPM_LINK_GET(host, skip_lane);
   bit [8:0] agent_bad = `JPM_LINK_GET(host, bad_lanes);
-  link_read_port(host, port);
+  link_wait_port_active(host, port);
   if (agent_width != width || agent_skip != skip)
     fail($sformatf("host %0d: agent at x%0d with lane %0d skipped, expected x%0d with lane %0d", host, agent_width,
                    agent_skip, width, skip));
@@ -454,7 +464,7 @@ task automatic link_session_drop(int reads);
   link_expect_failed(1, LINK_REASON_SESSION);
   model.abandon_host(1);
   link_restart(1, 100000);
-  link_read_port(1, port);
+  link_wait_port_active(1, port);
   if (!port.session || !g_host[1].u_host.session) fail("host 1: no session after the fresh bring-up");
 endtask
 

@@ -146,8 +146,15 @@ module jpm_msg_tx
   // Hand the sealed buffer over once its lines are in, and seal the filling one as
   // soon as the other is free, so a lone response leaves without waiting
   assign o_flit_valid = sealed_r && pending_r[!fill_r] == '0 && !i_stop;
-  assign o_flit = {line_r[!fill_r], hdr_r[!fill_r]};
   assign send = o_flit_valid && i_flit_ready;
+
+  // Send zeros in unused line slots, so no stale line is sent again
+  always_comb begin
+    o_flit.hdr = hdr_r[!fill_r];
+    for (int line = 0; line < LINES_PER_FLIT; line++) begin
+      o_flit.data[line] = LINE_CNT_W'(line) < line_count_r[!fill_r] ? line_r[!fill_r][line] : '0;
+    end
+  end
   assign seal = !i_stop && (!sealed_r || send) && (hdr_count_r[fill_r] != '0 || pack);
 
   always_ff @(posedge i_clk) begin

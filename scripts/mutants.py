@@ -157,8 +157,10 @@ def run(args):
         lines[index] = indent + row["new"] + "\n"
         open(target, "w").writelines(lines)
         print(f"mutant {row['id']}: {row['file']}:{row['line']} against {row['test']}", flush=True)
-        result = subprocess.run([sys.executable, os.path.join(work, "scripts", "run_tests.py"),
-                                 "--sim", args.sim, "--build", os.path.join(work, "build"),
+        command = [sys.executable, os.path.join(work, "scripts", "run_tests.py")]
+        if args.sim:
+            command += ["--sim", args.sim]
+        result = subprocess.run(command + ["--build", os.path.join(work, "build"),
                                  "--filter", row["test"], "--exact", "--no-known"],
                                 cwd=work, capture_output=True, text=True)
         log = result.stdout
@@ -188,7 +190,7 @@ def main():
     p_draw.add_argument("--add", action="store_true")
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", default="")
-    p_run.add_argument("--sim", default=os.environ.get("SIM", "poppy sim"))
+    p_run.add_argument("--sim", default=os.environ.get("SIM", ""))
     p_run.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     p_run.add_argument("--keep", action="store_true")
     args = parser.parse_args()

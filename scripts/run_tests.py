@@ -12,6 +12,16 @@ import sys
 import time
 
 
+def tool_setting(root, name):
+    """Read a variable of tools/tools.mk, so the runner works without make."""
+    path = os.path.join(root, "tools", "tools.mk")
+    for line in open(path):
+        match = re.match(rf"\s*{name}\s*\??=\s*(.*)$", line)
+        if match:
+            return match.group(1).strip()
+    return ""
+
+
 def load_known(path):
     known = {}
     if os.path.exists(path):
@@ -83,7 +93,7 @@ def run_one(sim, name, args, build, timeout):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--sim", default=os.environ.get("SIM", "poppy sim"))
+    parser.add_argument("--sim", default=os.environ.get("SIM", ""))
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
@@ -96,6 +106,8 @@ def main():
 
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     os.chdir(root)
+    options.sim = options.sim or tool_setting(root, "SIM")
+    options.random_fmt = options.random_fmt or tool_setting(root, "SIM_RANDOM_FMT")
     known = {} if options.no_known else load_known(os.path.join(root, "dv", "known_issues.list"))
     if options.exact:
         tests = [t for t in load_tests(root) if t[0] == options.filter]

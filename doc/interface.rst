@@ -383,10 +383,15 @@ block.
    * - 47:41
      - reserved, zero
    * - 63:48
-     - CRC-16 of bits 47:0, computed as CRC1
+     - CRC-16 of bits 47:0, computed as CRC1 but with the register starting
+       at zero
 
 A received control word is valid when its CRC passes and its lane field
-equals the physical lane it arrived on.
+equals the physical lane it arrived on. Its CRC starts from zero rather than
+all ones, so a control word that lands in the header position of a flit
+always fails CRC1. Without this, a receiver still in ACTIVE while its
+partner retrains would take the control word as a malformed header and
+fail-stop.
 
 A receiver finds the marker on each lane at any bit offset and then removes
 up to 96 UI of skew between lanes. A lane is good once four consecutive blocks

@@ -87,6 +87,8 @@ module tb_lane;
   bit lenient;
   bit force_retrain;
   bit forget_session;
+  bit bogus_map;
+  bit stall_map;
   bit gaps;
 
   jpm_lane u_lane (
@@ -195,7 +197,9 @@ module tb_lane;
       .marker_fill   (marker_fill),
       .lenient       (lenient),
       .force_retrain (force_retrain),
-      .forget_session(forget_session)
+      .forget_session(forget_session),
+      .bogus_map     (bogus_map),
+      .stall_map     (stall_map)
   );
 
   // Kill lanes in one direction only when asked
@@ -317,6 +321,17 @@ module tb_lane;
   int block_end_errors = 0;
   always @(posedge clk) begin
     if (rst_n && tx_block_end && tx_data[0] != last_prbs_word) block_end_errors++;
+  end
+
+  // Check that CONFIG follows a real MAP word from the partner
+  int early_config = 0;
+  link_state_e last_state;
+  always @(posedge clk) begin
+    last_state <= link_state_e'(status.state);
+    if (rst_n && status.state == LS_CONFIG && last_state != LS_CONFIG
+        && (u_partner.real_map_cycle == 0 || u_partner.cycle < u_partner.real_map_cycle + 40)) begin
+      early_config++;
+    end
   end
 
   // Collect error records
@@ -502,6 +517,8 @@ module tb_lane;
     lenient = 0;
     force_retrain = 0;
     forget_session = 0;
+    bogus_map = $test$plusargs("bogus_map");
+    stall_map = test == "timeout_config";
     gaps = $test$plusargs("gaps");
     for (int l = 0; l < LANES; l++) begin
       skew_in[l] = test == "latency" ? 0 : $urandom_range(0, MAX_SKEW_UI);
@@ -527,6 +544,7 @@ module tb_lane;
         stuck = dead_mask(3, -1, -1);
         cfg.train_timeout = 16'd600;
       end
+      "timeout_config": cfg.train_timeout = 16'd600;
       default: ;
     endcase
 
@@ -537,7 +555,7 @@ module tb_lane;
     wait_cycles(5);
     enable = 1;
 
-    if (test == "timeout") begin
+    if (test == "timeout" || test == "timeout_config") begin
       start = cycle;
       while (!fail_stop && cycle - start < BRINGUP_LIMIT) @(posedge clk);
       $display("%t fail-stop after %0d cycles, reason %0d", $time, cycle - start, status.reason);
@@ -727,6 +745,7 @@ module tb_lane;
           wait_cycles(2);
           $display("%t fail-stop %0d, reason %0d", $time, fail_stop, status.reason);
           check(fail_stop && status.reason == FS_RETRAINS, "the fifth retrain fail-stops");
+          check(retrain_count == 4, "no retrain pulse for the retrain that fail-stops");
           check_quiet(2000);
         end
         "bucket": begin
@@ -806,6 +825,9 @@ module tb_lane;
              ftx_sent, frx_good, frx_bad, u_partner.sent_flits, u_partner.good_flits,
              u_partner.bad_flits);
     check(block_end_errors == 0, "block ends mark the last word of a block");
+    check(u_partner.protocol_errors == 0,
+          "control words carry defined states and zero reserved bits");
+    check(early_config == 0, "CONFIG only after the partner's MAP arrived");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -19,7 +19,9 @@ module tb_lane_partner
     input bit marker_fill,
     input bit lenient,
     input bit force_retrain,
-    input bit forget_session
+    input bit forget_session,
+    input bit bogus_map,
+    input bit stall_map
 );
 
   localparam int P_TRAIN = 0;
@@ -82,6 +84,10 @@ module tb_lane_partner
   int sent_flits;
   bit active;
   bit retrain_pending;
+  int protocol_errors;
+  int map_blocks;
+  int real_map_cycle;
+  int cycle;
 
   initial begin
     for (int l = 0; l < LANES; l++) begin
@@ -200,6 +206,10 @@ module tb_lane_partner
           blk_err[l] = 0;
         end else if (p == 1) begin
           f = ctl_parse(l, w);
+          if (f.valid && (!f.reserved_ok || f.state > CS_GO)) begin
+            protocol_errors++;
+            $display("%t partner: control word with reserved bits or state %0d", $time, f.state);
+          end
           if (!f.valid) begin
             blk_err[l] = 1;
           end else if (!ctl_seen) begin
@@ -258,6 +268,7 @@ module tb_lane_partner
     int lp;
     int base;
     logic [8:0] good_field;
+    int code;
     if (st == P_FAILED) begin
       o_tx_valid <= '0;
       return;
@@ -298,18 +309,21 @@ module tb_lane_partner
     end
     if (tx_pos == 0) tx_go_block = st == P_GOING;
     good_field = st == P_TRAIN ? good_mask() : good_frozen;
+    code = tx_go_block ? CS_GO : ctl_state_code();
+    if (st == P_MAP && bogus_map && map_blocks < 4) code = 7;
+    if (tx_pos == 1 && code >= CS_MAP && code <= CS_GO && real_map_cycle == 0)
+      real_map_cycle = cycle;
     for (int l = 0; l < LANES; l++) begin
       o_tx_valid[l] <= 1'b1;
       if (tx_pos == 0) o_tx_data[l] <= MARKER;
       else if (tx_pos == 1)
-        o_tx_data[l] <= ctl_build(
-            l, tx_go_block ? CS_GO : ctl_state_code(), good_field, session, next_seq, 8'd128, 8'd128
-        );
+        o_tx_data[l] <= ctl_build(l, code, good_field, session, next_seq, 8'd128, 8'd128);
       else o_tx_data[l] <= prbs_tab[l][tx_pos-2];
     end
     tx_pos = (tx_pos + 1) % 16;
     if (tx_pos == 0) begin
       if (st == P_TRAIN) train_blocks++;
+      if (st == P_MAP) map_blocks++;
       if (tx_go_block) begin
         tx_flits = 1;
         tx_go_block = 0;
@@ -354,10 +368,15 @@ module tb_lane_partner
       sent_flits = 0;
       active = 0;
       retrain_pending = 0;
+      protocol_errors = 0;
+      map_blocks = 0;
+      real_map_cycle = 0;
+      cycle = 0;
       realign();
       o_tx_valid <= '0;
       o_tx_data  <= '0;
     end else begin
+      cycle++;
       receive(ctl_seen, ctl);
       if (force_retrain) retrain_pending = 1;
       if (forget_session) begin
@@ -375,7 +394,7 @@ module tb_lane_partner
           end
         end
         P_MAP: begin
-          if (ctl_seen && ctl.state >= CS_MAP) begin
+          if (ctl_seen && ctl.state >= CS_MAP && !stall_map) begin
             count = width_rule(~(good_frozen & ctl.rx_good), skip, x4, upper);
             st = count >= 3 ? P_FAILED : P_CONFIG;
           end

@@ -23,6 +23,7 @@ package tb_lane_pkg;
 
   typedef struct {
     bit         valid;
+    bit         reserved_ok;
     int         state;
     logic [8:0] rx_good;
     bit         resume;
@@ -78,6 +79,7 @@ package tb_lane_pkg;
   function automatic ctl_fields_t ctl_parse(input int lane, input logic [63:0] word);
     ctl_fields_t f;
     f.valid = crc16(word[47:0]) == word[63:48] && word[3:0] == 4'(lane);
+    f.reserved_ok = word[47:41] == '0;
     f.state = int'(word[6:4]);
     f.rx_good = word[15:7];
     f.resume = word[16];

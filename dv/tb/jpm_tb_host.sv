@@ -104,6 +104,9 @@ module jpm_tb_host
   longint bad_flit_pins[$];
   bit mark_next_flit;
   bit tag_reused;
+  bit corrupt_pending;
+  longint corrupt_cycle;
+  longint nak_cycle;
   longint credit_out_pin;
   bit dut_tx_active;
 
@@ -243,6 +246,11 @@ module jpm_tb_host
     req_q.push_back(request);
   endfunction
 
+  // Flip one payload bit of the next new DATA flit after its CRCs are built
+  function automatic void corrupt_next_flit();
+    corrupt_pending = 1'b1;
+  endfunction
+
   function automatic void inject_malformed(input int kind);
     malformed_pending = kind % BAD_KINDS;
   endfunction
@@ -344,6 +352,9 @@ module jpm_tb_host
     bad_flit_pins.delete();
     mark_next_flit = 1'b0;
     credit_out_pin = -1;
+    corrupt_pending = 1'b0;
+    corrupt_cycle = -1;
+    nak_cycle = -1;
     dut_tx_active = 1'b0;
     malformed_pending = -1;
     overrun_active = 1'b0;
@@ -402,11 +413,13 @@ module jpm_tb_host
   // Receive turns to training at once, transmit at the next flit boundary
   function automatic void retrain(input string reason);
     int mode = tx_mode;
+    int word = tx_word;
     $display("[%0d] host %0d: retrain, %s", cycle, HOST, reason);
     retrains++;
     start_training();
-    if (mode == MODE_FLITS && tx_word != 0) begin
+    if (mode == MODE_FLITS && word != 0) begin
       tx_mode = MODE_FLITS;
+      tx_word = word;
       tx_stop_pending = 1'b1;
     end
   endfunction
@@ -619,6 +632,7 @@ module jpm_tb_host
     if (tb_seq_diff(tx_ptr, ack_ptr) > tb_seq_diff(tail_seq, ack_ptr)) tx_ptr = ack_ptr;
     if (status == TB_ACK_ERROR) begin
       naks_received++;
+      nak_cycle = cycle;
       tx_ptr = ack_ptr;
     end
   endfunction
@@ -820,6 +834,7 @@ module jpm_tb_host
     tb_flit_hdr_t header = '0;
     tb_flit_t body;
     int bad = -1;
+    bit fresh = 1'b0;
     tx_flit_pin = cycle + TB_PHY_LATENCY + pin_skew_cycles();
     header.ack_seq = expected_seq - 8'd1;
     header.ack_status = error_pending ? TB_ACK_ERROR : discard ? TB_ACK_IGNORED : TB_ACK_GOOD;
@@ -877,6 +892,7 @@ module jpm_tb_host
         end
       end
       if (new_data) begin
+        fresh = 1'b1;
         header.kind = TB_FLIT_DATA;
         header.seq = tail_seq;
         replay_body[tail_seq] = body;
@@ -902,6 +918,12 @@ module jpm_tb_host
       default: ;
     endcase
     tx_flit = tb_seal_flit(body, header);
+    if (corrupt_pending && fresh) begin
+      corrupt_pending = 1'b0;
+      corrupt_cycle = cycle;
+      tx_flit[1000] = ~tx_flit[1000];
+      $display("[%0d] host %0d: flit %0d sent with a payload bit flipped", cycle, HOST, header.seq);
+    end
   endfunction
 
   function automatic longint last_beat_pin();

@@ -26,6 +26,7 @@ module jpm_tb_phy
   int max_burst = 16;
   longint bits_to_burst[TB_LANES];
   int burst_left[TB_LANES];
+  bit flip_pending[TB_LANES];
   longint bursts;
   longint flipped_bits;
 
@@ -41,6 +42,7 @@ module jpm_tb_phy
       ber[lane] = 0.0;
       bits_to_burst[lane] = 0;
       burst_left[lane] = 0;
+      flip_pending[lane] = 1'b0;
       history[lane] = '0;
       valid_history[lane] = '0;
     end
@@ -55,6 +57,11 @@ module jpm_tb_phy
   function automatic void set_skew(input int lane, input int ui);
     if (ui < 0 || ui > TB_MAX_SKEW) $fatal(1, "skew of %0d UI is outside 0 to %0d", ui, TB_MAX_SKEW);
     skew[lane] = ui;
+  endfunction
+
+  // Flip bit 5 of the next valid word of a lane
+  function automatic void flip_next(input int lane);
+    flip_pending[lane] = 1'b1;
   endfunction
 
   function automatic void set_stuck(input int lane, input int mode);
@@ -132,6 +139,10 @@ module jpm_tb_phy
         default: ;
       endcase
       data[lane] ^= error_mask(lane);
+      if (flip_pending[lane] && valid[lane]) begin
+        flip_pending[lane] = 1'b0;
+        data[lane][5] = ~data[lane][5];
+      end
     end
     for (int stage = LATENCY - 1; stage > 0; stage--) begin
       data_pipe[stage] = data_pipe[stage-1];

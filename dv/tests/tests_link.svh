@@ -6,6 +6,7 @@ localparam bit [11:0] LINK_PORT_STRIDE = 12'h040;
 localparam bit [11:0] LINK_PORT_STATUS = 12'h000;
 localparam bit [11:0] LINK_PORT_CTRL = 12'h004;
 localparam bit [11:0] LINK_PORT_RESTART = 12'h008;
+localparam bit [11:0] LINK_PORT_REPLAYS = 12'h020;
 localparam bit [11:0] LINK_PORT_RETRAINS = 12'h024;
 localparam bit [11:0] LINK_PORT_FAIL_STOPS = 12'h028;
 localparam bit [11:0] LINK_STARVE_LIMIT = 12'h048;
@@ -555,6 +556,57 @@ task automatic link_drain_hosts(bit [3:0] mask);
   if (busy) fail($sformatf("hosts %b did not drain", mask));
 endtask
 
+// A single CRC2 error in each direction after every flit has been acked
+task automatic test_link_nak();
+  bit [31:0] replays_before;
+  bit [31:0] replays_after;
+  int naks;
+  int timeouts;
+  longint replayed;
+  int crc2_before;
+  int naks_sent;
+  longint start;
+  link_bring_up(4'b0001);
+  link_map_all(4'b0001);
+  run_traffic(4'b0001, 30, 50, 30);
+  drain_and_check();
+
+  // Toward the block: the ERROR names the flit just before the ack pointer
+  start = cycle;
+  while (g_host[0].u_host.ack_ptr != g_host[0].u_host.tail_seq && cycle - start < 2000) @(posedge clk);
+  naks = g_host[0].u_host.naks_received;
+  timeouts = g_host[0].u_host.replay_timeouts;
+  replayed = g_host[0].u_host.flits_replayed;
+  g_host[0].u_host.corrupt_next_flit();
+  link_reads(0, 3);
+  drain_and_check();
+  if (g_host[0].u_host.naks_received != naks + 1 || g_host[0].u_host.replay_timeouts != timeouts ||
+      g_host[0].u_host.flits_replayed == replayed)
+    fail($sformatf("host 0: %0d ERROR acks, %0d replay timeouts and %0d replays after one bad flit",
+                   g_host[0].u_host.naks_received - naks, g_host[0].u_host.replay_timeouts - timeouts,
+                   g_host[0].u_host.flits_replayed - replayed));
+  else
+    measure("link_nak_turnaround", real'(g_host[0].u_host.nak_cycle - g_host[0].u_host.corrupt_cycle), "cycles",
+            "under the replay timeout of 512");
+
+  // From the block: flip a payload bit on lane 5 until a DATA flit fails CRC2
+  apb_read(link_reg(0, LINK_PORT_REPLAYS), replays_before);
+  crc2_before = g_host[0].u_host.crc2_errors;
+  naks_sent = g_host[0].u_host.naks_sent;
+  link_reads(0, 24);
+  start = cycle;
+  while (g_host[0].u_host.crc2_errors == crc2_before && cycle - start < 2000) begin
+    g_host[0].u_host.u_phy_from_dut.flip_next(5);
+    repeat (8) @(posedge clk);
+  end
+  drain_and_check();
+  apb_read(link_reg(0, LINK_PORT_REPLAYS), replays_after);
+  if (g_host[0].u_host.crc2_errors == crc2_before) fail("host 0: no DATA flit from the block was hit");
+  else if (g_host[0].u_host.naks_sent == naks_sent || replays_after == replays_before)
+    fail($sformatf("host 0: %0d ERROR acks sent, the port counted %0d replays", g_host[0].u_host.naks_sent - naks_sent,
+                   replays_after - replays_before));
+endtask
+
 task automatic run_link_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -565,6 +617,7 @@ task automatic run_link_test(string name, output bit handled);
     "link_marker_data": test_link_marker_data();
     "link_session": test_link_session();
     "link_starve": test_link_starve();
+    "link_nak": test_link_nak();
     default: handled = 0;
   endcase
 endtask

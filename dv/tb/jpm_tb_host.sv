@@ -291,7 +291,7 @@ module jpm_tb_host
     lose_outstanding();
     session = 1'b0;
     fresh_link_state();
-    start_training();
+    train_after_flit();
   endfunction
 
   function automatic void lose_outstanding();
@@ -412,10 +412,16 @@ module jpm_tb_host
 
   // Receive turns to training at once, transmit at the next flit boundary
   function automatic void retrain(input string reason);
-    int mode = tx_mode;
-    int word = tx_word;
     $display("[%0d] host %0d: retrain, %s", cycle, HOST, reason);
     retrains++;
+    train_after_flit();
+  endfunction
+
+  // A training control word on lane 0 in a header position passes CRC1, so
+  // training must never start in the middle of a flit.
+  function automatic void train_after_flit();
+    int mode = tx_mode;
+    int word = tx_word;
     start_training();
     if (mode == MODE_FLITS && word != 0) begin
       tx_mode = MODE_FLITS;

@@ -316,6 +316,9 @@ task automatic link_bad_case(string label, int kind, int reason, ref longint wor
   longint started = cycle;
   longint stop;
   longint offending;
+  bit [31:0] stops_before;
+  bit [31:0] stops_after;
+  apb_read(link_reg(2, LINK_PORT_FAIL_STOPS), stops_before);
   link_reads(2, 16);
   repeat (8) @(posedge clk);
   progress($sformatf("host 2: %s", label));
@@ -347,8 +350,14 @@ task automatic link_bad_case(string label, int kind, int reason, ref longint wor
   end
   repeat (16) @(posedge clk);
   link_expect_failed(2, reason);
+  apb_read(link_reg(2, LINK_PORT_FAIL_STOPS), stops_after);
+  if (stops_after != stops_before + 1)
+    fail($sformatf("host 2: FAIL_STOPS went from %0d to %0d", stops_before, stops_after));
   g_host[2].u_host.flush_requests();
   model.abandon_host(2);
+
+  // Let the agent see the silence before the restart, so the next link up is the fresh one
+  link_wait_down(2, 2000);
   link_restart(2, 100000);
 endtask
 

@@ -29,6 +29,11 @@ module tb_top;
   int                                    hot_pct = 25;
   int                                    issue_gap = 0;
   bit                                    stop_traffic = 0;
+  int                                    traffic_left      [HOSTS];
+  int                                    traffic_sent      [HOSTS];
+  int                                    traffic_read_pct  [HOSTS];
+  int                                    traffic_part_pct  [HOSTS];
+  tb_req_t                               send_q            [HOSTS][$];
 
   // PHY
   logic [HOSTS-1:0][ 8:0][63:0]          rx_data;
@@ -158,8 +163,27 @@ module tb_top;
 
     assign link_up[h] = u_host.link_up;
 
+    // Drop traffic in reset, because the model forgets it there
     always @(posedge clk) begin
+      if (!rst_n) begin
+        send_q[h].delete();
+        u_host.rsp_q.delete();
+      end
+      while (send_q[h].size() != 0) u_host.send(send_q[h].pop_front());
       while (u_host.rsp_q.size() != 0) model.check_response(h, u_host.rsp_q.pop_front(), cycle);
+    end
+
+    // Random traffic of this host, started by run_traffic
+    initial begin
+      forever begin
+        @(posedge clk);
+        if (stop_traffic) traffic_left[h] = 0;
+        if (traffic_left[h] > 0) begin
+          traffic_step(h);
+          traffic_left[h]--;
+          repeat (issue_gap) @(posedge clk);
+        end
+      end
     end
   end
 
@@ -243,26 +267,18 @@ module tb_top;
   endfunction
 
   task automatic reset_dut(int cycles);
-    /* verilator no_inline_task */
     @(posedge clk);
     rst_n <= 0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1;
   endtask
 
-  // Host access
-  task automatic host_send(int host, tb_req_t request);
-    /* verilator no_inline_task */
-    case (host)
-      0: g_host[0].u_host.send(request);
-      1: g_host[1].u_host.send(request);
-      2: g_host[2].u_host.send(request);
-      default: g_host[3].u_host.send(request);
-    endcase
-  endtask
+  // Hand a request to its host at the next clock edge
+  function automatic void host_send(int host, tb_req_t request);
+    send_q[host].push_back(request);
+  endfunction
 
   task automatic host_set_ber(int host, real ber, int max_burst);
-    /* verilator no_inline_task */
     case (host)
       0: g_host[0].u_host.set_ber(ber, max_burst);
       1: g_host[1].u_host.set_ber(ber, max_burst);
@@ -271,9 +287,26 @@ module tb_top;
     endcase
   endtask
 
+  function automatic string link_summary(int host);
+    case (host)
+      0: return $sformatf("CRC1 errors %0d, CRC2 errors %0d, NAKs sent %0d, retrains %0d, flits %0d, replayed %0d",
+                          g_host[0].u_host.crc1_errors, g_host[0].u_host.crc2_errors, g_host[0].u_host.naks_sent,
+                          g_host[0].u_host.retrains, g_host[0].u_host.flits_sent, g_host[0].u_host.flits_replayed);
+      1: return $sformatf("CRC1 errors %0d, CRC2 errors %0d, NAKs sent %0d, retrains %0d, flits %0d, replayed %0d",
+                          g_host[1].u_host.crc1_errors, g_host[1].u_host.crc2_errors, g_host[1].u_host.naks_sent,
+                          g_host[1].u_host.retrains, g_host[1].u_host.flits_sent, g_host[1].u_host.flits_replayed);
+      2: return $sformatf("CRC1 errors %0d, CRC2 errors %0d, NAKs sent %0d, retrains %0d, flits %0d, replayed %0d",
+                          g_host[2].u_host.crc1_errors, g_host[2].u_host.crc2_errors, g_host[2].u_host.naks_sent,
+                          g_host[2].u_host.retrains, g_host[2].u_host.flits_sent, g_host[2].u_host.flits_replayed);
+      default:
+      return $sformatf("CRC1 errors %0d, CRC2 errors %0d, NAKs sent %0d, retrains %0d, flits %0d, replayed %0d",
+                       g_host[3].u_host.crc1_errors, g_host[3].u_host.crc2_errors, g_host[3].u_host.naks_sent,
+                       g_host[3].u_host.retrains, g_host[3].u_host.flits_sent, g_host[3].u_host.flits_replayed);
+    endcase
+  endfunction
+
   // Memory settings and counters
   task automatic set_memory(int ready_pct, int gap_pct);
-    /* verilator no_inline_task */
     g_mem[0].u_mem.ready_pct = ready_pct;
     g_mem[1].u_mem.ready_pct = ready_pct;
     g_mem[2].u_mem.ready_pct = ready_pct;
@@ -285,7 +318,6 @@ module tb_top;
   endtask
 
   task automatic set_device_fault(int pct, int device, fault_kind_e kind, int second_device);
-    /* verilator no_inline_task */
     g_mem[0].u_mem.device_fault_pct = pct;
     g_mem[1].u_mem.device_fault_pct = pct;
     g_mem[2].u_mem.device_fault_pct = pct;
@@ -368,21 +400,18 @@ module tb_top;
 
   // Registers
   task automatic apb_write(bit [11:0] addr, bit [31:0] data);
-    /* verilator no_inline_task */
     bit slverr;
     u_apb.write(addr, data, slverr);
     if (slverr) fail($sformatf("PSLVERR on write of %h", addr));
   endtask
 
   task automatic apb_read(bit [11:0] addr, output bit [31:0] data);
-    /* verilator no_inline_task */
     bit slverr;
     u_apb.read(addr, data, slverr);
     if (slverr) fail($sformatf("PSLVERR on read of %h", addr));
   endtask
 
   task automatic wait_init(int max_cycles);
-    /* verilator no_inline_task */
     bit [31:0] status;
     longint start = cycle;
     do begin
@@ -396,7 +425,6 @@ module tb_top;
 
   task automatic extent_state(int device_extent, output extent_state_e state, output int host,
                               output int index);
-    /* verilator no_inline_task */
     bit [31:0] value;
     apb_write(REG_EXT_QUERY, 32'(device_extent));
     apb_read(REG_EXT_STATE, value);
@@ -406,7 +434,6 @@ module tb_top;
   endtask
 
   task automatic wait_extent_state(int device_extent, extent_state_e wanted, int max_cycles);
-    /* verilator no_inline_task */
     extent_state_e state;
     int host;
     int index;
@@ -425,7 +452,6 @@ module tb_top;
   // Run one extent command and compare its result with the model
   task automatic ext_command(extent_command_e op, int host, int index, int device_extent, bit rw,
                              output bit accepted);
-    /* verilator no_inline_task */
     bit [31:0] status;
     bit expected = model.command_accepted(op, host, index, device_extent);
     longint start = cycle;
@@ -451,7 +477,6 @@ module tb_top;
 
   // ZERO if needed, wait CLEAN, then MAP
   task automatic map_extent(int host, int index, int device_extent, bit rw);
-    /* verilator no_inline_task */
     bit accepted;
     extent_state_e state;
     int owner_host;
@@ -473,7 +498,6 @@ module tb_top;
   endtask
 
   task automatic unmap_extent(int host, int index);
-    /* verilator no_inline_task */
     bit accepted;
     int device_extent = model.table_entry[host][index].device_extent;
     model.begin_unmap(host, index);
@@ -482,7 +506,6 @@ module tb_top;
   endtask
 
   task automatic wait_links_up(bit [HOSTS-1:0] mask, longint max_cycles);
-    /* verilator no_inline_task */
     longint start = cycle;
     while ((link_up & mask) != mask) begin
       if (cycle - start > max_cycles) begin
@@ -523,7 +546,6 @@ module tb_top;
 
   // Predict and send one request, waiting for a free tag
   task automatic issue(int host, tb_req_op_e op, bit [39:0] line, tb_req_t custom, bit use_custom);
-    /* verilator no_inline_task */
     int tag;
     tb_req_t request;
     while (model.tags_free(host) == 0 || model.outstanding[host] >= max_outstanding) begin
@@ -539,51 +561,50 @@ module tb_top;
   endtask
 
   task automatic send_one(int host, tb_req_op_e op, bit [39:0] line);
-    /* verilator no_inline_task */
     tb_req_t unused;
     issue(host, op, line, unused, 0);
   endtask
 
-  task automatic traffic_host(int host, int count, int read_pct, int part_pct);
-    /* verilator no_inline_task */
-    for (int n = 0; n < count && !stop_traffic; n++) begin
-      tb_req_op_e op;
-      bit found;
-      bit [39:0] line;
-      if (targets[host].size() == 0) begin
-        fail($sformatf("host %0d has no target extents", host));
-        return;
-      end
-      line = pick_line(host, found);
-      if (!found) begin
-        @(posedge clk);
-        continue;
-      end
-      if ($urandom_range(99) < read_pct) op = TB_RD;
-      else if ($urandom_range(99) < part_pct) op = TB_WR_PART;
-      else op = TB_WR_FULL;
-      send_one(host, op, line);
-      if ((n + 1) % 1000 == 0) progress($sformatf("host %0d sent %0d requests", host, n + 1));
-      repeat (issue_gap + 1) @(posedge clk);
+  // Send one random request on the host's target extents
+  task automatic traffic_step(int host);
+    tb_req_op_e op;
+    bit found;
+    bit [39:0] line;
+    if (targets[host].size() == 0) begin
+      fail($sformatf("host %0d has no target extents", host));
+      traffic_left[host] = 1;
+      return;
     end
+    line = pick_line(host, found);
+    if (!found) begin
+      traffic_left[host]++;
+      return;
+    end
+    if ($urandom_range(99) < traffic_read_pct[host]) op = TB_RD;
+    else if ($urandom_range(99) < traffic_part_pct[host]) op = TB_WR_PART;
+    else op = TB_WR_FULL;
+    send_one(host, op, line);
+    traffic_sent[host]++;
+    if (traffic_sent[host] % 1000 == 0) progress($sformatf("host %0d sent %0d requests", host, traffic_sent[host]));
   endtask
 
   // Random reads, full writes and masked writes on the target extents
   task automatic run_traffic(bit [HOSTS-1:0] host_mask, int count, int read_pct, int part_pct);
-    /* verilator no_inline_task */
     progress($sformatf("traffic on hosts %b: %0d requests each, %0d%% reads, %0d%% of writes masked", host_mask,
                        count, read_pct, part_pct));
-    fork
-      if (host_mask[0]) traffic_host(0, count, read_pct, part_pct);
-      if (host_mask[1]) traffic_host(1, count, read_pct, part_pct);
-      if (host_mask[2]) traffic_host(2, count, read_pct, part_pct);
-      if (host_mask[3]) traffic_host(3, count, read_pct, part_pct);
-    join
+    for (int h = 0; h < HOSTS; h++) begin
+      if (!host_mask[h]) continue;
+      traffic_read_pct[h] = read_pct;
+      traffic_part_pct[h] = part_pct;
+      traffic_left[h] = count;
+    end
+    for (int h = 0; h < HOSTS; h++) begin
+      while (host_mask[h] && traffic_left[h] > 0) @(posedge clk);
+    end
   endtask
 
   // Wait for every response, then look for late duplicates
   task automatic drain_and_check(longint max_cycles = 100000);
-    /* verilator no_inline_task */
     longint start = cycle;
     while (model.total_outstanding() != 0) begin
       if (cycle - start > max_cycles) begin
@@ -600,13 +621,12 @@ module tb_top;
   endtask
 
   task automatic finish_test();
-    /* verilator no_inline_task */
     int total;
     finishing = 1;
     total = errors + model.errors;
     for (int h = 0; h < HOSTS; h++) begin
-      $display("host %0d: %0d sent, %0d answered, %0d read lines", h, model.sent[h], model.received[h],
-               model.read_lines[h]);
+      $display("host %0d: %0d sent, %0d answered, %0d read lines; link: %s", h, model.sent[h], model.received[h],
+               model.read_lines[h], link_summary(h));
     end
     $display("memory: %0d reads, %0d writes, %0d corrected, %0d poison writes", memory_reads(),
              memory_lines() - memory_reads(), memory_corrected(), memory_poison_writes());

@@ -2,7 +2,6 @@
 
 // Wait for the extent tables and the links
 task automatic bring_up(bit [HOSTS-1:0] mask);
-  /* verilator no_inline_task */
   bit [31:0] id;
   apb_read(REG_ID, id);
   if (id != ID_VALUE) fail($sformatf("ID reads %h", id));
@@ -13,7 +12,6 @@ endtask
 
 // Give each host in the mask its own extents at indices 0 and up
 task automatic map_host_extents(bit [HOSTS-1:0] mask, int count);
-  /* verilator no_inline_task */
   for (int h = 0; h < HOSTS; h++) begin
     if (!mask[h]) continue;
     for (int k = 0; k < count; k++) map_extent(h, k, 64 * h + 8 + k, 1);
@@ -22,7 +20,6 @@ task automatic map_host_extents(bit [HOSTS-1:0] mask, int count);
 endtask
 
 task automatic wait_host_idle(int host, longint max_cycles);
-  /* verilator no_inline_task */
   longint start = cycle;
   while (model.outstanding[host] != 0) begin
     if (cycle - start > max_cycles) begin
@@ -39,58 +36,54 @@ function automatic longint device_line_of(int host, int index, int offset);
 endfunction
 
 // Pop one record and compare it
-task automatic expect_record(int queue, int code, int tag, bit [39:0] addr, bit check_addr);
-  /* verilator no_inline_task */
+task automatic expect_record(int which, int code, int tag, bit [39:0] addr, bit check_addr);
   bit [31:0] status;
   bit [31:0] rec0;
   bit [31:0] rec1;
   longint start = cycle;
   do begin
-    apb_read(reg_errq_status(queue), status);
+    apb_read(reg_errq_status(which), status);
     if (cycle - start > 500) begin
-      fail($sformatf("queue %0d: no record with code %0d", queue, code));
+      fail($sformatf("queue %0d: no record with code %0d", which, code));
       return;
     end
   end while (status[4:0] == 0);
-  apb_read(reg_errq_rec0(queue), rec0);
-  apb_read(reg_errq_rec1(queue), rec1);
+  apb_read(reg_errq_rec0(which), rec0);
+  apb_read(reg_errq_rec1(which), rec1);
   if (!rec1[REC1_VALID_BIT] || int'(rec1[20:16]) != code || (tag >= 0 && int'(rec1[15:8]) != tag) ||
       (check_addr && {rec1[7:0], rec0} != addr)) begin
-    fail($sformatf("queue %0d: record code %0d tag %0d address %h, expected code %0d tag %0d address %h", queue,
+    fail($sformatf("queue %0d: record code %0d tag %0d address %h, expected code %0d tag %0d address %h", which,
                    rec1[20:16], rec1[15:8], {rec1[7:0], rec0}, code, tag, addr));
   end
 endtask
 
-task automatic clear_records(int queue);
-  /* verilator no_inline_task */
+task automatic clear_records(int which);
   bit [31:0] status;
   bit [31:0] word;
-  apb_read(reg_errq_status(queue), status);
+  apb_read(reg_errq_status(which), status);
   for (int n = 0; n < int'(status[4:0]); n++) begin
-    apb_read(reg_errq_rec0(queue), word);
-    apb_read(reg_errq_rec1(queue), word);
+    apb_read(reg_errq_rec0(which), word);
+    apb_read(reg_errq_rec1(which), word);
   end
-  apb_write(reg_errq_status(queue), 32'h1 << ERRQ_OVERFLOW_BIT);
+  apb_write(reg_errq_status(which), 32'h1 << ERRQ_OVERFLOW_BIT);
 endtask
 
 // Pop every record of a queue and count one code
-task automatic count_records(int queue, int code, output int matched, output int total);
-  /* verilator no_inline_task */
+task automatic count_records(int which, int code, output int matched, output int total);
   bit [31:0] status;
   bit [31:0] word;
   matched = 0;
   total = 0;
-  apb_read(reg_errq_status(queue), status);
+  apb_read(reg_errq_status(which), status);
   for (int n = 0; n < int'(status[4:0]); n++) begin
-    apb_read(reg_errq_rec0(queue), word);
-    apb_read(reg_errq_rec1(queue), word);
+    apb_read(reg_errq_rec0(which), word);
+    apb_read(reg_errq_rec1(which), word);
     total++;
     if (int'(word[20:16]) == code) matched++;
   end
 endtask
 
 task automatic check_port_active(int host);
-  /* verilator no_inline_task */
   bit [31:0] status;
   apb_read(reg_port_status(host), status);
   if (int'(status[3:0]) != PORT_STATE_ACTIVE) begin
@@ -99,7 +92,6 @@ task automatic check_port_active(int host);
 endtask
 
 task automatic test_smoke();
-  /* verilator no_inline_task */
   bring_up(4'b0001);
   map_extent(0, 0, 5, 1);
   progress("directed reads and writes");
@@ -116,7 +108,6 @@ task automatic test_smoke();
 endtask
 
 task automatic test_one_host();
-  /* verilator no_inline_task */
   set_memory(70, 20);
   bring_up(4'b0001);
   map_host_extents(4'b0001, 4);
@@ -125,7 +116,6 @@ task automatic test_one_host();
 endtask
 
 task automatic test_four_hosts();
-  /* verilator no_inline_task */
   set_memory(70, 20);
   bring_up(4'b1111);
   map_host_extents(4'b1111, 3);
@@ -135,7 +125,6 @@ endtask
 
 // Goodput at a per-lane BER of 1e-6 against the same run without errors
 task automatic test_noisy();
-  /* verilator no_inline_task */
   longint start;
   longint clean_cycles;
   longint noisy_cycles;
@@ -164,7 +153,6 @@ task automatic test_noisy();
 endtask
 
 task automatic test_measure();
-  /* verilator no_inline_task */
   longint reads_before[PORTS];
   longint worst = 0;
   longint start_cycle;
@@ -195,10 +183,11 @@ task automatic test_measure();
   fork
     run_traffic(4'b0001, count, 100, 0);
     begin
-      while (model.read_lines[0] < 400) @(posedge clk);
+      longint limit = cycle + 20 * count;
+      while (model.read_lines[0] < 400 && cycle < limit) @(posedge clk);
       start_cycle = cycle;
       start_lines = model.read_lines[0];
-      while (model.read_lines[0] < count - 200) @(posedge clk);
+      while (model.read_lines[0] < count - 200 && cycle < limit) @(posedge clk);
       measure("read_link_share",
               100.0 * real'(model.read_lines[0] - start_lines) / real'(cycle - start_cycle), "%", ">= 70");
     end
@@ -223,7 +212,6 @@ task automatic test_measure();
 endtask
 
 task automatic test_errors();
-  /* verilator no_inline_task */
   bit accepted;
   bit [31:0] status;
   int matched;
@@ -280,7 +268,6 @@ endtask
 
 // Move extents from host 0 to host 1 while host 0 hammers them
 task automatic test_reassign();
-  /* verilator no_inline_task */
   int rounds = 20;
   void'($value$plusargs("rounds=%d", rounds));
   set_memory(80, 10);
@@ -289,7 +276,7 @@ task automatic test_reassign();
   max_outstanding = 64;
   stop_traffic = 0;
   fork
-    traffic_host(0, 1000000, 50, 40);
+    run_traffic(4'b0001, 1000000, 50, 40);
     begin
       for (int round = 0; round < rounds; round++) begin
         int index = round % 4;
@@ -319,7 +306,6 @@ endtask
 
 // Device faults, correction, poison and write-back
 task automatic test_device();
-  /* verilator no_inline_task */
   fault_kind_e kinds[3] = '{FAULT_RANDOM, FAULT_ZEROS, FAULT_ONES};
   int devices[4] = '{3, 8, 9, 0};
   longint corrected_before;
@@ -419,7 +405,6 @@ endtask
 
 // Global reset in mid-traffic, then an access in the first cycle after it
 task automatic test_reset();
-  /* verilator no_inline_task */
   bit [31:0] id;
   bit slverr;
   bring_up(4'b1111);
@@ -434,9 +419,10 @@ task automatic test_reset();
       stop_traffic = 1;
       @(posedge clk);
       rst_n <= 0;
+      repeat (2) @(posedge clk);
       model.reset();
       for (int h = 0; h < HOSTS; h++) targets[h].delete();
-      repeat (20) @(posedge clk);
+      repeat (18) @(posedge clk);
       rst_n <= 1;
     end
   join
@@ -453,7 +439,6 @@ task automatic test_reset();
 endtask
 
 task automatic run_mem_test(string name, output bit handled);
-  /* verilator no_inline_task */
   handled = 1;
   case (name)
     "mem_smoke": test_smoke();
@@ -461,10 +446,10 @@ task automatic run_mem_test(string name, output bit handled);
     "mem_four_hosts": test_four_hosts();
     "mem_noisy": test_noisy();
     "mem_measure": test_measure();
-    "mem_errors": test_errors();
+    "mem_access_errors": test_errors();
     "mem_reassign": test_reassign();
     "mem_device": test_device();
-    "mem_reset": test_reset();
+    "mem_global_reset": test_reset();
     default: handled = 0;
   endcase
 endtask

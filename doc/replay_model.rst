@@ -9,7 +9,7 @@ acks, and it follows the rules of the interface specification, section
 expect stops the run with an error.
 
 You run it with ``make model``, which checks every model in ``model/`` with a
-five-minute limit. The replay model takes under a minute.
+five-minute limit. The replay model takes about a minute.
 
 How the model works
 -------------------
@@ -18,9 +18,10 @@ The transmitter keeps its ack pointer ``A``, transmit pointer ``T`` and tail
 as absolute counts, and puts only their sequence numbers (modulo 8) into
 messages, so every window and wrap comparison is made on sequence numbers as
 in the RTL. Each DATA flit also carries its absolute index, which only the
-checks read. The receiver keeps ``E``, its discard mode and a pending ERROR.
-It sends an ack of ``E - 1`` with status ERROR, IGNORED or GOOD at any time,
-and a pending ERROR is cleared when a header carries it.
+checks read. The transmitter also records whether an IGNORED has rewound it
+since ``A`` last moved. The receiver keeps ``E``, its discard mode and a
+pending ERROR. It sends an ack of ``E - 1`` with status ERROR, IGNORED or
+GOOD at any time, and a pending ERROR is cleared when a header carries it.
 
 Both channels are FIFOs, so they delay but never reorder. A fault is chosen
 when a message is sent:
@@ -39,13 +40,28 @@ when a message is sent:
    * - Lost reverse header
      - The ack and its status never arrive
 
-The replay timeout is a rule that can fire at any time while flits are
-unacknowledged, which covers every setting of the timer.
+The replay timeout is a rule of its own that can fire at any time while flits
+are unacknowledged, which covers every setting of the timer. The constant
+``TIMEOUT`` removes it.
 
-The model starts in one of two modes. In the full mode up to two faults of any
-kind occur and the timeout is on. In the single mode one fault on the flit
-channel occurs and the timeout is off, which checks that one lost or damaged
-flit is recovered through ERROR alone.
+The model starts in one of two modes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Faults
+     - Replay timeout
+   * - Full
+     - Up to two of any kind
+     - On
+   * - Single
+     - One on the flit channel and one lost reverse header
+     - Off
+
+The single mode checks that recovery needs no timeout when one flit is lost
+or damaged, when one ack header is lost, or when both happen and the lost
+header is the one that carries the ERROR.
 
 .. list-table:: Sizes
    :header-rows: 1
@@ -97,9 +113,12 @@ Properties
 
 The liveness property is checked from every reachable state, so it rules out
 deadlock and any state in which recovery needs a rule that is switched off.
+In the single mode that rule is the replay timeout.
 
 Results
 -------
+
+Each run changes one constant of ``replay.m`` from its shipped value.
 
 .. list-table::
    :header-rows: 1
@@ -108,30 +127,42 @@ Results
      - States
      - Result
    * - ``replay.m`` as shipped
-     - 2,414,043
-     - No error, in under a minute
-   * - ``NARROW_ACCEPT`` set, acks accepted from ``A`` only
-     - 2,408,109
+     - 2,957,669
+     - No error, in about a minute
+   * - ``IGNORED_REWIND`` off
+     - 2,443,237
+     - Liveness fails in the single mode when the lost header is the ERROR
+   * - ``TIMEOUT`` off
+     - 577,649
+     - Liveness fails in the full mode when a flit and its replay are lost
+   * - ``NARROW_ACCEPT`` on, acks accepted from ``A`` only
+     - 2,472,462
      - Liveness fails in the single mode
-   * - Single mode with one lost reverse header added
-     - 2,578,470
-     - Liveness fails when the lost header is the ERROR
+   * - ``ERROR_SPENDS_IGNORED`` on
+     - 2,906,274
+     - No error
 
-The second run is the narrow ack window. The transmitter has flits 7 and 8
-on the way, the receiver has delivered flit 6, and its GOOD(6) moves ``A``
-to 7. Flit 7 then fails CRC2 and the receiver sends ERROR(6), which names
-``A - 1``. Under the narrow rule it is ignored, the transmitter fills its
-window with new flits that the receiver discards, and without the timeout
-nothing moves again. With the window from ``A - 1`` the ERROR rewinds ``T``
-to 7 and the run completes. The same trace with a CRC1 failure of flit 7
-fails in the same way.
+The second run is the lost ERROR. A DATA flit fails CRC2, the receiver sends
+ERROR once and the header that carries it is lost. From then on the receiver
+sends IGNORED until the expected flit arrives, and without the rewind on
+IGNORED only the timeout would bring ``T`` back to ``A``. This was the one
+single fault that needed the timeout, and the rewind on the first IGNORED at
+each position of ``A`` removes it. The rewind is limited to one for each
+position of ``A`` because the receiver repeats IGNORED on every header while
+it discards. Rewinding on each of them would resend the flit at ``A`` on
+every header for a whole round trip.
 
-The third run shows that a lost ERROR cannot be recovered without the
-timeout. The receiver sends ERROR once and then IGNORED until the expected
-flit arrives, and IGNORED never rewinds the transmitter, so only the timeout
-brings ``T`` back to ``A``. This takes two faults, a damaged flit and then the
-loss of the one header that carries ERROR. Every single fault recovers
-without the timeout.
+The third run shows that the timeout is still needed in service. A DATA flit
+is lost and the receiver's ERROR rewinds ``T``, but the replayed flit is lost
+too. The receiver is already discarding, so it sends no second ERROR, and the
+IGNORED rewind of this position of ``A`` has been used up.
+
+The fourth run is the narrow ack window. The receiver has delivered flit 1,
+and its GOOD(1) moves ``A`` to 2. Flit 2 then fails CRC2 and the receiver
+sends ERROR(1), which names ``A - 1``. Under the narrow rule it is ignored, as
+are the IGNORED(1) headers after it, and without the timeout nothing moves
+again. With the window from ``A - 1`` the ERROR rewinds ``T`` to 2 and the run
+completes.
 
 Decisions
 ---------
@@ -142,14 +173,25 @@ implements:
 * An ack is accepted from ``A - 1`` to ``tail - 1``. When it names a flit at
   or beyond ``T``, ``T`` moves up to the new ``A``, because flits the receiver
   already has need not be sent again.
+* An accepted ERROR always sets ``T = A``. An accepted IGNORED sets ``T = A``
+  only if no IGNORED has done so since ``A`` last moved. An IGNORED that moves
+  ``A`` counts as the first at the new position and rewinds.
 * ERROR stays requested until a header carries it. A second error event while
   one is pending merges with it. An event in the cycle that the pending ERROR
   is sent requests one more ERROR, which costs at most one extra replay.
 * A duplicate whose CRC2 fails is an error outside discard mode, as the table
   of the specification reads. It costs a replay and never loses a flit.
-* The replay timeout must stay enabled in service. A ``replay_timeout`` of
-  zero turns it off, which the tests use to prove that a single fault
-  recovers through ERROR alone.
+* The replay timeout must stay enabled in service, because two faults in a
+  row still need it. A ``replay_timeout`` of zero turns it off, which the
+  tests use to prove that single faults recover without it.
+
+Note that an ERROR is normally followed one header later by the first
+IGNORED at the same ``A``, which rewinds again. Each error therefore starts
+two replays about one flit apart, resends the flit at ``A`` once more and
+counts twice in ``REPLAYS``. The ``ERROR_SPENDS_IGNORED`` run shows that an
+ERROR may also use up the IGNORED rewind of its position without losing
+liveness. That change would save the extra flit but is not what the
+specification states, so it is left off.
 
 Tests from the counterexamples
 ------------------------------
@@ -167,12 +209,17 @@ Tests from the counterexamples
      - ``link_finding7``
      - The same, and the ERROR named ``A - 1`` when it arrived
    * - Lost ERROR
+     - ``link_lost_error``
+     - Timeout off, no ERROR reaches the transmitter, recovery within the
+       same limit
+   * - Lost ERROR
      - ``link_model_lost_error``
-     - Recovery only after the replay timeout, and soon after it
+     - The same with the timeout at 300 cycles, which must not fire
 
-A copy of the transmitter whose ack window starts at ``A`` fails the first two
-tests on the watchdog and still passes ``link_noisy_s1``, where the timeout
-recovers it.
+A transmitter without the rewind on IGNORED fails ``link_lost_error`` on the
+watchdog and ``link_model_lost_error`` on its timeout. A copy whose ack window
+starts at ``A`` fails ``link_model_lost_flit`` and ``link_finding7`` on the
+watchdog and still passes ``link_noisy_s1``, where the timeout recovers it.
 
 What the model leaves out
 -------------------------

@@ -9,6 +9,12 @@ const
   ERRORS_FULL: 2;
   -- Accept acks from A only, which misses an ERROR naming A - 1
   NARROW_ACCEPT: false;
+  -- Rewind on the first IGNORED at each position of A, which recovers a lost ERROR
+  IGNORED_REWIND: true;
+  -- Let an accepted ERROR also use up that rewind, which saves one flit per error
+  ERROR_SPENDS_IGNORED: false;
+  -- Replay timeout in the full mode, which two faults in a row need
+  TIMEOUT: true;
 
 type
   seq_t: 0..SEQ_N-1;
@@ -36,6 +42,7 @@ var
   ack_ptr: count_t;
   tx_ptr: count_t;
   tail: count_t;
+  ignored_used: boolean;
 
   -- Receiver
   delivered: count_t;
@@ -50,6 +57,7 @@ var
 
   mode: mode_t;
   budget: budget_t;
+  header_loss: boolean;  -- the single mode may still lose one ack header
 
 function seq_of(n: count_t): seq_t;
 begin
@@ -105,6 +113,7 @@ ruleset m: mode_t do
     ack_ptr := 0;
     tx_ptr := 0;
     tail := 0;
+    ignored_used := false;
     delivered := 0;
     discard := false;
     err_pending := false;
@@ -115,8 +124,10 @@ ruleset m: mode_t do
     mode := m;
     if m = M_FULL then
       budget := ERRORS_FULL;
+      header_loss := false;
     else
       budget := 1;
+      header_loss := true;
     end;
   end;
 end;
@@ -200,7 +211,8 @@ end;
 -- Send the current ack, or lose the header that carries it
 ruleset lost: boolean do
   rule "send ack"
-    rev_n < REV_CAP & (!lost | (mode = M_FULL & budget > 0))
+    rev_n < REV_CAP
+    & (!lost | (mode = M_FULL & budget > 0) | (mode = M_ONE & header_loss))
   ==>
   var k: ack_t;
   begin
@@ -213,8 +225,10 @@ ruleset lost: boolean do
       k.status := ACK_GOOD;
     end;
     err_pending := false;
-    if lost then
+    if lost & mode = M_FULL then
       budget := budget - 1;
+    elsif lost then
+      header_loss := false;
     else
       rev_push(k);
     end;
@@ -241,17 +255,27 @@ begin
 
   if accept then
     ack_ptr := ack_ptr + offset;
+    if offset != 0 then
+      ignored_used := false;
+    end;
     if tx_ptr < ack_ptr | k.status = ACK_ERROR then
       tx_ptr := ack_ptr;
+    end;
+    if ERROR_SPENDS_IGNORED & k.status = ACK_ERROR then
+      ignored_used := true;
+    end;
+    if IGNORED_REWIND & k.status = ACK_IGNORED & !ignored_used then
+      tx_ptr := ack_ptr;
+      ignored_used := true;
     end;
   else
     assert NARROW_ACCEPT "ack outside A - 1 to tail - 1";
   end;
 end;
 
--- Replay timeout, left out of the single-error mode
+-- Replay timeout, left out of the single-fault mode
 rule "replay timeout"
-  mode = M_FULL & ack_ptr < tail
+  TIMEOUT & mode = M_FULL & ack_ptr < tail
 ==>
 begin
   tx_ptr := ack_ptr;

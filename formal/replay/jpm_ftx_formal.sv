@@ -3,23 +3,23 @@
 module jpm_ftx_formal
   import jpm_pkg::*;
 (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input cfg_t       i_cfg,
-    input logic       i_link_active,
-    input logic       i_link_fresh,
-    input logic       i_resume_valid,
-    input seq_t       i_resume_seq,
-    input logic       i_flit_valid,
-    input flit_body_t i_flit,
-    input cred_t      i_credit_a,
-    input cred_t      i_credit_b,
-    input logic       i_ack_valid,
-    input seq_t       i_ack_seq,
-    input logic [1:0] i_ack_status,
-    input seq_t       i_ack_send_seq,
-    input logic [1:0] i_ack_send_status,
-    input logic       i_tx_beat_ready
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input cfg_t             i_cfg,
+    input logic             i_link_active,
+    input logic             i_link_fresh,
+    input logic             i_resume_valid,
+    input seq_t             i_resume_seq,
+    input logic             i_flit_valid,
+    input flit_body_t       i_flit,
+    input cred_t            i_credit_a,
+    input cred_t            i_credit_b,
+    input logic             i_ack_valid,
+    input seq_t             i_ack_seq,
+    input logic       [1:0] i_ack_status,
+    input seq_t             i_ack_send_seq,
+    input logic       [1:0] i_ack_send_status,
+    input logic             i_tx_beat_ready
 );
 
   logic flit_ready;
@@ -28,6 +28,7 @@ module jpm_ftx_formal
   logic tx_beat_valid;
   logic tx_beat_sof;
   logic fail;
+  logic [3:0] fail_reason;
   port_events_t events;
 
   jpm_ftx #(
@@ -57,6 +58,7 @@ module jpm_ftx_formal
       .o_tx_beat_sof    (tx_beat_sof),
       .i_tx_beat_ready  (i_tx_beat_ready),
       .o_fail           (fail),
+      .o_fail_reason    (fail_reason),
       .o_events         (events)
   );
 
@@ -71,12 +73,18 @@ module jpm_ftx_formal
     else if (flit_ready && i_flit_valid && accepted_r != 4'd15) accepted_r <= accepted_r + 1'b1;
   end
 
-  // Reach a full window, a replay and a sent ERROR
+  // Reach a full window, replays, a sent ERROR and both fail reasons
   c_window_full :
   cover property (@(posedge i_clk) i_rst_n && accepted_r == 4'd8);
   c_replay :
   cover property (@(posedge i_clk) i_rst_n && events.replay);
   c_error_sent :
   cover property (@(posedge i_clk) i_rst_n && ack_sent);
+  c_ignored_rewind :
+  cover property (@(posedge i_clk) i_rst_n && u_ftx.ignored_rewind);
+  c_fail_replay_ecc :
+  cover property (@(posedge i_clk) i_rst_n && fail_reason == FS_REPLAY_ECC);
+  c_fail_sequence :
+  cover property (@(posedge i_clk) i_rst_n && fail_reason == FS_SEQUENCE);
 
 endmodule

@@ -43,8 +43,9 @@ module jpm_ftx
     output logic              o_tx_beat_sof,
     input  logic              i_tx_beat_ready,
 
-    output logic         o_fail,
-    output port_events_t o_events
+    output logic               o_fail,
+    output logic         [3:0] o_fail_reason,
+    output port_events_t       o_events
 );
 
   localparam int SLOT_W = $clog2(REPLAY_FLITS);
@@ -77,10 +78,13 @@ module jpm_ftx
   ptr_t tail_nxt;
   logic [15:0] timer_r;
   logic [15:0] timer_nxt;
+  logic ignored_used_r;
+  logic ignored_used_nxt;
   logic link_active_r;
   logic alive_r;
   logic active;
   logic fail_r;
+  fail_reason_e reason_r;
   port_events_t events_r;
 
   // Build stage
@@ -147,8 +151,10 @@ module jpm_ftx
   logic [HEADER_W-1:0] out_header;
 
   logic ack_accept;
+  logic ack_moves;
   ptr_t ack_offset;
   ptr_t ack_next;
+  logic ignored_rewind;
   logic rewind;
   logic timeout;
   logic resume_bad;
@@ -403,10 +409,17 @@ module jpm_ftx
   // Ack window runs from A - 1 to tail - 1
   assign ack_offset = ptr_t'(i_ack_seq) - ptr_t'(ack_r - 1'b1);
   assign ack_accept = i_ack_valid && ack_offset <= ptr_t'(tail_r - ack_r);
+  assign ack_moves = ack_accept && ack_offset != '0;
   assign ack_next = ptr_t'(i_ack_seq) + 1'b1;
   assign timeout = i_cfg.replay_timeout != '0 && timer_r >= i_cfg.replay_timeout
       && tail_r != ack_r && active;
-  assign rewind = (ack_accept && i_ack_status == ACK_ERROR) || timeout;
+
+  // Rewind on the first IGNORED at each position of A. The partner sends IGNORED on every
+  // header while it discards, so this recovers a lost ERROR within a round trip.
+  assign ignored_rewind = ack_accept && i_ack_status == ACK_IGNORED
+      && (ack_moves || !ignored_used_r);
+  assign ignored_used_nxt = ignored_rewind || (ignored_used_r && !ack_moves);
+  assign rewind = (ack_accept && i_ack_status == ACK_ERROR) || ignored_rewind || timeout;
   assign resume_bad = ptr_t'(ptr_t'(i_resume_seq) - ack_r) > ptr_t'(tail_r - ack_r);
 
   always_comb begin
@@ -427,7 +440,7 @@ module jpm_ftx
 
   // Count cycles that A stands still with flits outstanding
   always_comb begin
-    if (rewind || tail_r == ack_r || (ack_accept && ack_offset != '0)) begin
+    if (rewind || tail_r == ack_r || ack_moves) begin
       timer_nxt = '0;
     end else if (active && timer_r != '1) begin
       timer_nxt = timer_r + 1'b1;
@@ -438,19 +451,22 @@ module jpm_ftx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_fresh) begin
-      ack_r   <= '0;
-      tx_r    <= '0;
-      tail_r  <= '0;
-      timer_r <= '0;
+      ack_r          <= '0;
+      tx_r           <= '0;
+      tail_r         <= '0;
+      timer_r        <= '0;
+      ignored_used_r <= 1'b0;
     end else if (i_resume_valid && !resume_bad) begin
-      ack_r   <= ptr_t'(i_resume_seq);
-      tx_r    <= ptr_t'(i_resume_seq);
-      timer_r <= '0;
+      ack_r          <= ptr_t'(i_resume_seq);
+      tx_r           <= ptr_t'(i_resume_seq);
+      timer_r        <= '0;
+      ignored_used_r <= 1'b0;
     end else begin
-      ack_r   <= ack_nxt;
-      tx_r    <= tx_nxt;
-      tail_r  <= tail_nxt;
-      timer_r <= timer_nxt;
+      ack_r          <= ack_nxt;
+      tx_r           <= tx_nxt;
+      tail_r         <= tail_nxt;
+      timer_r        <= timer_nxt;
+      ignored_used_r <= ignored_used_nxt;
     end
   end
 
@@ -460,20 +476,27 @@ module jpm_ftx
       link_active_r <= 1'b0;
       alive_r       <= 1'b0;
       fail_r        <= 1'b0;
+      reason_r      <= FS_NONE;
       events_r      <= '0;
     end else begin
       link_active_r <= active;
       alive_r       <= 1'b1;
-      if (advance && b_valid_r && b_kind_r == BK_REPLAY && replay_ded) fail_r <= 1'b1;
-      if (i_resume_valid && resume_bad) fail_r <= 1'b1;
+      if (!fail_r && advance && b_valid_r && b_kind_r == BK_REPLAY && replay_ded) begin
+        fail_r   <= 1'b1;
+        reason_r <= FS_REPLAY_ECC;
+      end else if (!fail_r && i_resume_valid && resume_bad) begin
+        fail_r   <= 1'b1;
+        reason_r <= FS_SEQUENCE;
+      end
       events_r          <= '0;
       events_r.replay   <= rewind;
       events_r.sram_sec <= advance && b_valid_r && b_kind_r == BK_REPLAY && replay_sec;
     end
   end
 
-  assign o_fail   = fail_r;
-  assign o_events = events_r;
+  assign o_fail        = fail_r;
+  assign o_fail_reason = reason_r;
+  assign o_events      = events_r;
 
   // Assertions
   a_pointer_order :
@@ -501,11 +524,17 @@ module jpm_ftx
   a_crc_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(advance && d_valid_r && d_index_r == 2'(LAST_BEAT)) || crc_last);
+  a_fail_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_r == (reason_r != FS_NONE));
 
 `ifndef SYNTHESIS
   a_stream_unbroken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active && out_valid_r |=> out_valid_r || !active);
+  a_fail_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fail |=> o_fail && $stable(
+      o_fail_reason
+  ));
   a_beats_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> !take || out_index_r == $past(
       out_index_r

@@ -64,6 +64,7 @@ module tb_link;
   logic [3:0] frx_reason;
   port_events_t frx_events;
   logic ftx_fail;
+  logic [3:0] ftx_reason;
   port_events_t ftx_events;
 
   jpm_frx u_frx (
@@ -117,6 +118,7 @@ module tb_link;
       .o_tx_beat_sof    (tx_sof),
       .i_tx_beat_ready  (tx_ready),
       .o_fail           (ftx_fail),
+      .o_fail_reason    (ftx_reason),
       .o_events         (ftx_events)
   );
 
@@ -165,6 +167,7 @@ module tb_link;
   seq_t p_ack;
   seq_t p_tx;
   seq_t p_tail;
+  logic p_ignored_used;
   flit_body_t p_buffer[256];
   int p_timer;
   int p_beat;
@@ -211,6 +214,8 @@ module tb_link;
   int kill_abs;
   logic finding7_seen;
   int ftx_replays;
+  int ftx_timeouts;
+  int errors_to_chip;
   int sram_sec_seen;
   int idle_errors_seen;
   int chip_error_acks;
@@ -298,9 +303,16 @@ module tb_link;
     seq_t offset;
     offset = ack - seq_t'(p_ack - 8'd1);
     if (offset <= seq_t'(p_tail - p_ack)) begin
-      if (offset != 0) p_timer = 0;
+      if (offset != 0) begin
+        p_timer = 0;
+        p_ignored_used = 1'b0;
+      end
       p_ack = ack + 8'd1;
       if (status == ACK_ERROR || seq_t'(p_tx - (p_ack - offset)) < offset) p_tx = p_ack;
+      if (status == ACK_IGNORED && !p_ignored_used) begin
+        p_tx = p_ack;
+        p_ignored_used = 1'b1;
+      end
       if (status == ACK_ERROR) chip_error_acks++;
     end else begin
       fail($sformatf("chip ack %0d outside the partner window %0d to %0d", ack, p_ack - 8'd1,
@@ -540,8 +552,10 @@ module tb_link;
       check_credit("partner class B", hdr_credit_b, seen_by_chip_b, p_credit_b);
     end
     if (ack_valid && ack_status == ACK_ERROR) begin
+      errors_to_chip++;
       if (u_ftx.ack_r == ack_seq + 8'd1) finding7_seen = 1'b1;
     end
+    if (u_ftx.timeout) ftx_timeouts++;
     if (rel_valid) begin
       if (expect_at_chip.size() == 0) begin
         fail("chip released a flit that was never sent");
@@ -638,6 +652,7 @@ module tb_link;
     p_ack = '0;
     p_tx = '0;
     p_tail = '0;
+    p_ignored_used = 1'b0;
     p_timer = 0;
     p_beat = 0;
     p_credit_a = '0;
@@ -670,6 +685,8 @@ module tb_link;
     recovered_time = -1;
     finding7_seen = 1'b0;
     ftx_replays = 0;
+    ftx_timeouts = 0;
+    errors_to_chip = 0;
     sram_sec_seen = 0;
     idle_errors_seen = 0;
     chip_error_acks = 0;
@@ -728,6 +745,7 @@ module tb_link;
     p_ack = next_seq;
     p_tx = next_seq;
     p_timer = 0;
+    p_ignored_used = 1'b0;
     retraining = 1'b0;
     link_active <= 1'b1;
     resume_valid <= 1'b1;
@@ -810,9 +828,14 @@ module tb_link;
         target_nth.push_back(1);
         target_hdr.push_back(test_name == "lost_flit" ? 1 : 0);
       end
-      "lost_error": begin
+      "lost_error", "lost_error_timer": begin
         num_msgs = 300;
-        cfg.replay_timeout = 16'd300;
+        if (test_name == "lost_error") begin
+          cfg.replay_timeout = '0;
+          partner_timeout = 1_000_000;
+        end else begin
+          cfg.replay_timeout = 16'd300;
+        end
         target_seq.push_back(50);
         target_nth.push_back(1);
         target_hdr.push_back(0);
@@ -826,7 +849,7 @@ module tb_link;
         num_msgs = 300;
         ram_flip_seq = 60;
         ram_flip_bits = 2;
-        expect_ftx_fail = 1;
+        expect_ftx_fail = FS_REPLAY_ECC;
       end
       "malformed": begin
         num_msgs = 300;
@@ -861,7 +884,7 @@ module tb_link;
       "resume_bad": begin
         num_msgs = 1500;
         resume_offset = 100;
-        expect_ftx_fail = 1;
+        expect_ftx_fail = FS_SEQUENCE;
       end
       "reset_mid": begin
         num_msgs = 1000;
@@ -929,10 +952,14 @@ module tb_link;
       else $display("receive side fail-stopped with reason %0d", frx_reason);
     end else if (expect_ftx_fail != 0) begin
       if (!ftx_fail) fail("transmit side did not fail-stop");
-      else $display("transmit side fail-stopped");
+      else if (int'(ftx_reason) != expect_ftx_fail) fail($sformatf("fail reason %0d", ftx_reason));
+      else $display("transmit side fail-stopped with reason %0d", ftx_reason);
     end else begin
       if (!all_done()) fail("watchdog: traffic did not complete");
       if (frx_fail || ftx_fail) fail("unexpected fail-stop");
+      if (ftx_reason != FS_NONE) begin
+        fail($sformatf("transmit fail reason %0d without a fail-stop", ftx_reason));
+      end
       credits_frozen = 1'b1;
       repeat (3 * LATENCY) begin
         @(posedge clk);
@@ -950,8 +977,10 @@ module tb_link;
     end
     $display("delivered %0d to the partner and %0d to the chip in %0d cycles",
              delivered_at_partner, delivered_at_chip, cycle);
-    $display("chip replays %0d, chip ERROR headers %0d, partner ERROR acks taken %0d",
-             ftx_replays, chip_errors_seen, chip_error_acks);
+    $display("chip replays %0d, replay timeouts %0d, chip ERROR headers %0d",
+             ftx_replays, ftx_timeouts, chip_errors_seen);
+    $display("ERROR acks taken by the partner %0d and by the chip %0d", chip_error_acks,
+             errors_to_chip);
 
     case (test_name)
       "clean": begin
@@ -964,7 +993,13 @@ module tb_link;
         if (verdict_max > 6) fail("CRC2 verdict later than six cycles");
       end
       "replay_second": begin
-        if (ftx_replays != 2) fail("expected one replay per error and no timeout");
+        if (errors_to_chip != 2) fail("expected one ERROR for each broken flit");
+        if (ftx_timeouts != 0) fail("the replay timeout fired");
+
+        // Allow one more rewind on IGNORED after each ERROR
+        if (ftx_replays < 2 || ftx_replays > 4) begin
+          fail($sformatf("%0d rewinds for two errors", ftx_replays));
+        end
       end
       "replay_rate": begin
         $display("MEASURE ftx_replay_flit_interval %0.2f cycles target 4",
@@ -982,12 +1017,14 @@ module tb_link;
           fail("recovery took longer than one round trip");
         end
       end
-      "lost_error": begin
-        $display("MEASURE lost_error_recovery %0d cycles target %0d", recovered_time - kill_time,
-                 cfg.replay_timeout + RECOVERY_LIMIT);
-        if (recovered_time - kill_time < cfg.replay_timeout) fail("recovered before the timeout");
-        if (recovered_time - kill_time > cfg.replay_timeout + RECOVERY_LIMIT) begin
-          fail("no recovery soon after the timeout");
+      "lost_error", "lost_error_timer": begin
+        $display("MEASURE %s_recovery %0d cycles target %0d", test_name, recovered_time - kill_time,
+                 RECOVERY_LIMIT);
+        if (kill_partner_error != 0) fail("the partner sent no ERROR to lose");
+        if (errors_to_chip != 0) fail("an ERROR reached the chip, so none was lost");
+        if (ftx_timeouts != 0) fail("the replay timeout fired");
+        if (recovered_time < 0 || recovered_time - kill_time > RECOVERY_LIMIT) begin
+          fail("recovery took longer than one round trip");
         end
       end
       "sram_single": begin

@@ -316,8 +316,8 @@ ack is accepted when ``ack_seq`` lies between ``A - 1`` and ``tail - 1``;
 then ``A = ack_seq + 1``, and ``T`` moves up to ``A`` if it was behind. Any
 other ack is ignored. An accepted ERROR also sets ``T = A``, so an ERROR that
 names the flit just before the ack pointer still rewinds. An accepted
-IGNORED sets ``T = A`` too, but only once for each position of ``A``: the
-first IGNORED after ``A`` last moved rewinds, and later ones do not. This
+IGNORED sets ``T = A`` too, but only if neither an IGNORED nor an ERROR has
+rewound since ``A`` last moved. This
 recovers a lost ERROR within a round trip, because the receiver sends
 IGNORED on every header while it discards. While ``T`` is behind the tail,
 the transmitter replays from the buffer and sends no new flit. When ``A``

@@ -155,6 +155,7 @@ module jpm_ftx
   ptr_t ack_offset;
   ptr_t ack_next;
   logic ignored_rewind;
+  logic error_rewind;
   logic rewind;
   logic timeout;
   logic resume_bad;
@@ -414,12 +415,14 @@ module jpm_ftx
   assign timeout = i_cfg.replay_timeout != '0 && timer_r >= i_cfg.replay_timeout
       && tail_r != ack_r && active;
 
-  // Rewind on the first IGNORED at each position of A. The partner sends IGNORED on every
-  // header while it discards, so this recovers a lost ERROR within a round trip.
+  // Rewind on the first IGNORED at each position of A, unless an ERROR already did. The
+  // partner sends IGNORED on every header while it discards, so this recovers a lost ERROR
+  // within a round trip without replaying twice after an ERROR that arrived.
+  assign error_rewind = ack_accept && i_ack_status == ACK_ERROR;
   assign ignored_rewind = ack_accept && i_ack_status == ACK_IGNORED
       && (ack_moves || !ignored_used_r);
-  assign ignored_used_nxt = ignored_rewind || (ignored_used_r && !ack_moves);
-  assign rewind = (ack_accept && i_ack_status == ACK_ERROR) || ignored_rewind || timeout;
+  assign ignored_used_nxt = ignored_rewind || error_rewind || (ignored_used_r && !ack_moves);
+  assign rewind = error_rewind || ignored_rewind || timeout;
   assign resume_bad = ptr_t'(ptr_t'(i_resume_seq) - ack_r) > ptr_t'(tail_r - ack_r);
 
   always_comb begin

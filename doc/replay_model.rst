@@ -203,23 +203,23 @@ Tests from the counterexamples
      - Test
      - Check
    * - Narrow ack window, CRC1 loss after GOOD
-     - ``link_model_lost_flit``
+     - ``flit_model_lost_flit``
      - Timeout off, recovery within three cable flights plus 24 cycles
    * - Narrow ack window, CRC2 failure after GOOD
-     - ``link_finding7``
+     - ``flit_finding7``
      - The same, and the ERROR named ``A - 1`` when it arrived
    * - Lost ERROR
-     - ``link_lost_error``
+     - ``flit_lost_error``
      - Timeout off, no ERROR reaches the transmitter, recovery within the
        same limit
    * - Lost ERROR
-     - ``link_model_lost_error``
+     - ``flit_model_lost_error``
      - The same with the timeout at 300 cycles, which must not fire
 
-A transmitter without the rewind on IGNORED fails ``link_lost_error`` on the
-watchdog and ``link_model_lost_error`` on its timeout. A copy whose ack window
-starts at ``A`` fails ``link_model_lost_flit`` and ``link_finding7`` on the
-watchdog and still passes ``link_noisy_s1``, where the timeout recovers it.
+A transmitter without the rewind on IGNORED fails ``flit_lost_error`` on the
+watchdog and ``flit_model_lost_error`` on its timeout. A copy whose ack window
+starts at ``A`` fails ``flit_model_lost_flit`` and ``flit_finding7`` on the
+watchdog and still passes ``flit_noisy_s1``, where the timeout recovers it.
 
 What the model leaves out
 -------------------------

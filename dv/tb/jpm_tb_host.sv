@@ -34,6 +34,7 @@ module jpm_tb_host
   localparam bit [7:0] BAD_TAG = 8'hF8;
 
   localparam int DESKEW_SLACK = 2;
+  localparam int QUIET_STOP = 16;
   localparam int HISTORY_W = 512;
   localparam int SEARCH_LO = HISTORY_W - 2 * TB_LANE_W + 1;
   localparam int SEARCH_HI = HISTORY_W - TB_LANE_W;
@@ -109,8 +110,10 @@ module jpm_tb_host
   longint nak_cycle;
   longint credit_out_pin;
   bit dut_tx_active;
+  int quiet_cycles;
 
   // Knobs
+  int gap_percent;
   int host_limit_a;
   int host_limit_b;
   bit hold;
@@ -127,6 +130,8 @@ module jpm_tb_host
   int rx_mode;
   int tx_mode;
   bit [2:0] train_state;
+  bit [2:0] block_state;
+  bit [8:0] block_good;
   int tx_block_word;
   int tx_blocks;
   bit train_counting;
@@ -171,6 +176,7 @@ module jpm_tb_host
   int replay_bad[256];
   bit [7:0] replay_tags[256][$];
   int replay_timer;
+  bit ignored_rewound;
   longint tx_flit_pin;
 
   // Credits: what this side sends, what the partner returned, and what this side returns
@@ -233,6 +239,11 @@ module jpm_tb_host
   function automatic void set_credit_limits(input int limit_a, input int limit_b);
     host_limit_a = limit_a;
     host_limit_b = limit_b;
+  endfunction
+
+  // Leave a share of cycles empty on every lane, which the receiver skips
+  function automatic void set_gaps(input int percent);
+    gap_percent = percent;
   endfunction
 
   function automatic void hold_credits(input bit on);
@@ -320,6 +331,7 @@ module jpm_tb_host
     my_ret_a = 0;
     my_ret_b = 0;
     replay_timer = 0;
+    ignored_rewound = 1'b0;
     chip_rsp_q.delete();
   endfunction
 
@@ -356,6 +368,7 @@ module jpm_tb_host
     corrupt_cycle = -1;
     nak_cycle = -1;
     dut_tx_active = 1'b0;
+    quiet_cycles = 0;
     malformed_pending = -1;
     overrun_active = 1'b0;
     bucket = 0;
@@ -373,6 +386,7 @@ module jpm_tb_host
     host_limit_a = TB_HOST_CREDIT_MAX;
     host_limit_b = TB_HOST_CREDIT_MAX;
     hold = 1'b0;
+    gap_percent = 0;
     replay_timeout = TB_REPLAY_TIMEOUT;
     bucket_leak = TB_BUCKET_LEAK;
     bucket_thresh = TB_BUCKET_THRESH;
@@ -498,6 +512,9 @@ module jpm_tb_host
   // Receive one cycle of lane words
   function automatic void receive_cycle();
     int logical_lanes = width == 8 ? 8 : 4;
+    bit gap = 1'b1;
+    for (int lane = 0; lane < TB_LANES; lane++) if (rx_lane_valid[lane] === 1'b1) gap = 1'b0;
+    if (gap) return;
     for (int lane = 0; lane < TB_LANES; lane++) begin
       bit [63:0] word = rx_lane_valid[lane] === 1'b1 ? rx_lane_data[lane] : '0;
       lane_history[lane] = {word, lane_history[lane][HISTORY_W-1:TB_LANE_W]};
@@ -633,12 +650,21 @@ module jpm_tb_host
         fail($sformatf("ack of %0d, only up to %0d sent", ack_seq, tail_seq - 8'd1));
       return;
     end
-    if (ack_seq + 8'd1 != ack_ptr) replay_timer = 0;
+    if (ack_seq + 8'd1 != ack_ptr) begin
+      replay_timer = 0;
+      ignored_rewound = 1'b0;
+    end
     ack_ptr = ack_seq + 8'd1;
     if (tb_seq_diff(tx_ptr, ack_ptr) > tb_seq_diff(tail_seq, ack_ptr)) tx_ptr = ack_ptr;
     if (status == TB_ACK_ERROR) begin
       naks_received++;
       nak_cycle = cycle;
+      tx_ptr = ack_ptr;
+    end
+
+    // The first IGNORED at each ack position rewinds too, which recovers a lost ERROR
+    if (status == TB_ACK_IGNORED && !ignored_rewound) begin
+      ignored_rewound = 1'b1;
       tx_ptr = ack_ptr;
     end
   endfunction
@@ -991,6 +1017,7 @@ module jpm_tb_host
         fail($sformatf("resume at %0d outside %0d to %0d", control.next_seq, ack_ptr, tail_seq));
       ack_ptr = control.next_seq;
       tx_ptr = control.next_seq;
+      ignored_rewound = 1'b0;
       discard = 1'b0;
       error_pending = 1'b0;
       replay_timer = 0;
@@ -1011,12 +1038,18 @@ module jpm_tb_host
     valid = '0;
     if (tx_mode == MODE_TRAIN) begin
       advance_training();
-      if (tx_block_word == 0 && go_pending) train_state = TB_TS_GO;
+
+      // Fix the control word of the block at its marker word
+      if (tx_block_word == 0) begin
+        if (go_pending) train_state = TB_TS_GO;
+        block_state = train_state;
+        block_good = train_state == TB_TS_TRAIN ? rx_good : rx_good_frozen;
+      end
       for (int lane = 0; lane < TB_LANES; lane++) begin
         bit [63:0] control = '0;
         if (tx_block_word == 1)
-          control = tb_ctrl_word(lane, train_state, train_state == TB_TS_TRAIN ? rx_good : rx_good_frozen,
-                                 session, expected_seq, 8'(CHIP_SIDE ? TB_CHIP_CREDIT_A : host_limit_a),
+          control = tb_ctrl_word(lane, block_state, block_good, session, expected_seq,
+                                 8'(CHIP_SIDE ? TB_CHIP_CREDIT_A : host_limit_a),
                                  8'(CHIP_SIDE ? TB_CHIP_CREDIT_B : host_limit_b));
         data[lane] = tb_block_word(lane, tx_block_word, control);
         valid[lane] = 1'b1;
@@ -1088,11 +1121,13 @@ module jpm_tb_host
       if (width == 8 || logical / 4 == half) used[tb_phys_lane(logical, skip_lane)] = 1'b1;
     if (rx_mode == MODE_FLITS && active && (i_dut_tx_valid & used) != used)
       fail($sformatf("valid lanes %b at the transmit pins while lanes %b carry flits", i_dut_tx_valid, used));
-    if (active) dut_tx_active = 1'b1;
-    else if (dut_tx_active) begin
+    if (active) begin
+      dut_tx_active = 1'b1;
+      quiet_cycles = 0;
+    end else if (dut_tx_active && ++quiet_cycles == QUIET_STOP) begin
       dut_tx_active = 1'b0;
-      dut_tx_stop_cycle = cycle - 1;
-      $display("[%0d] host %0d: the block stopped transmitting", cycle, HOST);
+      dut_tx_stop_cycle = cycle - QUIET_STOP;
+      $display("[%0d] host %0d: the block stopped transmitting in cycle %0d", cycle, HOST, dut_tx_stop_cycle);
     end
   endfunction
 
@@ -1107,7 +1142,12 @@ module jpm_tb_host
     end else begin
       watch_pins();
       receive_cycle();
-      transmit_cycle(data, valid);
+      if (gap_percent > 0 && $urandom_range(99) < gap_percent) begin
+        data = '0;
+        valid = '0;
+      end else begin
+        transmit_cycle(data, valid);
+      end
       run_timers();
       if (!link_up && rx_mode == MODE_FLITS && tx_mode == MODE_FLITS) begin
         link_up = 1'b1;

@@ -70,7 +70,7 @@ module jpm_tb_host_loop;
         if (response.data !== expected) fail($sformatf("tag %0d read of %h returned wrong data", response.tag, request.addr));
       end
       if (response.t_rsp_pin <= response.t_req_pin) fail("response before its request");
-      if (u_host.send_count[response.tag] == 1 && u_chip.send_count[response.tag] == 1 &&
+      if (test != "loop_gaps" && u_host.send_count[response.tag] == 1 && u_chip.send_count[response.tag] == 1 &&
           (u_chip.chip_req_pin[response.tag] != response.t_req_pin + (u_host.width == 8 ? 3 : 7) ||
           u_chip.chip_rsp_pin[response.tag] != response.t_rsp_pin))
         fail($sformatf("tag %0d pin cycles %0d and %0d, the chip side saw %0d and %0d", response.tag,
@@ -148,6 +148,10 @@ module jpm_tb_host_loop;
     for (int lane = 0; lane < TB_LANES; lane++) begin
       u_host.u_phy_from_dut.set_skew(lane, $urandom_range(TB_MAX_SKEW, 0));
       u_chip.u_phy_from_dut.set_skew(lane, $urandom_range(TB_MAX_SKEW, 0));
+    end
+    if (test == "loop_gaps") begin
+      u_host.set_gaps(5);
+      u_chip.set_gaps(5);
     end
     if (test == "loop_x4") begin
       u_host.set_stuck(2, 1);

@@ -31,7 +31,6 @@ module jpm_tb_phy
   longint flipped_bits;
 
   bit [HISTORY*TB_LANE_W-1:0] history[TB_LANES];
-  bit [HISTORY-1:0] valid_history[TB_LANES];
   bit [TB_LANES-1:0][TB_LANE_W-1:0] data_pipe[LATENCY];
   bit [TB_LANES-1:0] valid_pipe[LATENCY];
 
@@ -44,7 +43,6 @@ module jpm_tb_phy
       burst_left[lane] = 0;
       flip_pending[lane] = 1'b0;
       history[lane] = '0;
-      valid_history[lane] = '0;
     end
     for (int stage = 0; stage < LATENCY; stage++) begin
       data_pipe[stage] = '0;
@@ -115,20 +113,22 @@ module jpm_tb_phy
     return mask;
   endfunction
 
-  // Skew, faults and errors, then the fixed latency
+  // Skew, faults and errors, then the fixed latency. A cycle with no valid
+  // lane is a gap, which carries no word and leaves the skew history alone.
   always @(posedge i_clk) begin
     bit [TB_LANES-1:0][TB_LANE_W-1:0] data;
     bit [TB_LANES-1:0] valid;
-    for (int lane = 0; lane < TB_LANES; lane++) begin
-      int whole;
+    bit gap;
+    data = '0;
+    valid = '0;
+    gap = 1'b1;
+    for (int lane = 0; lane < TB_LANES; lane++) if (i_valid[lane] === 1'b1) gap = 1'b0;
+    for (int lane = 0; lane < TB_LANES && !gap; lane++) begin
       int start;
-      whole = skew[lane] / TB_LANE_W;
       start = (HISTORY - 1) * TB_LANE_W - skew[lane];
       history[lane] = {i_data[lane], history[lane][HISTORY*TB_LANE_W-1:TB_LANE_W]};
-      valid_history[lane] = {i_valid[lane] === 1'b1, valid_history[lane][HISTORY-1:1]};
       data[lane] = history[lane][start+:TB_LANE_W];
-      valid[lane] = valid_history[lane][HISTORY-1-whole];
-      if (skew[lane] % TB_LANE_W != 0) valid[lane] &= valid_history[lane][HISTORY-2-whole];
+      valid[lane] = i_valid[lane] === 1'b1;
       case (stuck[lane])
         STUCK_ZERO: data[lane] = '0;
         STUCK_ONE: data[lane] = '1;

@@ -63,6 +63,8 @@ package jpm_tb_pkg;
 
   // Polynomials
   localparam bit [15:0] TB_CRC16_POLY = 16'h1021;
+  localparam bit [15:0] TB_CRC1_INIT = 16'hFFFF;
+  localparam bit [15:0] TB_CTRL_CRC_INIT = 16'h0000;
   localparam bit [63:0] TB_CRC64_POLY = 64'h42F0E1EBA9EA3693;
 
   typedef bit [TB_FLIT_W-1:0] tb_flit_t;
@@ -148,8 +150,8 @@ package jpm_tb_pkg;
   } tb_steer_t;
 
   // CRC-16, bit-serial from bit 0 upward
-  function automatic bit [15:0] tb_crc16(input bit [47:0] message);
-    bit [15:0] crc = 16'hFFFF;
+  function automatic bit [15:0] tb_crc16(input bit [47:0] message, input bit [15:0] init = TB_CRC1_INIT);
+    bit [15:0] crc = init;
     for (int i = 0; i < 48; i++) begin
       bit feedback = message[i] ^ crc[15];
       crc = crc << 1;
@@ -256,13 +258,13 @@ package jpm_tb_pkg;
     control.credit_a = credit_a;
     control.credit_b = credit_b;
     raw = 64'(control);
-    control.crc = tb_crc16(raw[47:0]);
+    control.crc = tb_crc16(raw[47:0], TB_CTRL_CRC_INIT);
     return 64'(control);
   endfunction
 
   function automatic bit tb_ctrl_valid(input bit [63:0] word, input int lane);
     tb_ctrl_t control = tb_ctrl_t'(word);
-    return control.crc == tb_crc16(word[47:0]) && control.lane == 4'(lane);
+    return control.crc == tb_crc16(word[47:0], TB_CTRL_CRC_INIT) && control.lane == 4'(lane);
   endfunction
 
   // Width rule

@@ -215,8 +215,10 @@ task automatic link_no_retrains(bit [3:0] mask);
 endtask
 
 task automatic test_link_bringup();
-  progress("random skew up to 96 UI on every lane in both directions");
+  progress("random skew up to 96 UI on every lane in both directions, gaps from hosts 1 and 3");
   link_skew_all();
+  g_host[1].u_host.set_gaps(3);
+  g_host[3].u_host.set_gaps(3);
   link_bring_up(4'hF);
   for (int h = 0; h < 4; h++) begin
     link_check_port(h, 8, TB_SPARE_LANE);

@@ -6,7 +6,8 @@ The allocation and line check of ``jpm_trk`` is checked with a Murphi model,
 by cycle, with the same tables, stages and bypass, and with no stall or
 bypass that the RTL does not have. You run it with ``make model``, which
 checks every model in ``model/`` with a five-minute limit. The tracker model
-takes about 70 seconds.
+takes about 70 seconds on an idle machine and under four minutes with a
+synthesis run beside it.
 
 The pipeline
 ------------

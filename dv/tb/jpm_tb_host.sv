@@ -660,9 +660,10 @@ module jpm_tb_host
       naks_received++;
       nak_cycle = cycle;
       tx_ptr = ack_ptr;
+      ignored_rewound = 1'b1;
     end
 
-    // The first IGNORED at each ack position rewinds too, which recovers a lost ERROR
+    // An IGNORED rewinds too, once per ack position and not after an ERROR, which recovers a lost ERROR
     if (status == TB_ACK_IGNORED && !ignored_rewound) begin
       ignored_rewound = 1'b1;
       tx_ptr = ack_ptr;

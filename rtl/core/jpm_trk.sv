@@ -87,31 +87,39 @@ module jpm_trk
   localparam int TRK_SLOTS = 1 << TRK_ID_W;
 
   typedef struct packed {
-    logic              valid;
-    logic              active;
-    logic              next_valid;
-    logic              rrb_held;
-    logic              timed_out;
-    logic              poison;
-    logic              is_read;
-    logic              has_line;
-    logic              writeback;
-    logic              cancel;
-    logic              done;
-    logic              rd_hit;
-    logic              wr_hit;
-    logic [2:0]        mstate;
-    logic [1:0]        status;
-    issue_kind_e       kind;
+    issue_kind_e kind;
+    dline_t      dline;
+    wdb_idx_t    wdb;
+    rrb_idx_t    rrb;
+    logic        poison;
+    logic        writeback;
+  } issue_view_t;
+
+  typedef struct packed {
+    logic       is_read;
+    tag_t       tag;
+    logic [1:0] status;
+    logic       has_line;
+    logic [1:0] port;
+    rrb_idx_t   rrb;
+  } rsp_view_t;
+
+  typedef struct packed {
+    logic     active;
+    logic     done;
+    logic     next_valid;
+    trk_id_t  next;
+    logic     rrb_held;
+    rrb_idx_t rrb;
+  } chain_view_t;
+
+  typedef struct packed {
+    logic              live;
+    logic [15:0]       stamp;
     logic [HOST_W-1:0] host;
-    logic [2:0]        src;
     tag_t              tag;
     dline_t            dline;
-    wdb_idx_t          wdb;
-    rrb_idx_t          rrb;
-    trk_id_t           next;
-    logic [15:0]       stamp;
-  } trk_view_t;
+  } sweep_view_t;
 
   // Tracker table
   trk_vec_t valid_r, valid_nxt;
@@ -143,7 +151,16 @@ module jpm_trk
   logic [NUM_TRK-1:0][1:0] port_of;
   logic [NUM_TRK-1:0][ALLOC_W-1:0] src_of;
 
-  trk_view_t [TRK_SLOTS-1:0] view;
+  issue_view_t [TRK_SLOTS-1:0] issue_view;
+  rsp_view_t [TRK_SLOTS-1:0] rsp_view;
+  chain_view_t [TRK_SLOTS-1:0] chain_view;
+  sweep_view_t [TRK_SLOTS-1:0] sweep_view;
+  issue_view_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_view;
+  rsp_view_t [NUM_HOSTS-1:0] rpick_view;
+  chain_view_t [NUM_AXI-1:0] ret_view;
+  chain_view_t [NUM_AXI-1:0] rd_view;
+  chain_view_t [NUM_AXI-1:0] wr_view;
+  sweep_view_t sweep_sel;
 
   // Events of this cycle, one bit per tracker
   trk_vec_t rd_hit;
@@ -248,32 +265,37 @@ module jpm_trk
 
   // Collect the fields that are read by tracker number
   always_comb begin
-    for (int i = NUM_TRK; i < TRK_SLOTS; i++) view[i] = '0;
+    for (int i = NUM_TRK; i < TRK_SLOTS; i++) begin
+      issue_view[i] = '0;
+      rsp_view[i]   = '0;
+      chain_view[i] = '0;
+      sweep_view[i] = '0;
+    end
     for (int i = 0; i < NUM_TRK; i++) begin
-      view[i].valid = valid_r[i];
-      view[i].active = active_r[i];
-      view[i].next_valid = next_valid_r[i];
-      view[i].rrb_held = rrb_held_r[i];
-      view[i].timed_out = timed_out_r[i];
-      view[i].poison = poison_r[i];
-      view[i].is_read = is_read_r[i];
-      view[i].has_line = has_line_r[i];
-      view[i].writeback = writeback_r[i];
-      view[i].cancel = cancel[i];
-      view[i].done = done_now[i];
-      view[i].rd_hit = rd_hit[i];
-      view[i].wr_hit = wr_hit[i];
-      view[i].mstate = mstate_r[i];
-      view[i].status = status_r[i];
-      view[i].kind = kind_r[i];
-      view[i].host = host_r[i];
-      view[i].src = 3'(src_of[i]);
-      view[i].tag = tag_r[i];
-      view[i].dline = dline_r[i];
-      view[i].wdb = wdb_r[i];
-      view[i].rrb = rrb_r[i];
-      view[i].next = next_r[i];
-      view[i].stamp = stamp_r[i];
+      issue_view[i].kind = kind_r[i];
+      issue_view[i].dline = dline_r[i];
+      issue_view[i].wdb = wdb_r[i];
+      issue_view[i].rrb = rrb_r[i];
+      issue_view[i].poison = poison_r[i];
+      issue_view[i].writeback = writeback_r[i];
+      rsp_view[i].is_read = is_read_r[i];
+      rsp_view[i].tag = tag_r[i];
+      rsp_view[i].status = status_r[i];
+      rsp_view[i].has_line = has_line_r[i];
+      rsp_view[i].port = port_of[i];
+      rsp_view[i].rrb = rrb_r[i];
+      chain_view[i].active = active_r[i];
+      chain_view[i].done = done_now[i];
+      chain_view[i].next_valid = next_valid_r[i];
+      chain_view[i].next = next_r[i];
+      chain_view[i].rrb_held = rrb_held_r[i];
+      chain_view[i].rrb = rrb_r[i];
+      sweep_view[i].live = valid_r[i] && mstate_r[i] == M_ISSUED && !timed_out_r[i] &&
+          !cancel[i] && !rd_hit[i] && !wr_hit[i];
+      sweep_view[i].stamp = stamp_r[i];
+      sweep_view[i].host = host_r[i];
+      sweep_view[i].tag = tag_r[i];
+      sweep_view[i].dline = dline_r[i];
     end
   end
 
@@ -397,14 +419,15 @@ module jpm_trk
     // Read the picked trackers one cycle after the pick
     for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_data
       always_comb begin
+        lpick_view[p][k] = issue_view[lpick_id_r[p][k]];
         lpick_data[p][k] = '0;
         lpick_data[p][k].trk = lpick_id_r[p][k];
-        lpick_data[p][k].kind = view[lpick_id_r[p][k]].kind;
-        lpick_data[p][k].dline = view[lpick_id_r[p][k]].dline;
-        lpick_data[p][k].wdb_slot = view[lpick_id_r[p][k]].wdb;
-        lpick_data[p][k].rrb_slot = view[lpick_id_r[p][k]].rrb;
-        lpick_data[p][k].poison = view[lpick_id_r[p][k]].poison;
-        lpick_data[p][k].writeback = view[lpick_id_r[p][k]].writeback;
+        lpick_data[p][k].kind = lpick_view[p][k].kind;
+        lpick_data[p][k].dline = lpick_view[p][k].dline;
+        lpick_data[p][k].wdb_slot = lpick_view[p][k].wdb;
+        lpick_data[p][k].rrb_slot = lpick_view[p][k].rrb;
+        lpick_data[p][k].poison = lpick_view[p][k].poison;
+        lpick_data[p][k].writeback = lpick_view[p][k].writeback;
       end
     end
 
@@ -461,8 +484,9 @@ module jpm_trk
       ret_id_r[p] <= ret_id[p];
     end
 
-    assign o_rrb_release_valid[p] = i_rst_n && ret_valid_r[p] && view[ret_id_r[p]].rrb_held;
-    assign o_rrb_release_slot[p]  = view[ret_id_r[p]].rrb;
+    assign ret_view[p] = chain_view[ret_id_r[p]];
+    assign o_rrb_release_valid[p] = i_rst_n && ret_valid_r[p] && ret_view[p].rrb_held;
+    assign o_rrb_release_slot[p] = ret_view[p].rrb;
   end
 
   // Decode pops, completions and engine steps
@@ -498,16 +522,14 @@ module jpm_trk
   // Wake the successor of each tracker whose line work ends
   always_comb begin
     for (int p = 0; p < NUM_AXI; p++) begin
-      trk_id_t rd_trk;
-      trk_id_t wr_trk;
-      rd_trk = i_rd_done[p].trk;
-      wr_trk = i_wr_done[p].trk;
-      wake_valid[3*p] = i_rd_done_valid[p] && view[rd_trk].done && view[rd_trk].next_valid;
-      wake_id[3*p] = view[rd_trk].next;
-      wake_valid[3*p+1] = i_wr_done_valid[p] && view[wr_trk].next_valid;
-      wake_id[3*p+1] = view[wr_trk].next;
-      wake_valid[3*p+2] = ret_valid_r[p] && view[ret_id_r[p]].active && view[ret_id_r[p]].next_valid;
-      wake_id[3*p+2] = view[ret_id_r[p]].next;
+      rd_view[p] = chain_view[i_rd_done[p].trk];
+      wr_view[p] = chain_view[i_wr_done[p].trk];
+      wake_valid[3*p] = i_rd_done_valid[p] && rd_view[p].done && rd_view[p].next_valid;
+      wake_id[3*p] = rd_view[p].next;
+      wake_valid[3*p+1] = i_wr_done_valid[p] && wr_view[p].next_valid;
+      wake_id[3*p+1] = wr_view[p].next;
+      wake_valid[3*p+2] = ret_valid_r[p] && ret_view[p].active && ret_view[p].next_valid;
+      wake_id[3*p+2] = ret_view[p].next;
     end
     wake_hit = '0;
     for (int w = 0; w < NUM_WAKES; w++) begin
@@ -522,13 +544,14 @@ module jpm_trk
         rpick_req[h][i] = valid_r[i] && host_r[i] == HOST_W'(h) && rstate_r[i] == R_PEND &&
             !cancel[i];
       end
-      rsp_push_data[h].is_data = view[rpick_id_r[h]].is_read;
-      rsp_push_data[h].tag = view[rpick_id_r[h]].tag;
-      rsp_push_data[h].status = view[rpick_id_r[h]].status;
+      rpick_view[h] = rsp_view[rpick_id_r[h]];
+      rsp_push_data[h].is_data = rpick_view[h].is_read;
+      rsp_push_data[h].tag = rpick_view[h].tag;
+      rsp_push_data[h].status = rpick_view[h].status;
       rsp_push_data[h].trk = rpick_id_r[h];
-      rsp_push_data[h].has_line = view[rpick_id_r[h]].has_line;
-      rsp_push_data[h].axi_port = view[rpick_id_r[h]].dline[PORT_LSB+:2];
-      rsp_push_data[h].rrb_slot = view[rpick_id_r[h]].rrb;
+      rsp_push_data[h].has_line = rpick_view[h].has_line;
+      rsp_push_data[h].axi_port = rpick_view[h].port;
+      rsp_push_data[h].rrb_slot = rpick_view[h].rrb;
     end
 
     jpm_trk_rsp u_rsp (
@@ -557,10 +580,9 @@ module jpm_trk
 
   // Sweep issued host trackers for timeouts, one per cycle
   always_comb begin
-    sweep_age = tick_r - view[sweep_r].stamp;
-    sweep_fire = view[sweep_r].valid && view[sweep_r].mstate == M_ISSUED && !view[sweep_r].timed_out &&
-        !view[sweep_r].cancel && !view[sweep_r].rd_hit && !view[sweep_r].wr_hit &&
-        i_cfg.trk_timeout != '0 && sweep_age >= i_cfg.trk_timeout;
+    sweep_sel = sweep_view[sweep_r];
+    sweep_age = tick_r - sweep_sel.stamp;
+    sweep_fire = sweep_sel.live && i_cfg.trk_timeout != '0 && sweep_age >= i_cfg.trk_timeout;
     tmo_hit = '0;
     tmo_hit[sweep_r] = sweep_fire;
   end
@@ -576,13 +598,13 @@ module jpm_trk
       if (tick_div_r == TICK_W'(TIMEOUT_TICK - 1)) tick_r <= tick_r + 1'b1;
       sweep_r <= (sweep_r == TRK_ID_W'(HOST_TRK - 1)) ? '0 : sweep_r + 1'b1;
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        err_valid_r[h] <= sweep_fire && view[sweep_r].host == HOST_W'(h);
+        err_valid_r[h] <= sweep_fire && sweep_sel.host == HOST_W'(h);
       end
     end
     for (int h = 0; h < NUM_HOSTS; h++) begin
       err_r[h].code <= ER_TIMEOUT;
-      err_r[h].tag  <= view[sweep_r].tag;
-      err_r[h].addr <= 40'(view[sweep_r].dline);
+      err_r[h].tag  <= sweep_sel.tag;
+      err_r[h].addr <= 40'(sweep_sel.dline);
     end
   end
 

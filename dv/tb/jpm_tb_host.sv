@@ -108,6 +108,10 @@ module jpm_tb_host
   bit corrupt_pending;
   longint corrupt_cycle;
   longint nak_cycle;
+  bit lose_nak_pending;
+  bit corrupt_rx_pending;
+  longint lost_nak_cycle;
+  longint discard_exit_cycle;
   longint credit_out_pin;
   bit dut_tx_active;
   int quiet_cycles;
@@ -262,6 +266,16 @@ module jpm_tb_host
     corrupt_pending = 1'b1;
   endfunction
 
+  // Take the next good DATA flit from the block as if a payload bit had flipped on the way
+  function automatic void corrupt_next_rx();
+    corrupt_rx_pending = 1'b1;
+  endfunction
+
+  // Break CRC1 of the next header that carries ERROR, so the block never sees it
+  function automatic void lose_next_nak();
+    lose_nak_pending = 1'b1;
+  endfunction
+
   function automatic void inject_malformed(input int kind);
     malformed_pending = kind % BAD_KINDS;
   endfunction
@@ -367,6 +381,10 @@ module jpm_tb_host
     corrupt_pending = 1'b0;
     corrupt_cycle = -1;
     nak_cycle = -1;
+    lose_nak_pending = 1'b0;
+    corrupt_rx_pending = 1'b0;
+    lost_nak_cycle = -1;
+    discard_exit_cycle = -1;
     dut_tx_active = 1'b0;
     quiet_cycles = 0;
     malformed_pending = -1;
@@ -587,6 +605,12 @@ module jpm_tb_host
     string problem;
     bit crc2_ok;
     flits_received++;
+    if (corrupt_rx_pending && header.kind == TB_FLIT_DATA && tb_crc1_good(flit) && tb_crc2_good(flit)) begin
+      corrupt_rx_pending = 1'b0;
+      flit[1000] = ~flit[1000];
+      $display("[%0d] host %0d: DATA flit %0d from the block taken with a payload bit flipped", cycle, HOST,
+               header.seq);
+    end
     if (!tb_crc1_good(flit)) begin
       crc_errors++;
       crc1_errors++;
@@ -628,6 +652,7 @@ module jpm_tb_host
     begin
       int ahead = tb_seq_diff(header.seq, expected_seq);
       if (ahead == 0) begin
+        if (discard) discard_exit_cycle = cycle;
         discard = 1'b0;
         expected_seq++;
         deliver_flit(flit, pin_cycle);
@@ -951,6 +976,12 @@ module jpm_tb_host
       default: ;
     endcase
     tx_flit = tb_seal_flit(body, header);
+    if (lose_nak_pending && header.ack_status == TB_ACK_ERROR) begin
+      lose_nak_pending = 1'b0;
+      lost_nak_cycle = cycle;
+      tx_flit[20] = ~tx_flit[20];
+      $display("[%0d] host %0d: ERROR ack sent with CRC1 broken", cycle, HOST);
+    end
     if (corrupt_pending && fresh) begin
       corrupt_pending = 1'b0;
       corrupt_cycle = cycle;

@@ -600,22 +600,33 @@ task automatic test_link_nak();
     measure("link_nak_turnaround", real'(g_host[0].u_host.nak_cycle - g_host[0].u_host.corrupt_cycle), "cycles",
             "under the replay timeout of 512");
 
-  // From the block: flip a payload bit on lane 5 until a DATA flit fails CRC2
+  // From the block: one DATA flit arrives with a payload bit flipped
   apb_read(link_reg(0, LINK_PORT_REPLAYS), replays_before);
   crc2_before = g_host[0].u_host.crc2_errors;
   naks_sent = g_host[0].u_host.naks_sent;
+  g_host[0].u_host.corrupt_next_rx();
   link_reads(0, 24);
-  start = cycle;
-  while (g_host[0].u_host.crc2_errors == crc2_before && cycle - start < 2000) begin
-    g_host[0].u_host.u_phy_from_dut.flip_next(5);
-    repeat (8) @(posedge clk);
-  end
   drain_and_check();
   apb_read(link_reg(0, LINK_PORT_REPLAYS), replays_after);
   if (g_host[0].u_host.crc2_errors == crc2_before) fail("host 0: no DATA flit from the block was hit");
   else if (g_host[0].u_host.naks_sent == naks_sent || replays_after == replays_before)
     fail($sformatf("host 0: %0d ERROR acks sent, the port counted %0d replays", g_host[0].u_host.naks_sent - naks_sent,
                    replays_after - replays_before));
+
+  // The same, with the ERROR ack lost, so the block must rewind on IGNORED
+  start = cycle;
+  g_host[0].u_host.lose_next_nak();
+  g_host[0].u_host.corrupt_next_rx();
+  link_reads(0, 24);
+  drain_and_check();
+  if (g_host[0].u_host.lost_nak_cycle < start || g_host[0].u_host.discard_exit_cycle < g_host[0].u_host.lost_nak_cycle)
+    fail("host 0: no ERROR ack was lost, or the agent never left discard mode");
+  else begin
+    longint recovery;
+    recovery = g_host[0].u_host.discard_exit_cycle - g_host[0].u_host.lost_nak_cycle;
+    measure("link_lost_nak_recovery", real'(recovery), "cycles", "under the replay timeout of 512");
+    if (recovery >= TB_REPLAY_TIMEOUT) fail($sformatf("host 0: lost ERROR recovered after %0d cycles", recovery));
+  end
 endtask
 
 task automatic run_link_test(string name, output bit handled);

@@ -32,16 +32,16 @@ module jpm_port
     output logic     o_wdb_rd_error,
 
     // Responses and egress
-    input  logic       i_rsp_valid,
-    input  rsp_t       i_rsp,
-    output logic       o_rsp_ready,
-    output logic       o_egr_valid,
-    output logic [1:0] o_egr_port,
-    output rrb_idx_t   o_egr_slot,
-    input  logic       i_egr_ready,
-    input  logic       i_egr_data_valid,
-    input  line_t      i_egr_data,
-    input  logic       i_egr_poison,
+    input  logic           i_rsp_valid,
+    input  rsp_t           i_rsp,
+    output logic           o_rsp_ready,
+    output logic           o_egr_valid,
+    output logic     [1:0] o_egr_port,
+    output rrb_idx_t       o_egr_slot,
+    input  logic           i_egr_ready,
+    input  logic           i_egr_data_valid,
+    input  line_t          i_egr_data,
+    input  logic           i_egr_poison,
 
     // Status
     output logic         o_fail_stop,
@@ -281,11 +281,22 @@ module jpm_port
       .o_sram_sec         (o_sram_sec)
   );
 
+  logic fail_stop_r;
+
+  // Remember the fail-stop level to count it once
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_stop_r <= 1'b0;
+    end else begin
+      fail_stop_r <= fail_stop;
+    end
+  end
+
   // Merge events of the flit layer
   always_comb begin
     o_events = frx_events | ftx_events;
     o_events.retrain = retrain;
-    o_events.fail_stop = fail_stop;
+    o_events.fail_stop = fail_stop && !fail_stop_r;
   end
 
   assign o_fail_stop = fail_stop;

@@ -334,6 +334,20 @@ module tb_lane;
     end
   end
 
+  // Check the flit layer runs only from GO, and no lane locks or unlocks while ACTIVE
+  int active_in_training = 0;
+  int lock_changes = 0;
+  logic [NUM_LANES-1:0] last_locked;
+  always @(posedge clk) begin
+    last_locked <= rx_locked;
+    if (rst_n && link_active && status.state inside {LS_TRAIN, LS_MAP, LS_CONFIG, LS_READY}) begin
+      active_in_training++;
+    end
+    if (rst_n && status.state == LS_ACTIVE && last_state == LS_ACTIVE && rx_locked != last_locked) begin
+      lock_changes++;
+    end
+  end
+
   // Collect error records
   err_rec_t records[$];
   always @(posedge clk) begin
@@ -493,11 +507,13 @@ module tb_lane;
     logic [7:0] partner_seq;
     string source;
     int first;
+    int dead2;
     int second;
     fail_reason_e expect_reason;
 
     if (!$value$plusargs("test=%s", test)) test = "x8_skew";
     if (!$value$plusargs("dead=%d", dead)) dead = 0;
+    if (!$value$plusargs("dead2=%d", dead2)) dead2 = -1;
     if (!$value$plusargs("source=%s", source)) source = "ftx";
     $display("lane test %s", test);
 
@@ -529,7 +545,7 @@ module tb_lane;
              skew_in[3], skew_in[4], skew_in[5], skew_in[6], skew_in[7], skew_in[8]);
 
     case (test)
-      "dead": stuck = dead_mask(dead, -1, -1);
+      "dead": stuck = dead_mask(dead, dead2, -1);
       "x4_upper": stuck = dead_mask(1, 5, -1);
       "x4_lower": stuck = dead_mask(5, 7, -1);
       "three_dead": stuck = dead_mask(2, 4, 6);
@@ -539,6 +555,10 @@ module tb_lane;
         lenient = 1;
       end
       "gaps": gaps = 1;
+      "revive": begin
+        stuck = dead_mask(3, -1, -1);
+        marker_fill = 1;
+      end
       "retrain_leak": cfg.retrain_leak = 24'd600;
       "timeout": begin
         stuck = dead_mask(3, -1, -1);
@@ -776,6 +796,14 @@ module tb_lane;
           end
           check(retrain_count == 1, "errors spaced past the leak never retrain");
         end
+        "revive": begin
+          traffic(1000, 1);
+          $display("%t lane 3 comes back, carrying marker-like junk", $time);
+          stuck = '0;
+          traffic(4000, 1);
+          check(retrain_count == 0 && u_partner.retrains == 0, "a revived lane causes no retrain");
+          check(lane_cfg.skip_lane == 4'd3, "the revived lane stays out of use");
+        end
         "retrain_leak": begin
           traffic(1000, 1);
           for (int n = 1; n <= 6; n++) begin
@@ -828,6 +856,8 @@ module tb_lane;
     check(u_partner.protocol_errors == 0,
           "control words carry defined states and zero reserved bits");
     check(early_config == 0, "CONFIG only after the partner's MAP arrived");
+    check(active_in_training == 0, "the flit layer is idle while training");
+    check(lock_changes == 0, "no marker search while ACTIVE");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -283,8 +283,9 @@ module tb_lane_partner
       base = upper ? 4 : 0;
       for (int p = 0; p < LANES; p++) begin
         lp = p < skip ? p : p - 1;
+        // Lanes out of use carry junk that may look like the marker, with valid low
         o_tx_valid[p] <= 1'b0;
-        o_tx_data[p]  <= '0;
+        o_tx_data[p]  <= f[tx_beat*8+1];
         if (p == skip) continue;
         if (!x4) begin
           o_tx_data[p]  <= f[tx_beat*8+lp];

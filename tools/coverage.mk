@@ -1,0 +1,22 @@
+# Coverage under Verilator, included from the Makefile
+
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_JOBS      ?= 4
+COVERAGE_OPTS      ?=
+
+# Build each testbench top with line, branch and user coverage
+COVERAGE_COMPILE = $(VERILATOR) --binary --timing --assert --coverage-line \
+	--coverage-user --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j 1
+
+# Run options of a test binary
+COVERAGE_SEED_FMT   = +verilator+seed+{seed}
+COVERAGE_RANDOM_FMT = +verilator+rand+reset+2 +verilator+seed+{seed}
+COVERAGE_DATA_FMT   = +verilator+coverage+file+{file}
+
+.PHONY: coverage
+
+coverage: cases
+	python3 scripts/coverage.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \
+		--compile "$(COVERAGE_COMPILE)" --merge "$(VERILATOR_COVERAGE)" \
+		--seed-fmt "$(COVERAGE_SEED_FMT)" --random-fmt "$(COVERAGE_RANDOM_FMT)" \
+		--data-fmt "$(COVERAGE_DATA_FMT)" $(COVERAGE_OPTS)

@@ -1,0 +1,535 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of the RTL over the test lists."""
+
+import argparse
+import collections
+import concurrent.futures as futures
+import fnmatch
+import glob
+import hashlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run_tests import load_tests  # noqa: E402
+
+TARGET = 90.0
+SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".vh")
+
+
+class Test:
+    def __init__(self, name, args, listing):
+        self.name = name
+        self.listing = listing
+        self.build_args = []
+        self.top = ""
+        self.plusargs = []
+        self.seed = None
+        self.random_seed = None
+        self.problem = ""
+        self.group = None
+        self.state = "not run"
+        self.seconds = 0.0
+        self.log = ""
+        self.data = ""
+        self.split(args)
+
+    def split(self, args):
+        index = 0
+        while index < len(args):
+            word = args[index]
+            following = args[index + 1] if index + 1 < len(args) else ""
+            if word == "-f":
+                self.build_args += [word, following]
+                index += 2
+                continue
+            if word == "--top":
+                self.top = following
+                index += 2
+                continue
+            if word == "--seed":
+                self.seed = following
+                index += 2
+                continue
+            if word == "--random-init":
+                self.random_seed = following.partition(":")[0]
+                index += 2
+                continue
+            if word == "--two-state-module":
+                index += 2
+                continue
+            if word.startswith("--two-state=random:"):
+                self.random_seed = word.split(":", 1)[1]
+            elif word.startswith(("+define+", "+incdir+", "-G")) or word.endswith(SOURCE_SUFFIXES):
+                self.build_args.append(word)
+            elif word.startswith("+"):
+                self.plusargs.append(word)
+            else:
+                self.problem = f"option {word} has no coverage equivalent"
+            index += 1
+        if not self.top and not self.problem:
+            self.problem = "no --top"
+
+
+class Group:
+    def __init__(self, top, build_args, root):
+        self.top = top
+        self.build_args = build_args
+        digest = hashlib.sha1(" ".join([top] + build_args).encode()).hexdigest()[:8]
+        self.name = f"{top}_{digest}"
+        self.sources = list_sources(build_args, root)
+        self.has_rtl = any(path.startswith("rtl/") for path in self.sources)
+        self.tests = []
+        self.built = False
+        self.seconds = 0.0
+        self.log = ""
+        self.binary = ""
+
+
+def list_sources(args, root):
+    """Source files named by a test line, with its -f files opened."""
+    sources = []
+    index = 0
+    while index < len(args):
+        word = args[index]
+        if word == "-f":
+            path = args[index + 1]
+            words = []
+            full = os.path.join(root, path)
+            if os.path.exists(full):
+                for line in open(full):
+                    line = line.split("//")[0].strip()
+                    words += shlex.split(line)
+            sources += list_sources(words, root)
+            index += 2
+            continue
+        if word.endswith(SOURCE_SUFFIXES):
+            sources.append(os.path.normpath(word))
+        index += 1
+    return sources
+
+
+def build_group(group, options, folder):
+    """Compile one testbench top once for all of its tests."""
+    target = os.path.join(folder, "obj", group.name)
+    os.makedirs(target, exist_ok=True)
+    group.log = os.path.join(target, "build.log")
+    command = (shlex.split(options.compile) + ["--top-module", group.top, "--Mdir", target,
+                                               "-o", "Vsim"] + group.build_args)
+    start = time.time()
+    try:
+        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, timeout=options.build_timeout)
+        output, code = result.stdout, result.returncode
+    except subprocess.TimeoutExpired:
+        output, code = f"build timed out after {options.build_timeout} s\n", -1
+    with open(group.log, "w") as handle:
+        handle.write(" ".join(shlex.quote(word) for word in command) + "\n" + output)
+    group.seconds = time.time() - start
+    group.binary = os.path.join(target, "Vsim")
+    group.built = code == 0 and os.path.exists(group.binary)
+    return group
+
+
+def run_test(test, group, options, folder):
+    """Run one test binary and keep its coverage data if it passes."""
+    target = os.path.join(folder, "run", test.name)
+    os.makedirs(target, exist_ok=True)
+    test.log = os.path.join(target, "sim.log")
+    data = os.path.join(target, "coverage.dat")
+    if os.path.exists(data):
+        os.remove(data)
+    command = [group.binary] + test.plusargs
+    if test.seed is not None:
+        command += shlex.split(options.seed_fmt.format(seed=test.seed))
+    if test.random_seed is not None:
+        command += shlex.split(options.random_fmt.format(seed=test.random_seed))
+    command += shlex.split(options.data_fmt.format(file=data))
+    start = time.time()
+    try:
+        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, timeout=options.timeout, errors="replace")
+        output, code = result.stdout, result.returncode
+    except subprocess.TimeoutExpired:
+        output, code = f"\nTIMEOUT after {options.timeout} s\n", -1
+    with open(test.log, "w") as handle:
+        handle.write(" ".join(shlex.quote(word) for word in command) + "\n" + output)
+    test.seconds = time.time() - start
+    passed = code == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
+    if passed and os.path.exists(data):
+        test.state = "pass"
+        test.data = data
+    elif "TIMEOUT after" in output:
+        test.state = "timeout"
+    else:
+        test.state = f"fail (exit {code})"
+    return test
+
+
+def read_points(path):
+    """Coverage points of a merged data file as (fields, count)."""
+    points = []
+    for line in open(path, errors="replace"):
+        if not line.startswith("C '"):
+            continue
+        end = line.rindex("'")
+        fields = {}
+        for part in line[3:end].split("\x01"):
+            if "\x02" in part:
+                key, value = part.split("\x02", 1)
+                fields[key] = value
+        points.append((fields, int(line[end + 1:].strip())))
+    return points
+
+
+def span_lines(text, first):
+    """Source lines of a point, from its span field such as '114-119,121'."""
+    lines = set()
+    for part in (text or str(first)).split(","):
+        if not part:
+            continue
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def load_exclusions(path):
+    rules = []
+    if not os.path.exists(path):
+        return rules
+    for number, line in enumerate(open(path), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("|")]
+        if len(fields) != 5 or fields[3] not in ("line", "branch", "all") or not fields[4]:
+            sys.exit(f"{path}:{number}: expected 'files | from | to | line|branch|all | reason'")
+        rules.append({"where": f"{os.path.basename(path)}:{number}", "files": fields[0],
+                      "from": fields[1], "to": fields[2], "kind": fields[3], "reason": fields[4],
+                      "lines": 0, "branches": 0})
+    return rules
+
+
+def match_line(pattern, text, number):
+    if pattern.isdigit():
+        return number == int(pattern)
+    return re.search(pattern, text) is not None
+
+
+def excluded_lines(rule, path, root):
+    """Line numbers of a file that fall in one exclusion's ranges."""
+    if not fnmatch.fnmatch(path, rule["files"]):
+        return set()
+    full = os.path.join(root, path)
+    if not os.path.exists(full):
+        return set()
+    lines = set()
+    start = None
+    for number, text in enumerate(open(full, errors="replace"), 1):
+        if start is None and match_line(rule["from"], text, number):
+            start = number
+        if start is not None:
+            lines.add(number)
+            if match_line(rule["to"], text, number):
+                start = None
+    return lines
+
+
+UNIT_NAMES = {"crc16": "link", "crc64": "link", "frx": "link", "ftx": "link", "ltsm": "lane",
+              "port": "top"}
+
+
+def unit_of(path):
+    folder = os.path.basename(os.path.dirname(path))
+    if folder in ("common", "pkg"):
+        return folder
+    parts = os.path.splitext(os.path.basename(path))[0].split("_")
+    name = parts[1] if len(parts) > 1 and parts[0] == "jpm" else parts[0]
+    return UNIT_NAMES.get(name, name)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def summarize(points, rtl_files, rules, root):
+    """Line and branch figures per RTL file, after the exclusions."""
+    lines = collections.defaultdict(dict)
+    branches = collections.defaultdict(dict)
+    cover = {}
+    for fields, count in points:
+        path = os.path.normpath(fields.get("f", ""))
+        kind = fields.get("t", "")
+        if kind in ("user", "covergroup"):
+            name = fields.get("h", fields.get("o", ""))
+            key = (path, int(fields.get("l", 0)), name)
+            cover[key] = cover.get(key, 0) + count
+            continue
+        if not path.startswith("rtl/"):
+            continue
+        number = int(fields.get("l", 0))
+        if kind == "line":
+            for line in span_lines(fields.get("S"), number):
+                lines[path][line] = lines[path].get(line, 0) + count
+        if kind == "branch" or (kind == "line" and fields.get("o") == "case"):
+            key = (number, fields.get("n", ""), fields.get("o", ""))
+            branches[path][key] = branches[path].get(key, 0) + count
+
+    rows = []
+    for path in sorted(set(rtl_files) | set(lines) | set(branches)):
+        measured = path in lines or path in branches
+        drop_lines, drop_branches = set(), set()
+        for rule in rules:
+            region = excluded_lines(rule, path, root)
+            if not region:
+                continue
+            if rule["kind"] in ("line", "all"):
+                hit = {line for line in lines[path] if line in region} - drop_lines
+                rule["lines"] += len(hit)
+                drop_lines |= hit
+            if rule["kind"] in ("branch", "all"):
+                hit = {key for key in branches[path] if key[0] in region} - drop_branches
+                rule["branches"] += len(hit)
+                drop_branches |= hit
+        kept_lines = {k: v for k, v in lines[path].items() if k not in drop_lines}
+        kept_branches = {k: v for k, v in branches[path].items() if k not in drop_branches}
+        rows.append({
+            "file": path,
+            "unit": unit_of(path),
+            "measured": measured,
+            "lines": len(kept_lines),
+            "lines_hit": sum(1 for v in kept_lines.values() if v),
+            "branches": len(kept_branches),
+            "branches_hit": sum(1 for v in kept_branches.values() if v),
+            "missed_lines": sorted(k for k, v in kept_lines.items() if not v),
+            "missed_branches": sorted((k[0], k[2]) for k, v in kept_branches.items() if not v),
+        })
+    return rows, cover
+
+
+def rtl_file_list(root):
+    files = []
+    for line in open(os.path.join(root, "rtl", "jpm.f")):
+        line = line.split("//")[0].strip()
+        if line.endswith(SOURCE_SUFFIXES):
+            files.append(os.path.normpath(line))
+    return files
+
+
+def compress(numbers):
+    ranges = []
+    for number in numbers:
+        if ranges and number == ranges[-1][1] + 1:
+            ranges[-1][1] = number
+        else:
+            ranges.append([number, number])
+    return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in ranges)
+
+
+def write_report(out, rows, cover, rules, groups, tests, seconds, options):
+    def say(text=""):
+        print(text)
+        out.write(text + "\n")
+
+    say(f"coverage of rtl/ over {sum(1 for t in tests if t.state == 'pass')} passing tests, "
+        f"target {TARGET:.0f}% of lines and branches")
+    say()
+    say(f"{'file':38s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s}")
+    units = collections.OrderedDict()
+    for row in rows:
+        if not row["measured"]:
+            say(f"{row['file']:38s} {'not measured':>13s}")
+            continue
+        say(f"{row['file']:38s} {row['lines_hit']:6d}/{row['lines']:<6d} "
+            f"{percent(row['lines_hit'], row['lines']):6.1f} "
+            f"{row['branches_hit']:6d}/{row['branches']:<6d} "
+            f"{percent(row['branches_hit'], row['branches']):6.1f}")
+        unit = units.setdefault(row["unit"], [0, 0, 0, 0])
+        for index, field in enumerate(("lines_hit", "lines", "branches_hit", "branches")):
+            unit[index] += row[field]
+
+    say()
+    say(f"{'unit':38s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s}")
+    for unit, (lh, lt, bh, bt) in sorted(units.items()):
+        say(f"{unit:38s} {lh:6d}/{lt:<6d} {percent(lh, lt):6.1f} {bh:6d}/{bt:<6d} "
+            f"{percent(bh, bt):6.1f}")
+    line_hit = sum(u[0] for u in units.values())
+    line_total = sum(u[1] for u in units.values())
+    branch_hit = sum(u[2] for u in units.values())
+    branch_total = sum(u[3] for u in units.values())
+    say(f"{'total':38s} {line_hit:6d}/{line_total:<6d} {percent(line_hit, line_total):6.1f} "
+        f"{branch_hit:6d}/{branch_total:<6d} {percent(branch_hit, branch_total):6.1f}")
+
+    say()
+    say("exclusions")
+    for rule in rules:
+        say(f"  {rule['where']}: {rule['files']} excluded {rule['lines']} lines and "
+            f"{rule['branches']} branches ({rule['reason']})")
+    if not rules:
+        say("  none")
+
+    say()
+    say("cover points (covergroup bins and cover properties)")
+    if not cover:
+        say("  none in the measured sources")
+    for (path, line, name), count in sorted(cover.items()):
+        say(f"  {'HIT ' if count else 'MISS'} {count:8d} {path}:{line} {name}")
+
+    say()
+    say("builds")
+    for group in groups:
+        if not group.has_rtl:
+            state = "skipped, no RTL"
+        else:
+            state = "built" if group.built else f"BUILD FAILED, see {group.log}"
+        names = " ".join(t.name for t in group.tests)
+        say(f"  {group.name}: {state} ({group.seconds:.0f} s) tests {names}")
+
+    bad = [t for t in tests if t.state not in ("pass", "skipped, no RTL")]
+    say()
+    say("tests not counted")
+    for test in bad:
+        reason = test.problem or test.state
+        say(f"  {test.name}: {reason} {test.log}")
+    if not bad:
+        say("  none")
+
+    missed = [row for row in rows if row["missed_lines"] or row["missed_branches"]]
+    if missed and options.details:
+        say()
+        say("missed lines and branches")
+        for row in missed:
+            if row["missed_lines"]:
+                say(f"  {row['file']}: lines {compress(row['missed_lines'])}")
+            if row["missed_branches"]:
+                say(f"  {row['file']}: branches " + " ".join(
+                    f"{line}:{kind}" for line, kind in row["missed_branches"]))
+
+    unmeasured = [row["file"] for row in rows if not row["measured"]]
+    met = (percent(line_hit, line_total) >= TARGET and percent(branch_hit, branch_total) >= TARGET
+           and line_total > 0 and not unmeasured)
+    say()
+    say(f"run time {seconds:.0f} s on {options.jobs} jobs")
+    say(f"line coverage {percent(line_hit, line_total):.1f}%, "
+        f"branch coverage {percent(branch_hit, branch_total):.1f}%, "
+        f"{'target met' if met else 'TARGET NOT MET'}")
+    return met and not bad
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--compile", required=True,
+                        help="command that builds a test binary with coverage")
+    parser.add_argument("--merge", required=True, help="command that merges coverage data")
+    parser.add_argument("--seed-fmt", required=True, help="run options for the seed, with {seed}")
+    parser.add_argument("--random-fmt", required=True,
+                        help="run options for a random initial state, with {seed}")
+    parser.add_argument("--data-fmt", required=True,
+                        help="run option naming the coverage data file, with {file}")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--subset", default="", help="file of test names to run, one a line")
+    parser.add_argument("--filter", default="", help="run only tests whose name contains this")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--details", action="store_true", help="list every missed line and branch")
+    options = parser.parse_args()
+
+    root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+    os.chdir(root)
+    folder = os.path.abspath(options.build)
+    os.makedirs(folder, exist_ok=True)
+    started = time.time()
+
+    # Read the test lists
+    tests = [Test(name, args, listing) for name, args, listing in load_tests(root)]
+    if options.subset:
+        wanted = {line.split("#")[0].strip() for line in open(options.subset)} - {""}
+        unknown = wanted - {t.name for t in tests}
+        if unknown:
+            sys.exit("subset names unknown tests: " + " ".join(sorted(unknown)))
+        tests = [t for t in tests if t.name in wanted]
+    if options.filter:
+        tests = [t for t in tests if options.filter in t.name]
+    if not tests:
+        sys.exit("no test selected")
+
+    # Group the tests by testbench build
+    groups = collections.OrderedDict()
+    for test in tests:
+        if test.problem:
+            test.state = "not run"
+            continue
+        key = (test.top, tuple(test.build_args))
+        if key not in groups:
+            groups[key] = Group(test.top, test.build_args, root)
+        test.group = groups[key]
+        test.group.tests.append(test)
+    groups = list(groups.values())
+    for group in groups:
+        if not group.has_rtl:
+            for test in group.tests:
+                test.state = "skipped, no RTL"
+    wanted_groups = [g for g in groups if g.has_rtl]
+    wanted_groups.sort(key=lambda g: -len(g.sources))
+    print(f"coverage: {len(tests)} tests in {len(wanted_groups)} builds on {options.jobs} jobs",
+          flush=True)
+
+    # Build each testbench once, then run its tests
+    with futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        pending = {pool.submit(build_group, g, options, folder): g for g in wanted_groups}
+        while pending:
+            done, _ = futures.wait(pending, return_when=futures.FIRST_COMPLETED)
+            for job in done:
+                item = pending.pop(job)
+                if isinstance(item, Group):
+                    group = job.result()
+                    state = "built" if group.built else f"BUILD FAILED ({group.log})"
+                    print(f"coverage: {state} {group.name} in {group.seconds:.0f} s", flush=True)
+                    for test in group.tests:
+                        if group.built:
+                            pending[pool.submit(run_test, test, group, options, folder)] = test
+                        else:
+                            test.state = "build failed"
+                else:
+                    test = job.result()
+                    print(f"coverage: {test.state:5s} {test.name} ({test.seconds:.0f} s)",
+                          flush=True)
+
+    # Merge the data of the passing tests
+    data = [t.data for t in tests if t.state == "pass"]
+    merged = os.path.join(folder, "merged.dat")
+    info = os.path.join(folder, "merged.info")
+    if not data:
+        print("coverage: no passing test left any coverage data")
+        return 1
+    list_file = os.path.join(folder, "merged.list")
+    with open(list_file, "w") as handle:
+        handle.write("\n".join(data) + "\n")
+    print(f"coverage: merging {len(data)} data files", flush=True)
+    for command in (shlex.split(options.merge) + ["--write", merged] + data,
+                    shlex.split(options.merge) + ["--write-info", info, merged]):
+        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True)
+        if result.returncode:
+            print(result.stdout)
+            print("coverage: merge failed")
+            return 1
+
+    # Report per file and unit
+    rules = load_exclusions(options.exclusions)
+    rows, cover = summarize(read_points(merged), rtl_file_list(root), rules, root)
+    with open(os.path.join(folder, "report.txt"), "w") as out:
+        ok = write_report(out, rows, cover, rules, groups, tests, time.time() - started, options)
+    print(f"coverage: report in {os.path.join(options.build, 'report.txt')}, "
+          f"annotated data in {os.path.relpath(info, root)}")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

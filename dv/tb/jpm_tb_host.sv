@@ -35,6 +35,7 @@ module jpm_tb_host
 
   localparam int DESKEW_SLACK = 2;
   localparam int QUIET_STOP = 16;
+  localparam int SILENT_RETRAIN = 64;
   localparam int HISTORY_W = 512;
   localparam int SEARCH_LO = HISTORY_W - 2 * TB_LANE_W + 1;
   localparam int SEARCH_HI = HISTORY_W - TB_LANE_W;
@@ -162,6 +163,7 @@ module jpm_tb_host
   // Flit receive
   tb_flit_t rx_flit;
   int rx_word;
+  int silent_cycles;
   int crc1_run;
   bit [7:0] expected_seq;
   bit discard;
@@ -432,6 +434,7 @@ module jpm_tb_host
     attempt_start = cycle;
     reference_valid = 1'b0;
     rx_word = 0;
+    silent_cycles = 0;
     tx_word = 0;
     tx_stop_pending = 1'b0;
     crc1_run = 0;
@@ -532,7 +535,13 @@ module jpm_tb_host
     int logical_lanes = width == 8 ? 8 : 4;
     bit gap = 1'b1;
     for (int lane = 0; lane < TB_LANES; lane++) if (rx_lane_valid[lane] === 1'b1) gap = 1'b0;
-    if (gap) return;
+
+    // A partner that stops sending while ACTIVE has stopped for good
+    if (gap) begin
+      if (rx_mode == MODE_FLITS && ++silent_cycles == SILENT_RETRAIN) retrain("the block went silent");
+      return;
+    end
+    silent_cycles = 0;
     for (int lane = 0; lane < TB_LANES; lane++) begin
       bit [63:0] word = rx_lane_valid[lane] === 1'b1 ? rx_lane_data[lane] : '0;
       lane_history[lane] = {word, lane_history[lane][HISTORY_W-1:TB_LANE_W]};

@@ -24,11 +24,12 @@ package jpm_lane_pkg;
     LM_FLITS = 2'd2
   } lane_mode_e;
 
-  // Compute the control word CRC-16 by the rule of CRC1
+  // Compute the control word CRC-16 by the rule of CRC1, but from zero, so that a control
+  // word in the header position of a flit always fails CRC1
   function automatic logic [15:0] ctl_crc16(input logic [CTL_DATA_W-1:0] data);
     logic [15:0] crc;
     logic feedback;
-    crc = '1;
+    crc = '0;
     for (int i = 0; i < CTL_DATA_W; i++) begin
       feedback = data[i] ^ crc[15];
       crc = {crc[14:0], 1'b0} ^ (feedback ? CRC16_POLY : 16'h0000);

@@ -61,6 +61,7 @@ module jpm_lane_rx
   logic [PRBS_W-1:0] prbs_r;
   logic [PRBS_W-1:0] prbs_nxt;
   logic [LANE_W-1:0] prbs_expect;
+  logic ctl_crc_ok;
   logic word_error;
   logic prbs_mismatch;
   logic block_error_r;
@@ -178,9 +179,11 @@ module jpm_lane_rx
   // Check the word at its block position
   assign prbs_expect = prbs_word(prbs_r);
   assign prbs_mismatch = desk_r != prbs_expect;
-  assign o_ctl_ok = i_desk_fresh && i_pos == block_pos_t'(1) && ctl_crc16(
-      desk_r[CTL_DATA_W-1:0]
-  ) == desk_r[LANE_W-1:LANE_W-16] && desk_r[LANE_ID_W-1:0] == LANE_ID_W'(LANE);
+  // Take control words only from a locked lane. An all-zero word passes the CRC, which
+  // starts from zero, so a lane 0 stuck at zero would otherwise send a valid TRAIN word.
+  assign ctl_crc_ok = ctl_crc16(desk_r[CTL_DATA_W-1:0]) == desk_r[LANE_W-1:LANE_W-16];
+  assign o_ctl_ok = i_desk_fresh && locked_r && i_pos == block_pos_t'(1) && ctl_crc_ok
+      && desk_r[LANE_ID_W-1:0] == LANE_ID_W'(LANE);
 
   always_comb begin
     case (i_pos)

@@ -32,11 +32,12 @@ package tb_lane_pkg;
     logic [7:0] credit_b;
   } ctl_fields_t;
 
-  // Compute CRC-16 0x1021 from all ones, message bit 0 first
-  function automatic logic [15:0] crc16(input logic [47:0] message);
+  // Compute CRC-16 0x1021 from a start value, message bit 0 first. Flit headers start
+  // from all ones and control words from zero.
+  function automatic logic [15:0] crc16(input logic [47:0] message, input logic [15:0] start);
     logic [15:0] r;
     logic top;
-    r = 16'hFFFF;
+    r = start;
     for (int i = 0; i < 48; i++) begin
       top = r[15];
       r   = r << 1;
@@ -72,13 +73,13 @@ package tb_lane_pkg;
     word[24:17] = next_seq;
     word[32:25] = credit_a;
     word[40:33] = credit_b;
-    word[63:48] = crc16(word[47:0]);
+    word[63:48] = crc16(word[47:0], 16'h0000);
     return word;
   endfunction
 
   function automatic ctl_fields_t ctl_parse(input int lane, input logic [63:0] word);
     ctl_fields_t f;
-    f.valid = crc16(word[47:0]) == word[63:48] && word[3:0] == 4'(lane);
+    f.valid = crc16(word[47:0], 16'h0000) == word[63:48] && word[3:0] == 4'(lane);
     f.reserved_ok = word[47:41] == '0;
     f.state = int'(word[6:4]);
     f.rx_good = word[15:7];
@@ -108,7 +109,7 @@ package tb_lane_pkg;
     header[1:0] = 2'd1;
     header[9:2] = seq;
     header[17:10] = 8'hFF;
-    header[63:48] = crc16(header[47:0]);
+    header[63:48] = crc16(header[47:0], 16'hFFFF);
     f[0] = header;
     fold = header;
     for (int w = 1; w < FLIT_WORDS - 1; w++) begin
@@ -121,7 +122,7 @@ package tb_lane_pkg;
   endfunction
 
   function automatic bit header_ok(input logic [63:0] header);
-    return crc16(header[47:0]) == header[63:48];
+    return crc16(header[47:0], 16'hFFFF) == header[63:48];
   endfunction
 
   // Apply the width rule and return the number of bad lanes

@@ -41,11 +41,30 @@ module jpm_trk_alloc
   logic [1:0] rotate_r;
   logic running_r;
   logic [INT_TRK-1:0] int_free;
-  logic [INT_TRK-1:0] int_grant;
+  logic int_valid;
   logic [INT_IDX_W-1:0] int_index;
   logic [NUM_TRK-1:0] free_r;
   logic [USED_W-1:0] used_r[NUM_HOSTS];
   logic [USED_W-1:0] freed[NUM_HOSTS];
+  logic [USED_W-1:0] freed_r[NUM_HOSTS];
+
+  // Count the set bits of a host's tracker vector with a balanced adder tree
+  function automatic logic [USED_W-1:0] count_ones(input logic [HOST_TRK-1:0] bits);
+    logic [HOST_TRK-1:0][USED_W-1:0] level;
+    int width;
+    for (int i = 0; i < HOST_TRK; i++) level[i] = USED_W'(bits[i]);
+    width = HOST_TRK;
+    for (int step = 0; step < USED_W + 1; step++) begin
+      if (width > 1) begin
+        for (int i = 0; i < (HOST_TRK >> 1); i++) begin
+          if (2 * i + 1 < width) level[i] = level[2*i] + level[2*i+1];
+          else if (2 * i < width) level[i] = level[2*i];
+        end
+        width = (width + 1) >> 1;
+      end
+    end
+    return level[0];
+  endfunction
   logic [SHARED_W-1:0] shared_used;
   logic [SHARED_W-1:0] shared_free;
   logic [NUM_HOSTS-1:0] from_shared;
@@ -105,7 +124,7 @@ module jpm_trk_alloc
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cand
     logic [1:0] bank;
     logic [BANK_TRK-1:0] bank_free;
-    logic [BANK_TRK-1:0] bank_grant;
+    logic bank_valid;
     logic [BANK_IDX_W-1:0] bank_index;
 
     always_comb begin
@@ -116,33 +135,51 @@ module jpm_trk_alloc
           bank_free = ~i_valid[b*BANK_TRK+:BANK_TRK] & ~alloc[b*BANK_TRK+:BANK_TRK];
         end
       end
-      bank_grant = bank_free & (~bank_free + 1'b1);
-      bank_index = '0;
-      for (int i = 0; i < BANK_TRK; i++) begin
-        if (bank_grant[i]) bank_index |= BANK_IDX_W'(i);
-      end
     end
+
+    jpm_trk_pick #(
+        .N(BANK_TRK)
+    ) u_bank_pick (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (bank_free),
+        .i_advance(1'b0),
+        .o_valid  (bank_valid),
+        .o_index  (bank_index),
+        // Only the index of the free tracker is kept
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_grant  ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         cand_valid_r[h] <= 1'b0;
         cand_id_r[h] <= '0;
       end else begin
-        cand_valid_r[h] <= |bank_free;
+        cand_valid_r[h] <= bank_valid;
         cand_id_r[h] <= TRK_ID_W'(32'(bank) * BANK_TRK + 32'(bank_index));
       end
     end
   end
 
   // Pick the next free internal tracker
-  always_comb begin
-    int_free  = ~i_valid[HOST_TRK+:INT_TRK] & ~alloc[HOST_TRK+:INT_TRK];
-    int_grant = int_free & (~int_free + 1'b1);
-    int_index = '0;
-    for (int i = 0; i < INT_TRK; i++) begin
-      if (int_grant[i]) int_index |= INT_IDX_W'(i);
-    end
-  end
+  assign int_free = ~i_valid[HOST_TRK+:INT_TRK] & ~alloc[HOST_TRK+:INT_TRK];
+
+  jpm_trk_pick #(
+      .N(INT_TRK)
+  ) u_int_pick (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (int_free),
+      .i_advance(1'b0),
+      .o_valid  (int_valid),
+      .o_index  (int_index),
+      // Only the index of the free tracker is kept
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_grant  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,29 +190,31 @@ module jpm_trk_alloc
       free_r <= '0;
     end else begin
       free_r <= i_free;
-      int_cand_valid_r <= |int_free;
+      int_cand_valid_r <= int_valid;
       int_cand_id_r <= TRK_ID_W'(HOST_TRK + 32'(int_index));
       rotate_r <= rotate_r + 2'd1;
       running_r <= 1'b1;
     end
   end
 
-  // Count host trackers, with frees seen one cycle late
+  // Count host trackers. Frees are counted two cycles late, through a
+  // registered adder tree, which only delays the release of a tracker count.
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      freed[h] = '0;
-      for (int i = 0; i < HOST_TRK; i++) begin
-        if (free_r[i] && i_host[i] == HOST_W'(h)) freed[h] += USED_W'(1);
-      end
+      logic [HOST_TRK-1:0] mine;
+      for (int i = 0; i < HOST_TRK; i++) mine[i] = free_r[i] && i_host[i] == HOST_W'(h);
+      freed[h] = count_ones(mine);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (!i_rst_n) begin
-        used_r[h] <= '0;
+        used_r[h]  <= '0;
+        freed_r[h] <= '0;
       end else begin
-        used_r[h] <= used_r[h] + USED_W'(o_take[h]) - freed[h];
+        freed_r[h] <= freed[h];
+        used_r[h]  <= used_r[h] + USED_W'(o_take[h]) - freed_r[h];
       end
     end
   end

@@ -13,6 +13,27 @@ module jpm_trk_pick #(
     output logic [    N-1:0] o_grant
 );
 
+  typedef logic [IDX_W-1:0][N-1:0] index_masks_t;
+
+  // Positions whose index has bit k set, for the encoder
+  function automatic index_masks_t index_masks();
+    index_masks_t masks;
+    for (int k = 0; k < IDX_W; k++) begin
+      for (int i = 0; i < N; i++) masks[k][i] = ((i >> k) & 1) == 1;
+    end
+    return masks;
+  endfunction
+
+  // Set every position at or above the lowest set one, in log depth
+  function automatic logic [N-1:0] fill_up(input logic [N-1:0] bits);
+    logic [N-1:0] filled;
+    filled = bits;
+    for (int step = 1; step < N; step = step * 2) filled = filled | (filled << step);
+    return filled;
+  endfunction
+
+  localparam index_masks_t INDEX_MASKS = index_masks();
+
   logic [N-1:0] above_r;
   logic [N-1:0] masked;
   logic [N-1:0] pool;
@@ -20,22 +41,18 @@ module jpm_trk_pick #(
   // Prefer requests above the last grant
   assign masked = i_req & above_r;
   assign pool = (|masked) ? masked : i_req;
-  assign o_grant = pool & (~pool + 1'b1);
+  assign o_grant = pool & ~(fill_up(pool) << 1);
   assign o_valid = |i_req;
 
-  // Encode the grant
-  always_comb begin
-    o_index = '0;
-    for (int i = 0; i < N; i++) begin
-      if (o_grant[i]) o_index |= IDX_W'(i);
-    end
+  for (genvar k = 0; k < IDX_W; k++) begin : g_index
+    assign o_index[k] = |(o_grant & INDEX_MASKS[k]);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       above_r <= '0;
     end else if (i_advance && o_valid) begin
-      above_r <= ~(o_grant | (o_grant - 1'b1));
+      above_r <= fill_up(o_grant) & ~o_grant;
     end
   end
 
@@ -44,5 +61,7 @@ module jpm_trk_pick #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
+  a_grant_given :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_grant != '0);
 
 endmodule

@@ -115,12 +115,13 @@ module jpm_trk_ready
         .o_grant  (o_pick_grant[k])
     );
 
-    // Take the source and number of the picked tracker from its grant
-    always_comb begin
-      pick_src[k] = '0;
-      for (int i = 0; i < NUM_TRK; i++) begin
-        if (o_pick_grant[k][i]) pick_src[k] |= i_src[i];
+    // Take the source of the picked tracker from its grant
+    for (genvar b = 0; b < SRC_W; b++) begin : g_src_bit
+      logic [NUM_TRK-1:0] src_bit;
+      always_comb begin
+        for (int i = 0; i < NUM_TRK; i++) src_bit[i] = i_src[i][b];
       end
+      assign pick_src[k][b] = |(o_pick_grant[k] & src_bit);
     end
 
     always_ff @(posedge i_clk) begin

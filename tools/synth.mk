@@ -41,3 +41,42 @@ pnr-unit:
 	@mkdir -p $(PNR_BUILD)
 	@echo "pnr: $(PNR_UNIT) to global route, log in $(PNR_BUILD)/logs"
 	$(PNR_FLOW) grt
+
+# Equivalence of one synthesized unit with its RTL
+#
+# The checker refuses inputs in its own folder, so they go one folder below.
+EQ_UNIT   ?= jpm_csr
+EQ_BUILD  ?= $(abspath $(BUILD))/eq/$(EQ_UNIT)
+EQ_LIBS    = AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+             SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123
+
+.PHONY: eq-unit
+
+eq-unit:
+	@test -f $(SYNTH_BUILD)/$(EQ_UNIT)/$(EQ_UNIT).v || { echo "eq: run make synth-units first"; exit 1; }
+	@echo "eq: $(EQ_UNIT) netlist against its RTL, in $(EQ_BUILD)"
+	rm -rf $(EQ_BUILD) && mkdir -p $(EQ_BUILD)/in/lib
+	for lib in $(EQ_LIBS); do \
+	  src=$(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$$lib.lib; \
+	  if [ -f $$src.gz ]; then zcat $$src.gz > $(EQ_BUILD)/in/lib/$$lib.lib; else cp $$src $(EQ_BUILD)/in/lib/$$lib.lib; fi; \
+	done
+	gatesyn ref --top $(EQ_UNIT) -D JPM_MACROS --ignore-assertions \
+	  $(foreach lib,$(EQ_LIBS),--lib $(EQ_BUILD)/in/lib/$(lib).lib) \
+	  -o $(EQ_BUILD)/in/ref.v --findings $(EQ_BUILD)/in/ref.found -f rtl/jpm.f
+	cp $(SYNTH_BUILD)/$(EQ_UNIT)/$(EQ_UNIT).v $(EQ_BUILD)/in/net.v
+	cp -r $(SYNTH_BUILD)/$(EQ_UNIT)/stages $(EQ_BUILD)/in/stages
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(EQ_UNIT)'"; \
+	  echo "verilog_design2_top: '$(EQ_UNIT)'"; \
+	  printf "liberty_files: ["; sep=""; \
+	  for lib in $(EQ_LIBS); do printf "%s'in/lib/%s.lib'" "$$sep" $$lib; sep=", "; done; \
+	  echo "]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['i_clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: 900"; } > $(EQ_BUILD)/job.yaml
+	cd $(EQ_BUILD) && eqcheck --config job.yaml > eq.log 2>&1; status=$$?; grep 'Verdict' $(EQ_BUILD)/eq.log; exit $$status

@@ -80,6 +80,9 @@ report_memories
 report_estimate -path_count 4
 report_checks -path_count 20 -format end
 report_checks -path_count 5
+puts "synth: register to register"
+report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] -path_count 10 -format end
+report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] -path_count 3
 
 # Check latches and macros
 set cells [get_cells *]
@@ -94,9 +97,13 @@ foreach cell $cells {
     incr macro_count($kind)
   }
 }
+set macro_total 0
+foreach macro [array names macro_count] {
+  incr macro_total $macro_count($macro)
+}
 puts "synth: cells [llength $cells]"
-puts "synth: registers [llength [all_registers -cells]]"
-puts "synth: worst setup slack [format %.0f [worst_slack -max]] ps"
+puts "synth: flops [expr {[llength [all_registers -cells]] - $macro_total}]"
+puts "synth: worst setup slack, ideal clock, [format %.0f [worst_slack -max]] ps"
 puts "synth: latches $latch_count"
 foreach macro [lsort [array names macro_count]] {
   puts "synth: macro $macro $macro_count($macro)"

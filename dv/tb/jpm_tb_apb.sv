@@ -16,7 +16,7 @@ module jpm_tb_apb (
   int timeout_cycles = 1000;
   longint accesses = 0;
   bit busy = 0;
-  bit rst_q = 0;
+  bit rst_q = 1;
 
   initial begin
     o_psel = 0;

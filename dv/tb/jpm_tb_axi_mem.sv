@@ -101,7 +101,7 @@ module jpm_tb_axi_mem
   int          tokens = TOKEN_CAP;
   request_t    r_current;
   request_t    b_current;
-  bit          rst_q = 0;
+  bit          rst_q = 1;
 
   // Previous-cycle view of the manager channels
   bit          ar_held = 0;

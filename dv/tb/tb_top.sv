@@ -16,7 +16,7 @@ module tb_top;
 
   logic                                  clk = 0;
   logic                                  rst_n = 0;
-  bit                                    rst_q = 0;
+  bit                                    rst_q = 1;
   longint                                cycle = 0;
   longint                                watchdog_limit = 400000;
   int                                    errors = 0;
@@ -548,7 +548,10 @@ module tb_top;
   task automatic issue(int host, tb_req_op_e op, bit [39:0] line, tb_req_t custom, bit use_custom);
     int tag;
     tb_req_t request;
-    while (model.tags_free(host) == 0 || model.outstanding[host] >= max_outstanding) begin
+    // Hold a request to an index that is being mapped until the MAP is done
+    while (model.tags_free(host) == 0 || model.outstanding[host] >= max_outstanding ||
+           model.index_of(use_custom ? custom.addr : line) < NUM_INDICES &&
+           model.table_entry[host][model.index_of(use_custom ? custom.addr : line)].map_pending) begin
       if (stop_traffic) return;
       @(posedge clk);
     end

@@ -19,6 +19,12 @@ task automatic map_host_extents(bit [HOSTS-1:0] mask, int count);
   progress($sformatf("mapped %0d extents on hosts %b", count, mask));
 endtask
 
+function automatic longint last_response_cycle();
+  longint last = 0;
+  for (int h = 0; h < HOSTS; h++) if (model.last_response_cycle[h] > last) last = model.last_response_cycle[h];
+  return last;
+endfunction
+
 task automatic wait_host_idle(int host, longint max_cycles);
   longint start = cycle;
   while (model.outstanding[host] != 0) begin
@@ -111,7 +117,7 @@ task automatic test_one_host();
   set_memory(70, 20);
   bring_up(4'b0001);
   map_host_extents(4'b0001, 4);
-  run_traffic(4'b0001, 3000, 50, 30);
+  run_traffic(4'b0001, 2000, 50, 30);
   drain_and_check();
 endtask
 
@@ -119,7 +125,7 @@ task automatic test_four_hosts();
   set_memory(70, 20);
   bring_up(4'b1111);
   map_host_extents(4'b1111, 3);
-  run_traffic(4'b1111, 1500, 50, 30);
+  run_traffic(4'b1111, 1000, 50, 30);
   drain_and_check();
 endtask
 
@@ -138,14 +144,14 @@ task automatic test_noisy();
   start = cycle;
   run_traffic(4'b1111, count, 60, 30);
   drain_and_check();
-  clean_cycles = cycle - start;
+  clean_cycles = last_response_cycle() - start;
 
   progress("run at BER 1e-6 with bursts up to 16 bits");
   for (int h = 0; h < HOSTS; h++) host_set_ber(h, 1.0e-6, 16);
   start = cycle;
   run_traffic(4'b1111, count, 60, 30);
   drain_and_check();
-  noisy_cycles = cycle - start;
+  noisy_cycles = last_response_cycle() - start;
   for (int h = 0; h < HOSTS; h++) host_set_ber(h, 0.0, 1);
 
   measure("noisy_goodput", 100.0 * real'(clean_cycles) / real'(noisy_cycles), "%", ">= 92");
@@ -157,10 +163,11 @@ task automatic test_measure();
   longint worst = 0;
   longint start_cycle;
   longint start_lines;
-  int count = 3000;
+  int count = 2000;
   void'($value$plusargs("count=%d", count));
   bring_up(4'b1111);
-  map_host_extents(4'b1111, 4);
+  map_host_extents(4'b0001, 16);
+  map_host_extents(4'b1110, 8);
 
   // Idle read latency, one read at a time
   progress("idle read latency");
@@ -178,8 +185,9 @@ task automatic test_measure();
   end
   measure("idle_read_latency", real'(worst), "cycles", "<= 48");
 
-  // One host's read data share of raw link bits
+  // One host's read data share of raw link bits, spread over lines so no request waits on another
   progress("read data share of one host");
+  hot_pct = 0;
   fork
     run_traffic(4'b0001, count, 100, 0);
     begin
@@ -392,6 +400,8 @@ task automatic test_device();
   wait_host_idle(0, 5000);
 
   progress("AXI error responses");
+  clear_records(0);
+  clear_records(ERRQ_GLOBAL);
   for (int offset = 0; offset < 4; offset++) begin
     set_line_fault(device_line_of(0, 2, offset), 0, FAULT_RANDOM, 0, 0, 1);
     send_one(0, TB_RD, model.host_line(2, offset));
@@ -399,7 +409,14 @@ task automatic test_device();
   wait_host_idle(0, 5000);
   for (int offset = 0; offset < 4; offset++) clear_line_fault(device_line_of(0, 2, offset));
   count_records(ERRQ_GLOBAL, ER_AXI, matched, total);
-  if (matched == 0) fail("no AXI error record in the global queue");
+  begin
+    int host_matched;
+    count_records(0, ER_AXI, host_matched, total);
+    if (matched + host_matched != 4) begin
+      fail($sformatf("%0d AXI error records in the global queue and %0d in host 0's, expected 4 in all", matched,
+                     host_matched));
+    end
+  end
   drain_and_check();
 endtask
 

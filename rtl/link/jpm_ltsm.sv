@@ -37,6 +37,7 @@ module jpm_ltsm
     input logic       i_frx_fail,
     input logic [3:0] i_frx_fail_reason,
     input logic       i_ftx_fail,
+    input logic [3:0] i_ftx_fail_reason,
     input logic       i_msg_fail,
     input logic [3:0] i_msg_fail_reason,
 
@@ -231,7 +232,7 @@ module jpm_ltsm
     end else if (i_frx_fail) begin
       fail_reason = fail_reason_e'(i_frx_fail_reason);
     end else if (i_ftx_fail) begin
-      fail_reason = FS_REPLAY_ECC;
+      fail_reason = fail_reason_e'(i_ftx_fail_reason);
     end else if (i_msg_fail) begin
       fail_reason = fail_reason_e'(i_msg_fail_reason);
     end else begin

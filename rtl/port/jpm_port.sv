@@ -109,6 +109,7 @@ module jpm_port
   logic frx_fail;
   logic [3:0] frx_fail_reason;
   logic ftx_fail;
+  logic [3:0] ftx_fail_reason;
   logic msg_fail;
   logic [3:0] msg_fail_reason;
   port_events_t frx_events;
@@ -173,6 +174,7 @@ module jpm_port
       .i_frx_fail        (frx_fail),
       .i_frx_fail_reason (frx_fail_reason),
       .i_ftx_fail        (ftx_fail),
+      .i_ftx_fail_reason (ftx_fail_reason),
       .i_msg_fail        (msg_fail),
       .i_msg_fail_reason (msg_fail_reason),
       .o_fail_stop       (fail_stop),
@@ -233,6 +235,7 @@ module jpm_port
       .o_tx_beat_sof    (tx_beat_sof),
       .i_tx_beat_ready  (tx_beat_ready),
       .o_fail           (ftx_fail),
+      .o_fail_reason    (ftx_fail_reason),
       .o_events         (ftx_events)
   );
 

@@ -62,6 +62,7 @@ module tb_lane;
   logic frx_fail = 0;
   logic [3:0] frx_fail_reason = '0;
   logic ftx_fail = 0;
+  logic [3:0] ftx_fail_reason = 4'(FS_REPLAY_ECC);
   logic msg_fail = 0;
   logic [3:0] msg_fail_reason = '0;
   logic err_valid;
@@ -149,6 +150,7 @@ module tb_lane;
       .i_frx_fail        (frx_fail),
       .i_frx_fail_reason (frx_fail_reason),
       .i_ftx_fail        (ftx_fail),
+      .i_ftx_fail_reason (ftx_fail_reason),
       .i_msg_fail        (msg_fail),
       .i_msg_fail_reason (msg_fail_reason),
       .o_fail_stop       (fail_stop),
@@ -638,9 +640,10 @@ module tb_lane;
             end
             default: begin
               ftx_fail = 1;
+              ftx_fail_reason = 4'(FS_SEQUENCE);
               msg_fail = 1;
               msg_fail_reason = 4'(FS_LIVE_TAG);
-              expect_reason = FS_REPLAY_ECC;
+              expect_reason = FS_SEQUENCE;
             end
           endcase
           @(negedge clk);

@@ -55,6 +55,7 @@ module tb_lane_side
   logic frx_fail;
   logic [3:0] frx_fail_reason;
   logic ftx_fail;
+  logic [3:0] ftx_fail_reason;
   logic hdr_valid;
   cred_t hdr_credit_a;
   cred_t hdr_credit_b;
@@ -127,6 +128,7 @@ module tb_lane_side
       .i_frx_fail        (frx_fail),
       .i_frx_fail_reason (frx_fail_reason),
       .i_ftx_fail        (ftx_fail),
+      .i_ftx_fail_reason (ftx_fail_reason),
       .i_msg_fail        (1'b0),
       .i_msg_fail_reason (4'd0),
       .o_fail_stop       (o_fail_stop),
@@ -187,6 +189,7 @@ module tb_lane_side
       .o_tx_beat_sof    (tx_beat_sof),
       .i_tx_beat_ready  (tx_beat_ready),
       .o_fail           (ftx_fail),
+      .o_fail_reason    (ftx_fail_reason),
       .o_events         (ftx_events)
   );
 

@@ -386,8 +386,10 @@ block.
      - CRC-16 of bits 47:0, computed as CRC1 but with the register starting
        at zero
 
-A received control word is valid when its CRC passes and its lane field
-equals the physical lane it arrived on. Its CRC starts from zero rather than
+A received control word is valid when its CRC passes, its lane field
+equals the physical lane it arrived on, and the lane is locked to the
+marker. The last condition keeps an all-zero word on a dead lane 0, which
+passes a CRC that starts from zero, from being taken as a TRAIN word. Its CRC starts from zero rather than
 all ones, so a control word that lands in the header position of a flit
 always fails CRC1. Without this, a receiver still in ACTIVE while its
 partner retrains would take the control word as a malformed header and

@@ -10,6 +10,7 @@ import hashlib
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -36,6 +37,7 @@ class Test:
         self.seconds = 0.0
         self.log = ""
         self.data = ""
+        self.folder = name
         self.split(args)
 
     def split(self, args):
@@ -113,6 +115,19 @@ def list_sources(args, root):
     return sources
 
 
+def run_command(command, timeout):
+    """Run a command in its own process group, which a time-out ends as a whole."""
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, errors="replace", start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        return output, process.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return output + f"\nTIMEOUT after {timeout} s\n", -1
+
+
 def build_group(group, options, folder):
     """Compile one testbench top once for all of its tests."""
     target = os.path.join(folder, "obj", group.name)
@@ -121,12 +136,7 @@ def build_group(group, options, folder):
     command = (shlex.split(options.compile) + ["--top-module", group.top, "--Mdir", target,
                                                "-o", "Vsim"] + group.build_args)
     start = time.time()
-    try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, timeout=options.build_timeout)
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired:
-        output, code = f"build timed out after {options.build_timeout} s\n", -1
+    output, code = run_command(command, options.build_timeout)
     with open(group.log, "w") as handle:
         handle.write(" ".join(shlex.quote(word) for word in command) + "\n" + output)
     group.seconds = time.time() - start
@@ -137,7 +147,7 @@ def build_group(group, options, folder):
 
 def run_test(test, group, options, folder):
     """Run one test binary and keep its coverage data if it passes."""
-    target = os.path.join(folder, "run", test.name)
+    target = os.path.join(folder, "run", test.folder)
     os.makedirs(target, exist_ok=True)
     test.log = os.path.join(target, "sim.log")
     data = os.path.join(target, "coverage.dat")
@@ -150,12 +160,7 @@ def run_test(test, group, options, folder):
         command += shlex.split(options.random_fmt.format(seed=test.random_seed))
     command += shlex.split(options.data_fmt.format(file=data))
     start = time.time()
-    try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, timeout=options.timeout, errors="replace")
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired:
-        output, code = f"\nTIMEOUT after {options.timeout} s\n", -1
+    output, code = run_command(command, options.timeout)
     with open(test.log, "w") as handle:
         handle.write(" ".join(shlex.quote(word) for word in command) + "\n" + output)
     test.seconds = time.time() - start
@@ -299,6 +304,7 @@ def summarize(points, rtl_files, rules, root):
         kept_branches = {k: v for k, v in branches[path].items() if k not in drop_branches}
         rows.append({
             "file": path,
+            "package": is_package(os.path.join(root, path)),
             "unit": unit_of(path),
             "measured": measured,
             "lines": len(kept_lines),
@@ -309,6 +315,15 @@ def summarize(points, rtl_files, rules, root):
             "missed_branches": sorted((k[0], k[2]) for k, v in kept_branches.items() if not v),
         })
     return rows, cover
+
+
+def is_package(path):
+    """True for a file that holds only a package, which has no coverage points."""
+    if not os.path.exists(path):
+        return False
+    text = re.sub(r"//.*|/\*.*?\*/", "", open(path, errors="replace").read(), flags=re.S)
+    return re.search(r"^\s*package\b", text, re.M) is not None and \
+        re.search(r"^\s*(module|interface)\b", text, re.M) is None
 
 
 def rtl_file_list(root):
@@ -342,7 +357,8 @@ def write_report(out, rows, cover, rules, groups, tests, seconds, options):
     units = collections.OrderedDict()
     for row in rows:
         if not row["measured"]:
-            say(f"{row['file']:38s} {'not measured':>13s}")
+            state = "package, no points" if row["package"] else "NOT MEASURED"
+            say(f"{row['file']:38s} {state:>20s}")
             continue
         say(f"{row['file']:38s} {row['lines_hit']:6d}/{row['lines']:<6d} "
             f"{percent(row['lines_hit'], row['lines']):6.1f} "
@@ -409,7 +425,7 @@ def write_report(out, rows, cover, rules, groups, tests, seconds, options):
                 say(f"  {row['file']}: branches " + " ".join(
                     f"{line}:{kind}" for line, kind in row["missed_branches"]))
 
-    unmeasured = [row["file"] for row in rows if not row["measured"]]
+    unmeasured = [row["file"] for row in rows if not row["measured"] and not row["package"]]
     met = (percent(line_hit, line_total) >= TARGET and percent(branch_hit, branch_total) >= TARGET
            and line_total > 0 and not unmeasured)
     say()
@@ -458,6 +474,14 @@ def main():
         tests = [t for t in tests if options.filter in t.name]
     if not tests:
         sys.exit("no test selected")
+
+    # Give tests of one name their own folders
+    seen = collections.Counter()
+    for test in tests:
+        seen[test.name] += 1
+        test.folder = test.name if seen[test.name] == 1 else f"{test.name}__{seen[test.name]}"
+        if seen[test.name] > 1:
+            print(f"coverage: test name {test.name} appears more than once", flush=True)
 
     # Group the tests by testbench build
     groups = collections.OrderedDict()

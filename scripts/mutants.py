@@ -2,6 +2,7 @@
 """Draw and run one-line RTL mutants. These are deliberate test bugs."""
 
 import argparse
+import concurrent.futures as futures
 import csv
 import os
 import re
@@ -134,51 +135,101 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def run(args):
-    rows = read_table()
-    joined = set(args.units.split(",")) if args.units else None
-    selected = [r for r in rows if (joined is None or r["unit"] in joined)
-                and r["test"] and not r["note"].startswith("waived")]
-    if not selected:
-        print("no mutant selected")
-        return 1
-    survivors, errors = [], []
-    for row in selected:
-        work = tempfile.mkdtemp(prefix=f"mutant_{row['id']}_", dir=args.build)
+def run_mutant(row, args):
+    """Apply one mutant to a copy of the tree and run its test there."""
+    work = tempfile.mkdtemp(prefix=f"mutant_{row['id']}_", dir=args.build)
+    try:
         for folder in ("rtl", "dv", "scripts", "tools"):
             shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
         target = os.path.join(work, row["file"])
         lines = open(target).read().splitlines(keepends=True)
         index = int(row["line"]) - 1
         if index >= len(lines) or lines[index].strip() != row["old"]:
-            errors.append(f"{row['id']}: line {row['file']}:{row['line']} no longer holds the drawn text")
-            continue
+            return row, "gone", f"{row['file']}:{row['line']} no longer holds the drawn text"
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         open(target, "w").writelines(lines)
-        print(f"mutant {row['id']}: {row['file']}:{row['line']} against {row['test']}", flush=True)
-        command = [sys.executable, os.path.join(work, "scripts", "run_tests.py")]
+        command = [sys.executable, os.path.join(work, "scripts", "run_tests.py"),
+                   "--build", os.path.join(work, "build"), "--jobs", "1",
+                   "--filter", row["test"], "--exact", "--no-known"]
         if args.sim:
             command += ["--sim", args.sim]
-        result = subprocess.run(command + ["--build", os.path.join(work, "build"),
-                                 "--filter", row["test"], "--exact", "--no-known"],
-                                cwd=work, capture_output=True, text=True)
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True)
         log = result.stdout
         if "no test matched" in log:
-            errors.append(f"{row['id']}: test {row['test']} not found")
-        elif "BUILD ERROR" in log:
-            errors.append(f"{row['id']}: does not build")
-        elif result.returncode == 0:
-            survivors.append(row["id"])
-            print(f"  survived")
-        else:
-            print(f"  killed")
+            return row, "error", f"test {row['test']} not found"
+        if "BUILD ERROR" in log:
+            return row, "error", "does not build"
+        if result.returncode == 0:
+            return row, "survived", ""
+        if "TIMEOUT after" in log:
+            return row, "error", "wall-clock time-out, not a kill"
+        return row, "killed", ""
+    finally:
         if not args.keep:
             shutil.rmtree(work, ignore_errors=True)
-    for line in errors:
-        print("error: " + line)
-    print(f"{len(selected) - len(survivors) - len(errors)} killed, {len(survivors)} survived, {len(errors)} errors")
-    return 1 if survivors or errors else 0
+
+
+UNIT_TESTS = {
+    "lane": ["lane_"], "ltsm": ["lane_"], "frx": ["flit_"], "ftx": ["flit_"],
+    "msg": ["msg_"], "dec": ["dec_"], "csr": ["csr_"], "scrub": ["scrub_"],
+    "trk": ["trk_"], "mem": ["mgr_"], "ecc": ["ecc_cases_", "ecc_unit_"],
+}
+
+
+def unit_tests(unit):
+    sys.path.insert(0, os.path.join(ROOT, "scripts"))
+    import run_tests
+    names = [name for name, _, _ in run_tests.load_tests(ROOT)]
+    return [n for n in names for prefix in UNIT_TESTS[unit]
+            if n.startswith(prefix) and "random_init" not in n and "double" not in n]
+
+
+def find(args):
+    """Record, for each mutant without one, the first unit test that kills it."""
+    rows = read_table()
+    pending = [r for r in rows if not r["test"] and not r["note"]]
+
+    def search(row):
+        for name in unit_tests(row["unit"]):
+            trial = dict(row, test=name)
+            _, state, _ = run_mutant(trial, args)
+            if state == "killed":
+                return row, name
+        return row, ""
+
+    with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, name in pool.map(search, pending):
+            row["test"] = name
+            row["note"] = "" if name else "survived every unit test"
+            print(f"{row['id']} {row['file']}:{row['line']} -> {name or 'SURVIVED'}", flush=True)
+    write_table(rows)
+    return 0
+
+
+def run(args):
+    rows = read_table()
+    joined = set(args.units.split(",")) if args.units else None
+    selected = [r for r in rows if (joined is None or r["unit"] in joined)
+                and not r["note"].startswith("waived")]
+    missing = [r["id"] for r in selected if not r["test"]]
+    if missing:
+        print("mutants without a test: " + " ".join(missing))
+        return 1
+    if not selected:
+        print("no mutant selected")
+        return 1
+    print(f"running {len(selected)} mutants on {args.jobs} jobs (deliberate test bugs)", flush=True)
+    outcome = {"killed": [], "survived": [], "gone": [], "error": []}
+    with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run_mutant, row, args) for row in selected]
+        for job in futures.as_completed(jobs):
+            row, state, detail = job.result()
+            outcome[state].append(row["id"])
+            print(f"{state:8s} {row['id']} {row['file']}:{row['line']} by {row['test']} {detail}", flush=True)
+    print(f"{len(outcome['killed'])} killed, {len(outcome['survived'])} survived, "
+          f"{len(outcome['gone']) + len(outcome['error'])} errors")
+    return 0 if not outcome["survived"] and not outcome["gone"] and not outcome["error"] else 1
 
 
 def main():
@@ -188,17 +239,23 @@ def main():
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed-file", default=os.path.join(ROOT, "dv", "mutants", "seed"))
     p_draw.add_argument("--add", action="store_true")
+    p_find = sub.add_parser("find")
+    p_find.add_argument("--sim", default=os.environ.get("SIM", ""))
+    p_find.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    p_find.add_argument("--keep", action="store_true")
+    p_find.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", default="")
     p_run.add_argument("--sim", default=os.environ.get("SIM", ""))
     p_run.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     p_run.add_argument("--keep", action="store_true")
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
     os.makedirs(args.build, exist_ok=True)
-    return run(args)
+    return find(args) if args.command == "find" else run(args)
 
 
 if __name__ == "__main__":

@@ -192,7 +192,7 @@ function automatic void link_responses(output longint counts[4]);
   for (int h = 0; h < 4; h++) counts[h] = model.received[h];
 endfunction
 
-// Reads of host 2 on its own extent, so that its trackers are busy
+// Reads on the first extent of a host, to keep its trackers busy
 task automatic link_reads(int host, int count);
   for (int n = 0; n < count; n++) send_one(host, TB_RD, model.host_line(0, $urandom_range(LINES_PER_EXTENT - 1)));
 endtask

@@ -1,0 +1,115 @@
+// ID list reference checker
+
+module jpm_mem_idlist_check
+  import jpm_pkg::*;
+  import jpm_mem_pkg::*;
+#(
+    parameter  int ENTRIES = 128,
+    parameter  bit FORMAL  = 0,
+    localparam int ENTRY_W = $clog2(ENTRIES),
+    localparam int CNT_W   = $clog2(ENTRIES + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                  i_push,
+    input axi_id_t               i_push_id,
+    input logic    [ENTRY_W-1:0] i_push_entry,
+    input logic                  i_pop,
+    input axi_id_t               i_pop_id,
+    input logic    [ENTRY_W-1:0] o_pop_entry,
+
+    input logic [ID_NUM-1:0] valid_r
+);
+
+  // Reference: every live entry knows its ID and its place in that ID's queue
+  logic [ENTRIES-1:0] live_r;
+  axi_id_t [ENTRIES-1:0] owner_r;
+  logic [ENTRIES-1:0][ENTRY_W-1:0] place_r;
+  logic [ID_NUM-1:0][CNT_W-1:0] count_r;
+
+  logic [ENTRY_W-1:0] expected;
+  logic expected_found;
+  logic [ID_NUM-1:0] nonempty;
+  logic push_free;
+
+  // Find the entry at the front of the popped ID
+  always_comb begin
+    expected = '0;
+    expected_found = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (live_r[entry] && owner_r[entry] == i_pop_id && place_r[entry] == '0) begin
+        expected = ENTRY_W'(entry);
+        expected_found = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int id = 0; id < ID_NUM; id++) begin
+      nonempty[id] = count_r[id] != '0;
+    end
+  end
+
+  // A pushed entry must be free, or be the one that leaves in the same cycle
+  assign push_free = !live_r[i_push_entry] || (i_pop && i_push_entry == expected);
+
+  // Advance the reference
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r  <= '0;
+      count_r <= '0;
+    end else begin
+      logic [CNT_W-1:0] push_place;
+      push_place = count_r[i_push_id];
+      if (i_pop && expected_found) begin
+        live_r[expected]  <= 1'b0;
+        count_r[i_pop_id] <= count_r[i_pop_id] - 1'b1;
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (live_r[entry] && owner_r[entry] == i_pop_id) begin
+            place_r[entry] <= place_r[entry] - 1'b1;
+          end
+        end
+        if (i_push_id == i_pop_id) begin
+          push_place = push_place - 1'b1;
+        end
+      end
+      if (i_push) begin
+        live_r[i_push_entry] <= 1'b1;
+        owner_r[i_push_entry] <= i_push_id;
+        place_r[i_push_entry] <= ENTRY_W'(push_place);
+        count_r[i_push_id] <= push_place + 1'b1;
+      end
+    end
+  end
+
+  // Constrain the environment, or check it in simulation
+  if (FORMAL) begin : g_assume
+    logic started_r = 1'b0;
+
+    always_ff @(posedge i_clk) begin
+      started_r <= 1'b1;
+    end
+
+    always_comb begin
+      if (!started_r) assume (!i_rst_n);
+    end
+
+    m_push_free :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_push || push_free);
+    m_pop_nonempty :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_pop || nonempty[i_pop_id]);
+  end else begin : g_check_inputs
+    a_push_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_push || push_free);
+    a_pop_nonempty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pop || nonempty[i_pop_id]);
+  end
+
+  // Check order, loss and duplication
+  a_pop_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pop || o_pop_entry == expected);
+  a_valid_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == nonempty);
+
+endmodule

@@ -1,0 +1,6 @@
+// ID list proof binding
+
+bind jpm_mem_idlist jpm_mem_idlist_check #(
+    .ENTRIES(ENTRIES),
+    .FORMAL (1)
+) u_check (.*);

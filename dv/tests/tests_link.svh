@@ -350,7 +350,8 @@ task automatic link_bad_case(string label, int kind, int reason, ref longint wor
     if (stop - offending > TB_FAIL_STOP_LIMIT) fail($sformatf("host 2: %s: fail-stop took %0d cycles", label, stop - offending));
     if (stop - offending > worst) worst = stop - offending;
   end
-  repeat (16) @(posedge clk);
+  // Responses sent just before the stop are still on the cable for about 50 cycles
+  repeat (100) @(posedge clk);
   link_expect_failed(2, reason);
   apb_read(link_reg(2, LINK_PORT_FAIL_STOPS), stops_after);
   if (stops_after != stops_before + 1)
@@ -472,7 +473,7 @@ task automatic link_session_drop(int reads);
   link_wait_stop(1, started, 40000, stop);
   progress($sformatf("host 1: the block stopped %0d cycles after the drop, %0d requests given up", stop - started,
                      g_host[1].u_host.lost_q.size()));
-  repeat (64) @(posedge clk);
+  repeat (100) @(posedge clk);
   link_expect_failed(1, LINK_REASON_SESSION);
   model.abandon_host(1);
   link_restart(1, 100000);

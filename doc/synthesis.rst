@@ -1,0 +1,323 @@
+Synthesis and timing
+====================
+
+The block is synthesized for ASAP7 at the slow corner (RVT cells, SS, 0.63 V,
+100 C) at 480 MHz, a period of 2083 ps. One constraint file,
+``syn/jpm_top.sdc``, serves the whole block, each unit synthesized alone and
+the layout. RAM arrays over 4,096 bits become ASAP7 fakeram and fakeregfile
+macros, and everything else is built from standard cells. The commands of each
+tool are in ``tools/`` (see ``tools/README.rst``).
+
+Running synthesis
+-----------------
+
+You need ``FLOW_HOME`` set to the OpenROAD-flow-scripts ``flow`` folder, whose
+ASAP7 platform gives the Liberty and LEF files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make synth``
+     - Synthesizes ``jpm_top`` at full size (``EXTENT_LOG2 = 28``,
+       ``DEVICE_LOG2 = 39``) into ``build/synth/jpm_top``
+   * - ``make synth-units``
+     - Synthesizes ``jpm_port``, ``jpm_dec``, ``jpm_trk``, ``jpm_mem``,
+       ``jpm_scrub`` and ``jpm_csr`` one by one, each at full size and with the
+       same constraints, into ``build/synth/UNIT``
+   * - ``make pnr-unit``
+     - Places and routes one synthesized unit (``PNR_UNIT``, by default
+       ``jpm_csr``) to global route at the slow and fast corners, into
+       ``build/pnr``
+   * - ``make eq-unit``
+     - Proves one synthesized unit (``EQ_UNIT``, by default ``jpm_csr``)
+       equal to its RTL, into ``build/eq``
+
+Each run prints its summary as ``synth:`` lines and keeps its full log beside
+the netlist. The log holds the cell usage, the RAM macros, the 20 worst
+endpoints, the five worst paths in full, and the ten worst paths from register
+to register. ``SYNTH_THREADS`` sets the number of threads (4 by default).
+
+A run fails if the design holds a latch or a combinational loop, or if a RAM
+array over 4,096 bits is left to be built from flops.
+
+Constraints
+-----------
+
+Every port but ``i_clk`` has a maximum and a minimum delay. The maximum delay
+is the share of the period used outside the block, and the minimum delay
+bounds hold. A minimum input delay of 35 ps is the clock-to-output of an ASAP7
+flop at the fast corner, and a minimum output delay of -10 ps is minus the
+hold time of the flop that captures the output, so the output must stay
+stable 10 ps past the edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Max (ps)
+     - Min (ps)
+     - Reason for the maximum
+   * - Unit ports (all not listed below)
+     - 625 in, 625 out
+     - 35 in, -10 out
+     - A unit port faces another unit. Its far side is mostly a flop with a
+       short wire, but some handshakes carry logic on both sides, so each side
+       gets 30% of the period.
+   * - ``i_rx_*``, ``i_tx_phy_ready``, ``o_tx_*``
+     - 520
+     - 35 in, -10 out
+     - The PHY launches and captures its words in its own flops on ``i_clk``
+       and sits at the die edge beside the lane logic. A quarter of the period
+       covers its clock-to-output or setup and the short wire.
+   * - ``i_axi_*``, ``o_axi_*``
+     - 625
+     - 35 in, -10 out
+     - The memory controllers register their AXI channels but sit across the
+       die, so the wire takes most of 30%.
+   * - APB and ``o_irq_*``
+     - 833
+     - 35 in, -10 out
+     - The APB bridge and the interrupt controller serve the whole chip and
+       can be placed far away. 40% is left for the wire.
+   * - ``i_rst_n``
+     - 208
+     - 35
+     - The reset comes from a synchronizer beside the block, so only its
+       clock-to-output counts outside, and the rest of the period is left for
+       the buffer tree.
+
+The clock has 50 ps of setup uncertainty for the jitter of its source and
+10 ps of hold uncertainty. Inputs are driven by a ``BUFx2`` cell and outputs
+carry 4 fF.
+
+Reset
+-----
+
+``i_rst_n`` is a synchronous reset, so it reaches every flop through its data
+logic and is timed like data. Before placement its net drives every flop of
+the block with no buffer tree, and its delay would hide the real paths. The
+constraints therefore declare a false path from ``i_rst_n``, and the layout
+hook ``syn/time_reset.tcl`` removes it before clock tree synthesis, once
+placement has buffered the net. From then on the reset is timed with the
+208 ps input delay above. The port resets that the register block drives are
+flops inside the block and are always timed.
+
+RAM macros
+----------
+
+The RAM wrappers map an array onto macros when ``JPM_MACROS`` is defined,
+which synthesis always does. Single-port arrays take the shallowest
+fakeram7 macro that holds them, tiled in width, and two-port arrays take
+fakeregfile_128x64, tiled in width and depth. Synthesis reads the macros'
+Liberty files after the cells, and the layout lists their LEF files in
+``ADDITIONAL_LEFS``. The macros are characterized at one corner only, which
+both layout corners use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Macro
+     - Per instance
+     - In the block
+   * - Replay buffer (``jpm_ftx``)
+     - fakeram7_256x256
+     - 3
+     - 12
+   * - Write data buffer (``jpm_msg``)
+     - fakeregfile_128x64
+     - 10
+     - 40
+   * - Ingress queue, two banks (``jpm_msg``)
+     - fakeregfile_128x64
+     - 2
+     - 8
+   * - Extent table (``jpm_dec``)
+     - fakeram7_2048x39
+     - 1 per host
+     - 4
+   * - Read return buffer (``jpm_mem``)
+     - fakeregfile_128x64
+     - 9 per AXI port
+     - 36
+   * - Read and write response tables (``jpm_mem``)
+     - fakeregfile_128x64
+     - 2 per AXI port
+     - 8
+
+Results
+-------
+
+The full ``jpm_top`` was too large to synthesize on the shared 8-core,
+24 GB build machine. The run was stopped after 27 minutes at 8.8 GB, still
+in word-level optimization, with most of its gates in ``jpm_trk``. The
+results below are therefore from ``make synth-units``: each unit alone, at
+full size, from the same constraints. Paths between units are timed only
+against the unit port budgets above.
+
+Two slack figures are given. The estimate is synthesis' own, with the clock
+tree, wires and port buffers of a layout. The ideal-clock figure times the
+netlist with ideal clocks and wire loads by fan-out, before any repair. It is
+pessimistic at the unit inputs, because it does not let an input gain the
+clock tree latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um\ :sup:`2`, with macros)
+     - Slack, estimate (ps)
+     - Slack, ideal clock (ps)
+     - Macros
+   * - ``jpm_port`` (one of four)
+     - 125,022
+     - 21,900
+     - 29,250
+     - 39
+     - -5
+     - 3 fakeram7_256x256, 12 fakeregfile_128x64
+   * - ``jpm_dec``
+     - 251,472
+     - 39,696
+     - 49,090
+     - 1
+     - -25
+     - 4 fakeram7_2048x39
+   * - ``jpm_trk``
+     - 757,850
+     - 62,396
+     - 92,802
+     - 38
+     - -413
+     - none
+   * - ``jpm_mem``
+     - 231,177
+     - 57,735
+     - 48,732
+     - -330
+     - -540
+     - 44 fakeregfile_128x64
+   * - ``jpm_scrub``
+     - 10,912
+     - 1,365
+     - 1,459
+     - 33
+     - -103
+     - none
+   * - ``jpm_csr``
+     - 29,182
+     - 5,716
+     - 4,053
+     - 71
+     - -118
+     - none
+
+No unit holds a latch or a combinational loop, and every RAM array over
+4,096 bits is a macro. The ``jpm_csr`` netlist was proved equal to its RTL by
+``make eq-unit``, with registers free to differ and the RTL allowed any
+power-up state.
+
+Worst paths
+-----------
+
+``jpm_mem`` misses the clock in its slot allocators. In the read return
+buffer and in the write response table, the free map is updated with the
+slot allocated and the slots freed in the same cycle, and the lowest free
+slot of the 128 is then searched in that cycle too. The path starts at the
+egress request (``i_egr_valid``, ``i_egr_port``) or at the arbitration of
+the ready heads (``i_wr_valid``, ``i_wr_head``, ``i_scr_req``) and ends at
+``u_alloc.o_slot``. It is about 45 gates deep and takes over 1.9 ns even
+with no input delay. Because this one path misses by far, synthesis relaxed
+its aim for the whole unit, so the per-host slot counts of the read return
+buffer (``u_rrb.count_r``) also miss, at -434 ps with ideal clocks. The
+allocator must be pipelined, and ``jpm_mem`` synthesized again, before its
+other paths can be judged.
+
+The other units meet the clock by the estimate. Their worst paths with ideal
+clocks are listed below. All but the tracker timeout sweep start at unit
+input ports, where the ideal-clock figure is pessimistic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Start
+     - End
+     - Logic
+     - Slack, ideal clock (ps)
+   * - ``jpm_csr``
+     - ``i_host_err_valid``
+     - error queue ``drops_r``
+     - Dropped-record counter
+     - -118
+   * - ``jpm_scrub``
+     - ``i_scr_ready``
+     - ``patrol_count_r``
+     - 32-bit patrol counter
+     - -103
+   * - ``jpm_port``
+     - ``i_cfg``
+     - ``u_ltsm.retrain_bucket_r``
+     - Leaky bucket of retrains against its configured leak
+     - -5
+   * - ``jpm_dec``
+     - ``i_cmd``
+     - ``owner_r``
+     - Owner table write decode, 2048 entries
+     - -25
+   * - ``jpm_trk``
+     - ``i_fail_stop``
+     - ``u_pick.above_r`` of the response and ready picks
+     - Retirement of a failed port's trackers into the pick masks
+     - -413
+   * - ``jpm_trk``
+     - ``i_req``
+     - ``u_alloc.cand_id_r``
+     - Free tracker search for a new request
+     - -409
+   * - ``jpm_trk``
+     - ``sweep_r``
+     - ``status_r``
+     - Timeout sweep writing the status of 400 trackers
+     - -366
+
+Layout of jpm_csr
+-----------------
+
+``jpm_csr`` was placed and routed to global route with ``make pnr-unit`` at
+50% core utilization, and timed at both corners after global routing with
+propagated clocks. The reset was timed from clock tree synthesis on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup slack (ps)
+     - Hold slack (ps)
+   * - Slow (WC, 0.63 V, 100 C)
+     - 302.5
+     - 52.7
+   * - Fast (BC, 0.77 V, 25 C)
+     - 745.5
+     - 8.6
+
+The layout holds 39,517 instances (381 of them hold buffers) on a die of
+8,470 um\ :sup:`2`. Global routing left 6 tracks of overflow on 6 gcell
+edges. The worst setup path runs from ``i_host_err_valid`` to an error queue
+``drops_r`` counter. From ``i_rst_n`` the worst setup slack is 320 ps and the
+worst hold slack 25.7 ps.
+
+What was not run
+----------------
+
+* The full ``jpm_top`` did not finish synthesis (see above), so paths between
+  units are not timed.
+* Only ``jpm_csr`` was laid out, and only to global route. Detailed routing,
+  DRC and the GDS merge were not run.
+* Only the synthesized ``jpm_csr`` netlist was checked against its RTL. The
+  other units and the layout netlist were not.
+* The synthesized netlists were not simulated.

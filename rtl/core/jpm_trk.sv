@@ -242,6 +242,13 @@ module jpm_trk
   logic [STAMP_W-1:0] tick_r;
   trk_id_t sweep_r;
   logic sweep_fire;
+  logic sweep_expired;
+  logic sweep_expired_r;
+  trk_id_t sweep_hold_r;
+  logic [HOST_W-1:0] sweep_host_r;
+  tag_t sweep_tag_r;
+  dline_t sweep_dline_r;
+  logic [NUM_HOSTS-1:0] fail_stop_r;
   logic [STAMP_W-1:0] sweep_age;
 
   logic [NUM_HOSTS-1:0] req_drain;
@@ -258,7 +265,7 @@ module jpm_trk
       is_host[i] = i < HOST_TRK;
       port_of[i] = dline_r[i][PORT_LSB+:2];
       src_of[i]  = is_host[i] ? ALLOC_W'(host_r[i]) : ALLOC_W'(SRC_INTERNAL);
-      cancel[i]  = valid_r[i] && is_host[i] && i_fail_stop[host_r[i]];
+      cancel[i]  = valid_r[i] && is_host[i] && fail_stop_r[host_r[i]];
       waiting[i] = valid_r[i] && mstate_r[i] == M_WAIT;
     end
   end
@@ -578,13 +585,19 @@ module jpm_trk
     end
   end
 
-  // Sweep issued host trackers for timeouts, one per cycle
+  // Sweep issued host trackers for timeouts, one per cycle. The age is found
+  // in the first cycle and the tracker is checked again in the second, so a
+  // completion in between wins over the timeout.
   always_comb begin
     sweep_sel = sweep_view[sweep_r];
     sweep_age = tick_r - sweep_sel.stamp;
-    sweep_fire = sweep_sel.live && i_cfg.trk_timeout != '0 && sweep_age >= i_cfg.trk_timeout;
+    sweep_expired = sweep_sel.live && i_cfg.trk_timeout != '0 && sweep_age >= i_cfg.trk_timeout;
     tmo_hit = '0;
-    tmo_hit[sweep_r] = sweep_fire;
+    for (int i = 0; i < HOST_TRK; i++) begin
+      tmo_hit[i] = sweep_expired_r && sweep_hold_r == TRK_ID_W'(i) && valid_r[i] &&
+          mstate_r[i] == M_ISSUED && !timed_out_r[i] && !cancel[i] && !rd_hit[i] && !wr_hit[i];
+    end
+    sweep_fire = |tmo_hit;
   end
 
   always_ff @(posedge i_clk) begin
@@ -592,19 +605,27 @@ module jpm_trk
       tick_div_r <= '0;
       tick_r <= '0;
       sweep_r <= '0;
+      sweep_expired_r <= 1'b0;
       err_valid_r <= '0;
+      fail_stop_r <= '0;
     end else begin
       tick_div_r <= tick_div_r + 1'b1;
       if (tick_div_r == TICK_W'(TIMEOUT_TICK - 1)) tick_r <= tick_r + 1'b1;
       sweep_r <= (sweep_r == TRK_ID_W'(HOST_TRK - 1)) ? '0 : sweep_r + 1'b1;
+      sweep_expired_r <= sweep_expired;
+      fail_stop_r <= i_fail_stop;
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        err_valid_r[h] <= sweep_fire && sweep_sel.host == HOST_W'(h);
+        err_valid_r[h] <= sweep_fire && sweep_host_r == HOST_W'(h);
       end
     end
+    sweep_hold_r  <= sweep_r;
+    sweep_host_r  <= sweep_sel.host;
+    sweep_tag_r   <= sweep_sel.tag;
+    sweep_dline_r <= sweep_sel.dline;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       err_r[h].code <= ER_TIMEOUT;
-      err_r[h].tag  <= sweep_sel.tag;
-      err_r[h].addr <= 40'(sweep_sel.dline);
+      err_r[h].tag  <= sweep_tag_r;
+      err_r[h].addr <= 40'(sweep_dline_r);
     end
   end
 

@@ -34,6 +34,12 @@ module jpm_trk_alloc
   localparam int SHARED_W = $clog2(SHARED_TRK + 1);
 
   logic [NUM_TRK-1:0] alloc;
+  logic [NUM_HOSTS-1:0] cand_ok;
+  logic int_cand_ok;
+  logic [INT_TRK-1:0] int_fresh;
+  logic [NUM_TRK-1:0] offered;
+  logic [NUM_SRC-1:0] last_take_r;
+  trk_id_t [NUM_SRC-1:0] last_id_r;
   logic [NUM_HOSTS-1:0] cand_valid_r;
   trk_id_t [NUM_HOSTS-1:0] cand_id_r;
   logic int_cand_valid_r;
@@ -96,14 +102,14 @@ module jpm_trk_alloc
       from_shared[h] = used_r[h] >= USED_W'(TRK_RESERVED);
       limit_ok[h] = !from_shared[h] ||
           (used_r[h] < USED_W'(TRK_HOST_MAX) && SHARED_W'(taken) < shared_free);
-      o_req_ready[h] = i_rst_n && running_r && (i_req_drain[h] ? !drain_pend_r[h] : (cand_valid_r[h] && limit_ok[h]));
-      if (i_req_valid[h] && !i_req_drain[h] && cand_valid_r[h] && limit_ok[h] && from_shared[h]) begin
+      o_req_ready[h] = i_rst_n && running_r && (i_req_drain[h] ? !drain_pend_r[h] : (cand_ok[h] && limit_ok[h]));
+      if (i_req_valid[h] && !i_req_drain[h] && cand_ok[h] && limit_ok[h] && from_shared[h]) begin
         taken += 3'd1;
       end
     end
   end
 
-  assign o_wb_ready = i_rst_n && running_r && int_cand_valid_r;
+  assign o_wb_ready = i_rst_n && running_r && int_cand_ok;
 
   // Take a tracker for every accepted request
   always_comb begin
@@ -120,19 +126,55 @@ module jpm_trk_alloc
     end
   end
 
+  // Void an offer that another lane took in the last cycle. Offers are
+  // made from the table a cycle early, so this keeps a handshake out of the
+  // path that makes them.
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      cand_ok[h] = cand_valid_r[h];
+      for (int l = 0; l < NUM_SRC; l++) begin
+        if (last_take_r[l] && last_id_r[l] == cand_id_r[h]) cand_ok[h] = 1'b0;
+      end
+    end
+    int_cand_ok = int_cand_valid_r && !(last_take_r[SRC_INTERNAL] &&
+        last_id_r[SRC_INTERNAL] == int_cand_id_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_take_r <= '0;
+    end else begin
+      last_take_r <= o_take;
+    end
+    last_id_r <= o_id;
+  end
+
+  // Prefer trackers that are not on offer in this cycle, and fall back to
+  // them so that a bank with one free tracker still serves every host
+  always_comb begin
+    offered = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (cand_valid_r[h]) offered[cand_id_r[h]] = 1'b1;
+    end
+    if (int_cand_valid_r) offered[int_cand_id_r] = 1'b1;
+  end
+
   // Pick the next free tracker of each host from a rotating bank
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cand
     logic [1:0] bank;
     logic [BANK_TRK-1:0] bank_free;
+    logic [BANK_TRK-1:0] bank_fresh;
     logic bank_valid;
     logic [BANK_IDX_W-1:0] bank_index;
 
     always_comb begin
       bank = 2'(h) + rotate_r;
       bank_free = '0;
+      bank_fresh = '0;
       for (int b = 0; b < NUM_HOSTS; b++) begin
         if (bank == 2'(b)) begin
-          bank_free = ~i_valid[b*BANK_TRK+:BANK_TRK] & ~alloc[b*BANK_TRK+:BANK_TRK];
+          bank_free  = ~i_valid[b*BANK_TRK+:BANK_TRK];
+          bank_fresh = bank_free & ~offered[b*BANK_TRK+:BANK_TRK];
         end
       end
     end
@@ -142,7 +184,7 @@ module jpm_trk_alloc
     ) u_bank_pick (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_req    (bank_free),
+        .i_req    ((|bank_fresh) ? bank_fresh : bank_free),
         .i_advance(1'b0),
         .o_valid  (bank_valid),
         .o_index  (bank_index),
@@ -164,14 +206,15 @@ module jpm_trk_alloc
   end
 
   // Pick the next free internal tracker
-  assign int_free = ~i_valid[HOST_TRK+:INT_TRK] & ~alloc[HOST_TRK+:INT_TRK];
+  assign int_free  = ~i_valid[HOST_TRK+:INT_TRK];
+  assign int_fresh = int_free & ~offered[HOST_TRK+:INT_TRK];
 
   jpm_trk_pick #(
       .N(INT_TRK)
   ) u_int_pick (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (int_free),
+      .i_req    ((|int_fresh) ? int_fresh : int_free),
       .i_advance(1'b0),
       .o_valid  (int_valid),
       .o_index  (int_index),

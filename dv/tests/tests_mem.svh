@@ -140,6 +140,10 @@ task automatic test_noisy();
   bring_up(4'b1111);
   map_host_extents(4'b1111, 3);
 
+  progress("warm-up run");
+  run_traffic(4'b1111, count / 2, 60, 30);
+  drain_and_check();
+
   progress("reference run at zero BER");
   start = cycle;
   run_traffic(4'b1111, count, 60, 30);
@@ -154,6 +158,7 @@ task automatic test_noisy();
   noisy_cycles = last_response_cycle() - start;
   for (int h = 0; h < HOSTS; h++) host_set_ber(h, 0.0, 1);
 
+  progress($sformatf("%0d cycles at zero BER, %0d cycles at 1e-6", clean_cycles, noisy_cycles));
   measure("noisy_goodput", 100.0 * real'(clean_cycles) / real'(noisy_cycles), "%", ">= 92");
   if (real'(clean_cycles) / real'(noisy_cycles) < 0.92) progress("goodput target missed");
 endtask
@@ -207,10 +212,14 @@ task automatic test_measure();
   fork
     run_traffic(4'b1111, count, 70, 0);
     begin
-      repeat (1500) @(posedge clk);
+      // Measure only while every host still has requests to send
+      repeat (500) @(posedge clk);
       start_cycle = cycle;
       start_lines = memory_lines();
-      repeat (3000) @(posedge clk);
+      while (traffic_left[0] > 0 && traffic_left[1] > 0 && traffic_left[2] > 0 && traffic_left[3] > 0 &&
+             cycle - start_cycle < 4000) begin
+        @(posedge clk);
+      end
       measure("memory_share",
               100.0 * real'(memory_lines() - start_lines) / (real'(cycle - start_cycle) * PORTS * 5.0 / 6.0),
               "%", ">= 80");

@@ -101,7 +101,9 @@ all. Every task passed.
 Each proof was also run once against a copy of its unit with a one-line fault
 (the FIFO count held on a pop, the queue's merge with held lines removed, the ID
 list linking behind a tail that leaves in the same cycle, and the SECDED
-double-error flag cut to one syndrome bit). Each fault made its proof fail.
+double-error flag cut to one syndrome bit). Each fault stopped its task short
+of a pass. The FIFO, ID list and SECDED tasks gave a counterexample from reset,
+and the queue task failed its induction step.
 
 Assumptions
 -----------

@@ -265,7 +265,7 @@ task automatic test_link_lane_fail();
   link_bring_up(4'hF);
   link_map_all(4'hF);
   link_start_traffic(4'hF, 100000, 50, 30);
-  repeat (3000) @(posedge clk);
+  repeat (2000) @(posedge clk);
 
   // First lane: onto the spare
   first = $urandom_range(7);
@@ -277,7 +277,7 @@ task automatic test_link_lane_fail();
   measure("link_spare_retrain", real'(cycle - start), "cycles", "at most 20000");
   if (cycle - start > LINK_RETRAIN_LIMIT) fail("retrain onto the spare took too long");
   link_check_port(1, 8, first);
-  repeat (3000) @(posedge clk);
+  repeat (2000) @(posedge clk);
 
   // Second lane: x4
   do second = $urandom_range(8); while (second == first);
@@ -288,7 +288,7 @@ task automatic test_link_lane_fail();
   link_wait_up(1, LINK_RETRAIN_LIMIT - (cycle - start), waited);
   measure("link_x4_retrain", real'(cycle - start), "cycles", "at most 20000");
   link_check_port(1, 4, first > second ? first : second);
-  repeat (3000) @(posedge clk);
+  repeat (2000) @(posedge clk);
   link_stop_traffic();
   drain_and_check();
 

@@ -127,8 +127,8 @@ Each run changes one constant of ``replay.m`` from its shipped value.
      - States
      - Result
    * - ``replay.m`` as shipped
-     - 2,957,669
-     - No error, in about a minute
+     - 2,906,274
+     - No error, in 60 s
    * - ``IGNORED_REWIND`` off
      - 2,443,237
      - Liveness fails in the single mode when the lost header is the ERROR
@@ -138,9 +138,13 @@ Each run changes one constant of ``replay.m`` from its shipped value.
    * - ``NARROW_ACCEPT`` on, acks accepted from ``A`` only
      - 2,472,462
      - Liveness fails in the single mode
-   * - ``ERROR_SPENDS_IGNORED`` on
-     - 2,906,274
-     - No error
+   * - ``ERROR_SPENDS_IGNORED`` off
+     - 2,957,669
+     - No error, but every error replays twice
+
+The three runs with a switch changed from the shipped value to a failing
+one were made while ``ERROR_SPENDS_IGNORED`` was still off, and were not
+repeated after it became the default.
 
 The second run is the lost ERROR. A DATA flit fails CRC2, the receiver sends
 ERROR once and the header that carries it is lost. From then on the receiver
@@ -185,13 +189,12 @@ implements:
   row still need it. A ``replay_timeout`` of zero turns it off, which the
   tests use to prove that single faults recover without it.
 
-Note that an ERROR is normally followed one header later by the first
-IGNORED at the same ``A``, which rewinds again. Each error therefore starts
-two replays about one flit apart, resends the flit at ``A`` once more and
-counts twice in ``REPLAYS``. The ``ERROR_SPENDS_IGNORED`` run shows that an
-ERROR may also use up the IGNORED rewind of its position without losing
-liveness. That change would save the extra flit but is not what the
-specification states, so it is left off.
+An ERROR is normally followed one header later by the first IGNORED at the
+same ``A``. If that IGNORED rewound again, each error would start two
+replays about one flit apart and resend the flit at ``A`` once more. An
+accepted ERROR therefore uses up the IGNORED rewind of its position of
+``A``, which the ``ERROR_SPENDS_IGNORED`` switch models and which is now
+its default. The model finds no error with it.
 
 Tests from the counterexamples
 ------------------------------

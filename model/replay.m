@@ -12,7 +12,7 @@ const
   -- Rewind on the first IGNORED at each position of A, which recovers a lost ERROR
   IGNORED_REWIND: true;
   -- Let an accepted ERROR also use up that rewind, which saves one flit per error
-  ERROR_SPENDS_IGNORED: false;
+  ERROR_SPENDS_IGNORED: true;
   -- Replay timeout in the full mode, which two faults in a row need
   TIMEOUT: true;
 

@@ -109,4 +109,8 @@ module jpm_fifo_check #(
   a_front :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty || o_data == queue_r[0]);
 
+  // Reach a push and a pop while full
+  c_full_push_pop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_full && i_push && i_pop);
+
 endmodule

@@ -112,4 +112,11 @@ module jpm_mem_idlist_check
   a_valid_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == nonempty);
 
+  // Reach a three-deep list, and a push and last pop of one ID in the same cycle
+  c_deep_pop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pop && count_r[i_pop_id] >= 3);
+  c_push_last_pop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push && i_pop && i_push_id == i_pop_id && count_r[i_pop_id] == 1);
+
 endmodule

@@ -189,4 +189,13 @@ module jpm_scrub_wbq_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       expect_dropped == '0 || o_drop_dline == expect_drop_dline);
 
+  // Reach a full queue, a drop, and a merge with a held line
+  c_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) size_r == CNT_W'(DEPTH));
+  c_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) expect_dropped != '0);
+  c_held_merge :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      request_valid_r[0] && i_held_valid[0] && i_held_dline[0] == request_dline_r[0]);
+
 endmodule

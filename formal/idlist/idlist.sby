@@ -1,8 +1,10 @@
 [tasks]
 full
+cover
 
 [options]
-mode bmc
+full: mode bmc
+cover: mode cover
 depth 6
 
 [engines]

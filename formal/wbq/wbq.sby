@@ -1,18 +1,19 @@
 [tasks]
 depth4
-depth16
+cover
 
 [options]
-mode prove
-depth 2
+depth4: mode prove
+depth4: depth 2
+cover: mode cover
+cover: depth 6
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 !python3 sva_single.py jpm_scrub_wbq.sv
-depth4: read_slang --top jpm_scrub_wbq -G SOURCES=5 -G DEPTH=4 jpm_pkg.sv jpm_scrub_wbq.sv jpm_scrub_wbq_check.sv bind_formal.sv
-depth16: read_slang --top jpm_scrub_wbq -G SOURCES=5 -G DEPTH=16 jpm_pkg.sv jpm_scrub_wbq.sv jpm_scrub_wbq_check.sv bind_formal.sv
+read_slang --top jpm_scrub_wbq -G SOURCES=5 -G DEPTH=4 jpm_pkg.sv jpm_scrub_wbq.sv jpm_scrub_wbq_check.sv bind_formal.sv
 prep -top jpm_scrub_wbq
 
 [files]

@@ -67,8 +67,11 @@ or use ``$isunknown`` are left out of the proof copy and stay simulation checks.
 Results
 -------
 
-One run of ``make formal`` on a shared eight-core machine took 175 seconds in
-all. Every task passed.
+One run of ``make formal`` on a shared eight-core machine took 167 seconds in
+all. Every task passed. The cover tasks reach the cases that the assumptions
+must leave open: a push and a pop while the FIFO is full, a full write-back
+queue, a drop and a merge with a held line, a pop from a three-deep ID list, and
+a push and last pop of one ID in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -80,23 +83,35 @@ all. Every task passed.
    * - ``fifo`` ``depth1``, ``depth3``, ``depth4``, ``depth6``
      - smtbmc yices
      - Proved
-     - 1, 1, 1, 6
+     - 2, 1, 1, 4
+   * - ``fifo`` ``cover`` (depth 3, to 8 cycles)
+     - smtbmc yices
+     - Reached
+     - 1
    * - ``idlist`` ``full``
      - smtbmc bitwuzla
      - Passed to 6 cycles
-     - 41
+     - 40
+   * - ``idlist`` ``cover`` (to 6 cycles)
+     - smtbmc bitwuzla
+     - Reached
+     - 16
    * - ``replay`` ``prove``, ``cover``
      - abc pdr, smtbmc boolector
      - Proved, every cover point reached
-     - 11, 34
+     - 9, 27
    * - ``secded`` ``w8``, ``w13``, ``w64``
      - abc pdr
      - Proved
-     - 1, 4, 5
+     - 1, 3, 4
    * - ``wbq`` ``depth4``
      - smtbmc bitwuzla
      - Proved
-     - 61
+     - 48
+   * - ``wbq`` ``cover`` (to 6 cycles)
+     - smtbmc bitwuzla
+     - Reached
+     - 2
 
 Each proof was also run once against a copy of its unit with a one-line fault
 (the FIFO count held on a pop, the queue's merge with held lines removed, the ID

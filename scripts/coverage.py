@@ -210,7 +210,7 @@ def load_exclusions(path):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        fields = [field.strip() for field in line.split("|")]
+        fields = [field.strip() for field in line.split(" | ")]
         if len(fields) != 5 or fields[3] not in ("line", "branch", "all") or not fields[4]:
             sys.exit(f"{path}:{number}: expected 'files | from | to | line|branch|all | reason'")
         rules.append({"where": f"{os.path.basename(path)}:{number}", "files": fields[0],
@@ -321,7 +321,8 @@ def is_package(path):
     """True for a file that holds only a package, which has no coverage points."""
     if not os.path.exists(path):
         return False
-    text = re.sub(r"//.*|/\*.*?\*/", "", open(path, errors="replace").read(), flags=re.S)
+    text = re.sub(r"/\*.*?\*/", "", open(path, errors="replace").read(), flags=re.S)
+    text = re.sub(r"//.*", "", text)
     return re.search(r"^\s*package\b", text, re.M) is not None and \
         re.search(r"^\s*(module|interface)\b", text, re.M) is None
 
@@ -451,6 +452,8 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--subset", default="", help="file of test names to run, one a line")
     parser.add_argument("--filter", default="", help="run only tests whose name contains this")
+    parser.add_argument("--skip-top", action="append", default=[],
+                        help="leave out every test of this testbench top")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--details", action="store_true", help="list every missed line and branch")
@@ -472,6 +475,10 @@ def main():
         tests = [t for t in tests if t.name in wanted]
     if options.filter:
         tests = [t for t in tests if options.filter in t.name]
+    skipped = [t.name for t in tests if t.top in options.skip_top]
+    if skipped:
+        print(f"coverage: leaving out {len(skipped)} tests of " + " ".join(options.skip_top))
+        tests = [t for t in tests if t.top not in options.skip_top]
     if not tests:
         sys.exit("no test selected")
 

@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include scripts/cases.mk
+include tools/formal.mk
 
 .DEFAULT_GOAL := all
 

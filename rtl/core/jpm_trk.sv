@@ -233,6 +233,12 @@ module jpm_trk
   trk_id_t [NUM_AXI-1:0] ret_id;
   trk_vec_t [NUM_AXI-1:0] ret_grant;
 
+  // Memory completions, one cycle after they arrive
+  logic [NUM_AXI-1:0] rd_done_valid_r;
+  rd_done_t [NUM_AXI-1:0] rd_done_r;
+  logic [NUM_AXI-1:0] wr_done_valid_r;
+  wr_done_t [NUM_AXI-1:0] wr_done_r;
+
   // Successor wake-ups
   logic [NUM_WAKES-1:0] wake_valid;
   trk_id_t [NUM_WAKES-1:0] wake_id;
@@ -496,6 +502,19 @@ module jpm_trk
     assign o_rrb_release_slot[p] = ret_view[p].rrb;
   end
 
+  // Register the memory completions, which arrive late in the cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_done_valid_r <= '0;
+      wr_done_valid_r <= '0;
+    end else begin
+      rd_done_valid_r <= i_rd_done_valid;
+      wr_done_valid_r <= i_wr_done_valid;
+    end
+    rd_done_r <= i_rd_done;
+    wr_done_r <= i_wr_done;
+  end
+
   // Decode pops, completions and engine steps
   always_comb begin
     pop_hit = '0;
@@ -511,8 +530,8 @@ module jpm_trk
       end
       ret_pick_hit |= ret_grant[p];
       if (ret_valid_r[p]) ret_exec_hit[ret_id_r[p]] = 1'b1;
-      if (i_rd_done_valid[p]) rd_hit[i_rd_done[p].trk] = 1'b1;
-      if (i_wr_done_valid[p]) wr_hit[i_wr_done[p].trk] = 1'b1;
+      if (rd_done_valid_r[p]) rd_hit[rd_done_r[p].trk] = 1'b1;
+      if (wr_done_valid_r[p]) wr_hit[wr_done_r[p].trk] = 1'b1;
     end
   end
 
@@ -520,7 +539,7 @@ module jpm_trk
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       logic [1:0] status;
-      status = i_rd_done[port_of[i]].status;
+      status = rd_done_r[port_of[i]].status;
       rd_final[i] = kind_r[i] == IK_READ || cancel[i] || timed_out_r[i] || status == 2'(RSP_ERROR);
       done_now[i] = (rd_hit[i] && rd_final[i]) || wr_hit[i] || (ret_exec_hit[i] && active_r[i]);
     end
@@ -529,11 +548,11 @@ module jpm_trk
   // Wake the successor of each tracker whose line work ends
   always_comb begin
     for (int p = 0; p < NUM_AXI; p++) begin
-      rd_view[p] = chain_view[i_rd_done[p].trk];
-      wr_view[p] = chain_view[i_wr_done[p].trk];
-      wake_valid[3*p] = i_rd_done_valid[p] && rd_view[p].done && rd_view[p].next_valid;
+      rd_view[p] = chain_view[rd_done_r[p].trk];
+      wr_view[p] = chain_view[wr_done_r[p].trk];
+      wake_valid[3*p] = rd_done_valid_r[p] && rd_view[p].done && rd_view[p].next_valid;
       wake_id[3*p] = rd_view[p].next;
-      wake_valid[3*p+1] = i_wr_done_valid[p] && wr_view[p].next_valid;
+      wake_valid[3*p+1] = wr_done_valid_r[p] && wr_view[p].next_valid;
       wake_id[3*p+1] = wr_view[p].next;
       wake_valid[3*p+2] = ret_valid_r[p] && ret_view[p].active && ret_view[p].next_valid;
       wake_id[3*p+2] = ret_view[p].next;
@@ -727,17 +746,17 @@ module jpm_trk
       // Take a read completion
       if (rd_hit[i]) begin
         rrb_held_nxt[i] = 1'b1;
-        rrb_nxt[i] = i_rd_done[port_of[i]].rrb_slot;
+        rrb_nxt[i] = rd_done_r[port_of[i]].rrb_slot;
         if (!rd_final[i]) begin
           kind_nxt[i]   = IK_PWRITE;
-          poison_nxt[i] = i_rd_done[port_of[i]].status == 2'(RSP_POISON);
+          poison_nxt[i] = rd_done_r[port_of[i]].status == 2'(RSP_POISON);
           mstate_nxt[i] = M_READY;
         end else if (cancel[i] || !is_host[i]) begin
           rstate_nxt[i] = R_SENT;
         end else if (!timed_out_r[i]) begin
           rstate_nxt[i]   = R_PEND;
-          status_nxt[i]   = i_rd_done[port_of[i]].status;
-          has_line_nxt[i] = kind_r[i] == IK_READ && i_rd_done[port_of[i]].status != 2'(RSP_ERROR);
+          status_nxt[i]   = rd_done_r[port_of[i]].status;
+          has_line_nxt[i] = kind_r[i] == IK_READ && rd_done_r[port_of[i]].status != 2'(RSP_ERROR);
           if (kind_r[i] != IK_READ) status_nxt[i] = 2'(RSP_ERROR);
         end
       end
@@ -748,7 +767,7 @@ module jpm_trk
           rstate_nxt[i] = R_SENT;
         end else if (!timed_out_r[i]) begin
           rstate_nxt[i] = R_PEND;
-          status_nxt[i] = (i_wr_done[port_of[i]].error || poison_r[i]) ? 2'(RSP_ERROR) : 2'(RSP_OK);
+          status_nxt[i] = (wr_done_r[port_of[i]].error || poison_r[i]) ? 2'(RSP_ERROR) : 2'(RSP_OK);
         end
       end
 
@@ -861,12 +880,12 @@ module jpm_trk
   for (genvar p = 0; p < NUM_AXI; p++) begin : g_assert_port
     a_read_done_issued :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_done_valid[p] |-> valid_r[i_rd_done[p].trk] && mstate_r[i_rd_done[p].trk] == M_ISSUED &&
-          (kind_r[i_rd_done[p].trk] == IK_READ || kind_r[i_rd_done[p].trk] == IK_PREAD));
+      rd_done_valid_r[p] |-> valid_r[rd_done_r[p].trk] && mstate_r[rd_done_r[p].trk] == M_ISSUED &&
+          (kind_r[rd_done_r[p].trk] == IK_READ || kind_r[rd_done_r[p].trk] == IK_PREAD));
     a_write_done_issued :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_done_valid[p] |-> valid_r[i_wr_done[p].trk] && mstate_r[i_wr_done[p].trk] == M_ISSUED &&
-          (kind_r[i_wr_done[p].trk] == IK_WRITE || kind_r[i_wr_done[p].trk] == IK_PWRITE));
+      wr_done_valid_r[p] |-> valid_r[wr_done_r[p].trk] && mstate_r[wr_done_r[p].trk] == M_ISSUED &&
+          (kind_r[wr_done_r[p].trk] == IK_WRITE || kind_r[wr_done_r[p].trk] == IK_PWRITE));
   end
 
 

@@ -39,8 +39,8 @@ the netlist. The log holds the cell usage, the RAM macros, the 20 worst
 endpoints, the five worst paths in full, and the ten worst paths from register
 to register. ``SYNTH_THREADS`` sets the number of threads (4 by default).
 
-A run fails if the design holds a latch or a combinational loop, or if a RAM
-array over 4,096 bits is left to be built from flops.
+A run fails if the design holds a latch or a combinational loop, or if a
+memory array over 4,096 bits would be built from flops.
 
 Constraints
 -----------
@@ -150,12 +150,36 @@ both layout corners use.
 Results
 -------
 
-The full ``jpm_top`` was too large to synthesize on the shared 8-core,
-24 GB build machine. The run was stopped after 27 minutes at 8.8 GB, still
-in word-level optimization, with most of its gates in ``jpm_trk``. The
-results below are therefore from ``make synth-units``: each unit alone, at
-full size, from the same constraints. Paths between units are timed only
-against the unit port budgets above.
+The full ``jpm_top`` was synthesized at full size in about 23 minutes of
+CPU time on 4 threads, with a peak of 8.4 GB. It misses the clock by 346 ps
+by the estimate, and the worst path ends in the ``jpm_mem`` slot allocator
+described below. The units keep their own hierarchy in this run, so paths
+that cross a unit border are built against a share of the period that
+synthesis guesses for each border.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``jpm_top``
+   * - Cells
+     - 1,726,396
+   * - Flops
+     - 252,981
+   * - Area (um\ :sup:`2`, with macros)
+     - 307,097
+   * - Setup slack, estimate (ps)
+     - -346
+   * - Setup slack, ideal clock (ps)
+     - -738
+   * - Latches
+     - 0
+   * - Macros
+     - 12 fakeram7_256x256, 4 fakeram7_2048x39, 92 fakeregfile_128x64
+
+Each unit was also synthesized alone with ``make synth-units``, at full size
+and from the same constraints, to show which unit holds which paths. There,
+paths between units are timed only against the unit port budgets above.
 
 Two slack figures are given. The estimate is synthesis' own, with the clock
 tree, wires and port buffers of a layout. The ideal-clock figure times the
@@ -224,14 +248,17 @@ power-up state.
 Worst paths
 -----------
 
-``jpm_mem`` misses the clock in its slot allocators. In the read return
+``jpm_mem`` misses the clock in its slot allocators, alone and in the full
+block. In the read return
 buffer and in the write response table, the free map is updated with the
 slot allocated and the slots freed in the same cycle, and the lowest free
 slot of the 128 is then searched in that cycle too. The path starts at the
 egress request (``i_egr_valid``, ``i_egr_port``) or at the arbitration of
 the ready heads (``i_wr_valid``, ``i_wr_head``, ``i_scr_req``) and ends at
 ``u_alloc.o_slot``. It is about 45 gates deep and takes over 1.9 ns even
-with no input delay. Because this one path misses by far, synthesis relaxed
+with no input delay. In the full block the worst path (-738 ps with ideal
+clocks) starts at a flop of ``jpm_csr`` (``restart_count_r``), gates the
+egress request of ``jpm_port`` and ends in the same allocator. Because this one path misses by far, synthesis relaxed
 its aim for the whole unit, so the per-host slot counts of the read return
 buffer (``u_rrb.count_r``) also miss, at -434 ps with ideal clocks. The
 allocator must be pipelined, and ``jpm_mem`` synthesized again, before its
@@ -314,8 +341,7 @@ worst hold slack 25.7 ps.
 What was not run
 ----------------
 
-* The full ``jpm_top`` did not finish synthesis (see above), so paths between
-  units are not timed.
+* The full ``jpm_top`` was synthesized but not laid out.
 * Only ``jpm_csr`` was laid out, and only to global route. Detailed routing,
   DRC and the GDS merge were not run.
 * Only the synthesized ``jpm_csr`` netlist was checked against its RTL. The

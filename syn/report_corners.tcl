@@ -18,3 +18,6 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -corner $corner -group_path_count 5 -format end >> $corner_report
 }
 report_checks -path_delay max -group_path_count 3 -fields {slew capacitance fanout} >> $corner_report
+
+# Show that the reset is timed
+report_checks -path_delay min_max -from [get_ports i_rst_n] -format end >> $corner_report

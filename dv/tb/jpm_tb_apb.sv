@@ -36,6 +36,7 @@ module jpm_tb_apb (
   task automatic access(input bit write, input bit [11:0] addr, input bit [31:0] wdata, output bit [31:0] rdata,
                         output bit slverr);
     int waited = 0;
+    bit ready = 0;
     while (busy) @(posedge i_clk);
     busy = 1;
     o_psel    <= 1;
@@ -45,13 +46,17 @@ module jpm_tb_apb (
     o_pwdata  <= wdata;
     @(posedge i_clk);
     o_penable <= 1;
+
+    // Sample the slave at the falling edge, where no simulator orders it against the rising one
     do begin
-      @(posedge i_clk);
+      @(negedge i_clk);
+      ready  = i_pready;
+      rdata  = i_prdata;
+      slverr = i_pslverr;
       waited++;
-    end while (!i_pready && waited < timeout_cycles);
-    rdata  = i_prdata;
-    slverr = i_pslverr;
-    if (!i_pready) begin
+      @(posedge i_clk);
+    end while (!ready && waited < timeout_cycles);
+    if (!ready) begin
       tb_top.fail($sformatf("apb: no PREADY for %0d cycles at address %h", timeout_cycles, addr));
       rdata  = '1;
       slverr = 1;

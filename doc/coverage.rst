@@ -69,16 +69,16 @@ A branch is one arm of a decision, as Verilator marks it:
 
 * each arm of an ``if`` statement, including the implicit ``else`` of an
   ``if`` without one,
-* each arm of a ``?:`` operator inside procedural code, and
+* each arm of a ``?:`` operator, in procedural code or a continuous
+  assignment, and
 * each item of a ``case`` statement, including ``default``.
 
 Each branch is counted once per source position. The instances of a module,
 and its builds with other parameters, are merged, so a branch is hit when any
-of them takes it once. Continuous assignments outside procedural blocks carry
-no branch points, and concurrent assertions carry no line points.
+of them takes it once. Concurrent assertions carry no points.
 
-Package files carry no points, because Verilator does not instrument the
-functions of a package. The report lists them without figures.
+Package files have no points in Verilator's data, so the report lists them
+without figures.
 
 Cover points are the bins of covergroups and the ``cover property``
 statements, in the testbenches and the RTL. The report lists each one with its

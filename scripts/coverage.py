@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point coverage of the RTL over the test lists."""
+"""Coverage of the RTL over the test lists."""
 
 import argparse
 import collections

@@ -36,12 +36,17 @@ module jpm_trk_pick #(
 
   logic [N-1:0] above_r;
   logic [N-1:0] masked;
-  logic [N-1:0] pool;
+  logic [N-1:0] masked_grant;
+  logic [N-1:0] plain_grant;
+  logic [N-1:0] grant_r;
+  logic grant_valid_r;
 
-  // Prefer requests above the last grant
+  // Prefer requests above the last grant. Both picks are made in parallel and
+  // the pointer moves a cycle after the grant, which keeps it off the path.
   assign masked = i_req & above_r;
-  assign pool = (|masked) ? masked : i_req;
-  assign o_grant = pool & ~(fill_up(pool) << 1);
+  assign masked_grant = masked & ~(fill_up(masked) << 1);
+  assign plain_grant = i_req & ~(fill_up(i_req) << 1);
+  assign o_grant = (|masked) ? masked_grant : plain_grant;
   assign o_valid = |i_req;
 
   for (genvar k = 0; k < IDX_W; k++) begin : g_index
@@ -51,9 +56,12 @@ module jpm_trk_pick #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       above_r <= '0;
-    end else if (i_advance && o_valid) begin
-      above_r <= fill_up(o_grant) & ~o_grant;
+      grant_valid_r <= 1'b0;
+    end else begin
+      grant_valid_r <= i_advance && o_valid;
+      if (grant_valid_r) above_r <= fill_up(grant_r) & ~grant_r;
     end
+    grant_r <= o_grant;
   end
 
   // Assertions

@@ -233,6 +233,9 @@ module jpm_trk
   trk_id_t [NUM_AXI-1:0] ret_id;
   trk_vec_t [NUM_AXI-1:0] ret_grant;
 
+  logic [NUM_ALLOC-1:0] err_take_r;
+  trk_id_t [NUM_ALLOC-1:0] err_id_r;
+
   // Memory completions, one cycle after they arrive
   logic [NUM_AXI-1:0] rd_done_valid_r;
   rd_done_t [NUM_AXI-1:0] rd_done_r;
@@ -502,17 +505,21 @@ module jpm_trk
     assign o_rrb_release_slot[p] = ret_view[p].rrb;
   end
 
-  // Register the memory completions, which arrive late in the cycle
+  // Register the memory completions, which arrive late in the cycle, and the
+  // error requests taken in this cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_done_valid_r <= '0;
       wr_done_valid_r <= '0;
+      err_take_r <= '0;
     end else begin
+      err_take_r <= lane_take & lane_err;
       rd_done_valid_r <= i_rd_done_valid;
       wr_done_valid_r <= i_wr_done_valid;
     end
     rd_done_r <= i_rd_done;
     wr_done_r <= i_wr_done;
+    err_id_r  <= lane_id;
   end
 
   // Decode pops, completions and engine steps
@@ -704,15 +711,19 @@ module jpm_trk
         dline_nxt[lane_id[l]] = lane_dline[l];
         wdb_nxt[lane_id[l]] = lane_wdb[l];
         kind_nxt[lane_id[l]] = lane_kind[l];
-        if (lane_err[l]) begin
-          mstate_nxt[lane_id[l]] = M_DONE;
-          rstate_nxt[lane_id[l]] = R_PEND;
-          status_nxt[lane_id[l]] = 2'(RSP_ERROR);
-        end else begin
-          mstate_nxt[lane_id[l]] = M_PEND;
-          rstate_nxt[lane_id[l]] = R_NONE;
-          status_nxt[lane_id[l]] = 2'(RSP_OK);
-        end
+        mstate_nxt[lane_id[l]] = M_PEND;
+        rstate_nxt[lane_id[l]] = R_NONE;
+        status_nxt[lane_id[l]] = 2'(RSP_OK);
+      end
+    end
+
+    // Answer error requests a cycle after allocation, which keeps the error
+    // field of the request off the path into the table
+    for (int l = 0; l < NUM_ALLOC; l++) begin
+      if (err_take_r[l]) begin
+        mstate_nxt[err_id_r[l]] = M_DONE;
+        rstate_nxt[err_id_r[l]] = R_PEND;
+        status_nxt[err_id_r[l]] = 2'(RSP_ERROR);
       end
     end
 

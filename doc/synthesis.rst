@@ -155,7 +155,9 @@ CPU time on 4 threads, with a peak of 8.4 GB. It misses the clock by 346 ps
 by the estimate, and the worst path ends in the ``jpm_mem`` slot allocator
 described below. The units keep their own hierarchy in this run, so paths
 that cross a unit border are built against a share of the period that
-synthesis guesses for each border.
+synthesis guesses for each border. The tracker changed after this run (its
+memory completions are now registered at its boundary), and the ``jpm_trk``
+row below is from the newer RTL.
 
 .. list-table::
    :header-rows: 1
@@ -212,11 +214,11 @@ clock tree latency.
      - -25
      - 4 fakeram7_2048x39
    * - ``jpm_trk``
-     - 757,850
-     - 62,396
-     - 92,802
-     - 38
-     - -413
+     - 741,111
+     - 62,561
+     - 91,580
+     - 27
+     - -398
      - none
    * - ``jpm_mem``
      - 231,177
@@ -265,8 +267,8 @@ allocator must be pipelined, and ``jpm_mem`` synthesized again, before its
 other paths can be judged.
 
 The other units meet the clock by the estimate. Their worst paths with ideal
-clocks are listed below. All but the tracker timeout sweep start at unit
-input ports, where the ideal-clock figure is pessimistic.
+clocks are listed below. All but the tracker ready pick start at unit input
+ports, where the ideal-clock figure is pessimistic.
 
 .. list-table::
    :header-rows: 1
@@ -297,20 +299,15 @@ input ports, where the ideal-clock figure is pessimistic.
      - Owner table write decode, 2048 entries
      - -25
    * - ``jpm_trk``
-     - ``i_fail_stop``
-     - ``u_pick.above_r`` of the response and ready picks
-     - Retirement of a failed port's trackers into the pick masks
-     - -413
-   * - ``jpm_trk``
      - ``i_req``
-     - ``u_alloc.cand_id_r``
-     - Free tracker search for a new request
-     - -409
+     - ``mstate_r``
+     - Tracker state update on allocation
+     - -398
    * - ``jpm_trk``
-     - ``sweep_r``
-     - ``status_r``
-     - Timeout sweep writing the status of 400 trackers
-     - -366
+     - ``u_ready.pick_src_r``
+     - ``u_ready.u_pick.above_r``
+     - Ready list pick mask over 384 trackers
+     - -379
 
 Layout of jpm_csr
 -----------------

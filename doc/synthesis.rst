@@ -306,7 +306,7 @@ ports, where the ideal-clock figure is pessimistic.
    * - ``jpm_trk``
      - ``u_ready.pick_src_r``
      - ``u_ready.u_pick.above_r``
-     - Ready list pick mask over 384 trackers
+     - Ready list pick mask
      - -379
 
 Layout of jpm_csr

@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each fault below was shown with a concrete case
 and has been fixed in the plan. A second reading of the plan found six more
 cases, listed after the first eight. The last column names the test or run
-that covers each case, and its state in this release.
+that covers each case. Every test named passes except where the column says
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +28,8 @@ that covers each case, and its state in this release.
      - The line check also compares with requests in the allocation pipeline
        and with same-cycle allocations in a fixed order, and sees a
        retirement in the cycle of the match.
-     - ``trk_*`` chain tests, the tracker pipeline model (``make model``)
+     - ``trk_chain``, ``trk_same_cycle`` and ``trk_bypass``, the tracker
+       pipeline model (``make model``)
    * - 2
      - Writes to unmapped or read-only extents get ERROR but never read their
        write-buffer slot, so their write credits never return and the host
@@ -35,7 +37,8 @@ that covers each case, and its state in this release.
      - High
      - An error write frees its slot and returns its credit when its tracker
        is allocated.
-     - ``mem_errors`` (300 error writes, then good writes), ``trk_error``
+     - ``mem_access_errors`` (300 error writes, then good writes),
+       ``trk_error``, ``msg_release``
    * - 3
      - A corrected read queues a write-back of a line in extent E. E is
        unmapped and drained, zero-fill starts because no internal tracker
@@ -45,7 +48,7 @@ that covers each case, and its state in this release.
      - A write-back is dropped when it takes a tracker unless its extent is
        OWNED or CLEAN, and zero-fill starts only when no internal tracker
        targets the extent. Both checks are made in one pipeline stage.
-     - ``scrub_*`` order test, ``mem_reassign``
+     - ``scrub_order``, ``mem_reassign``
    * - 4
      - A port fail-stops while read data waits in a read buffer or the
        packer. Those trackers never see another AXI response, are never
@@ -53,7 +56,8 @@ that covers each case, and its state in this release.
      - High
      - Fail-stop retires trackers in every state, and frees at once those
        whose response is already held, with their read-buffer slots.
-     - ``trk_fail_stop``, ``link_bad_host``
+     - ``trk_failstop``, ``link_bad_host_malformed`` and
+       ``link_bad_host_credits`` (restart after fail-stop under traffic)
    * - 5
      - With a failed device every read is corrected. The write-back's own
        read is corrected too and raises another write-back of the same line,
@@ -71,7 +75,9 @@ that covers each case, and its state in this release.
      - Medium
      - At most 32 read-buffer slots per host, and a port whose responses wait
        on credits past a programmed limit fail-stops.
-     - ``link_starve``
+     - ``link_starve`` fails: the starved ports fail-stop at the limit, but the
+       other hosts fall to about 0.4 of their throughput before that (a known
+       issue)
    * - 7
      - The transmitter already holds GOOD(N-1) when flit N fails. The
        receiver's ERROR(N-1) lies just outside the window of unacknowledged
@@ -79,7 +85,7 @@ that covers each case, and its state in this release.
      - Medium
      - Acks are accepted from the last acknowledged sequence number up to the
        last one sent.
-     - The replay model (``make model``), ``link_unit`` finding-7 test
+     - The replay model (``make model``), ``flit_finding7``
    * - 8
      - With about 40 cycles of PHY and cable latency each way, 64 read
        credits allow 0.62 lines per cycle, under the 70% fill target, and 64
@@ -98,7 +104,7 @@ that covers each case, and its state in this release.
        codewords, covers all ten devices, and stays uncorrectable with any
        one device reading all zeros or all ones, checked by enumeration
        when the constant is generated.
-     - ``ecc_*`` poison tests, ``mem_device``
+     - ``ecc_cases_poison``, ``mgr_poison_enum``, ``mem_device``
    * - 10
      - A host streams masked writes to one AXI port. Their reads take every
        read-buffer slot the host may hold, and the write phases queue behind
@@ -107,7 +113,7 @@ that covers each case, and its state in this release.
      - The write phase of a partial write or write-back has its own ready
        list per host and port, needs no new slot, and is served ahead of new
        reads.
-     - ``trk_partial_stream``, ``mem_unit`` partial stream
+     - ``mgr_pwrite_stream``, ``trk_pwrite``
    * - 11
      - User data equal to the training marker makes an ACTIVE receiver join a
        retraining nobody started. The flit is replayed with the same data
@@ -116,7 +122,7 @@ that covers each case, and its state in this release.
      - The receiver never looks for the marker while ACTIVE. Retraining
        starts on the error bucket or on four consecutive CRC1 failures,
        which a partner's training causes and a good flit never does.
-     - ``lane_*`` marker test, ``link_marker_data``
+     - ``lane_marker``, ``link_marker_data``
    * - 12
      - A host resets its link logic and starts a first bring-up while the
        port is ACTIVE with reads in flight. If the port simply resumes, an
@@ -125,7 +131,7 @@ that covers each case, and its state in this release.
      - A port that holds a session and sees the partner's first bring-up
        fail-stops, drains and must be restarted. A host that sees the chip's
        first bring-up drops its own session.
-     - ``lane_*`` session test, ``link_session``
+     - ``lane_session``, ``link_session``
    * - 13
      - A port fail-stops while a read waits in a line chain behind an issued
        write. Freeing the read at once lets it be reallocated, and the
@@ -134,7 +140,7 @@ that covers each case, and its state in this release.
      - Unissued chained trackers of a fail-stopped port are cancelled, retire
        without issuing when their predecessor retires, and are freed only
        then.
-     - ``trk_fail_chain``
+     - ``trk_failstop``
    * - 14
      - The block is reset alone after a controller accepted an AW but before
        its W beat. AXI write data has no ID, so later writes take the wrong
@@ -142,4 +148,4 @@ that covers each case, and its state in this release.
      - High
      - The specification requires the block reset to be asserted with the
        reset of all four controllers' AXI interfaces.
-     - ``mem_reset`` resets the memory models with the block
+     - ``mem_global_reset`` resets the memory models with the block

@@ -20,8 +20,9 @@ module jpm_mem_alloc #(
 
   logic [ENTRIES-1:0] free_r;
   logic [ENTRIES-1:0] free_nxt;
-  logic               offer_valid_nxt;
-  logic [ENTRY_W-1:0] offer_slot_nxt;
+  logic [ENTRIES-1:0] candidates;
+  logic               next_valid;
+  logic [ENTRY_W-1:0] next_slot;
 
   // Update the map
   always_comb begin
@@ -32,14 +33,17 @@ module jpm_mem_alloc #(
     end
   end
 
-  // Offer the lowest free slot next cycle
+  // Search the registered map without the slot on offer, so the search does not wait for
+  // this cycle's allocation and frees. A slot freed now is offered a cycle later.
   always_comb begin
-    offer_valid_nxt = 1'b0;
-    offer_slot_nxt  = '0;
+    candidates = free_r;
+    if (o_valid) candidates[o_slot] = 1'b0;
+    next_valid = 1'b0;
+    next_slot  = '0;
     for (int slot = ENTRIES - 1; slot >= 0; slot--) begin
-      if (free_nxt[slot]) begin
-        offer_valid_nxt = 1'b1;
-        offer_slot_nxt  = ENTRY_W'(slot);
+      if (candidates[slot]) begin
+        next_valid = 1'b1;
+        next_slot  = ENTRY_W'(slot);
       end
     end
   end
@@ -50,13 +54,13 @@ module jpm_mem_alloc #(
       o_valid <= 1'b1;
       o_slot  <= '0;
     end else begin
-      free_r  <= free_nxt;
-      o_valid <= offer_valid_nxt;
-      o_slot  <= offer_slot_nxt;
+      free_r <= free_nxt;
+      if (i_alloc || !o_valid) begin
+        o_valid <= next_valid;
+        o_slot  <= next_slot;
+      end
     end
   end
-
-
 
   // Assertions
   a_alloc_offered :

@@ -1,6 +1,7 @@
 # Jinan-PMC build and test
 
 include tools/tools.mk
+include tools/synth.mk
 include scripts/cases.mk
 include tools/formal.mk
 

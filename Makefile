@@ -12,7 +12,10 @@ JOBS    ?= $(shell nproc)
 RTL_F    = rtl/jpm.f
 TOP      = jpm_top
 
-.PHONY: all lint lint-verilator lint-slang test elab model clean
+# Units whose share of the mutant table runs in CI
+MUTANT_UNITS ?= lane,ltsm,frx,ftx,msg,dec,csr,scrub,trk,mem,ecc
+
+.PHONY: all lint lint-verilator lint-slang test elab model mutants clean
 
 all: lint test elab
 
@@ -36,6 +39,9 @@ elab:
 
 model:
 	$(MAKE) -C model
+
+mutants:
+	python3 scripts/mutants.py run --units $(MUTANT_UNITS) --sim "$(SIM)" --build $(abspath $(BUILD))/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -120,16 +120,21 @@ def draw(args):
     write_table(rows)
 
 
+TABLE_NOTE = ("# Deliberate test bugs: each row is a one-line fault that scripts/mutants.py applies to "
+              "a copy of the tree, never to the product, and the test named must fail on it.\n")
+
+
 def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE) as handle:
-        return list(csv.DictReader(handle))
+        return list(csv.DictReader(line for line in handle if not line.startswith("#")))
 
 
 def write_table(rows):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
+        handle.write(TABLE_NOTE)
         writer = csv.DictWriter(handle, fieldnames=FIELDS)
         writer.writeheader()
         writer.writerows(rows)

@@ -141,9 +141,9 @@ The figures below were measured with::
 
     make coverage COVERAGE_OPTS="--skip-top tb_top --details"
 
-They cover 180 passing unit tests in 20 builds. Every unit test that was run
-passed under Verilator. The tests of the host link partner run against itself
-(``link_loop_*``) hold no RTL and were not built.
+They cover 169 passing unit tests in 19 builds. Every unit test that was
+built passed under Verilator. The tests of the host link partner run against
+itself (``link_loop_*``) hold no RTL and were not built.
 
 .. list-table::
    :header-rows: 1
@@ -193,21 +193,22 @@ passed under Verilator. The tests of the host link partner run against itself
      - 100.0
      - 148/148
      - 100.0
-   * - scrub
-     - 80/80
-     - 100.0
-     - 82/84
-     - 97.6
    * - trk
-     - 354/354
+     - 356/356
      - 100.0
-     - 140/141
+     - 144/145
      - 99.3
    * - Total
-     - 1632/1632
+     - 1554/1554
      - 100.0
-     - 1095/1102
-     - 99.4
+     - 1017/1022
+     - 99.5
+
+The scrub testbench did not build in that run. Its file list now includes
+``formal/check/jpm_mem_idlist_check.sv``, which imports ``jpm_mem_pkg``, and
+that package is not in the list, so its 11 tests did not count and
+``jpm_scrub.sv`` and ``jpm_scrub_wbq.sv`` were not measured. In the run
+before that change, the scrub unit reached 80/80 lines and 82/84 branches.
 
 The exclusions removed 45 lines and 16 branches. The points that were missed
 are real gaps of the unit tests:
@@ -226,7 +227,7 @@ are real gaps of the unit tests:
      - The data-device arm of ``symbol_of``
    * - ``jpm_mem_arb.sv``, line 63
      - A weight of zero, which the arbiter reloads as one
-   * - ``jpm_scrub.sv``, lines 397 and 401
+   * - ``jpm_scrub.sv``, lines 397 and 401 (run before)
      - The patrol wrapping from the last extent to the first
    * - ``jpm_trk_alloc.sv``, line 64
      - The last step of the population count, whose width check depends only
@@ -242,20 +243,24 @@ reported the target as not met.
 Run time
 --------
 
-With four jobs on a machine shared with other work, the unit run took 5
-minutes 46 seconds from a clean build folder, and 1 minute 46 seconds when the
-builds were reused. The builds take most of the time. The largest unit build
+With four jobs on a machine shared with other work, the unit run took 5 to 6
+minutes when every testbench was built again, and 1 minute 46 seconds when
+the builds were reused. The builds take most of the time. The largest unit build
 (``tb_mem``) took 2 minutes.
 
-The top-level testbench builds under Verilator in about 6 minutes, and its
+The top-level testbench builds under Verilator in about 5 minutes, and its
 tests run far slower than the unit tests, because the whole design is
-simulated with coverage and without optimization. A full run with the
-top-level tests does not fit the budget of about 8 minutes, so CI should run
-the units with ``--skip-top tb_top`` until those tests are shorter.
+simulated with coverage and without optimization. Its first two tests took
+about 8 minutes each. A full run with the top-level tests does not fit the
+budget of about 8 minutes, so CI should run the units with
+``--skip-top tb_top`` until those tests are shorter.
 
 What was not run
 ----------------
 
-* The top-level tests (``tb_top``) were not part of the figures above.
+* The top-level tests (``tb_top``) were not part of the figures above. In a
+  separate run, ``link_bringup`` and ``link_dead_lane`` failed under
+  Verilator: APB reads got no ``PREADY`` and host 1 reported port state 15.
+  The other top-level tests were stopped before they ran.
 * Toggle and expression coverage.
 * The test plan's cover points, which do not exist yet.

@@ -4,6 +4,7 @@ include tools/tools.mk
 include tools/synth.mk
 include scripts/cases.mk
 include tools/formal.mk
+include tools/coverage.mk
 
 .DEFAULT_GOAL := all
 

@@ -42,6 +42,8 @@ module jpm_mem_rrb
   rrb_idx_t [FREES-1:0] free_slot;
   src_t owner_r[RRB_SLOTS];
   logic [RRB_CNT_W-1:0] count_r[NUM_SRC];
+  logic [FREES-1:0] free_r;
+  src_t [FREES-1:0] free_owner_r;
   logic [RRB_CNT_W-1:0] count_nxt[NUM_SRC];
   logic [RRB_CHECK_W-1:0] wr_check;
   logic [WORD_W-1:0] rd_word;
@@ -72,13 +74,27 @@ module jpm_mem_rrb
     end
   end
 
+  // Look up the owners of freed slots a cycle before they are counted, to keep the
+  // owner read off the count path. A count is then one cycle late on a free only, which
+  // can hold a source back for a cycle but never lets it past its cap.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r <= '0;
+    end else begin
+      free_r <= free;
+    end
+    for (int port = 0; port < FREES; port++) begin
+      free_owner_r[port] <= owner_r[free_slot[port]];
+    end
+  end
+
   // Count slots per source
   always_comb begin
     for (int source = 0; source < NUM_SRC; source++) begin
       count_nxt[source] = count_r[source];
       if (i_alloc && i_alloc_src == SRC_W'(source)) count_nxt[source] += 1'b1;
       for (int port = 0; port < FREES; port++) begin
-        if (free[port] && owner_r[free_slot[port]] == SRC_W'(source)) begin
+        if (free_r[port] && free_owner_r[port] == SRC_W'(source)) begin
           count_nxt[source] -= 1'b1;
         end
       end

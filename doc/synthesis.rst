@@ -221,11 +221,11 @@ clock tree latency.
      - -398
      - none
    * - ``jpm_mem``
-     - 231,177
-     - 57,735
-     - 48,732
-     - -330
-     - -540
+     - 231,323
+     - 57,779
+     - 48,750
+     - 40
+     - -322
      - 44 fakeregfile_128x64
    * - ``jpm_scrub``
      - 10,912
@@ -250,21 +250,21 @@ power-up state.
 Worst paths
 -----------
 
-``jpm_mem`` misses the clock in its slot allocators, alone and in the full
-block. In the read return
-buffer and in the write response table, the free map is updated with the
-slot allocated and the slots freed in the same cycle, and the lowest free
-slot of the 128 is then searched in that cycle too. The path starts at the
-egress request (``i_egr_valid``, ``i_egr_port``) or at the arbitration of
-the ready heads (``i_wr_valid``, ``i_wr_head``, ``i_scr_req``) and ends at
-``u_alloc.o_slot``. It is about 45 gates deep and takes over 1.9 ns even
-with no input delay. In the full block the worst path (-738 ps with ideal
-clocks) starts at a flop of ``jpm_csr`` (``restart_count_r``), gates the
-egress request of ``jpm_port`` and ends in the same allocator. Because this one path misses by far, synthesis relaxed
-its aim for the whole unit, so the per-host slot counts of the read return
-buffer (``u_rrb.count_r``) also miss, at -434 ps with ideal clocks. The
-allocator must be pipelined, and ``jpm_mem`` synthesized again, before its
-other paths can be judged.
+``jpm_mem`` first missed the clock by 330 ps in its slot allocators. In the
+read return buffer and in the write response table, the free map was updated
+with the slot allocated and the slots freed in the same cycle, and the lowest
+free slot of the 128 was then searched in that cycle too, starting at the
+egress request or the arbitration of the ready heads. The allocator now
+searches the registered map with the offered slot masked, so this cycle's
+allocation and frees only pick between two registered results, and a freed
+slot is offered a cycle later. The per-host slot counts of the read return
+buffer then led at -597 ps with ideal clocks, because the owner of a freed
+slot was read from the 128-entry owner table in the cycle of the free. The
+owner is now looked up in that cycle and counted in the next, which can hold
+a host back for a cycle but never lets it past its cap. With both changes
+``jpm_mem`` meets the clock by the estimate with 40 ps to spare (``make
+synth-units SYNTH_UNITS=jpm_mem``). The full-block figures above were
+measured before these changes and were not run again.
 
 The other units meet the clock by the estimate. Their worst paths with ideal
 clocks are listed below. All but the tracker ready pick start at unit input

@@ -676,5 +676,5 @@ cycles.
 Registers
 ---------
 
-The register map is in the register header ``sw/jpm_regs.h`` and listed
-below.
+The registers are specified in the register map (``doc/registers.rst``),
+and software reaches them through the register header ``sw/jpm_regs.h``.

@@ -101,15 +101,19 @@ def draw(args):
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 pool[kind].append(f"{unit}\t{relative}\t{number}")
     picked = []
-    for kind in ("control", "data"):
-        need = args.count // 2 if kind == "control" else args.count - args.count // 2
+    kinds = (args.kind,) if args.kind else ("control", "data")
+    for kind in kinds:
+        if args.kind:
+            need = args.count
+        else:
+            need = args.count // 2 if kind == "control" else args.count - args.count // 2
         source = "\n".join(pool[kind]) + "\n"
         result = subprocess.run(["shuf", "-n", str(need), f"--random-source={args.seed_file}"],
                                 input=source, capture_output=True, text=True, check=True)
         for entry in result.stdout.strip().splitlines():
             unit, relative, number = entry.split("\t")
             picked.append((unit, relative, int(number), kind))
-    next_id = len(rows) + 1
+    next_id = max([int(r["id"][1:]) for r in rows], default=0) + 1
     for unit, relative, number, kind in picked:
         old = open(os.path.join(ROOT, relative)).read().splitlines()[number - 1]
         new = mutate(old)
@@ -215,8 +219,11 @@ def find(args):
 def run(args):
     rows = read_table()
     joined = set(args.units.split(",")) if args.units else None
-    selected = [r for r in rows if (joined is None or r["unit"] in joined)
-                and not r["note"].startswith("waived")]
+    chosen = [r for r in rows if joined is None or r["unit"] in joined]
+    for row in chosen:
+        if row["note"].startswith(("waived", "open")):
+            print(f"not run  {row['id']} {row['note']}")
+    selected = [r for r in chosen if not r["note"].startswith(("waived", "open"))]
     missing = [r["id"] for r in selected if not r["test"]]
     if missing:
         print("mutants without a test: " + " ".join(missing))
@@ -244,6 +251,7 @@ def main():
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed-file", default=os.path.join(ROOT, "dv", "mutants", "seed"))
     p_draw.add_argument("--add", action="store_true")
+    p_draw.add_argument("--kind", choices=["control", "data"], default="")
     p_find = sub.add_parser("find")
     p_find.add_argument("--sim", default=os.environ.get("SIM", ""))
     p_find.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))

@@ -508,8 +508,6 @@ module jpm_dec_host
         cmd_ok_r    <= unmap_ok;
         cmd_write_r <= unmap_ok && (read_ded || !read_entry.valid || read_entry.dev == i_cmd.dev);
       end
-    end else if (cmd_state_r == HC_APPLY) begin
-      cmd_write_r <= 1'b0;
     end
   end
 

@@ -199,5 +199,9 @@ module jpm_msg_wdb
   a_write_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_valid |-> busy_r[i_wr_slot] || (i_alloc_count != '0 && i_wr_slot == o_free_slot[0]));
+  a_flags_follow_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_error || o_sec |-> $past(
+      rd_valid_r
+  ));
 
 endmodule

@@ -404,7 +404,9 @@ four more clean blocks are seen.
 Bring-up follows the control-word state, which each side raises as follows:
 
 1. TRAIN. Send blocks and align the lanes. Leave for MAP when every lane is
-   good, or 64 blocks after training started, with ``rx_good`` then frozen.
+   good, or once it has sent 64 blocks since it entered TRAIN, with
+   ``rx_good`` then frozen. A link partner that counts from its first locked
+   lane instead also works with the block.
 2. MAP. Send the frozen ``rx_good``. On a valid control word from the partner
    in state MAP or later, take the bad lanes as those missing from either
    side's ``rx_good``, choose the width below, and go to CONFIG.

@@ -20,7 +20,7 @@ COVERAGE_DATA_FMT   = +verilator+coverage+file+{file}
 .PHONY: coverage
 
 coverage: cases
-	python3 scripts/coverage.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \
+	python3 scripts/run_coverage.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \
 		--compile "$(COVERAGE_COMPILE)" --merge "$(VERILATOR_COVERAGE)" \
 		--seed-fmt "$(COVERAGE_SEED_FMT)" --random-fmt "$(COVERAGE_RANDOM_FMT)" \
 		--data-fmt "$(COVERAGE_DATA_FMT)" $(COVERAGE_OPTS)

@@ -15,7 +15,7 @@ You run the whole measurement from the repository root with::
 
     make coverage
 
-The rule calls ``scripts/coverage.py`` with the Verilator options held in
+The rule calls ``scripts/run_coverage.py`` with the Verilator options held in
 ``tools/coverage.mk``. It builds into ``build/coverage/obj``, keeps one folder
 per test with its log and data under ``build/coverage/run``, and writes:
 

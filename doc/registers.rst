@@ -392,6 +392,14 @@ offsets below are within that block.
      - RO
      - 0
      - Fail-stops
+   * - 0x2C to 0x3C
+     - ``PRBS_ERRORS0`` to ``PRBS_ERRORS4``
+     - RO
+     - 0
+     - PRBS errors seen in training per physical lane, 16 bits each and
+       holding at 0xFFFF. Register ``k`` holds lane ``2k`` in bits 15:0 and
+       lane ``2k + 1`` in bits 31:16, so lane 8 is in bits 15:0 of
+       ``PRBS_ERRORS4``. A port restart clears them
 
 .. list-table:: ``PORT_STATUS`` codes
    :header-rows: 1

@@ -190,6 +190,11 @@
 #define JPM_PORT_REPLAYS(p)         (JPM_PORT_BASE(p) + 0x20u)
 #define JPM_PORT_RETRAINS(p)        (JPM_PORT_BASE(p) + 0x24u)
 #define JPM_PORT_FAIL_STOPS(p)      (JPM_PORT_BASE(p) + 0x28u)
+#define JPM_PORT_PRBS_ERRORS(p, k)  (JPM_PORT_BASE(p) + 0x2Cu + 0x4u * (k))
+#define JPM_PORT_PRBS_ERRORS_LOW_MASK   0x0000FFFFu
+#define JPM_PORT_PRBS_ERRORS_LOW_SHIFT  0
+#define JPM_PORT_PRBS_ERRORS_HIGH_MASK  0xFFFF0000u
+#define JPM_PORT_PRBS_ERRORS_HIGH_SHIFT 16
 
 /* Error-record queues: hosts 0 to 3, then the global queue */
 #define JPM_ERRQ_BASE(q)            (0x200u + 0x20u * (q))

@@ -31,11 +31,12 @@ module jpm_csr
     input  logic           i_init_done,
 
     // Ports
-    input  link_status_t [NUM_HOSTS-1:0] i_link_status,
-    input  port_events_t [NUM_HOSTS-1:0] i_port_events,
-    output logic         [NUM_HOSTS-1:0] o_port_rst_n,
-    input  logic         [NUM_HOSTS-1:0] i_host_busy,
-    input  logic         [NUM_HOSTS-1:0] i_rrb_held,
+    input  link_status_t [NUM_HOSTS-1:0]                                  i_link_status,
+    input  logic         [NUM_HOSTS-1:0][NUM_LANES-1:0][PRBS_COUNT_W-1:0] i_prbs_count,
+    input  port_events_t [NUM_HOSTS-1:0]                                  i_port_events,
+    output logic         [NUM_HOSTS-1:0]                                  o_port_rst_n,
+    input  logic         [NUM_HOSTS-1:0]                                  i_host_busy,
+    input  logic         [NUM_HOSTS-1:0]                                  i_rrb_held,
 
     // Error records: per host from the port, jpm_dec and jpm_trk
     input logic     [NUM_HOSTS-1:0][2:0] i_host_err_valid,
@@ -95,6 +96,8 @@ module jpm_csr
   localparam logic [5:0] P_CTRL = 6'h04;
   localparam logic [5:0] P_RESTART = 6'h08;
   localparam logic [5:0] P_COUNTER = 6'h10;
+  localparam logic [5:0] P_PRBS = 6'h2C;
+  localparam int PRBS_REGS = (NUM_LANES + 1) / 2;
   localparam logic [4:0] Q_STATUS = 5'h00;
   localparam logic [4:0] Q_CTRL = 5'h04;
   localparam logic [4:0] Q_REC0 = 5'h08;
@@ -228,6 +231,15 @@ module jpm_csr
           for (int counter = 0; counter < PORT_COUNTERS; counter++) begin
             if (port_offset == P_COUNTER + 6'(4 * counter)) begin
               rdata  = port_count_r[port_sel][counter];
+              mapped = 1'b1;
+            end
+          end
+          for (int pair = 0; pair < PRBS_REGS; pair++) begin
+            if (port_offset == P_PRBS + 6'(4 * pair)) begin
+              rdata[15:0] = i_prbs_count[port_sel][2*pair];
+              if (2 * pair + 1 < NUM_LANES) begin
+                rdata[31:16] = i_prbs_count[port_sel][2*pair+1];
+              end
               mapped = 1'b1;
             end
           end

@@ -30,6 +30,7 @@ module jpm_lane
     output logic o_rx_flit_start,
     output logic o_tx_flit_start,
     output logic [NUM_LANES-1:0] o_prbs_error,
+    output logic [NUM_LANES-1:0][PRBS_COUNT_W-1:0] o_prbs_count,
 
     // Beats to jpm_frx
     output logic [BEAT_W-1:0] o_rx_beat,
@@ -323,6 +324,19 @@ module jpm_lane
       .o_tx_block_end (o_tx_block_end),
       .o_tx_flit_start(o_tx_flit_start)
   );
+
+  // Count PRBS errors per physical lane, holding at the top
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_prbs_count <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (o_prbs_error[lane] && o_prbs_count[lane] != '1) begin
+          o_prbs_count[lane] <= o_prbs_count[lane] + 1'b1;
+        end
+      end
+    end
+  end
 
   // Assertions
   a_go_only_in_training :

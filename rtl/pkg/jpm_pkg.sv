@@ -28,6 +28,7 @@ package jpm_pkg;
   localparam int TRAIN_BLOCK_WORDS = 16;
   localparam logic [63:0] TRAIN_MARKER = 64'h9E37_79B9_7F4A_7C15;
   localparam int PRBS_W = 23;
+  localparam int PRBS_COUNT_W = 16;
 
   // Messages
   localparam int SLOTS_PER_FLIT = 6;

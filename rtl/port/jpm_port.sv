@@ -44,12 +44,13 @@ module jpm_port
     input  logic           i_egr_poison,
 
     // Status
-    output logic         o_fail_stop,
-    output link_status_t o_status,
-    output port_events_t o_events,
-    output logic         o_err_valid,
-    output err_rec_t     o_err,
-    output logic         o_sram_sec
+    output logic                                           o_fail_stop,
+    output logic         [NUM_LANES-1:0][PRBS_COUNT_W-1:0] o_prbs_count,
+    output link_status_t                                   o_status,
+    output port_events_t                                   o_events,
+    output logic                                           o_err_valid,
+    output err_rec_t                                       o_err,
+    output logic                                           o_sram_sec
 );
 
   // Lane and training
@@ -137,6 +138,7 @@ module jpm_port
       .o_rx_flit_start(rx_flit_start),
       .o_tx_flit_start(tx_flit_start),
       .o_prbs_error   (prbs_error),
+      .o_prbs_count   (o_prbs_count),
       .o_rx_beat      (rx_beat),
       .o_rx_beat_valid(rx_beat_valid),
       .o_rx_beat_sof  (rx_beat_sof),

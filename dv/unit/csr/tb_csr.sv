@@ -63,6 +63,7 @@ module tb_csr;
   logic [31:0] writeback_count = 32'h0BAD_F00D;
   logic [31:0] drop_count = 32'h0000_0042;
   logic [2:0] sram_sec = '0;
+  logic [NUM_HOSTS-1:0][NUM_LANES-1:0][PRBS_COUNT_W-1:0] prbs_count;
   logic [NUM_HOSTS-1:0] irq_host;
   logic irq_global;
 
@@ -91,6 +92,7 @@ module tb_csr;
       .i_state          (state),
       .i_init_done      (init_done),
       .i_link_status    (link_status),
+      .i_prbs_count     (prbs_count),
       .i_port_events    (port_events),
       .o_port_rst_n     (port_rst_n),
       .i_host_busy      (host_busy),
@@ -108,6 +110,15 @@ module tb_csr;
   );
 
   always #1 clk = ~clk;
+
+  // Give every lane count its own value
+  initial begin
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        prbs_count[host][lane] = PRBS_COUNT_W'(16'hA000 + 16 * host + lane);
+      end
+    end
+  end
 
   // The owner-table query answers a pattern of the selected extent, two cycles late
   owner_t state_d1;
@@ -296,6 +307,16 @@ module tb_csr;
     expect_reg(R_SCRUB_WRITEBACKS, 'h0BADF00D, "SCRUB_WRITEBACKS");
     expect_reg(R_SCRUB_DROPS, 'h42, "SCRUB_DROPS");
 
+    $display("per-lane PRBS error counts, two lanes a register");
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int pair = 0; pair < 5; pair++) begin
+        int expected;
+        expected = 'hA000 + 16 * host + 2 * pair;
+        if (pair < 4) expected |= ('hA000 + 16 * host + 2 * pair + 1) << 16;
+        expect_reg('h100 + 'h40 * host + 'h2C + 4 * pair, expected, "PRBS error counts");
+      end
+    end
+
     $display("unmapped addresses answer PSLVERR");
     unmapped = '{
         'h00C,
@@ -306,9 +327,6 @@ module tb_csr;
         'h0AC,
         'h0FC,
         'h10C,
-        'h12C,
-        'h13C,
-        'h1FC,
         'h210,
         'h2A0,
         'h300,

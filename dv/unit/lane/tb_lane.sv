@@ -39,6 +39,16 @@ module tb_lane;
   logic rx_flit_start;
   logic tx_flit_start;
   logic [NUM_LANES-1:0] prbs_error;
+  logic [NUM_LANES-1:0][PRBS_COUNT_W-1:0] prbs_count;
+  int prbs_pulses[NUM_LANES];
+
+  // Count the PRBS error pulses of each lane since the last reset
+  always @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!rst_n) prbs_pulses[lane] <= 0;
+      else if (prbs_error[lane]) prbs_pulses[lane] <= prbs_pulses[lane] + 1;
+    end
+  end
   logic [BEAT_W-1:0] rx_beat;
   logic rx_beat_valid;
   logic rx_beat_sof;
@@ -113,6 +123,7 @@ module tb_lane;
       .o_rx_flit_start(rx_flit_start),
       .o_tx_flit_start(tx_flit_start),
       .o_prbs_error   (prbs_error),
+      .o_prbs_count   (prbs_count),
       .o_rx_beat      (rx_beat),
       .o_rx_beat_valid(rx_beat_valid),
       .o_rx_beat_sof  (rx_beat_sof),
@@ -861,6 +872,10 @@ module tb_lane;
     check(early_config == 0, "CONFIG only after the partner's MAP arrived");
     check(active_in_training == 0, "the flit layer is idle while training");
     check(lock_changes == 0, "no marker search while ACTIVE");
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      check(int'(prbs_count[lane]) == (prbs_pulses[lane] > 65535 ? 65535 : prbs_pulses[lane]),
+            $sformatf("lane %0d PRBS error count matches its error pulses", lane));
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -144,6 +144,18 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def locate(lines, row):
+    """Find the drawn line, which edits above it may have moved by a few lines."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [number for number, text in enumerate(lines)
+               if text.strip() == row["old"] and abs(number - index) <= 20]
+    if not matches:
+        return None
+    return min(matches, key=lambda number: abs(number - index))
+
+
 def run_mutant(row, args):
     """Apply one mutant to a copy of the tree and run its test there."""
     work = tempfile.mkdtemp(prefix=f"mutant_{row['id']}_", dir=args.build)
@@ -152,8 +164,8 @@ def run_mutant(row, args):
             shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
         target = os.path.join(work, row["file"])
         lines = open(target).read().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
+        index = locate(lines, row)
+        if index is None:
             return row, "gone", f"{row['file']}:{row['line']} no longer holds the drawn text"
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"

@@ -228,18 +228,18 @@ module jpm_csr
         end
         default: begin
           mapped = 1'b0;
-          for (int counter = 0; counter < PORT_COUNTERS; counter++) begin
-            if (port_offset == P_COUNTER + 6'(4 * counter)) begin
-              rdata  = port_count_r[port_sel][counter];
-              mapped = 1'b1;
-            end
-          end
           for (int pair = 0; pair < PRBS_REGS; pair++) begin
             if (port_offset == P_PRBS + 6'(4 * pair)) begin
               rdata[15:0] = i_prbs_count[port_sel][2*pair];
               if (2 * pair + 1 < NUM_LANES) begin
                 rdata[31:16] = i_prbs_count[port_sel][2*pair+1];
               end
+              mapped = 1'b1;
+            end
+          end
+          for (int counter = 0; counter < PORT_COUNTERS; counter++) begin
+            if (port_offset == P_COUNTER + 6'(4 * counter)) begin
+              rdata  = port_count_r[port_sel][counter];
               mapped = 1'b1;
             end
           end

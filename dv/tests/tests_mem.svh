@@ -159,8 +159,14 @@ task automatic test_noisy();
   for (int h = 0; h < HOSTS; h++) host_set_ber(h, 0.0, 1);
 
   progress($sformatf("%0d cycles at zero BER, %0d cycles at 1e-6", clean_cycles, noisy_cycles));
+  if (clean_cycles <= 0 || noisy_cycles <= 0) begin
+    fail("goodput not measured: a run had no responses");
+    return;
+  end
   measure("noisy_goodput", 100.0 * real'(clean_cycles) / real'(noisy_cycles), "%", ">= 92");
-  if (real'(clean_cycles) / real'(noisy_cycles) < 0.92) progress("goodput target missed");
+  if (real'(clean_cycles) / real'(noisy_cycles) < 0.92)
+    fail($sformatf("goodput at BER 1e-6 is %0.1f%% of the error-free run, target 92%%",
+                   100.0 * real'(clean_cycles) / real'(noisy_cycles)));
 endtask
 
 task automatic test_measure();
@@ -189,6 +195,8 @@ task automatic test_measure();
     repeat (200) @(posedge clk);
   end
   measure("idle_read_latency", real'(worst), "cycles", "<= 48");
+  if (worst > TB_LATENCY_LIMIT)
+    fail($sformatf("idle read latency %0d cycles, limit %0d", worst, TB_LATENCY_LIMIT));
 
   // One host's read data share of raw link bits, spread over lines so no request waits on another
   progress("read data share of one host");
@@ -201,8 +209,13 @@ task automatic test_measure();
       start_cycle = cycle;
       start_lines = model.read_lines[0];
       while (model.read_lines[0] < count - 200 && cycle < limit) @(posedge clk);
-      measure("read_link_share",
-              100.0 * real'(model.read_lines[0] - start_lines) / real'(cycle - start_cycle), "%", ">= 70");
+      if (cycle <= start_cycle || model.read_lines[0] < count - 200) begin
+        fail($sformatf("read link share not measured: %0d read lines by cycle %0d", model.read_lines[0], cycle));
+      end else begin
+        real share = 100.0 * real'(model.read_lines[0] - start_lines) / real'(cycle - start_cycle);
+        measure("read_link_share", share, "%", ">= 70");
+        if (share < 70.0) fail($sformatf("one host's read data fills %0.1f%% of the link, target 70%%", share));
+      end
     end
   join
   drain_and_check();
@@ -220,9 +233,13 @@ task automatic test_measure();
              cycle - start_cycle < 4000) begin
         @(posedge clk);
       end
-      measure("memory_share",
-              100.0 * real'(memory_lines() - start_lines) / (real'(cycle - start_cycle) * PORTS * 5.0 / 6.0),
-              "%", ">= 80");
+      if (cycle <= start_cycle) begin
+        fail("memory share not measured: a host ran out of requests before the window opened");
+      end else begin
+        real share = 100.0 * real'(memory_lines() - start_lines) / (real'(cycle - start_cycle) * PORTS * 5.0 / 6.0);
+        measure("memory_share", share, "%", ">= 80");
+        if (share < 80.0) fail($sformatf("four hosts use %0.1f%% of the memory bandwidth, target 80%%", share));
+      end
     end
   join
   drain_and_check();

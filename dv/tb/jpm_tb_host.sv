@@ -131,6 +131,35 @@ module jpm_tb_host
   int bucket_thresh;
   int train_timeout;
 
+  // Faults aimed at replays, acks and credits
+  int replay_corrupt_skip;
+  bit replay_corrupt_header;
+  longint replay_corrupt_cycle;
+  int rx_replay_corrupt_skip;
+  bit rx_replay_corrupt_header;
+  longint rx_replay_corrupt_cycle;
+  longint rx_replayed;
+  bit [7:0] rx_next_new;
+  bit rx_seen_any;
+  int ack_loss_left;
+  bit [7:0] ack_loss_seq;
+  int ack_losses;
+  longint ack_loss_cycle;
+  int rx_ack_loss_left;
+  bit [7:0] rx_ack_loss_seq;
+  int rx_ack_losses;
+  longint rx_ack_loss_cycle;
+  int credit_break_left;
+  int credit_break_gap;
+  longint credit_break_last;
+  int credit_breaks;
+  bit [7:0] sent_field_a;
+  bit [7:0] sent_field_b;
+  int rx_credit_drop_left;
+  int rx_credit_drop_gap;
+  longint rx_credit_drop_last;
+  int rx_credit_drops;
+
   // Training state
   int rx_mode;
   int tx_mode;
@@ -278,6 +307,64 @@ module jpm_tb_host
     lose_nak_pending = 1'b1;
   endfunction
 
+  // Corrupt a replayed DATA flit after skipping some, in its header (CRC1) or payload (CRC2)
+  function automatic void corrupt_replay(input int skip, input bit header);
+    replay_corrupt_skip = skip;
+    replay_corrupt_header = header;
+  endfunction
+
+  // Take a replayed DATA flit from the block as corrupted after skipping some
+  function automatic void corrupt_rx_replay(input int skip, input bit header);
+    rx_replay_corrupt_skip = skip;
+    rx_replay_corrupt_header = header;
+  endfunction
+
+  // Break CRC1 of headers whose ack lies in the four sequence numbers from seq
+  function automatic void lose_acks_near(input bit [7:0] seq, input int count);
+    ack_loss_seq = seq;
+    ack_loss_left = count;
+  endfunction
+
+  // Take headers from the block whose ack lies in the four sequence numbers from seq as CRC1 failures
+  function automatic void drop_rx_acks_near(input bit [7:0] seq, input int count);
+    rx_ack_loss_seq = seq;
+    rx_ack_loss_left = count;
+  endfunction
+
+  // Break CRC1 of headers that return new credits, at least gap cycles apart
+  function automatic void break_credit_headers(input int count, input int gap);
+    credit_break_left = count;
+    credit_break_gap = gap;
+    credit_break_last = -gap;
+  endfunction
+
+  // Take headers from the block that return new credits as CRC1 failures, at least gap cycles apart
+  function automatic void drop_rx_credit_headers(input int count, input int gap);
+    rx_credit_drop_left = count;
+    rx_credit_drop_gap = gap;
+    rx_credit_drop_last = -gap;
+  endfunction
+
+  function automatic void reset_fault_knobs();
+    replay_corrupt_skip = -1;
+    replay_corrupt_header = 1'b0;
+    replay_corrupt_cycle = -1;
+    rx_replay_corrupt_skip = -1;
+    rx_replay_corrupt_header = 1'b0;
+    rx_replay_corrupt_cycle = -1;
+    rx_replayed = 0;
+    ack_loss_left = 0;
+    ack_losses = 0;
+    ack_loss_cycle = -1;
+    rx_ack_loss_left = 0;
+    rx_ack_losses = 0;
+    rx_ack_loss_cycle = -1;
+    credit_break_left = 0;
+    credit_breaks = 0;
+    rx_credit_drop_left = 0;
+    rx_credit_drops = 0;
+  endfunction
+
   function automatic void inject_malformed(input int kind);
     malformed_pending = kind % BAD_KINDS;
   endfunction
@@ -349,6 +436,10 @@ module jpm_tb_host
     replay_timer = 0;
     ignored_rewound = 1'b0;
     chip_rsp_q.delete();
+    rx_seen_any = 1'b0;
+    rx_next_new = '0;
+    sent_field_a = '0;
+    sent_field_b = '0;
   endfunction
 
   function automatic void reset_agent();
@@ -396,6 +487,7 @@ module jpm_tb_host
     crc1_run = 0;
     peer_limit_a = 0;
     peer_limit_b = 0;
+    reset_fault_knobs();
     fresh_link_state();
     start_training();
   endfunction
@@ -620,6 +712,7 @@ module jpm_tb_host
       $display("[%0d] host %0d: DATA flit %0d from the block taken with a payload bit flipped", cycle, HOST,
                header.seq);
     end
+    take_rx_faults(flit, header);
     if (!tb_crc1_good(flit)) begin
       crc_errors++;
       crc1_errors++;
@@ -638,6 +731,10 @@ module jpm_tb_host
 
     take_ack(header.ack_seq, header.ack_status);
     take_credits(header.credit_a, header.credit_b);
+    if (header.kind == TB_FLIT_DATA && (!rx_seen_any || tb_seq_diff(header.seq, rx_next_new) < 128)) begin
+      rx_seen_any = 1'b1;
+      rx_next_new = header.seq + 8'd1;
+    end
 
     crc2_ok = tb_crc2_good(flit);
     if (header.kind == TB_FLIT_IDLE) begin
@@ -672,6 +769,44 @@ module jpm_tb_host
       end else begin
         fail($sformatf("sequence number %0d with %0d expected", header.seq, expected_seq));
       end
+    end
+  endfunction
+
+  // Faults applied to a received flit whose CRCs were good. A DATA flit
+  // whose sequence number was seen before is a replayed one.
+  function automatic void take_rx_faults(inout tb_flit_t flit, input tb_flit_hdr_t header);
+    if (!tb_crc1_good(flit)) return;
+    if (header.kind == TB_FLIT_DATA && tb_crc2_good(flit) && rx_seen_any &&
+        tb_seq_diff(rx_next_new, header.seq) >= 1 && tb_seq_diff(rx_next_new, header.seq) <= TB_REPLAY_WINDOW) begin
+      rx_replayed++;
+      if (rx_replay_corrupt_skip == 0) begin
+        rx_replay_corrupt_skip = -1;
+        rx_replay_corrupt_cycle = cycle;
+        if (rx_replay_corrupt_header) flit[6] = ~flit[6];
+        else flit[1000] = ~flit[1000];
+        $display("[%0d] host %0d: replayed flit %0d from the block taken with its %s broken", cycle, HOST,
+                 header.seq, rx_replay_corrupt_header ? "header" : "payload");
+        return;
+      end
+      if (rx_replay_corrupt_skip > 0) rx_replay_corrupt_skip--;
+    end
+    if (rx_ack_loss_left > 0 && tb_seq_diff(header.ack_seq, rx_ack_loss_seq) < 4) begin
+      rx_ack_loss_left--;
+      rx_ack_losses++;
+      rx_ack_loss_cycle = cycle;
+      flit[30] = ~flit[30];
+      $display("[%0d] host %0d: header from the block with ack %0d taken as a CRC1 failure", cycle, HOST,
+               header.ack_seq);
+      return;
+    end
+    if (rx_credit_drop_left > 0 && cycle - rx_credit_drop_last >= rx_credit_drop_gap &&
+        (header.credit_a != peer_field_a || header.credit_b != peer_field_b)) begin
+      rx_credit_drop_left--;
+      rx_credit_drops++;
+      rx_credit_drop_last = cycle;
+      flit[24] = ~flit[24];
+      $display("[%0d] host %0d: header from the block returning credits %0d and %0d taken as a CRC1 failure",
+               cycle, HOST, header.credit_a, header.credit_b);
     end
   endfunction
 
@@ -902,6 +1037,7 @@ module jpm_tb_host
     tb_flit_t body;
     int bad = -1;
     bit fresh = 1'b0;
+    bit replayed = 1'b0;
     tx_flit_pin = cycle + TB_PHY_LATENCY + pin_skew_cycles();
     header.ack_seq = expected_seq - 8'd1;
     header.ack_status = error_pending ? TB_ACK_ERROR : discard ? TB_ACK_IGNORED : TB_ACK_GOOD;
@@ -933,6 +1069,7 @@ module jpm_tb_host
       end
       tx_ptr++;
       flits_replayed++;
+      replayed = 1'b1;
     end else begin
       tb_msg_t messages[$];
       int overrun_before = overrun_sent;
@@ -996,6 +1133,40 @@ module jpm_tb_host
       corrupt_cycle = cycle;
       tx_flit[1000] = ~tx_flit[1000];
       $display("[%0d] host %0d: flit %0d sent with a payload bit flipped", cycle, HOST, header.seq);
+    end
+    apply_tx_faults(header, replayed);
+  endfunction
+
+  // Faults on the flit just built, each breaking one header bit or one payload bit
+  function automatic void apply_tx_faults(input tb_flit_hdr_t header, input bit replayed);
+    bit new_credits = header.credit_a != sent_field_a || header.credit_b != sent_field_b;
+    sent_field_a = header.credit_a;
+    sent_field_b = header.credit_b;
+    if (replayed && replay_corrupt_skip == 0) begin
+      replay_corrupt_skip = -1;
+      replay_corrupt_cycle = cycle;
+      if (replay_corrupt_header) tx_flit[6] = ~tx_flit[6];
+      else tx_flit[1000] = ~tx_flit[1000];
+      $display("[%0d] host %0d: replayed flit %0d sent with its %s broken", cycle, HOST, header.seq,
+               replay_corrupt_header ? "header" : "payload");
+      return;
+    end
+    if (replayed && replay_corrupt_skip > 0) replay_corrupt_skip--;
+    if (ack_loss_left > 0 && tb_seq_diff(header.ack_seq, ack_loss_seq) < 4) begin
+      ack_loss_left--;
+      ack_losses++;
+      ack_loss_cycle = cycle;
+      tx_flit[30] = ~tx_flit[30];
+      $display("[%0d] host %0d: header with ack %0d sent with CRC1 broken", cycle, HOST, header.ack_seq);
+      return;
+    end
+    if (credit_break_left > 0 && new_credits && cycle - credit_break_last >= credit_break_gap) begin
+      credit_break_left--;
+      credit_breaks++;
+      credit_break_last = cycle;
+      tx_flit[24] = ~tx_flit[24];
+      $display("[%0d] host %0d: header returning credits %0d and %0d sent with CRC1 broken", cycle, HOST,
+               header.credit_a, header.credit_b);
     end
   endfunction
 

@@ -644,6 +644,7 @@ module tb_top;
 
   `include "tests_mem.svh"
   `include "tests_link.svh"
+  `include "tests_corner.svh"
 
   initial begin
     string name;
@@ -657,6 +658,7 @@ module tb_top;
     reset_dut(16);
     run_mem_test(name, handled);
     if (!handled) run_link_test(name, handled);
+    if (!handled) run_corner_test(name, handled);
     if (!handled) fail($sformatf("no test named %s", name));
     finish_test();
   end

@@ -6,6 +6,13 @@ localparam bit [11:0] CORNER_RETRAINS = 12'h024;
 localparam bit [11:0] CORNER_FAIL_STOPS = 12'h028;
 localparam int CORNER_WAIT = 20000;
 
+// Agent counters that corner_wait_for watches
+localparam int CORNER_FLITS_SENT = 0;
+localparam int CORNER_FLITS_DELIVERED = 1;
+localparam int CORNER_READ_LINES = 2;
+localparam int CORNER_RX_REPLAYED = 3;
+localparam int CORNER_TX_REPLAYED = 4;
+
 // The host agents sit in a generate loop, so each access names its instance
 `define JPM_CORNER_DO(h, call) \
   case (h) \
@@ -48,10 +55,10 @@ task automatic corner_wait_for(string what, int host, int which, longint above, 
   longint value;
   forever begin
     case (which)
-      0: value = `JPM_CORNER_GET(host, flits_sent);
-      1: value = `JPM_CORNER_GET(host, flits_delivered);
-      2: value = `JPM_CORNER_GET(host, rx_data_lines);
-      3: value = `JPM_CORNER_GET(host, rx_replayed);
+      CORNER_FLITS_SENT: value = `JPM_CORNER_GET(host, flits_sent);
+      CORNER_FLITS_DELIVERED: value = `JPM_CORNER_GET(host, flits_delivered);
+      CORNER_READ_LINES: value = `JPM_CORNER_GET(host, rx_data_lines);
+      CORNER_RX_REPLAYED: value = `JPM_CORNER_GET(host, rx_replayed);
       default: value = `JPM_CORNER_GET(host, flits_replayed);
     endcase
     if (value > above) return;
@@ -111,7 +118,7 @@ task automatic corner_expect_quiet(int host, bit [31:0] retrains_before, bit [31
 endtask
 
 // A second error in the block's replay to a host
-task automatic corner_error_in_block_replay(int host, bit header);
+task automatic corner_error_in_block_replay(int host, int skip, bit header);
   bit [31:0] naks0, replays0, retrains0, stops0;
   bit [31:0] naks1, replays1, retrains1, stops1;
   int agent_naks = `JPM_CORNER_GET(host, naks_sent);
@@ -119,14 +126,14 @@ task automatic corner_error_in_block_replay(int host, bit header);
   longint start = cycle;
   longint lines = `JPM_CORNER_GET(host, rx_data_lines);
   corner_counters(host, naks0, replays0, retrains0, stops0);
-  progress($sformatf("host %0d: error in a flit from the block, then in its replay (%s)", host,
+  progress($sformatf("host %0d: error in a flit from the block, then in flit %0d of its replay (%s)", host, skip,
                      header ? "header" : "payload"));
 
-  // Hit a flit once the read data flows, then the third flit of the replay
+  // Hit a flit once the read data flows, then one flit of the replay
   corner_reads(host, 150);
-  corner_wait_for("read data", host, 2, lines + 15, CORNER_WAIT);
+  corner_wait_for("read data", host, CORNER_READ_LINES, lines + 15, CORNER_WAIT);
   `JPM_CORNER_DO(host, corrupt_next_rx())
-  `JPM_CORNER_DO(host, corrupt_rx_replay(2, header))
+  `JPM_CORNER_DO(host, corrupt_rx_replay(skip, header))
   wait_host_idle(host, 40000);
 
   corner_counters(host, naks1, replays1, retrains1, stops1);
@@ -142,7 +149,7 @@ task automatic corner_error_in_block_replay(int host, bit header);
 endtask
 
 // A second error in the host's replay to the block
-task automatic corner_error_in_host_replay(int host, bit header);
+task automatic corner_error_in_host_replay(int host, int skip, bit header);
   bit [31:0] naks0, replays0, retrains0, stops0;
   bit [31:0] naks1, replays1, retrains1, stops1;
   int agent_naks = `JPM_CORNER_GET(host, naks_received);
@@ -150,14 +157,14 @@ task automatic corner_error_in_host_replay(int host, bit header);
   longint start = cycle;
   longint flits = `JPM_CORNER_GET(host, flits_sent);
   corner_counters(host, naks0, replays0, retrains0, stops0);
-  progress($sformatf("host %0d: error in a flit to the block, then in the replay (%s)", host,
+  progress($sformatf("host %0d: error in a flit to the block, then in flit %0d of the replay (%s)", host, skip,
                      header ? "header" : "payload"));
 
-  // Hit a new flit once the host sends back to back, then the third flit of its replay
+  // Hit a new flit once the host sends back to back, then one flit of its replay
   corner_writes_then_reads(host, 90, 60);
-  corner_wait_for("flits to the block", host, 0, flits + 4, CORNER_WAIT);
+  corner_wait_for("flits to the block", host, CORNER_FLITS_SENT, flits + 4, CORNER_WAIT);
   `JPM_CORNER_DO(host, corrupt_next_flit())
-  `JPM_CORNER_DO(host, corrupt_replay(2, header))
+  `JPM_CORNER_DO(host, corrupt_replay(skip, header))
   wait_host_idle(host, 40000);
 
   corner_counters(host, naks1, replays1, retrains1, stops1);
@@ -174,10 +181,14 @@ endtask
 
 task automatic test_corner_replay_error();
   corner_start(4'b0011);
-  corner_error_in_block_replay(0, 0);
-  corner_error_in_block_replay(0, 1);
-  corner_error_in_host_replay(1, 0);
-  corner_error_in_host_replay(1, 1);
+
+  // The first replayed flit is the one the receiver waits for in discard mode
+  corner_error_in_block_replay(0, 0, 0);
+  corner_error_in_block_replay(0, 2, 0);
+  corner_error_in_block_replay(0, 2, 1);
+  corner_error_in_host_replay(1, 0, 0);
+  corner_error_in_host_replay(1, 2, 0);
+  corner_error_in_host_replay(1, 2, 1);
   drain_and_check();
 endtask
 
@@ -209,8 +220,10 @@ task automatic test_corner_ack_wrap();
         g_host[1].u_host.lose_acks_near(8'd255, 2);
       end
     join
-    corner_wait_for("the wrap toward the block", 0, 0, g_host[0].u_host.flits_sent + 100, 3 * CORNER_WAIT);
-    corner_wait_for("the wrap from the block", 1, 1, g_host[1].u_host.flits_delivered + 100, 3 * CORNER_WAIT);
+    corner_wait_for("the wrap toward the block", 0, CORNER_FLITS_SENT, g_host[0].u_host.flits_sent + 100,
+                    3 * CORNER_WAIT);
+    corner_wait_for("the wrap from the block", 1, CORNER_FLITS_DELIVERED, g_host[1].u_host.flits_delivered + 100,
+                    3 * CORNER_WAIT);
   end
   link_stop_traffic();
   drain_and_check();
@@ -302,9 +315,9 @@ task automatic corner_lane_in_block_replay(int host, int lane);
   longint start;
   longint waited;
   corner_reads(host, 200);
-  corner_wait_for("read data", host, 2, lines + 15, CORNER_WAIT);
+  corner_wait_for("read data", host, CORNER_READ_LINES, lines + 15, CORNER_WAIT);
   `JPM_CORNER_DO(host, corrupt_next_rx())
-  corner_wait_for("the block's replay", host, 3, replayed, CORNER_WAIT);
+  corner_wait_for("the block's replay", host, CORNER_RX_REPLAYED, replayed, CORNER_WAIT);
   start = cycle;
   progress($sformatf("host %0d: lane %0d sticks at 1 while the block replays", host, lane));
   `JPM_CORNER_DO(host, set_stuck(lane, 2))
@@ -321,9 +334,9 @@ task automatic corner_lane_in_host_replay(int host, int lane);
   longint start;
   longint waited;
   corner_writes_then_reads(host, 90, 60);
-  corner_wait_for("flits to the block", host, 0, flits + 4, CORNER_WAIT);
+  corner_wait_for("flits to the block", host, CORNER_FLITS_SENT, flits + 4, CORNER_WAIT);
   `JPM_CORNER_DO(host, corrupt_next_flit())
-  corner_wait_for("the host's replay", host, 4, replayed, CORNER_WAIT);
+  corner_wait_for("the host's replay", host, CORNER_TX_REPLAYED, replayed, CORNER_WAIT);
   if (`JPM_CORNER_GET(host, tx_ptr) == `JPM_CORNER_GET(host, tail_seq))
     fail($sformatf("host %0d: the replay ended before the lane stuck", host));
   start = cycle;

@@ -8,9 +8,9 @@ ECC_CASES  = encode.txt single.txt poison.txt
 
 # Write every case file into the build folder and compare the committed ones
 cases: $(CASES_DIR)/double.txt
-	@echo "cases: comparing dv/cases/ecc with a fresh run of the generator"
+	@echo "cases: comparing dv/tests/cases/ecc with a fresh run of the generator"
 	@for name in $(ECC_CASES); do \
-	  cmp -s dv/cases/ecc/$$name $(CASES_DIR)/$$name || { echo "cases: dv/cases/ecc/$$name is stale, run make -f scripts/cases.mk cases-update"; exit 1; }; \
+	  cmp -s dv/tests/cases/ecc/$$name $(CASES_DIR)/$$name || { echo "cases: dv/tests/cases/ecc/$$name is stale, run make -f scripts/cases.mk cases-update"; exit 1; }; \
 	done
 	@echo "cases: committed ECC cases match the generator"
 
@@ -21,4 +21,4 @@ $(CASES_DIR)/double.txt: scripts/gen_ecc_cases.py
 
 # Rewrite the committed case files
 cases-update:
-	$(PYTHON) scripts/gen_ecc_cases.py --out dv/cases/ecc
+	$(PYTHON) scripts/gen_ecc_cases.py --out dv/tests/cases/ecc

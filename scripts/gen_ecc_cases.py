@@ -365,7 +365,7 @@ def write_cases(path, title, columns, cases):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", default="dv/cases/ecc", help="folder of the small case files")
+    parser.add_argument("--out", default="dv/tests/cases/ecc", help="folder of the small case files")
     parser.add_argument("--double", help="path of the two-device trial file")
     parser.add_argument("--trials", type=int, default=DOUBLE_TRIALS)
     parser.add_argument("--seed", type=int, default=1)

@@ -2,14 +2,17 @@
 
 `timescale 1ns / 1ps
 
-module tb_scrub;
+module tb_scrub
   import jpm_pkg::*;
+#(
+    parameter int EXTENT_LOG2 = 12,
+    parameter int DEVICE_LOG2 = 23
+);
 
-  localparam int EXTENT_LOG2 = 12;
-  localparam int DEVICE_LOG2 = 23;
   localparam int LINE_OFF_W = EXTENT_LOG2 - 6;
   localparam int EXT_LINES = 1 << LINE_OFF_W;
-  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int FILL_LIMIT = 20_000 + 4 * EXT_LINES;
+  localparam int WATCHDOG_CYCLES = 200_000 + 2 * FILL_LIMIT;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -58,6 +61,13 @@ module tb_scrub;
   int tracker_show_delay = 2;
   int tracker_min_busy = 20;
   int first_zero_cycle = -1;
+  int last_zero_cycle = -1;
+  bit count_only = 1'b0;
+  bit zero_seen[];
+  int zero_lines = 0;
+  int zero_repeats = 0;
+  int zero_outside = 0;
+  bit filling = 1'b0;
   int errors = 0;
   int cycle = 0;
   string test_name;
@@ -106,6 +116,17 @@ module tb_scrub;
     return int'(dline >> LINE_OFF_W);
   endfunction
 
+  // A full extent has too many lines for a map, so mark them in a bit array
+  function automatic void count_zero(dline_t dline);
+    int offset = int'(dline[LINE_OFF_W-1:0]);
+    if (line_ext(dline) != int'(zero_ext)) zero_outside++;
+    else if (zero_seen[offset]) zero_repeats++;
+    else begin
+      zero_seen[offset] = 1'b1;
+      zero_lines++;
+    end
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle == WATCHDOG_CYCLES) begin
@@ -134,7 +155,9 @@ module tb_scrub;
           fail($sformatf("line %0h sent to port %0d", scr_req[p].dline, p));
         if (scr_req[p].kind == SK_ZERO) begin
           if (first_zero_cycle < 0) first_zero_cycle = cycle;
-          if (zero_writes.exists(scr_req[p].dline)) zero_writes[scr_req[p].dline]++;
+          last_zero_cycle = cycle;
+          if (count_only) count_zero(scr_req[p].dline);
+          else if (zero_writes.exists(scr_req[p].dline)) zero_writes[scr_req[p].dline]++;
           else zero_writes[scr_req[p].dline] = 1;
         end else begin
           patrol_q.push_back(scr_req[p].dline);
@@ -248,7 +271,7 @@ module tb_scrub;
     forever begin
       @(posedge clk);
       if (zero_done_valid) break;
-      if (cycle - start > 20000) begin
+      if (cycle - start > FILL_LIMIT) begin
         fail("zero-fill never finished");
         break;
       end
@@ -256,6 +279,7 @@ module tb_scrub;
     cycles = cycle - start;
     if (int'(zero_done_ext) != extent)
       fail($sformatf("done for extent %0d, not %0d", zero_done_ext, extent));
+    if (count_only) return;
     lines = 0;
     foreach (zero_writes[line]) begin
       if (line_ext(line) != extent) fail($sformatf("zero write of line %0h outside extent", line));
@@ -299,6 +323,39 @@ module tb_scrub;
     if (cycles > EXT_LINES / NUM_AXI + 30) fail("zero-fill does not use every port each cycle");
     ready_random = 1'b1;
     zero_fill(0, cycles);
+  endtask
+
+  // One extent at the full size, against memory that is always ready
+  task automatic test_zero_full();
+    int cycles;
+    int extent = EXT_NUM - 1;
+    real rate;
+    foreach (owner_state[number]) owner_state[number] = XS_OWNED;
+    owner_state[extent] = XS_ZEROING;
+    ready_random = 1'b0;
+    count_only = 1'b1;
+    zero_seen = new[EXT_LINES];
+    $display("zero-fill of extent %0d, %0d lines of %0d bytes", extent, EXT_LINES, 64);
+    filling = 1'b1;
+    fork
+      begin
+        zero_fill(extent, cycles);
+        filling = 1'b0;
+      end
+      while (filling) begin
+        @(posedge clk);
+        if (cycle % 65536 == 0) $display("[%0d] %0d lines zeroed", cycle, zero_lines);
+      end
+    join
+    rate = real'(zero_lines) / real'(last_zero_cycle - first_zero_cycle + 1);
+    $display("zero-fill took %0d cycles from the command to done, writes from cycle %0d to %0d", cycles,
+             first_zero_cycle, last_zero_cycle);
+    $display("MEASURE zero_fill_full_cycles %0d cycles target none stated", cycles);
+    $display("MEASURE zero_fill_full_lines %0d lines target %0d", zero_lines, EXT_LINES);
+    $display("MEASURE zero_fill_full_rate %0.3f lines per cycle target none stated, at most %0d", rate, NUM_AXI);
+    if (zero_lines != EXT_LINES) fail($sformatf("%0d lines zeroed of %0d", zero_lines, EXT_LINES));
+    if (zero_repeats != 0) fail($sformatf("%0d lines zeroed more than once", zero_repeats));
+    if (zero_outside != 0) fail($sformatf("%0d zero writes outside the extent", zero_outside));
   endtask
 
   task automatic test_merge();
@@ -530,6 +587,7 @@ module tb_scrub;
     repeat (2) @(negedge clk);
     case (test_name)
       "zero":   test_zero();
+      "zero_full": test_zero_full();
       "merge":  test_merge();
       "full":   test_full();
       "order":  test_order();

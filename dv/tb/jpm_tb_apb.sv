@@ -15,6 +15,7 @@ module jpm_tb_apb (
 
   int timeout_cycles = 1000;
   longint accesses = 0;
+  int last_wait = 0;
   bit busy = 0;
   bit rst_q = 1;
 
@@ -63,6 +64,7 @@ module jpm_tb_apb (
     end
     o_psel    <= 0;
     o_penable <= 0;
+    last_wait = waited;
     accesses++;
     busy = 0;
   endtask

@@ -1,14 +1,16 @@
 // Top-level testbench
 
-module tb_top;
+// A test line can shrink the extents further with -GEXTENT_LOG2 and -GDEVICE_LOG2
+module tb_top #(
+    parameter int EXTENT_LOG2 = 12,
+    parameter int DEVICE_LOG2 = 23
+);
 
   import jpm_tb_pkg::*;
   import jpm_tb_ecc_pkg::*;
   import jpm_tb_model_pkg::*;
   import jpm_tb_regs_pkg::*;
 
-  localparam int EXTENT_LOG2 = 12;
-  localparam int DEVICE_LOG2 = 23;
   localparam int HOSTS = 4;
   localparam int PORTS = 4;
   localparam int LINES_PER_EXTENT = 1 << (EXTENT_LOG2 - 6);
@@ -644,6 +646,7 @@ module tb_top;
 
   `include "tests_mem.svh"
   `include "tests_link.svh"
+  `include "tests_reset.svh"
 
   initial begin
     string name;
@@ -657,6 +660,7 @@ module tb_top;
     reset_dut(16);
     run_mem_test(name, handled);
     if (!handled) run_link_test(name, handled);
+    if (!handled) run_reset_test(name, handled);
     if (!handled) fail($sformatf("no test named %s", name));
     finish_test();
   end

@@ -1,0 +1,462 @@
+// Reset tests
+
+localparam int RESET_INIT_CYCLES = 2048;
+localparam int RESET_INIT_SLACK = 64;
+localparam int RESET_HOLD_CYCLES = 16;
+localparam int RESET_SCRUB_INTERVAL = 1024;
+localparam int RESET_MALFORMED_TAG = 248;
+localparam int RESET_PORT_INDEX_OLD = 0;
+localparam int RESET_PORT_INDEX_KEPT = 1;
+localparam int RESET_PORT_INDEX_UNMAPPED = 7;
+localparam int RESET_REASON_MALFORMED = 4;
+localparam int RESET_CODE_FAIL_STOP = 11;
+localparam bit [11:0] RESET_PORT_CTRL = 12'h004;
+localparam bit [11:0] RESET_PORT_RESTART = 12'h008;
+localparam bit [11:0] RESET_PORT_RETRAINS = 12'h024;
+localparam bit [11:0] RESET_PORT_FAIL_STOPS = 12'h028;
+localparam bit [31:0] RESET_CTRL_ENABLE = 32'h1;
+localparam bit [31:0] RESET_CTRL_RESTART = 32'h2;
+
+bit reset_watch_tx = 0;
+longint reset_first_tx = -1;
+bit reset_rise_seen = 0;
+bit reset_psel_at_rise = 0;
+bit reset_port_traffic_on[HOSTS];
+
+// First cycle after a block reset in which the block drives any lane
+always @(posedge clk) begin
+  if (reset_watch_tx && rst_n && reset_first_tx < 0 && tx_valid != '0) reset_first_tx = cycle;
+  if (reset_watch_tx && rst_n && !reset_rise_seen) begin
+    reset_rise_seen = 1;
+    reset_psel_at_rise = psel;
+  end
+end
+
+function automatic bit [11:0] reset_port_reg(int host, bit [11:0] offset);
+  return 12'h100 + 12'h040 * 12'(host) + offset;
+endfunction
+
+// Host agent access, one instance per branch
+function automatic bit reset_agent_link_up(int host);
+  case (host)
+    0: return g_host[0].u_host.link_up;
+    1: return g_host[1].u_host.link_up;
+    2: return g_host[2].u_host.link_up;
+    default: return g_host[3].u_host.link_up;
+  endcase
+endfunction
+
+function automatic int reset_agent_retrains(int host);
+  case (host)
+    0: return g_host[0].u_host.retrains;
+    1: return g_host[1].u_host.retrains;
+    2: return g_host[2].u_host.retrains;
+    default: return g_host[3].u_host.retrains;
+  endcase
+endfunction
+
+function automatic longint reset_agent_stop_cycle(int host);
+  case (host)
+    0: return g_host[0].u_host.dut_tx_stop_cycle;
+    1: return g_host[1].u_host.dut_tx_stop_cycle;
+    2: return g_host[2].u_host.dut_tx_stop_cycle;
+    default: return g_host[3].u_host.dut_tx_stop_cycle;
+  endcase
+endfunction
+
+function automatic void reset_agent_malformed(int host, int kind);
+  case (host)
+    0: g_host[0].u_host.inject_malformed(kind);
+    1: g_host[1].u_host.inject_malformed(kind);
+    2: g_host[2].u_host.inject_malformed(kind);
+    default: g_host[3].u_host.inject_malformed(kind);
+  endcase
+endfunction
+
+function automatic void reset_agent_flush(int host);
+  case (host)
+    0: g_host[0].u_host.flush_requests();
+    1: g_host[1].u_host.flush_requests();
+    2: g_host[2].u_host.flush_requests();
+    default: g_host[3].u_host.flush_requests();
+  endcase
+endfunction
+
+// Keep the malformed flits' tags out of the model's free list
+function automatic void reset_reserve_tags(int host);
+  int kept[$];
+  kept = model.free_tags[host].find(tag) with (tag < RESET_MALFORMED_TAG);
+  model.free_tags[host] = kept;
+endfunction
+
+function automatic void reset_counts(output longint counts[HOSTS]);
+  for (int h = 0; h < HOSTS; h++) counts[h] = model.received[h];
+endfunction
+
+function automatic longint reset_open_transactions();
+  return g_mem[0].u_mem.reads_open + g_mem[0].u_mem.writes_open + g_mem[1].u_mem.reads_open +
+      g_mem[1].u_mem.writes_open + g_mem[2].u_mem.reads_open + g_mem[2].u_mem.writes_open +
+      g_mem[3].u_mem.reads_open + g_mem[3].u_mem.writes_open;
+endfunction
+
+// One access whose setup phase is the current cycle, with its wait state checked
+task automatic reset_access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata);
+  bit slverr;
+  if (write) u_apb.write(addr, wdata, slverr);
+  else u_apb.read(addr, rdata, slverr);
+  if (slverr) fail($sformatf("PSLVERR on %s of %h", write ? "write" : "read", addr));
+  if (u_apb.last_wait != 2)
+    fail($sformatf("%s of %h took %0d access cycles, expected one wait state", write ? "write" : "read", addr,
+                   u_apb.last_wait));
+endtask
+
+task automatic reset_expect_reg(bit [11:0] addr, bit [31:0] expected, string what);
+  bit [31:0] value;
+  apb_read(addr, value);
+  if (value != expected) fail($sformatf("%s reads %h, expected %h", what, value, expected));
+endtask
+
+// Block reset with every host busy, an access in the cycle the reset rises, then a clean restart
+task automatic reset_block_round(int round, bit first_write);
+  bit [31:0] value;
+  bit [31:0] status;
+  longint release_cycle;
+  longint init_cycle;
+  longint busy_low_cycle;
+  int zero_extent = 64 * round + 8;
+
+  // Traffic on every host, a setting away from its reset value
+  apb_write(REG_SCRUB_INTERVAL, 32'd77);
+  set_memory(80, 10);
+  stop_traffic = 0;
+  link_traffic_done = 0;
+  fork
+    begin
+      run_traffic(4'b1111, 1000000, 50, 30);
+      link_traffic_done = 1;
+    end
+  join_none
+  repeat (3000) @(posedge clk);
+  progress($sformatf("round %0d: reset with %0d requests at the hosts and %0d AXI transactions open", round,
+                     model.total_outstanding(), reset_open_transactions()));
+  if (model.total_outstanding() == 0 || reset_open_transactions() == 0)
+    fail("no traffic in flight when the reset was asserted");
+
+  // Assert the block reset, which also resets the memory models' AXI interfaces
+  stop_traffic = 1;
+  @(posedge clk);
+  rst_n <= 0;
+  reset_watch_tx = 0;
+  reset_first_tx = -1;
+  reset_rise_seen = 0;
+  repeat (2) @(posedge clk);
+  wait (link_traffic_done);
+  stop_traffic = 0;
+  model.reset();
+  for (int h = 0; h < HOSTS; h++) targets[h].delete();
+  repeat (RESET_HOLD_CYCLES - 2) @(posedge clk);
+
+  // Release, with the access's setup phase in the cycle that i_rst_n rises
+  rst_n <= 1;
+  release_cycle = cycle;
+  reset_watch_tx = 1;
+  if (first_write) begin
+    progress("register write in the cycle that the reset rises");
+    reset_access(1, REG_SCRUB_INTERVAL, 32'h0000_1234, value);
+    reset_expect_reg(REG_SCRUB_INTERVAL, 32'h0000_1234, "SCRUB_INTERVAL after the first write");
+  end else begin
+    progress("register read in the cycle that the reset rises");
+    reset_access(0, REG_SCRUB_INTERVAL, 0, value);
+    if (value != RESET_SCRUB_INTERVAL)
+      fail($sformatf("first read of SCRUB_INTERVAL after reset: %h, expected its reset value", value));
+    reset_access(0, REG_ID, 0, value);
+    if (value != ID_VALUE) fail($sformatf("ID reads %h after reset", value));
+  end
+
+  if (!reset_psel_at_rise) fail("the first access did not start in the cycle that the reset rose");
+
+  // Registers and queues are back at reset, the tables still being written
+  apb_read(REG_STATUS, status);
+  if (status & STATUS_INIT_DONE) fail($sformatf("INIT_DONE high %0d cycles after reset", cycle - release_cycle));
+  reset_expect_reg(REG_EXT_STATUS, 0, "EXT_STATUS after reset");
+  for (int queue = 0; queue <= ERRQ_GLOBAL; queue++) reset_expect_reg(reg_errq_status(queue), 0, "ERRQ_STATUS");
+
+  // A ZERO written during initialization waits for it
+  apb_write(REG_EXT_DEV, 32'(zero_extent));
+  apb_write(REG_EXT_CMD, 32'(CMD_ZERO));
+  apb_read(REG_EXT_STATUS, value);
+  if (!value[0] || value[2:1] != 2'd2) fail($sformatf("EXT_STATUS %h after a ZERO in initialization", value));
+  init_cycle = -1;
+  busy_low_cycle = -1;
+  while (init_cycle < 0 || busy_low_cycle < 0) begin
+    if (init_cycle < 0) begin
+      apb_read(REG_STATUS, status);
+      if (status & STATUS_INIT_DONE) init_cycle = cycle;
+    end
+    if (busy_low_cycle < 0) begin
+      apb_read(REG_EXT_STATUS, value);
+      if (!value[0]) begin
+        busy_low_cycle = cycle;
+        if (value[2:1] != 2'(EXT_RESULT_OK)) fail($sformatf("ZERO after reset ended with EXT_STATUS %h", value));
+        apb_read(REG_STATUS, status);
+        if (!(status & STATUS_INIT_DONE)) fail("ZERO completed before INIT_DONE rose");
+      end
+    end
+    if (cycle - release_cycle > 4 * RESET_INIT_CYCLES) begin
+      fail($sformatf("INIT_DONE seen at %0d, ZERO done at %0d, %0d cycles after reset", init_cycle, busy_low_cycle,
+                     cycle - release_cycle));
+      break;
+    end
+  end
+  model.zero_started(zero_extent);
+  measure($sformatf("reset_init_done_round%0d", round), real'(init_cycle - release_cycle), "cycles",
+          $sformatf("%0d to %0d (polled)", RESET_INIT_CYCLES - 4, RESET_INIT_CYCLES + RESET_INIT_SLACK));
+  if (init_cycle - release_cycle < RESET_INIT_CYCLES - 4 ||
+      init_cycle - release_cycle > RESET_INIT_CYCLES + RESET_INIT_SLACK)
+    fail($sformatf("INIT_DONE seen %0d cycles after reset", init_cycle - release_cycle));
+
+  // No port trains before the tables are written
+  wait_links_up(4'b1111, 100000);
+  progress($sformatf("first lane word %0d cycles after reset", reset_first_tx - release_cycle));
+  if (reset_first_tx < 0 || reset_first_tx - release_cycle < RESET_INIT_CYCLES)
+    fail($sformatf("a port sent lane words %0d cycles after reset, before the tables were written",
+                   reset_first_tx - release_cycle));
+
+  // Every extent is DIRTY and every table entry invalid
+  for (int h = 0; h < HOSTS; h++) begin
+    for (int k = 0; k < 2; k++) begin
+      extent_state_e state;
+      int owner_host;
+      int owner_index;
+      int device_extent = 64 * h + 8 + k;
+      if (device_extent == zero_extent) continue;
+      extent_state(device_extent, state, owner_host, owner_index);
+      if (state != XS_DIRTY) fail($sformatf("extent %0d in %s after reset", device_extent, state.name()));
+    end
+  end
+  progress("old mappings answer ERROR");
+  for (int h = 0; h < HOSTS; h++) begin
+    send_one(h, TB_RD, model.host_line(0, 3));
+    wait_host_idle(h, 5000);
+    expect_record(h, ER_UNMAPPED, model.last_response[h].tag, model.host_line(0, 3), 1);
+    send_one(h, TB_WR_FULL, model.host_line(1, 5));
+    wait_host_idle(h, 5000);
+    expect_record(h, ER_UNMAPPED, model.last_response[h].tag, model.host_line(1, 5), 1);
+  end
+
+  // Mapped again, the old extents read zeros until written
+  map_host_extents(4'b1111, 2);
+  progress("fresh extents read zeros");
+  for (int h = 0; h < HOSTS; h++) begin
+    for (int k = 0; k < 2; k++) begin
+      for (int offset = 0; offset < LINES_PER_EXTENT; offset++) send_one(h, TB_RD, model.host_line(k, offset));
+    end
+  end
+  drain_and_check();
+  run_traffic(4'b1111, 800, 50, 30);
+  drain_and_check();
+  for (int h = 0; h < HOSTS; h++) check_port_active(h);
+endtask
+
+task automatic test_reset_block();
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 2);
+  reset_block_round(0, 1);
+  reset_block_round(1, 0);
+endtask
+
+// Directed traffic of one host that never waits for a tag, so it stops at once
+task automatic reset_port_traffic(int host);
+  while (reset_port_traffic_on[host]) begin
+    if (model.tags_free(host) > 8 && model.outstanding[host] < 64) begin
+      int pick = $urandom_range(99);
+      tb_req_op_e op = pick < 50 ? TB_RD : (pick < 70 ? TB_WR_PART : TB_WR_FULL);
+      send_one(host, op, model.host_line(RESET_PORT_INDEX_OLD, $urandom_range(LINES_PER_EXTENT - 1)));
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Fail one port with a malformed flit, restart it, and send at once
+task automatic reset_port_round(int host, longint base_rate[HOSTS][2]);
+  bit [31:0] value;
+  bit [31:0] stops_before;
+  bit [31:0] retrains_before[HOSTS];
+  int agent_retrains[HOSTS];
+  bit [31:0] result;
+  longint during[HOSTS];
+  longint during_end[HOSTS];
+  longint started;
+  longint during_cycles;
+  longint stop;
+  longint accepted_cycle;
+  longint up_cycle;
+  int matched;
+  int total;
+  int first_sent;
+  link_port_t port;
+
+  progress($sformatf("port %0d: fail-stop and restart while the other hosts run", host));
+  apb_read(reset_port_reg(host, RESET_PORT_FAIL_STOPS), stops_before);
+  for (int h = 0; h < HOSTS; h++) begin
+    apb_read(reset_port_reg(h, RESET_PORT_RETRAINS), retrains_before[h]);
+    agent_retrains[h] = reset_agent_retrains(h);
+  end
+  clear_records(host);
+  reset_counts(during);
+  started = cycle;
+
+  // Stop this host's own traffic with requests still in flight, then send a malformed flit
+  reset_port_traffic_on[host] = 0;
+  @(posedge clk);
+  progress($sformatf("port %0d: %0d requests outstanding at the malformed flit", host, model.outstanding[host]));
+  reset_agent_malformed(host, 0);
+  for (int n = 0; n < 4; n++) send_one(host, TB_RD, model.host_line(RESET_PORT_INDEX_OLD, n));
+  link_wait_stop(host, started, 20000, stop);
+  repeat (100) @(posedge clk);
+  link_read_port(host, port);
+  if (port.state != LINK_STATE_FAILED || port.reason != RESET_REASON_MALFORMED)
+    fail($sformatf("port %0d: state %0d reason %0d, expected FAILED after a malformed flit", host, port.state,
+                   port.reason));
+  reset_agent_flush(host);
+  model.abandon_host(host);
+  reset_reserve_tags(host);
+  link_wait_down(host, 2000);
+  if (reset_agent_link_up(host)) fail($sformatf("host %0d: agent still sees the link up", host));
+
+  // Request the restart until the trackers have retired
+  do begin
+    apb_write(reset_port_reg(host, RESET_PORT_CTRL), RESET_CTRL_ENABLE | RESET_CTRL_RESTART);
+    apb_read(reset_port_reg(host, RESET_PORT_RESTART), result);
+    if (result[1:0] == 2'd1) break;
+    if (cycle - started > 200000) begin
+      fail($sformatf("port %0d: restart refused, PORT_RESTART %h", host, result));
+      return;
+    end
+    repeat (64) @(posedge clk);
+  end while (1);
+  accepted_cycle = cycle;
+  progress($sformatf("port %0d: restart accepted %0d cycles after the stop", host, accepted_cycle - stop));
+
+  // The first flit after training carries reads of kept data, writes and an unmapped read
+  first_sent = int'(model.sent[host]);
+  for (int offset = 0; offset < 8; offset++) send_one(host, TB_RD, model.host_line(RESET_PORT_INDEX_KEPT, offset));
+  send_one(host, TB_WR_FULL, model.host_line(RESET_PORT_INDEX_KEPT, 8));
+  send_one(host, TB_WR_PART, model.host_line(RESET_PORT_INDEX_KEPT, 9));
+  send_one(host, TB_RD, model.host_line(RESET_PORT_INDEX_KEPT, 8));
+  send_one(host, TB_RD, model.host_line(RESET_PORT_INDEX_KEPT, 9));
+  send_one(host, TB_RD, model.host_line(RESET_PORT_INDEX_UNMAPPED, 0));
+  if (reset_agent_link_up(host)) fail($sformatf("host %0d: link up before the first requests were queued", host));
+  while (!reset_agent_link_up(host) && cycle - accepted_cycle < LINK_UP_CYCLES) @(posedge clk);
+  up_cycle = cycle;
+  if (!reset_agent_link_up(host)) fail($sformatf("port %0d: link not up %0d cycles after restart", host,
+                                                 LINK_UP_CYCLES));
+  wait_host_idle(host, 5000);
+  reset_counts(during_end);
+  during_cycles = cycle - started;
+  progress($sformatf("port %0d: link up %0d cycles after the restart, %0d requests of the first flits answered",
+                     host, up_cycle - accepted_cycle, int'(model.sent[host]) - first_sent));
+  measure($sformatf("reset_port%0d_first_flits", host), real'(model.last_response[host].t_req_pin - up_cycle),
+          "cycles from link up to a request at the pins", "printed");
+
+  // Rewrite the lines that the lost requests may have written
+  for (int offset = 0; offset < LINES_PER_EXTENT; offset++)
+    send_one(host, TB_WR_FULL, model.host_line(RESET_PORT_INDEX_OLD, offset));
+  wait_host_idle(host, 20000);
+
+  // Registers and the owner table survive the restart, the host's records hold the fail-stop
+  apb_read(reset_port_reg(host, RESET_PORT_FAIL_STOPS), value);
+  if (value != stops_before + 1) fail($sformatf("port %0d: FAIL_STOPS went from %0d to %0d", host, stops_before, value));
+  reset_expect_reg(REG_SCRUB_INTERVAL, 32'd77, "SCRUB_INTERVAL after a port restart");
+  for (int k = 0; k < 2; k++) begin
+    extent_state_e state;
+    int owner_host;
+    int owner_index;
+    extent_state(64 * host + 8 + k, state, owner_host, owner_index);
+    if (state != XS_OWNED || owner_host != host || owner_index != k)
+      fail($sformatf("extent %0d: %s host %0d index %0d after the restart of port %0d", 64 * host + 8 + k,
+                     state.name(), owner_host, owner_index, host));
+  end
+  count_records(host, RESET_CODE_FAIL_STOP, matched, total);
+  if (matched != 1) fail($sformatf("host %0d queue: %0d fail-stop records of %0d", host, matched, total));
+
+  // The other ports saw nothing
+  for (int h = 0; h < HOSTS; h++) begin
+    real rate;
+    if (h == host) continue;
+    apb_read(reset_port_reg(h, RESET_PORT_RETRAINS), value);
+    if (value != retrains_before[h] || reset_agent_retrains(h) != agent_retrains[h])
+      fail($sformatf("port %0d retrained while port %0d restarted", h, host));
+    check_port_active(h);
+    rate = real'(during_end[h] - during[h]) / real'(during_cycles);
+    progress($sformatf("host %0d: %0.4f responses per cycle against %0.4f before", h, rate,
+                       real'(base_rate[h][1]) / real'(base_rate[h][0])));
+    measure($sformatf("reset_port%0d_share_host%0d", host, h),
+            rate * real'(base_rate[h][0]) / real'(base_rate[h][1]), "ratio", "printed");
+  end
+  check_port_active(host);
+endtask
+
+task automatic test_reset_port();
+  int first = 0;
+  int last = 3;
+  longint base_start;
+  longint base[HOSTS];
+  longint base_end[HOSTS];
+  longint base_rate[HOSTS][2];
+  void'($value$plusargs("port_first=%d", first));
+  void'($value$plusargs("port_last=%d", last));
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 2);
+  apb_write(REG_SCRUB_INTERVAL, 32'd77);
+  for (int h = 0; h < HOSTS; h++) reset_reserve_tags(h);
+
+  // Kept data on each host's second extent
+  for (int h = 0; h < HOSTS; h++) begin
+    for (int offset = 0; offset < LINES_PER_EXTENT; offset++)
+      send_one(h, TB_WR_FULL, model.host_line(RESET_PORT_INDEX_KEPT, offset));
+  end
+  drain_and_check();
+  for (int h = 0; h < HOSTS; h++) targets[h] = '{RESET_PORT_INDEX_OLD};
+
+  for (int host = first; host <= last; host++) begin
+    bit [HOSTS-1:0] others = 4'b1111 & ~(4'b0001 << host);
+    set_memory(80, 10);
+    link_start_traffic(others, 1000000, 50, 30);
+    reset_port_traffic_on[host] = 1;
+    fork
+      automatic int busy_host = host;
+      reset_port_traffic(busy_host);
+    join_none
+
+    // Baseline of the other hosts, with this host busy too
+    repeat (1000) @(posedge clk);
+    reset_counts(base);
+    base_start = cycle;
+    repeat (5000) @(posedge clk);
+    reset_counts(base_end);
+    for (int h = 0; h < HOSTS; h++) begin
+      base_rate[h][0] = cycle - base_start;
+      base_rate[h][1] = base_end[h] - base[h];
+    end
+
+    reset_port_round(host, base_rate);
+    link_stop_traffic();
+    drain_and_check();
+    for (int h = 0; h < HOSTS; h++) reset_reserve_tags(h);
+  end
+
+  // Every host once more on its kept extent
+  for (int h = 0; h < HOSTS; h++) targets[h] = '{RESET_PORT_INDEX_KEPT};
+  run_traffic(4'b1111, 400, 50, 30);
+  drain_and_check();
+endtask
+
+task automatic run_reset_test(string name, output bit handled);
+  handled = 1;
+  case (name)
+    "reset_block": test_reset_block();
+    "reset_port": test_reset_port();
+    default: handled = 0;
+  endcase
+endtask

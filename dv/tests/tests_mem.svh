@@ -1,5 +1,7 @@
 // Memory-path tests
 
+localparam bit [11:0] PORT_CTRL_OFFSET = 12'h004;
+
 // Wait for the extent tables and the links
 task automatic bring_up(bit [HOSTS-1:0] mask);
   bit [31:0] id;
@@ -285,33 +287,71 @@ endtask
 
 // Move extents from host 0 to host 1 while host 0 hammers them
 task automatic test_reassign();
-  int rounds = 20;
+  int rounds = 200;
+  int held = LINES_PER_EXTENT < 6 ? LINES_PER_EXTENT : 6;
+  int written = LINES_PER_EXTENT < 8 ? LINES_PER_EXTENT : 8;
+  int last_index = -1;
+  int last_extent = -1;
+  longint start;
   void'($value$plusargs("rounds=%d", rounds));
   set_memory(80, 10);
+
+  // Shorten the drains with a faster memory, and keep ports 2 and 3 from training to save simulation time
+  for (int p = 0; p < PORTS; p++) begin
+    case (p)
+      0: begin g_mem[0].u_mem.min_latency = 10; g_mem[0].u_mem.max_latency = 40; end
+      1: begin g_mem[1].u_mem.min_latency = 10; g_mem[1].u_mem.max_latency = 40; end
+      2: begin g_mem[2].u_mem.min_latency = 10; g_mem[2].u_mem.max_latency = 40; end
+      default: begin g_mem[3].u_mem.min_latency = 10; g_mem[3].u_mem.max_latency = 40; end
+    endcase
+  end
+  for (int p = 2; p < PORTS; p++) apb_write(reg_port_status(p) + PORT_CTRL_OFFSET, 32'h0);
   bring_up(4'b0011);
   map_host_extents(4'b0001, 4);
   max_outstanding = 64;
   stop_traffic = 0;
+  start = cycle;
+  progress($sformatf("%0d rounds on extents of %0d lines", rounds, LINES_PER_EXTENT));
+
+  // Each round overlaps the return of the previous extent with the move of the next
   fork
-    run_traffic(4'b0001, 1000000, 50, 40);
+    run_traffic(4'b0001, 100000000, 50, 40);
     begin
-      for (int round = 0; round < rounds; round++) begin
+      for (int round = 0; round <= rounds; round++) begin
         int index = round % 4;
+        int slot = round % 2;
         int device_extent = model.table_entry[0][index].device_extent;
-        progress($sformatf("round %0d: extent %0d from host 0 index %0d to host 1", round, device_extent, index));
+        longint round_start = cycle;
 
-        // Hold lines with masked writes across the UNMAP
-        for (int offset = 0; offset < 6; offset++) send_one(0, TB_WR_PART, model.host_line(index, offset));
-        unmap_extent(0, index);
+        // Hold lines with masked writes across the UNMAP of host 0
+        if (round < rounds) begin
+          for (int offset = 0; offset < held; offset++) send_one(0, TB_WR_PART, model.host_line(index, offset));
+          unmap_extent(0, index);
+        end
 
-        map_extent(1, 0, device_extent, 1);
-        for (int offset = 0; offset < LINES_PER_EXTENT; offset++) send_one(1, TB_RD, model.host_line(0, offset));
-        for (int offset = 0; offset < 8; offset++) send_one(1, TB_WR_PART, model.host_line(0, offset));
-        for (int offset = 0; offset < 8; offset++) send_one(1, TB_RD, model.host_line(0, offset));
-        wait_host_idle(1, 20000);
+        // Host 1 gives back the previous extent
+        if (last_extent >= 0) begin
+          wait_host_idle(1, 20000);
+          unmap_extent(1, 1 - slot);
+        end
 
-        unmap_extent(1, 0);
-        map_extent(0, index, device_extent, 1);
+        // Host 1 takes this extent and reads zeros, then its own writes
+        if (round < rounds) begin
+          map_extent(1, slot, device_extent, 1);
+          for (int offset = 0; offset < LINES_PER_EXTENT; offset++)
+            send_one(1, TB_RD, model.host_line(slot, offset));
+          for (int offset = 0; offset < written; offset++) send_one(1, TB_WR_PART, model.host_line(slot, offset));
+          for (int offset = 0; offset < written; offset++) send_one(1, TB_RD, model.host_line(slot, offset));
+        end
+
+        // Host 0 takes the previous extent back
+        if (last_extent >= 0) map_extent(0, last_index, last_extent, 1);
+        if (round < rounds) begin
+          progress($sformatf("round %0d: extent %0d from host 0 index %0d to host 1 index %0d, %0d cycles", round,
+                             device_extent, index, slot, cycle - round_start));
+        end
+        last_index = index;
+        last_extent = device_extent;
       end
       stop_traffic = 1;
     end
@@ -319,6 +359,9 @@ task automatic test_reassign();
   stop_traffic = 0;
   drain_and_check();
   progress($sformatf("%0d responses of host 0 near an UNMAP were ERROR", model.ambiguous_errors));
+  measure("reassign_rounds", real'(rounds), "rounds", "200");
+  measure("reassign_cycles_per_round", real'(cycle - start) / real'(rounds), "cycles", "printed");
+  if (rounds < 200) fail($sformatf("%0d rounds run, fewer than the 200 of the full test", rounds));
 endtask
 
 // Device faults, correction, poison and write-back

@@ -29,6 +29,8 @@ Parameters
      - log2 of the device size in bytes (512 GiB)
 
 The device holds ``2^(DEVICE_LOG2-EXTENT_LOG2)`` extents, at most 2048.
+``EXTENT_LOG2`` must be at least 10, so that an extent covers one 256-byte
+stripe on each of the four memory ports.
 Tests shrink both, for example ``EXTENT_LOG2 = 12`` and ``DEVICE_LOG2 = 23``
 give 2048 extents of 4 KiB.
 

@@ -334,8 +334,11 @@ module jpm_scrub
         end else if (zero_load[p]) begin
           scr_valid_r[p] <= 1'b1;
           scr_req_r[p].kind <= SK_ZERO;
+          // Shifts rather than a part-select, so a 1 KiB extent (no chunk bits) elaborates
           scr_req_r[p].dline <= (dline_t'(zero_ext_r) << LINE_OFF_W) |
-              dline_t'({zero_sent_r[p][PORT_LINE_W-1:2], PORT_W'(p), zero_sent_r[p][1:0]});
+              ((dline_t'(zero_sent_r[p][PORT_LINE_W-1:0]) >> 2) << (PORT_W + 2)) |
+              (dline_t'(p) << 2) |
+              dline_t'(zero_sent_r[p][1:0]);
         end else if (i_scr_ready[p]) begin
           scr_valid_r[p] <= 1'b0;
         end
@@ -439,6 +442,10 @@ module jpm_scrub
   assign o_err = err_r;
 
   // Assertions
+  if (EXTENT_LOG2 < 10) begin : g_extent_check
+    $error("EXTENT_LOG2 must be at least 10");
+  end
+
   a_wb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wb_valid && !i_wb_ready |=> o_wb_valid && $stable(

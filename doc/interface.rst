@@ -404,9 +404,11 @@ four more clean blocks are seen.
 Bring-up follows the control-word state, which each side raises as follows:
 
 1. TRAIN. Send blocks and align the lanes. Leave for MAP when every lane is
-   good, or once it has sent 64 blocks since it entered TRAIN, with
-   ``rx_good`` then frozen. A link partner that counts from its first locked
-   lane instead also works with the block.
+   good, or once it has sent 64 blocks since the first lane locked in this
+   attempt, with ``rx_good`` then frozen. A side that has locked no lane stays
+   in TRAIN. A link partner should count in the same way, because one that
+   leaves TRAIN before it hears the block reports no good lane, and the block
+   then fail-stops with three or more bad lanes.
 2. MAP. Send the frozen ``rx_good``. On a valid control word from the partner
    in state MAP or later, take the bad lanes as those missing from either
    side's ``rx_good``, choose the width below, and go to CONFIG.
@@ -438,8 +440,12 @@ IDLE flits.
    * - 3 or more
      - Fail-stop
 
-A training attempt that has not reached ACTIVE after ``train_timeout`` cycles
-starts again at TRAIN and counts as a retrain.
+A training attempt that has not reached ACTIVE ``train_timeout`` cycles after
+it entered TRAIN times out and starts again at TRAIN. The timer starts again
+once per attempt, when the first lane locks, so a partner that starts late
+gets a whole attempt to finish the bring-up. Whether a timed-out attempt
+counts toward fail-stop depends on the session, as described under
+Retraining.
 
 Sessions
 ^^^^^^^^
@@ -462,9 +468,16 @@ A side holds a session from its first ACTIVE until it is reset. It sends
 Retraining
 ^^^^^^^^^^
 
-While ACTIVE a side starts retraining when its error bucket passes its
-threshold or when four consecutive flits fail CRC1, which is what a partner
-that has started retraining causes. It stops sending flits at a flit
+While ACTIVE a side starts retraining in three cases:
+
+* Its error bucket passes its threshold.
+* Four consecutive flits fail CRC1, which is what a partner that has started
+  retraining causes.
+* No flit has started to arrive for ``silence_timeout`` cycles, which is what
+  a partner that has stopped sending causes. Cycles in which every lane is a
+  gap, or ``i_rx_phy_ready`` is low, count toward this timeout.
+
+A retraining side stops sending flits at a flit
 boundary, sends training blocks, realigns every lane and goes through the
 same states with ``resume = 1``. The receiver never looks for the marker in
 ACTIVE, so user data equal to the marker is harmless.
@@ -472,11 +485,30 @@ ACTIVE, so user data equal to the marker is harmless.
 The error bucket adds one for every flit that fails CRC1 or CRC2 while
 ACTIVE, leaks one every ``bucket_leak`` cycles, and starts a retrain when its
 count is greater than ``bucket_thresh``. It is cleared when a retrain starts.
-The retrain bucket adds one for every retrain and every failed training
-attempt and leaks one every ``retrain_leak`` cycles. An event that arrives
-while its count is already ``retrain_thresh`` or more fail-stops the port,
-so with the defaults the fifth retrain within the leak time fail-stops. A
-training attempt times out ``train_timeout`` cycles after it entered TRAIN.
+
+The retrain bucket counts events of a port that holds a session. An event is
+a retrain started from ACTIVE or a training attempt that times out. The
+bucket adds one for every event and leaks one every ``retrain_leak`` cycles,
+with the leak period counted from the port's reset. An event that arrives
+while the count is already ``retrain_thresh`` or more fail-stops the port
+instead, with ``REASON`` training timeout for a timed-out attempt and retrain
+bucket for a retrain. With the defaults the fifth event within the leak time
+fail-stops. A port whose partner goes silent while ACTIVE therefore
+retrains once, times out three attempts, and fail-stops when the fourth
+attempt times out, unless the retrain bucket leaks in between.
+
+A port that holds no session does not count its timed-out attempts and never
+fail-stops because of them. It trains again and again, without limit, until
+its partner answers or you clear ``ENABLE`` in ``PORT_CTRL``. Such an attempt
+raises no error record, and you can follow the attempts in
+``TRAIN_ATTEMPTS``. The block therefore comes up with a host that starts at
+any time after reset, with no register write. A port whose partner answers
+with three or more bad lanes still fail-stops.
+
+Clearing ``ENABLE`` stops at once a port that has not fail-stopped. It sends
+nothing, its state reads DISABLED, and it keeps its session, if any. Setting
+``ENABLE`` again starts a new attempt, which does not count as an event.
+
 A retraining side finishes the flit in progress (four beats, or eight lane
 words at x4) before its first training block. A leak period or timeout of
 zero turns that leak or timeout off.
@@ -507,6 +539,8 @@ word state of a block is fixed at its marker word.
      - 4
    * - ``train_timeout``
      - 16,384 cycles
+   * - ``silence_timeout``
+     - 1,024 cycles
    * - ``replay_timeout``
      - 512 cycles
 
@@ -616,8 +650,10 @@ Errors and containment
      - Outcome
    * - CRC failure or sequence gap
      - ERROR ack, replay, error bucket
-   * - Error bucket over its threshold
+   * - Error bucket over its threshold, CRC1 run, receive silence
      - Retrain
+   * - Training attempt times out, port holds no session
+     - New attempt
    * - Three bad lanes, retrain bucket over its threshold
      - Fail-stop
    * - Malformed flit or message

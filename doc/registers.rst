@@ -254,6 +254,11 @@ specification.
      - RW
      - 16,384
      - 15:0 cycles per training attempt
+   * - 0x068
+     - ``SILENCE_TIMEOUT``
+     - RW
+     - 1,024
+     - 15:0 cycles without an arriving flit before an ACTIVE port retrains
 
 Scrub engine
 ------------
@@ -357,6 +362,11 @@ offsets below are within that block.
      - 1:0 ``RESULT`` of the last request: 0 none, 1 accepted, 2 refused.
        4 ``NOT_FAILED``, 5 ``HOST_BUSY``, 6 ``RRB_HELD``: why it was
        refused
+   * - 0x0C
+     - ``TRAIN_ATTEMPTS``
+     - RO
+     - 0
+     - Training attempts started, each entry into TRAIN
    * - 0x10
      - ``CRC1_ERRORS``
      - RO
@@ -386,7 +396,7 @@ offsets below are within that block.
      - ``RETRAINS``
      - RO
      - 0
-     - Retrains started
+     - Retrains started from ACTIVE
    * - 0x28
      - ``FAIL_STOPS``
      - RO
@@ -444,6 +454,14 @@ offsets below are within that block.
 ``SKIP_LANE`` is the physical lane left out of the steering and
 ``BAD_LANES`` has one bit per physical lane. ``SESSION`` is high while the
 port holds link-layer state.
+
+``ENABLE`` is set after reset, so every port trains as soon as
+``INIT_DONE`` rises and keeps training until its partner answers. A port
+without a session never fail-stops for want of a partner, and
+``TRAIN_ATTEMPTS`` shows it trying, one attempt per ``TRAIN_TIMEOUT`` cycles
+at most while nothing answers. Clear ``ENABLE`` to stop a port, and set it
+to start again. Clearing it has no effect on a port whose ``STATE`` is
+FAILED, which only a restart leaves.
 
 A restart is accepted only when ``STATE`` is FAILED and the host holds no
 tracker and no read return buffer slot. The port is then held in reset for
@@ -546,8 +564,9 @@ of either with a latency of one cycle.
      - Lane marked bad
      - Bad lanes in bits 8:0
    * - 13
-     - Retrain
-     - Bad lanes in bits 8:0
+     - Retrain, or a timed-out attempt of a port that holds a session
+     - Cause in bits 3:0: 1 error bucket, 2 CRC1 run, 3 training timeout,
+       4 receive silence
    * - 14
      - Scrub write-back dropped because its queue was full
      - Device line address
@@ -556,6 +575,7 @@ of either with a latency of one cycle.
      - None
 
 ``TAG`` holds the host tag where the record belongs to a request, and zero
-otherwise. A double-bit error that the background sweep of an extent table
+otherwise. A timed-out attempt of a port without a session raises no
+record. A double-bit error that the background sweep of an extent table
 finds raises code 5 with tag zero and the first host line address of that
 entry.

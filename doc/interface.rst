@@ -666,8 +666,8 @@ Errors and containment
      - Fail-stop
    * - Partner's first bring-up while the port holds a session
      - Fail-stop
-   * - Replay buffer double-bit error
-     - Fail-stop
+   * - Internal memory double-bit error
+     - Per memory, in the table below
    * - Translation failure
      - ERROR response, record
    * - Memory timeout, AXI error response
@@ -676,8 +676,6 @@ Errors and containment
      - Corrected data, record, write-back
    * - Uncorrectable memory error or poison
      - RD_DATA with POISON, record
-   * - Write data buffer double-bit error
-     - Line written poisoned, CPL with ERROR
    * - Internal memory single-bit error
      - Corrected, counted
 
@@ -686,6 +684,137 @@ its pins. It stops transmitting, drops its queued requests and retires its
 requests. A restart through the registers is accepted once the host holds no
 request and no read buffer slot. It resets the port and brings the link up
 afresh. The other ports do not see a fail-stop.
+
+Internal memories
+^^^^^^^^^^^^^^^^^
+
+Every RAM that maps to a macro stores each word with SECDED check bits
+(an extended Hamming code). A read that finds one bit wrong, data or check
+bit, uses the corrected word and adds one to the memory's counter in the
+registers. A read that finds two bits wrong ends as the table below says.
+Nothing read from a word with a double-bit error is used as an address, a
+tag, a tracker number or a slot number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Each
+     - Double-bit error
+     - Record
+   * - Replay buffer
+     - port
+     - The replayed flit is sent with CRC2 inverted and the port fail-stops,
+       ``REASON`` replay buffer ECC
+     - 11
+   * - Write data buffer
+     - port
+     - The line is written poisoned and the write gets CPL with ERROR
+     - 10
+   * - Ingress queue
+     - port
+     - The request is not passed on and the port fail-stops, ``REASON``
+       ingress queue ECC
+     - 11
+   * - Extent table
+     - host
+     - The request is an error request and the entry is written invalid
+     - 5
+   * - Read return buffer
+     - AXI port
+     - RD_DATA with POISON. For a partial write, the line is written poisoned
+       and the write gets CPL with ERROR
+     - 17
+   * - Read response table
+     - AXI port
+     - The read ends as after an AXI error response. A read gets RD_DATA with
+       ERROR, a partial write gets CPL with ERROR and writes nothing, and a
+       patrol read or corrected host read raises no write-back
+     - 16
+   * - Write response table
+     - AXI port
+     - The write gets CPL with ERROR, as after an AXI error response. A
+       zero-fill write completes as usual
+     - 16
+
+A response table is indexed by the slot that the AXI ID lists give for the
+response, and the ID lists are held in flops. The table macro holds only the
+device line address of each slot. The tracker number, the read kind and the
+zero-fill flag of every slot are held in flops beside it, so a double-bit
+error never changes which tracker is answered or freed, and every other
+tracker is answered as usual. A response whose table entry has a
+double-bit error raises code 16 and no other record, whatever its AXI
+response and the result of its memory ECC. Note that a write that gets CPL with ERROR
+this way has been written by the memory, so the line holds the new data,
+as it may after any AXI error response.
+
+A double-bit error in the ingress queue fail-stops the port within 8 cycles
+of the read. The port's other queued requests are dropped with the rest of
+the queue.
+
+Forcing memory errors in simulation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The RAM wrappers (``jpm_ram_1r1w`` and ``jpm_ram_1rw``) contain a
+behavioral model, which is compiled unless ``JPM_MACROS`` is defined. The
+model holds the stored words, check bits included, in the array ``mem_r``,
+indexed by word address. You can invert bits of ``mem_r[address]`` from the
+testbench at any time. To hit a word that is certain to be read, call the
+model's task instead:
+
+.. code-block:: systemverilog
+
+   task flip_next_read(input logic [WIDTH-1:0] pattern);
+
+In the cycle of the next read of the array, the task inverts the bits set in
+``pattern`` in the stored word that is read, so the read sees them and the
+word stays corrupted until it is written again. A pattern with one bit set
+makes a single-bit error and a pattern with two bits set a double-bit error,
+wherever the bits lie in the word. A later call replaces a pattern that is
+still waiting.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Instance under ``jpm_top``
+     - Words x bits
+     - Read when
+   * - Replay buffer
+     - ``g_port[h].u_port.u_ftx.u_replay_ram``
+     - 256 x 523
+     - A flit is replayed
+   * - Write data buffer
+     - ``g_port[h].u_port.u_msg.u_wdb.u_ram``
+     - 96 x 587
+     - A write's data is fetched for the AXI write
+   * - Ingress queue
+     - ``g_port[h].u_port.u_msg.u_ingress.g_bank[b].u_ram``
+     - 2 x 128 x 64
+     - A request leaves the queue, but see below
+   * - Extent table
+     - ``u_dec.g_host[h].u_host.u_table``
+     - 2048 x 19
+     - A request is translated, a command runs or the sweep reads the entry
+   * - Read return buffer
+     - ``u_mem.g_port[p].u_port.u_rrb.u_ram``
+     - 128 x 523
+     - The line is sent to the host or merged into a partial write
+   * - Read response table
+     - ``u_mem.g_port[p].u_port.u_rd_meta``
+     - 128 x 40
+     - An R beat arrives on AXI port ``p``
+   * - Write response table
+     - ``u_mem.g_port[p].u_port.u_wrsp.u_meta``
+     - 128 x 40
+     - A B response arrives on AXI port ``p``
+
+The ingress queue writes entry ``n`` of a port, counted from 0 at the port's
+reset, to bank ``n mod 2``. An entry that arrives while the queue is empty
+and its output is free bypasses the banks and is never read from them, so a
+pattern waits for the next entry that queues behind another. The queue
+takes up to two requests a cycle and passes on one, so flits that carry
+several requests each will queue some of them.
 
 Reset
 -----

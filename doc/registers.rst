@@ -301,8 +301,11 @@ Scrub engine
 Internal memory errors
 ----------------------
 
-Each counter adds one for every corrected single-bit error seen on a read
-of an internal memory.
+Each counter adds one in every cycle in which a read of one of its
+memories corrects a single-bit error. Two of its memories that correct in
+the same cycle add one, so you should expect an exact count only when errors
+are spaced apart. The outcome of a double-bit error in each memory is given
+in the interface specification, under Errors and containment.
 
 .. list-table::
    :header-rows: 1
@@ -327,6 +330,16 @@ of an internal memory.
      - RO
      - 0
      - Replay and write data buffers of all four ports
+   * - 0x0AC
+     - ``SRAM_SEC_INGRESS``
+     - RO
+     - 0
+     - Ingress queues of all four ports
+   * - 0x0B0
+     - ``SRAM_SEC_RSP``
+     - RO
+     - 0
+     - Read and write response tables of the four memory managers
 
 Host ports
 ----------
@@ -450,6 +463,9 @@ offsets below are within that block.
    * - 10
      - 
      - session
+   * - 11
+     - 
+     - ingress queue ECC
 
 ``SKIP_LANE`` is the physical lane left out of the steering and
 ``BAD_LANES`` has one bit per physical lane. ``SESSION`` is high while the
@@ -573,9 +589,17 @@ of either with a latency of one cycle.
    * - 15
      - Internal memory single-bit error
      - None
+   * - 16
+     - Response table double-bit error
+     - Slot in bits 6:0, 0 read or 1 write table in bit 7, AXI port in
+       bits 9:8
+   * - 17
+     - Read return buffer double-bit error
+     - Slot in bits 6:0, AXI port in bits 9:8
 
 ``TAG`` holds the host tag where the record belongs to a request, and zero
-otherwise. A timed-out attempt of a port without a session raises no
-record. A double-bit error that the background sweep of an extent table
-finds raises code 5 with tag zero and the first host line address of that
-entry.
+otherwise. Codes 16 and 17 go to the global queue with tag zero, because
+the memory managers hold no host tag. A timed-out attempt of a port without
+a session raises no record. A double-bit error that the background sweep of
+an extent table finds raises code 5 with tag zero and the first host line
+address of that entry.

@@ -404,11 +404,11 @@ four more clean blocks are seen.
 Bring-up follows the control-word state, which each side raises as follows:
 
 1. TRAIN. Send blocks and align the lanes. Leave for MAP when every lane is
-   good, or once it has sent 64 blocks since the first lane locked in this
-   attempt, with ``rx_good`` then frozen. A side that has locked no lane stays
-   in TRAIN. A link partner should count in the same way, because one that
-   leaves TRAIN before it hears the block reports no good lane, and the block
-   then fail-stops with three or more bad lanes.
+   good, or once 64 blocks have been sent while at least one lane was
+   locked, with ``rx_good`` then frozen. The count pauses while no lane is
+   locked, so a side that has locked no lane stays in TRAIN. A link partner
+   should count in the same way. One that leaves TRAIN before it hears the
+   block reports no good lane, and the attempt fails.
 2. MAP. Send the frozen ``rx_good``. On a valid control word from the partner
    in state MAP or later, take the bad lanes as those missing from either
    side's ``rx_good``, choose the width below, and go to CONFIG.
@@ -440,18 +440,33 @@ IDLE flits.
    * - 3 or more
      - Fail-stop
 
-A training attempt that has not reached ACTIVE ``train_timeout`` cycles after
-it entered TRAIN times out and starts again at TRAIN. The timer starts again
-once per attempt, when the first lane locks, so a partner that starts late
-gets a whole attempt to finish the bring-up. Whether a timed-out attempt
-counts toward fail-stop depends on the session, as described under
-Retraining.
+Every training attempt has a timer that runs from its entry into TRAIN
+through MAP, CONFIG, READY and GO. The timer starts again from zero once per
+attempt, in the cycle after the first lane locks, so a partner that starts
+late gets a whole attempt to finish the bring-up. An attempt that has not
+reached ACTIVE when the timer reaches ``train_timeout`` times out, and the
+next attempt enters TRAIN in the following cycle. An attempt in which no lane
+locks therefore lasts ``train_timeout + 1`` cycles. When the timeout and the
+first lock fall in the same cycle, the timeout wins and the new attempt
+starts with no lane locked. Whether a timed-out attempt counts toward
+fail-stop depends on the session, as described under Retraining.
+``train_timeout`` must be zero or at least 2,048 cycles, because TRAIN alone
+can take 64 blocks (1,024 cycles) after the first lock and the three control
+words that follow each need a round trip. With a smaller value an attempt
+can time out before it leaves TRAIN, and the port never comes up.
+
+A side that meets three or more bad lanes in MAP ends the attempt. Without
+a session it starts a new attempt at TRAIN, and with a session it
+fail-stops. Either way it raises a lane record with the bad lanes.
 
 Sessions
 ^^^^^^^^
 
-A side holds a session from its first ACTIVE until it is reset. It sends
-``resume = 1`` while it holds one.
+A side holds a session from the first flit that it receives, which is the
+first word after the block that carried the partner's GO, until it is reset.
+Because a flit can carry a request, the session is taken at that point even
+when the side's own GO has not yet gone out and it has not reached ACTIVE.
+A side sends ``resume = 1`` while it holds a session.
 
 * Both sides send ``resume = 0``. Sequence numbers start at 0, ``ack_seq`` at 255 and
   the credit counts at 0.
@@ -475,12 +490,19 @@ While ACTIVE a side starts retraining in three cases:
   retraining causes.
 * No flit has started to arrive for ``silence_timeout`` cycles, which is what
   a partner that has stopped sending causes. Cycles in which every lane is a
-  gap, or ``i_rx_phy_ready`` is low, count toward this timeout.
+  gap, or ``i_rx_phy_ready`` is low, count toward this timeout. A partner
+  that holds its transmit for that long while ACTIVE therefore causes a
+  retrain, and the retrain counts like any other.
 
 A retraining side stops sending flits at a flit
 boundary, sends training blocks, realigns every lane and goes through the
 same states with ``resume = 1``. The receiver never looks for the marker in
 ACTIVE, so user data equal to the marker is harmless.
+
+When two causes meet in one cycle, the retrain record names the error
+bucket before the CRC1 run, and the CRC1 run before silence. The silence
+counter runs only while ACTIVE. It is cleared in every other state,
+DISABLED included, and by every flit that starts to arrive.
 
 The error bucket adds one for every flit that fails CRC1 or CRC2 while
 ACTIVE, leaks one every ``bucket_leak`` cycles, and starts a retrain when its
@@ -493,20 +515,27 @@ with the leak period counted from the port's reset. An event that arrives
 while the count is already ``retrain_thresh`` or more fail-stops the port
 instead, with ``REASON`` training timeout for a timed-out attempt and retrain
 bucket for a retrain. With the defaults the fifth event within the leak time
-fail-stops. A port whose partner goes silent while ACTIVE therefore
-retrains once, times out three attempts, and fail-stops when the fourth
-attempt times out, unless the retrain bucket leaks in between.
+fail-stops. Starting from an empty bucket, a port whose partner goes silent
+while ACTIVE therefore retrains once, times out three attempts, and
+fail-stops when the fourth attempt times out, unless the retrain bucket
+leaks in between. Every event that does not fail-stop raises a retrain
+record.
 
 A port that holds no session does not count its timed-out attempts and never
 fail-stops because of them. It trains again and again, without limit, until
-its partner answers or you clear ``ENABLE`` in ``PORT_CTRL``. Such an attempt
-raises no error record, and you can follow the attempts in
-``TRAIN_ATTEMPTS``. The block therefore comes up with a host that starts at
-any time after reset, with no register write. A port whose partner answers
-with three or more bad lanes still fail-stops.
+its partner answers or you clear ``ENABLE`` in ``PORT_CTRL``, and you can
+follow the attempts in ``TRAIN_ATTEMPTS``. The block therefore comes up with
+a host that starts at any time after reset, with no register write. After a
+reset of the port, the first such timeout of an attempt that locked a lane
+raises one retrain record with cause training timeout, so that you can see
+a partner that answers but never finishes. Other timed-out attempts of a
+port without a session raise no record.
 
-Clearing ``ENABLE`` stops at once a port that has not fail-stopped. It sends
-nothing, its state reads DISABLED, and it keeps its session, if any. Setting
+Clearing ``ENABLE`` stops, in the next cycle, a port that has not
+fail-stopped. It sends nothing, its state reads DISABLED, and it keeps its
+session, if any. A fail-stop cause that is already in the pipeline, from a
+flit that arrived before ``ENABLE`` was cleared, still fail-stops the port
+within the usual bound, and FAILED takes precedence over DISABLED. Setting
 ``ENABLE`` again starts a new attempt, which does not count as an event.
 
 A retraining side finishes the flit in progress (four beats, or eight lane
@@ -654,7 +683,9 @@ Errors and containment
      - Retrain
    * - Training attempt times out, port holds no session
      - New attempt
-   * - Three bad lanes, retrain bucket over its threshold
+   * - Three bad lanes, port holds no session
+     - New attempt, lane record
+   * - Three bad lanes with a session, retrain bucket over its threshold
      - Fail-stop
    * - Malformed flit or message
      - Fail-stop
@@ -679,11 +710,17 @@ Errors and containment
    * - Internal memory single-bit error
      - Corrected, counted
 
+The starve timer runs only while the flit layer runs, which is from GO
+through ACTIVE and RETRAIN until the next attempt enters TRAIN. In every
+other state, and whenever no response waits on host credits, it restarts
+from zero. With the defaults a silent partner is retrained long before the
+starve limit, so it reaches the retrain limit without a starve fail-stop.
+
 A port fail-stops within 64 cycles of the last beat of the offending flit at
-its pins. It stops transmitting, drops its queued requests and retires its
-requests. A restart through the registers is accepted once the host holds no
-request and no read buffer slot. It resets the port and brings the link up
-afresh. The other ports do not see a fail-stop.
+its pins, whether or not ``ENABLE`` has been cleared in the meantime. It
+stops transmitting, drops its queued requests and retires its requests. A
+restart through the registers is accepted once the host holds no request
+and no read buffer slot. It resets the port and brings the link up afresh. The other ports do not see a fail-stop.
 
 Internal memories
 ^^^^^^^^^^^^^^^^^

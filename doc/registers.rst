@@ -253,12 +253,14 @@ specification.
      - ``TRAIN_TIMEOUT``
      - RW
      - 16,384
-     - 15:0 cycles per training attempt
+     - 15:0 cycles per training attempt. 0 turns the timeout off, and
+       other values must be 2,048 or more
    * - 0x068
      - ``SILENCE_TIMEOUT``
      - RW
      - 1,024
-     - 15:0 cycles without an arriving flit before an ACTIVE port retrains
+     - 15:0 cycles without an arriving flit before an ACTIVE port retrains.
+       0 turns it off
 
 Scrub engine
 ------------
@@ -379,7 +381,7 @@ offsets below are within that block.
      - ``TRAIN_ATTEMPTS``
      - RO
      - 0
-     - Training attempts started, each entry into TRAIN
+     - Training attempts started, counting every entry into TRAIN
    * - 0x10
      - ``CRC1_ERRORS``
      - RO
@@ -473,11 +475,16 @@ port holds link-layer state.
 
 ``ENABLE`` is set after reset, so every port trains as soon as
 ``INIT_DONE`` rises and keeps training until its partner answers. A port
-without a session never fail-stops for want of a partner, and
-``TRAIN_ATTEMPTS`` shows it trying, one attempt per ``TRAIN_TIMEOUT`` cycles
-at most while nothing answers. Clear ``ENABLE`` to stop a port, and set it
+without a session never fails for want of a partner, and
+``TRAIN_ATTEMPTS`` shows it trying, one attempt every ``TRAIN_TIMEOUT + 1``
+cycles while nothing answers. Clear ``ENABLE`` to stop a port, and set it
 to start again. Clearing it has no effect on a port whose ``STATE`` is
-FAILED, which only a restart leaves.
+FAILED, which only a restart leaves, and a fail-stop cause already in the
+pipeline when you clear it still takes the port to FAILED.
+
+A write of 0x2 to ``PORT_CTRL`` requests a restart and clears ``ENABLE`` in
+the same write. If the restart is accepted, the port comes out of its reset
+into DISABLED and stays there until you set ``ENABLE``.
 
 A restart is accepted only when ``STATE`` is FAILED and the host holds no
 tracker and no read return buffer slot. The port is then held in reset for
@@ -577,10 +584,10 @@ of either with a latency of one cycle.
      - Port fail-stop
      - ``REASON`` in bits 3:0
    * - 12
-     - Lane marked bad
+     - Lanes marked bad in MAP
      - Bad lanes in bits 8:0
    * - 13
-     - Retrain, or a timed-out attempt of a port that holds a session
+     - Retrain, or a timed-out training attempt
      - Cause in bits 3:0: 1 error bucket, 2 CRC1 run, 3 training timeout,
        4 receive silence
    * - 14
@@ -599,7 +606,13 @@ of either with a latency of one cycle.
 
 ``TAG`` holds the host tag where the record belongs to a request, and zero
 otherwise. Codes 16 and 17 go to the global queue with tag zero, because
-the memory managers hold no host tag. A timed-out attempt of a port without
-a session raises no record. A double-bit error that the background sweep of
+the memory managers hold no host tag. Code 13 names one cause. When causes
+meet in one cycle the error bucket comes first, then the CRC1 run, then
+silence. Every retrain and every timed-out attempt of a port that holds a
+session raises code 13, except the event that fail-stops the port, which
+raises code 11 instead. A port without a session raises code 13 only for
+the first timed-out attempt after its reset that locked a lane. A port
+raises code 12 whenever MAP finds a bad lane, before any code 11 that the
+bad lanes cause. A double-bit error that the background sweep of
 an extent table finds raises code 5 with tag zero and the first host line
 address of that entry.

@@ -455,9 +455,12 @@ can take 64 blocks (1,024 cycles) after the first lock and the three control
 words that follow each need a round trip. With a smaller value an attempt
 can time out before it leaves TRAIN, and the port never comes up.
 
-A side that meets three or more bad lanes in MAP ends the attempt. Without
-a session it starts a new attempt at TRAIN, and with a session it
-fail-stops. Either way it raises a lane record with the bad lanes.
+A side that meets three or more bad lanes in MAP ends the attempt and
+raises a lane record with the bad lanes. With a session it fail-stops.
+Without one it stays in MAP until it has sent one whole block in MAP, and
+then starts a new attempt at TRAIN. The MAP block tells the partner which
+lanes are bad, so the partner ends its attempt as well rather than wait in
+MAP for a control word that never comes.
 
 Sessions
 ^^^^^^^^

@@ -104,6 +104,10 @@
 #define JPM_TRAIN_TIMEOUT           0x064u
 #define JPM_TRAIN_TIMEOUT_MASK      0x0000FFFFu
 #define JPM_TRAIN_TIMEOUT_RESET     16384u
+#define JPM_TRAIN_TIMEOUT_MIN       2048u
+#define JPM_SILENCE_TIMEOUT         0x068u
+#define JPM_SILENCE_TIMEOUT_MASK    0x0000FFFFu
+#define JPM_SILENCE_TIMEOUT_RESET   1024u
 
 /* Scrub engine */
 #define JPM_SCRUB_CTRL              0x080u
@@ -183,6 +187,8 @@
 #define JPM_RESTART_ACCEPTED        1u
 #define JPM_RESTART_REFUSED         2u
 
+#define JPM_PORT_TRAIN_ATTEMPTS(p)  (JPM_PORT_BASE(p) + 0x0Cu)
+
 #define JPM_PORT_CRC1_ERRORS(p)     (JPM_PORT_BASE(p) + 0x10u)
 #define JPM_PORT_CRC2_ERRORS(p)     (JPM_PORT_BASE(p) + 0x14u)
 #define JPM_PORT_IDLE_CRC_ERRORS(p) (JPM_PORT_BASE(p) + 0x18u)
@@ -237,5 +243,11 @@
 #define JPM_ER_RETRAIN              13u
 #define JPM_ER_SCRUB_DROP           14u
 #define JPM_ER_SRAM_SEC             15u
+
+/* Causes in the address of a retrain record */
+#define JPM_RETRAIN_CAUSE_BUCKET    1u
+#define JPM_RETRAIN_CAUSE_CRC1      2u
+#define JPM_RETRAIN_CAUSE_TIMEOUT   3u
+#define JPM_RETRAIN_CAUSE_SILENCE   4u
 
 #endif

@@ -80,6 +80,7 @@ module jpm_csr
   localparam logic [11:0] A_RETRAIN_LEAK = 12'h05C;
   localparam logic [11:0] A_RETRAIN_THRESH = 12'h060;
   localparam logic [11:0] A_TRAIN_TIMEOUT = 12'h064;
+  localparam logic [11:0] A_SILENCE_TIMEOUT = 12'h068;
   localparam logic [11:0] A_SCRUB_CTRL = 12'h080;
   localparam logic [11:0] A_SCRUB_INTERVAL = 12'h084;
   localparam logic [11:0] A_SCRUB_PATROLS = 12'h088;
@@ -95,6 +96,7 @@ module jpm_csr
   localparam logic [5:0] P_STATUS = 6'h00;
   localparam logic [5:0] P_CTRL = 6'h04;
   localparam logic [5:0] P_RESTART = 6'h08;
+  localparam logic [5:0] P_TRAIN_ATTEMPTS = 6'h0C;
   localparam logic [5:0] P_COUNTER = 6'h10;
   localparam logic [5:0] P_PRBS = 6'h2C;
   localparam int PRBS_REGS = (NUM_LANES + 1) / 2;
@@ -149,6 +151,7 @@ module jpm_csr
   port_events_t [NUM_HOSTS-1:0] events_r;
   logic [NUM_HOSTS-1:0][PORT_COUNTERS-1:0] event_bits;
   logic [NUM_HOSTS-1:0][PORT_COUNTERS-1:0][31:0] port_count_r;
+  logic [NUM_HOSTS-1:0][31:0] attempt_count_r;
   logic [SRAM_COUNTERS-1:0] sram_sec_r;
   logic [SRAM_COUNTERS-1:0][31:0] sram_count_r;
 
@@ -226,6 +229,7 @@ module jpm_csr
           rdata[1:0] = restart_result_r[port_sel];
           rdata[6:4] = restart_reason_r[port_sel];
         end
+        P_TRAIN_ATTEMPTS: rdata = attempt_count_r[port_sel];
         default: begin
           mapped = 1'b0;
           for (int pair = 0; pair < PRBS_REGS; pair++) begin
@@ -297,6 +301,7 @@ module jpm_csr
         A_RETRAIN_LEAK: rdata[23:0] = cfg_r.retrain_leak;
         A_RETRAIN_THRESH: rdata[7:0] = cfg_r.retrain_thresh;
         A_TRAIN_TIMEOUT: rdata[15:0] = cfg_r.train_timeout;
+        A_SILENCE_TIMEOUT: rdata[15:0] = cfg_r.silence_timeout;
         A_SCRUB_CTRL: rdata[0] = cfg_r.scrub_enable;
         A_SCRUB_INTERVAL: rdata[15:0] = cfg_r.scrub_interval;
         A_SCRUB_PATROLS: rdata = i_patrol_count;
@@ -336,23 +341,24 @@ module jpm_csr
   // Settings
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cfg_r                <= '0;
-      cfg_r.arb_weight     <= {NUM_SRC{4'd4}};
-      cfg_r.trk_timeout    <= 16'd64;
-      cfg_r.starve_limit   <= 16'd64;
-      cfg_r.replay_timeout <= 16'd512;
-      cfg_r.bucket_leak    <= 16'd256;
-      cfg_r.bucket_thresh  <= 8'd8;
-      cfg_r.retrain_leak   <= 24'd1_048_576;
-      cfg_r.retrain_thresh <= 8'd4;
-      cfg_r.train_timeout  <= 16'd16_384;
-      cfg_r.scrub_interval <= 16'd1024;
-      cfg_r.port_enable    <= '1;
-      ext_host_r           <= '0;
-      ext_index_r          <= '0;
-      ext_dev_r            <= '0;
-      ext_rw_r             <= 1'b0;
-      query_r              <= '0;
+      cfg_r                 <= '0;
+      cfg_r.arb_weight      <= {NUM_SRC{4'd4}};
+      cfg_r.trk_timeout     <= 16'd64;
+      cfg_r.starve_limit    <= 16'd64;
+      cfg_r.replay_timeout  <= 16'd512;
+      cfg_r.bucket_leak     <= 16'd256;
+      cfg_r.bucket_thresh   <= 8'd8;
+      cfg_r.retrain_leak    <= 24'd1_048_576;
+      cfg_r.retrain_thresh  <= 8'd4;
+      cfg_r.train_timeout   <= 16'd16_384;
+      cfg_r.silence_timeout <= 16'd1_024;
+      cfg_r.scrub_interval  <= 16'd1024;
+      cfg_r.port_enable     <= '1;
+      ext_host_r            <= '0;
+      ext_index_r           <= '0;
+      ext_dev_r             <= '0;
+      ext_rw_r              <= 1'b0;
+      query_r               <= '0;
     end else if (write) begin
       if (port_hit && port_offset == P_CTRL) begin
         cfg_r.port_enable[port_sel] <= i_pwdata[0];
@@ -372,6 +378,7 @@ module jpm_csr
         A_RETRAIN_LEAK: cfg_r.retrain_leak <= i_pwdata[23:0];
         A_RETRAIN_THRESH: cfg_r.retrain_thresh <= i_pwdata[7:0];
         A_TRAIN_TIMEOUT: cfg_r.train_timeout <= i_pwdata[15:0];
+        A_SILENCE_TIMEOUT: cfg_r.silence_timeout <= i_pwdata[15:0];
         A_SCRUB_CTRL: cfg_r.scrub_enable <= i_pwdata[0];
         A_SCRUB_INTERVAL: cfg_r.scrub_interval <= i_pwdata[15:0];
         default: ;
@@ -453,6 +460,17 @@ module jpm_csr
         end else if (event_bits[p][c]) begin
           port_count_r[p][c] <= port_count_r[p][c] + 1'b1;
         end
+      end
+    end
+  end
+
+  // Count training attempts apart, below the event counters
+  for (genvar p = 0; p < NUM_HOSTS; p++) begin : g_attempt_count
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        attempt_count_r[p] <= '0;
+      end else if (events_r[p].train_attempt) begin
+        attempt_count_r[p] <= attempt_count_r[p] + 1'b1;
       end
     end
   end

@@ -44,11 +44,13 @@ module jpm_ltsm
     output logic         o_fail_stop,
     output link_status_t o_status,
     output logic         o_retrain,
+    output logic         o_train_attempt,
     output logic         o_err_valid,
     output err_rec_t     o_err
 );
 
   localparam int ATTEMPT_W = 16;
+  localparam int SILENCE_W = 16;
   localparam int BLOCK_CNT_W = $clog2(TRAIN_BLOCKS + 1);
   localparam int BUCKET_W = 8;
   localparam int ERR_LEAK_W = 16;
@@ -60,11 +62,18 @@ module jpm_ltsm
   localparam logic [39:0] CAUSE_BUCKET = 40'd1;
   localparam logic [39:0] CAUSE_CRC1 = 40'd2;
   localparam logic [39:0] CAUSE_TIMEOUT = 40'd3;
+  localparam logic [39:0] CAUSE_SILENCE = 40'd4;
 
   link_state_e state_r;
   link_state_e state_nxt;
   logic [ATTEMPT_W-1:0] attempt_r;
   logic [BLOCK_CNT_W-1:0] blocks_r;
+  logic locked_seen_r;
+  logic [1:0] map_ends_r;
+  logic map_retry_r;
+  logic [SILENCE_W-1:0] silence_r;
+  logic stall_noted_r;
+  logic train_attempt_r;
   logic [NUM_LANES-1:0] rx_good_r;
   logic [NUM_LANES-1:0] bad_r;
   lane_cfg_t lane_cfg_r;
@@ -107,9 +116,17 @@ module jpm_ltsm
   logic [LANE_ID_W-1:0] bad_high;
   lane_cfg_t width_cfg;
   logic in_training;
+  logic lane_locked;
+  logic first_lock;
   logic timeout;
+  logic timeout_counted;
+  logic stall_note;
+  logic silence;
   logic err_over;
   logic retrain_go;
+  logic retrain_event;
+  logic lanes_bad;
+  logic map_sent;
   logic attempt_fail;
   logic retrain_over;
   logic start_attempt;
@@ -137,6 +154,15 @@ module jpm_ltsm
   assign rx_good_now = i_rx_lane_ok & i_rx_locked;
   assign partner_ctl = i_rx_ctl_valid && i_rx_ctl.state <= TS_GO;
   assign in_training = state_r inside {LS_TRAIN, LS_MAP, LS_CONFIG, LS_READY, LS_GO, LS_RETRAIN};
+  assign lanes_bad = state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP
+      && bad_count > LANE_CNT_W'(2);
+
+  // A whole MAP block has gone out once two block ends have passed in MAP
+  assign map_sent = map_ends_r == 2'd2;
+
+  // Ignore locks in the realign cycle, which still show the previous attempt
+  assign lane_locked = |i_rx_locked && !realign_r;
+  assign first_lock = state_r == LS_TRAIN && lane_locked && !locked_seen_r;
 
   // Apply the width rule to lanes missing on either side
   always_comb begin
@@ -186,12 +212,27 @@ module jpm_ltsm
     end
   end
 
-  // Count retrains with a leak
+  // Time the silence of an active receiver
+  assign silence = i_cfg.silence_timeout != '0 && silence_r >= i_cfg.silence_timeout;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r != LS_ACTIVE || i_rx_flit_start) begin
+      silence_r <= '0;
+    end else if (silence_r != '1) begin
+      silence_r <= silence_r + 1'b1;
+    end
+  end
+
+  // Count retrains with a leak. Only a port with a session counts its timeouts, and a
+  // port without one notes the first timeout of an attempt that locked a lane.
   assign timeout = in_training && i_cfg.train_timeout != '0 && attempt_r >= i_cfg.train_timeout;
-  assign retrain_go = state_r == LS_ACTIVE && (err_over || i_crc1_run);
+  assign timeout_counted = timeout && session_r;
+  assign stall_note = timeout && !session_r && locked_seen_r && !stall_noted_r;
+  assign retrain_go = state_r == LS_ACTIVE && (err_over || i_crc1_run || silence);
+  assign retrain_event = retrain_go || timeout_counted;
   assign retrain_leak = i_cfg.retrain_leak != '0 && retrain_leak_r >= i_cfg.retrain_leak - 1'b1;
   assign retrain_over = retrain_bucket_r >= i_cfg.retrain_thresh;
-  assign attempt_fail = (retrain_go || timeout) && retrain_over;
+  assign attempt_fail = retrain_event && retrain_over;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -199,9 +240,9 @@ module jpm_ltsm
       retrain_leak_r   <= '0;
     end else begin
       retrain_leak_r <= retrain_leak ? '0 : retrain_leak_r + 1'b1;
-      if ((retrain_go || timeout) && !(retrain_leak && retrain_bucket_r != '0)) begin
+      if (retrain_event && !(retrain_leak && retrain_bucket_r != '0)) begin
         retrain_bucket_r <= retrain_bucket_r + 1'b1;
-      end else if (!(retrain_go || timeout) && retrain_leak && retrain_bucket_r != '0) begin
+      end else if (!retrain_event && retrain_leak && retrain_bucket_r != '0) begin
         retrain_bucket_r <= retrain_bucket_r - 1'b1;
       end
     end
@@ -211,8 +252,7 @@ module jpm_ltsm
   always_comb begin
     own_fail   = 1'b0;
     own_reason = FS_NONE;
-    if (state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP
-        && bad_count > LANE_CNT_W'(2)) begin
+    if (lanes_bad && session_r) begin
       own_fail   = 1'b1;
       own_reason = FS_LANES;
     end else if (state_r == LS_CONFIG && partner_ctl && i_rx_ctl.state >= TS_CONFIG
@@ -256,12 +296,14 @@ module jpm_ltsm
       case (state_r)
         LS_RESET, LS_DISABLED: start_attempt = 1'b1;
         LS_TRAIN: begin
-          if (rx_good_now == ALL_LANES || blocks_r >= BLOCK_CNT_W'(TRAIN_BLOCKS)) begin
+          if ((rx_good_now == ALL_LANES && !realign_r) || blocks_r >= BLOCK_CNT_W'(TRAIN_BLOCKS)) begin
             state_nxt = LS_MAP;
           end
         end
         LS_MAP: begin
-          if (partner_ctl && i_rx_ctl.state >= TS_MAP) begin
+          if (lanes_bad || map_retry_r) begin
+            start_attempt = map_sent;
+          end else if (partner_ctl && i_rx_ctl.state >= TS_MAP) begin
             state_nxt = LS_CONFIG;
           end
         end
@@ -304,6 +346,11 @@ module jpm_ltsm
       state_r <= LS_RESET;
       attempt_r <= '0;
       blocks_r <= '0;
+      locked_seen_r <= 1'b0;
+      map_ends_r <= '0;
+      map_retry_r <= 1'b0;
+      stall_noted_r <= 1'b0;
+      train_attempt_r <= 1'b0;
       rx_good_r <= '0;
       bad_r <= '0;
       lane_cfg_r <= '0;
@@ -325,16 +372,41 @@ module jpm_ltsm
       resume_valid_r <= enter_go && session_r;
       realign_r <= start_attempt || retrain_go;
       retrain_r <= retrain_go && !attempt_fail;
+      train_attempt_r <= start_attempt;
+      if (stall_note) begin
+        stall_noted_r <= 1'b1;
+      end
 
-      // Time the attempt and count blocks
-      if (start_attempt || retrain_go) begin
+      // Time the attempt from its start and again from its first lock
+      if (start_attempt || retrain_go || first_lock) begin
         attempt_r <= '0;
       end else if (in_training && attempt_r != '1) begin
         attempt_r <= attempt_r + 1'b1;
       end
       if (start_attempt) begin
+        locked_seen_r <= 1'b0;
+      end else if (first_lock) begin
+        locked_seen_r <= 1'b1;
+      end
+
+      // Hold a failed MAP until the partner has had a whole MAP block, so that it learns
+      // of the bad lanes too and does not wait in MAP for a word that never comes
+      if (start_attempt) begin
+        map_ends_r  <= '0;
+        map_retry_r <= 1'b0;
+      end else begin
+        if (state_r == LS_MAP && i_tx_block_end && !map_sent) begin
+          map_ends_r <= map_ends_r + 1'b1;
+        end
+        if (lanes_bad && !session_r) begin
+          map_retry_r <= 1'b1;
+        end
+      end
+
+      // Count blocks sent while a lane is locked
+      if (start_attempt) begin
         blocks_r <= '0;
-      end else if (state_r == LS_TRAIN && i_tx_block_end && blocks_r != '1) begin
+      end else if (state_r == LS_TRAIN && lane_locked && i_tx_block_end && blocks_r != '1) begin
         blocks_r <= blocks_r + 1'b1;
       end
 
@@ -342,7 +414,7 @@ module jpm_ltsm
       if (state_r == LS_TRAIN && state_nxt == LS_MAP) begin
         rx_good_r <= rx_good_now;
       end
-      if (state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP) begin
+      if (state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP && !map_retry_r) begin
         bad_r <= bad_map;
       end
       if (state_r == LS_MAP && state_nxt == LS_CONFIG) begin
@@ -369,7 +441,8 @@ module jpm_ltsm
           tx_started_r <= 1'b1;
         end
       end
-      if (state_nxt == LS_ACTIVE) begin
+      // Take the session with the first flit, which may carry a request
+      if (state_r == LS_GO && i_rx_flit_start) begin
         session_r <= 1'b1;
       end
 
@@ -404,11 +477,21 @@ module jpm_ltsm
       err_r <= '0;
     end else begin
       if (state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP && bad_map != '0) begin
-        pend_lane_r <= 1'b1;
+        if (!map_retry_r) begin
+          pend_lane_r <= 1'b1;
+        end
       end
-      if ((retrain_go || timeout) && !attempt_fail) begin
-        pend_retrain_r  <= 1'b1;
-        retrain_cause_r <= timeout ? CAUSE_TIMEOUT : err_over ? CAUSE_BUCKET : CAUSE_CRC1;
+      if ((retrain_event && !attempt_fail) || stall_note) begin
+        pend_retrain_r <= 1'b1;
+        if (timeout) begin
+          retrain_cause_r <= CAUSE_TIMEOUT;
+        end else if (err_over) begin
+          retrain_cause_r <= CAUSE_BUCKET;
+        end else if (i_crc1_run) begin
+          retrain_cause_r <= CAUSE_CRC1;
+        end else begin
+          retrain_cause_r <= CAUSE_SILENCE;
+        end
       end
       if (!fail_r && any_fail) begin
         pend_fail_r <= 1'b1;
@@ -472,6 +555,7 @@ module jpm_ltsm
   // Report status and records
   assign o_fail_stop = fail_r;
   assign o_retrain = retrain_r;
+  assign o_train_attempt = train_attempt_r;
   assign o_err_valid = err_valid_r;
   assign o_err = err_r;
 
@@ -497,6 +581,31 @@ module jpm_ltsm
   a_active_after_go :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != LS_ACTIVE && state_nxt == LS_ACTIVE |-> state_r == LS_GO);
+  a_session_when_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == LS_ACTIVE |-> session_r);
+  a_bucket_needs_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !session_r |-> retrain_bucket_r == '0);
+  a_sessionless_never_times_out_to_fail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      own_fail && own_reason inside {FS_TRAIN_TIMEOUT, FS_LANES} |-> session_r);
+  a_train_exit_after_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == LS_TRAIN && state_nxt == LS_MAP |-> locked_seen_r);
+  a_silence_only_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != LS_ACTIVE |=> silence_r == '0);
+  a_fail_beats_disable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) any_fail |-> state_nxt == LS_FAILED);
+  a_attempt_enters_train :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_attempt |-> state_nxt == LS_TRAIN);
+  a_attempt_counted_in_train :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_train_attempt |-> state_r == LS_TRAIN);
+  a_map_retry_waits_for_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == LS_MAP && state_nxt == LS_TRAIN && !timeout |-> map_sent);
+  a_map_retry_sessionless :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) map_retry_r |-> !session_r);
+  a_one_stall_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall_noted_r |-> !stall_note);
   a_width_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == LS_CONFIG |-> lane_cfg_r.x4 == ($countones(

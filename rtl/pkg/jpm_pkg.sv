@@ -382,6 +382,7 @@ package jpm_pkg;
     logic retrain;
     logic fail_stop;
     logic sram_sec;
+    logic train_attempt;
   } port_events_t;
 
   // Configuration from jpm_csr
@@ -395,6 +396,7 @@ package jpm_pkg;
     logic [23:0] retrain_leak;    // cycles per leak of the retrain bucket
     logic [7:0]  retrain_thresh;
     logic [15:0] train_timeout;   // cycles per training attempt
+    logic [15:0] silence_timeout; // cycles without a flit before an active port retrains
     logic        scrub_enable;
     logic [15:0] scrub_interval;  // cycles between patrol reads
     logic [NUM_HOSTS-1:0] port_enable;

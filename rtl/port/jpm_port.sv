@@ -116,6 +116,7 @@ module jpm_port
   port_events_t frx_events;
   port_events_t ftx_events;
   logic retrain;
+  logic train_attempt;
 
   jpm_lane u_lane (
       .i_clk          (i_clk),
@@ -182,6 +183,7 @@ module jpm_port
       .o_fail_stop       (fail_stop),
       .o_status          (o_status),
       .o_retrain         (retrain),
+      .o_train_attempt   (train_attempt),
       .o_err_valid       (o_err_valid),
       .o_err             (o_err)
   );
@@ -301,6 +303,7 @@ module jpm_port
   always_comb begin
     o_events = frx_events | ftx_events;
     o_events.retrain = retrain;
+    o_events.train_attempt = train_attempt;
     o_events.fail_stop = fail_stop && !fail_stop_r;
   end
 

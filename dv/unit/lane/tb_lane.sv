@@ -8,6 +8,8 @@ module tb_lane;
 
   localparam int WATCHDOG = 400000;
   localparam int BRINGUP_LIMIT = 20000;
+  localparam int MIN_TIMEOUT = 2048;
+  localparam int LATE_START = 200000;
 
   logic clk = 0;
   logic rst_n;
@@ -27,6 +29,7 @@ module tb_lane;
   logic [NUM_LANES-1:0][LANE_W-1:0] tx_data;
   logic [NUM_LANES-1:0] tx_valid;
   logic tx_ready;
+  logic tx_ready_pins;
   logic [1:0] lane_mode;
   train_ctl_t tx_ctl;
   lane_cfg_t lane_cfg;
@@ -68,6 +71,7 @@ module tb_lane;
   logic fail_stop;
   link_status_t status;
   logic retrain;
+  logic train_attempt;
   logic extra_error = 0;
   logic frx_fail = 0;
   logic [3:0] frx_fail_reason = '0;
@@ -100,6 +104,9 @@ module tb_lane;
   bit forget_session;
   bit bogus_map;
   bit stall_map;
+  bit late_go;
+  bit partner_hold;
+  bit hold_go;
   bit gaps;
 
   jpm_lane u_lane (
@@ -110,7 +117,7 @@ module tb_lane;
       .i_rx_phy_ready (1'b1),
       .o_tx_data      (tx_data),
       .o_tx_valid     (tx_valid),
-      .i_tx_phy_ready (tx_ready),
+      .i_tx_phy_ready (tx_ready_pins),
       .i_mode         (lane_mode),
       .i_tx_ctl       (tx_ctl),
       .i_lane_cfg     (lane_cfg),
@@ -167,6 +174,7 @@ module tb_lane;
       .o_fail_stop       (fail_stop),
       .o_status          (status),
       .o_retrain         (retrain),
+      .o_train_attempt   (train_attempt),
       .o_err_valid       (err_valid),
       .o_err             (err)
   );
@@ -190,7 +198,7 @@ module tb_lane;
       .rst_n          (rst_n),
       .i_data         (tx_data),
       .i_valid        (tx_valid),
-      .i_ready        (tx_ready),
+      .i_ready        (tx_ready_pins),
       .o_data         (partner_rx_data),
       .o_valid        (partner_rx_valid),
       .skew           (skew_out),
@@ -212,7 +220,9 @@ module tb_lane;
       .force_retrain (force_retrain),
       .forget_session(forget_session),
       .bogus_map     (bogus_map),
-      .stall_map     (stall_map)
+      .stall_map     (stall_map),
+      .late_go       (late_go),
+      .hold          (partner_hold)
   );
 
   // Kill lanes in one direction only when asked
@@ -223,6 +233,22 @@ module tb_lane;
   always @(posedge clk) begin
     tx_ready <= !gaps || ($urandom_range(0, 9) != 0);
     partner_tx_ready <= !gaps || ($urandom_range(0, 9) != 0);
+  end
+
+  // Hold the chip's transmit PHY from the cycle the chip enters GO, when asked, so its GO
+  // block never leaves
+  assign tx_ready_pins = tx_ready && !(hold_go && status.state == LS_GO);
+
+  // Note every training attempt
+  int attempt_cycles[$];
+  always @(posedge clk) begin
+    if (rst_n && train_attempt) attempt_cycles.push_back(cycle);
+  end
+
+  // Note the resume bit the chip sends in CONFIG
+  int config_resume_sent = -1;
+  always @(posedge clk) begin
+    if (rst_n && status.state == LS_CONFIG) config_resume_sent <= int'(tx_ctl.resume);
   end
 
   // Source chip flits in place of the transmit flit layer
@@ -344,6 +370,15 @@ module tb_lane;
     if (rst_n && status.state == LS_CONFIG && last_state != LS_CONFIG
         && (u_partner.real_map_cycle == 0 || u_partner.cycle < u_partner.real_map_cycle + 40)) begin
       early_config++;
+    end
+  end
+
+  // Report the chip's state changes when asked
+  bit show_states;
+  always @(posedge clk) begin
+    if (rst_n && show_states && status.state != last_state) begin
+      $display("%t chip state %0d, locked %h, good %h, partner state %0d", $time, status.state,
+               rx_locked, rx_lane_ok, u_partner.st);
     end
   end
 
@@ -517,6 +552,7 @@ module tb_lane;
     int lane;
     int start;
     int trip;
+    int silent;
     logic [7:0] partner_seq;
     string source;
     int first;
@@ -536,8 +572,12 @@ module tb_lane;
     cfg.retrain_leak = 24'd1048576;
     cfg.retrain_thresh = 8'd4;
     cfg.train_timeout = 16'd16384;
+    cfg.silence_timeout = 16'd1024;
     cfg.replay_timeout = 16'd512;
     enable = 0;
+    late_go = 0;
+    partner_hold = 0;
+    hold_go = 0;
     stuck = '0;
     only_in = $test$plusargs("only_in");
     only_out = $test$plusargs("only_out");
@@ -549,6 +589,7 @@ module tb_lane;
     bogus_map = $test$plusargs("bogus_map");
     stall_map = test == "timeout_config";
     gaps = $test$plusargs("gaps");
+    show_states = $test$plusargs("show_states");
     for (int l = 0; l < LANES; l++) begin
       skew_in[l] = test == "latency" ? 0 : $urandom_range(0, MAX_SKEW_UI);
       if ($test$plusargs("wide_skew")) skew_in[l] = l < 4 ? 0 : 192;
@@ -574,10 +615,16 @@ module tb_lane;
       end
       "retrain_leak": cfg.retrain_leak = 24'd600;
       "timeout": begin
-        stuck = dead_mask(3, -1, -1);
-        cfg.train_timeout = 16'd600;
+        cfg.train_timeout = 16'(MIN_TIMEOUT);
+        partner_hold = 1;
       end
-      "timeout_config": cfg.train_timeout = 16'd600;
+      "timeout_config": cfg.train_timeout = 16'd3000;
+      "late_partner", "crash_early": partner_hold = 1;
+      "early_flit": begin
+        cfg.train_timeout = 16'd10000;
+        late_go = 1;
+        hold_go = 1;
+      end
       default: ;
     endcase
 
@@ -588,32 +635,112 @@ module tb_lane;
     wait_cycles(5);
     enable = 1;
 
-    if (test == "timeout" || test == "timeout_config") begin
-      start = cycle;
-      while (!fail_stop && cycle - start < BRINGUP_LIMIT) @(posedge clk);
-      $display("%t fail-stop after %0d cycles, reason %0d", $time, cycle - start, status.reason);
-      check(fail_stop && status.reason == FS_TRAIN_TIMEOUT,
-            "timeouts fail-stop with FS_TRAIN_TIMEOUT");
-      check(cycle - start > 5 * 600 && cycle - start < 5 * 600 + 100,
-            "five attempts of 600 cycles");
-      wait_cycles(3);
-      check(records.size() == 5, "four retrain records and one fail-stop record");
-      for (int i = 0; i < records.size() && i < 4; i++) begin
-        check(records[i].code == ER_RETRAIN && records[i].addr == 40'd3, "timeout retrain record");
+    if (test == "timeout") begin
+      // Withhold the partner: the port without a session trains again and again
+      wait_cycles(10 * (MIN_TIMEOUT + 1) + 20);
+      $display("%t %0d attempts without a partner", $time, attempt_cycles.size());
+      check(attempt_cycles.size() == 11, "one attempt every TRAIN_TIMEOUT + 1 cycles");
+      for (int i = 1; i < attempt_cycles.size(); i++) begin
+        check(attempt_cycles[i] - attempt_cycles[i-1] == MIN_TIMEOUT + 1, $sformatf(
+              "attempt %0d lasts TRAIN_TIMEOUT + 1 cycles", i));
       end
-      check_quiet(1000);
+      check(!fail_stop && status.state == LS_TRAIN, "still training, never fail-stopped");
+      check(records.size() == 0, "no record while nothing locks");
+      check(!status.session, "no session");
+      $display("%t partner starts", $time);
+      partner_hold = 0;
+      wait_active(BRINGUP_LIMIT, took);
+      check(fresh_count == 1 && resume_count == 0, "first bring-up is fresh");
+      check(records.size() == 0, "no record");
+      traffic(2000, 1);
+    end else if (test == "timeout_config") begin
+      // The partner answers but stalls in MAP: loop, one record for the first timeout
+      stall_map = 1;
+      wait_cycles(5 * 3001 + 2000);
+      $display("%t %0d attempts with the partner stalled in MAP", $time, attempt_cycles.size());
+      check(attempt_cycles.size() >= 5, "attempts go on");
+      check(!fail_stop && status.state != LS_FAILED, "never fail-stopped");
+      check(records.size() == 1 && records[0].code == ER_RETRAIN && records[0].addr == 40'd3,
+            "exactly one timeout record for a port without a session");
+      stall_map = 0;
+      $display("%t partner stops stalling", $time);
+      wait_active(BRINGUP_LIMIT, took);
+      check(fresh_count == 1 && resume_count == 0, "first bring-up is fresh");
+      check(records.size() == 1, "no further record");
+      traffic(2000, 1);
     end else if (test == "three_dead") begin
+      // Without a session three bad lanes end the attempt, not the port
       start = cycle;
-      while (!fail_stop && cycle - start < BRINGUP_LIMIT) @(posedge clk);
-      $display("%t fail-stop after %0d cycles, reason %0d", $time, cycle - start, status.reason);
-      check(fail_stop && status.reason == FS_LANES, "three bad lanes fail-stop with FS_LANES");
+      while (records.size() < 3 && !fail_stop && cycle - start < BRINGUP_LIMIT) @(posedge clk);
+      $display("%t %0d lane records, %0d attempts", $time, records.size(), attempt_cycles.size());
+      check(!fail_stop, "three bad lanes without a session do not fail-stop");
+      check(records.size() >= 3, "the attempts go on");
+      foreach (records[i]) begin
+        check(records[i].code == ER_LANE && records[i].addr == 40'(9'h54),
+              "lane record with the bad map, no other record");
+      end
+      check(attempt_cycles.size() >= 3, "a new attempt after each MAP");
       check(status.bad_lanes == dead_mask(2, 4, 6), "bad lane map");
-      wait_cycles(2);
-      check_quiet(3000);
+    end else if (test == "late_partner") begin
+      // The partner starts 200,000 cycles after the port
+      wait_cycles(LATE_START);
+      check(!fail_stop && records.size() == 0, "no fail-stop and no record before the partner");
+      $display("%t partner starts after %0d attempts", $time, attempt_cycles.size());
+      partner_hold = 0;
+      wait_active(BRINGUP_LIMIT, took);
+      check(attempt_cycles.size() == 1 + LATE_START / (16384 + 1), $sformatf(
+            "%0d attempts, one per TRAIN_TIMEOUT + 1 cycles", attempt_cycles.size()));
+      check(fresh_count == 1 && resume_count == 0, "first bring-up is fresh");
+      check(records.size() == 0 && !fail_stop, "no record and no fail-stop");
+      traffic(2000, 1);
+    end else if (test == "crash_early") begin
+      // The partner starts, stops before any lane is good, and returns in the same attempt
+      wait_cycles(1000);
+      partner_hold = 0;
+      wait_cycles(60);
+      partner_hold = 1;
+      start = cycle;
+      $display("%t partner stops", $time);
+      while (status.state != LS_MAP && cycle - start < 5000) @(posedge clk);
+      check(status.state == LS_MAP && tx_ctl.rx_good == '0,
+            "the port reaches MAP with no good lane while the partner is away");
+      wait_cycles(5000 - (cycle - start));
+      $display("%t partner returns", $time);
+      partner_hold = 0;
+      wait_active(BRINGUP_LIMIT, took);
+      check(!fail_stop, "no fail-stop");
+      check(fresh_count == 1 && resume_count == 0, "first bring-up is fresh");
+      check(records.size() == 1 && records[0].code == ER_LANE && records[0].addr == 40'(9'h1FF),
+            "one lane record for the failed attempt");
+      check_width('0);
+      traffic(2000, 1);
+    end else if (test == "early_flit") begin
+      // Flits arrive in GO while the chip's own GO is held back, then the attempt times out
+      start = cycle;
+      while (!(status.state == LS_GO && status.session) && cycle - start < BRINGUP_LIMIT) begin
+        @(posedge clk);
+      end
+      check(status.state == LS_GO && status.session, "a flit received in GO gives a session");
+      while (status.state == LS_GO && cycle - start < BRINGUP_LIMIT) @(posedge clk);
+      wait_cycles(3);
+      $display("%t attempt timed out", $time);
+      check(!fail_stop && status.session, "the session is kept over the timeout");
+      check(frx_good > 0, "flits were received in GO");
+      check(records.size() == 1 && records[0].code == ER_RETRAIN && records[0].addr == 40'd3,
+            "the timeout counts and raises a record");
+      check(fresh_count == 1 && resume_count == 0 && retrain_count == 0, "no retrain pulse");
+      // The partner never received a flit, so it answers with resume = 0
+      while (!fail_stop && cycle - start < 2 * BRINGUP_LIMIT) @(posedge clk);
+      $display("%t fail-stop, reason %0d, partner saw resume %0d", $time, status.reason,
+               u_partner.config_resume);
+      check(config_resume_sent == 1, "the new attempt sends resume = 1 in CONFIG");
+      check(fail_stop && status.reason == FS_SESSION, "a fresh partner fail-stops the session");
+      wait_cycles(3);
       check(
-          records.size() >= 2 && records[0].code == ER_LANE && records[0].addr == 40'(9'h54)
-            && records[1].code == ER_FAIL_STOP && records[1].addr == 40'(FS_LANES),
-          "lane and fail-stop records");
+          records.size() == 2 && records[1].code == ER_FAIL_STOP
+            && records[1].addr == 40'(FS_SESSION),
+          "fail-stop record");
+      check_quiet(1000);
     end else begin
       wait_active(BRINGUP_LIMIT, took);
       $display("MEASURE bringup_cycles %0d cycles target %0d", took, BRINGUP_LIMIT);
@@ -858,6 +985,65 @@ module tb_lane;
           wait_active(BRINGUP_LIMIT, took);
           check(fresh_count == 2, "fresh start after reset");
           traffic(2000, 1);
+        end
+        "silent_partner": begin
+          traffic(1000, 1);
+          @(negedge clk);
+          partner_hold = 1;
+          silent = cycle;
+          $display("%t partner goes silent", $time);
+          while (!retrain && cycle - silent < 4000) @(posedge clk);
+          trip = cycle - silent;
+          $display("%t silence retrain %0d cycles after the partner stopped", $time, trip);
+          check(retrain, "silence retrains");
+          check(trip >= 1024 && trip <= 1024 + 64,
+                "the retrain comes SILENCE_TIMEOUT cycles after the last flit");
+          start = cycle;
+          while (!fail_stop && cycle - start < 5 * 16385) @(posedge clk);
+          $display("%t fail-stop after %0d cycles, reason %0d", $time, cycle - start,
+                   status.reason);
+          check(fail_stop && status.reason == FS_TRAIN_TIMEOUT,
+                "the fourth timed-out attempt fail-stops");
+          check(cycle - start >= 4 * 16384 && cycle - start <= 4 * 16385 + 64,
+                "four attempts of TRAIN_TIMEOUT after the retrain");
+          check(retrain_count == 1, "one retrain pulse");
+          wait_cycles(3);
+          check(records.size() == 5, "four retrain records and one fail-stop record");
+          if (records.size() == 5) begin
+            check(records[0].code == ER_RETRAIN && records[0].addr == 40'd4,
+                  "first record names silence");
+            for (int i = 1; i < 4; i++) begin
+              check(records[i].code == ER_RETRAIN && records[i].addr == 40'd3, "timeout records");
+            end
+            check(records[4].code == ER_FAIL_STOP && records[4].addr == 40'(FS_TRAIN_TIMEOUT),
+                  "fail-stop record");
+          end
+          check_quiet(1000);
+
+          // Restart the port with the partner back, and the link comes up afresh
+          partner_hold = 0;
+          rst_n = 0;
+          wait_cycles(4);
+          rst_n = 1;
+          wait_active(BRINGUP_LIMIT, took);
+          check(fresh_count == 2 && !fail_stop, "fresh start after the restart");
+          traffic(2000, 1);
+        end
+        "fail_disable": begin
+          traffic(1000, 1);
+          @(negedge clk);
+          enable = 0;
+          @(negedge clk);
+          check(status.state == LS_DISABLED, "clearing ENABLE disables the port");
+          msg_fail = 1;
+          msg_fail_reason = 4'(FS_LIVE_TAG);
+          @(negedge clk);
+          msg_fail = 0;
+          check(fail_stop && status.state == LS_FAILED && status.reason == FS_LIVE_TAG,
+                "a fail-stop from the pipeline wins over DISABLED");
+          enable = 1;
+          check_quiet(1000);
+          check(records.size() == 1 && records[0].code == ER_FAIL_STOP, "one fail-stop record");
         end
         default: check(0, "unknown test");
       endcase

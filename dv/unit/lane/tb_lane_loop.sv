@@ -213,6 +213,7 @@ module tb_lane_loop;
     cfg.retrain_leak = 24'd1048576;
     cfg.retrain_thresh = 8'd4;
     cfg.train_timeout = 16'd16384;
+    cfg.silence_timeout = 16'd1024;
     cfg.replay_timeout = 16'd512;
     for (int l = 0; l < LANES; l++) begin
       skew_a[l] = $urandom_range(0, MAX_SKEW_UI);

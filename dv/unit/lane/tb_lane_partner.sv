@@ -21,7 +21,9 @@ module tb_lane_partner
     input bit force_retrain,
     input bit forget_session,
     input bit bogus_map,
-    input bit stall_map
+    input bit stall_map,
+    input bit late_go,
+    input bit hold
 );
 
   localparam int P_TRAIN = 0;
@@ -88,6 +90,10 @@ module tb_lane_partner
   int map_blocks;
   int real_map_cycle;
   int cycle;
+  int config_resume;
+  int map_retries;
+  int map_sent;
+  bit map_retry;
 
   initial begin
     for (int l = 0; l < LANES; l++) begin
@@ -99,6 +105,13 @@ module tb_lane_partner
     logic [8:0] m;
     for (int l = 0; l < LANES; l++) m[l] = clean[l] >= 4;
     return m;
+  endfunction
+
+  function automatic bit any_sync();
+    for (int l = 0; l < LANES; l++) begin
+      if (sync[l]) return 1;
+    end
+    return 0;
   endfunction
 
   function automatic int ctl_state_code();
@@ -125,6 +138,8 @@ module tb_lane_partner
     st = P_TRAIN;
     attempt = 0;
     train_blocks = 0;
+    map_sent = 0;
+    map_retry = 0;
     active = 0;
     bucket = 0;
     crc1_fails = 0;
@@ -215,6 +230,7 @@ module tb_lane_partner
           end else if (!ctl_seen) begin
             ctl_seen = 1;
             ctl = f;
+            if (f.state == CS_CONFIG) config_resume = f.resume;
             if (f.state == CS_GO && st >= P_READY && st <= P_GOING) begin
               go_armed = 1;
               go_lane  = l;
@@ -230,8 +246,10 @@ module tb_lane_partner
         end
         pos[l] = (p + 1) % 16;
       end
+      // Take the session with the first flit
       if (start) begin
         rx_flits = 1;
+        session  = 1;
         go_armed = 0;
         rx_beat  = 0;
         rx_half  = 0;
@@ -311,6 +329,7 @@ module tb_lane_partner
     if (tx_pos == 0) tx_go_block = st == P_GOING;
     good_field = st == P_TRAIN ? good_mask() : good_frozen;
     code = tx_go_block ? CS_GO : ctl_state_code();
+    if (st == P_READY && late_go) code = CS_CONFIG;
     if (st == P_MAP && bogus_map && map_blocks < 4) code = 7;
     if (tx_pos == 1 && code >= CS_MAP && code <= CS_GO && real_map_cycle == 0)
       real_map_cycle = cycle;
@@ -323,8 +342,11 @@ module tb_lane_partner
     end
     tx_pos = (tx_pos + 1) % 16;
     if (tx_pos == 0) begin
-      if (st == P_TRAIN) train_blocks++;
-      if (st == P_MAP) map_blocks++;
+      if (st == P_TRAIN && any_sync()) train_blocks++;
+      if (st == P_MAP) begin
+        map_blocks++;
+        map_sent++;
+      end
       if (tx_go_block) begin
         tx_flits = 1;
         tx_go_block = 0;
@@ -338,7 +360,8 @@ module tb_lane_partner
     bit ctl_seen;
     ctl_fields_t ctl;
     int count;
-    if (!rst_n) begin
+    // Hold the partner in reset, silent on every lane, while asked
+    if (!rst_n || hold) begin
       st = P_TRAIN;
       session = 0;
       resumed = 0;
@@ -373,6 +396,10 @@ module tb_lane_partner
       map_blocks = 0;
       real_map_cycle = 0;
       cycle = 0;
+      config_resume = -1;
+      map_retries = 0;
+      map_sent = 0;
+      map_retry = 0;
       realign();
       o_tx_valid <= '0;
       o_tx_data  <= '0;
@@ -395,9 +422,20 @@ module tb_lane_partner
           end
         end
         P_MAP: begin
-          if (ctl_seen && ctl.state >= CS_MAP && !stall_map) begin
+          if (ctl_seen && ctl.state >= CS_MAP && !stall_map && !map_retry) begin
             count = width_rule(~(good_frozen & ctl.rx_good), skip, x4, upper);
-            st = count >= 3 ? P_FAILED : P_CONFIG;
+            if (count < 3) begin
+              st = P_CONFIG;
+            end else if (session) begin
+              st = P_FAILED;
+            end else begin
+              map_retry = 1;
+            end
+          end
+          // Without a session, start again once a whole MAP block has gone out
+          if (map_retry && map_sent >= 2) begin
+            map_retries++;
+            start_training();
           end
         end
         P_CONFIG: begin
@@ -423,7 +461,6 @@ module tb_lane_partner
           if (tx_flits && rx_flits) begin
             st = P_ACTIVE;
             active = 1;
-            session = 1;
           end
         end
         P_ACTIVE: begin

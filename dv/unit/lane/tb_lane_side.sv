@@ -134,6 +134,7 @@ module tb_lane_side
       .o_fail_stop       (o_fail_stop),
       .o_status          (o_status),
       .o_retrain         (o_retrain),
+      .o_train_attempt   (),
       .o_err_valid       (err_valid),
       .o_err             (err)
   );

@@ -406,9 +406,11 @@ four more clean blocks are seen.
 Bring-up follows the control-word state, which each side raises as follows:
 
 1. TRAIN. Send blocks and align the lanes. Leave for MAP when every lane is
-   good, or once it has sent 64 blocks since it entered TRAIN, with
-   ``rx_good`` then frozen. A link partner that counts from its first locked
-   lane instead also works with the block.
+   good, or once 64 blocks have been sent while at least one lane was
+   locked, with ``rx_good`` then frozen. The count pauses while no lane is
+   locked, so a side that has locked no lane stays in TRAIN. A link partner
+   should count in the same way. One that leaves TRAIN before it hears the
+   block reports no good lane, and the attempt fails.
 2. MAP. Send the frozen ``rx_good``. On a valid control word from the partner
    in state MAP or later, take the bad lanes as those missing from either
    side's ``rx_good``, choose the width below, and go to CONFIG.
@@ -440,14 +442,36 @@ IDLE flits.
    * - 3 or more
      - Fail-stop
 
-A training attempt that has not reached ACTIVE after ``train_timeout`` cycles
-starts again at TRAIN and counts as a retrain.
+Every training attempt has a timer that runs from its entry into TRAIN
+through MAP, CONFIG, READY and GO. The timer starts again from zero once per
+attempt, in the cycle after the first lane locks, so a partner that starts
+late gets a whole attempt to finish the bring-up. An attempt that has not
+reached ACTIVE when the timer reaches ``train_timeout`` times out, and the
+next attempt enters TRAIN in the following cycle. An attempt in which no lane
+locks therefore lasts ``train_timeout + 1`` cycles. When the timeout and the
+first lock fall in the same cycle, the timeout wins and the new attempt
+starts with no lane locked. Whether a timed-out attempt counts toward
+fail-stop depends on the session, as described under Retraining.
+``train_timeout`` must be zero or at least 2,048 cycles, because TRAIN alone
+can take 64 blocks (1,024 cycles) after the first lock and the three control
+words that follow each need a round trip. With a smaller value an attempt
+can time out before it leaves TRAIN, and the port never comes up.
+
+A side that meets three or more bad lanes in MAP ends the attempt and
+raises a lane record with the bad lanes. With a session it fail-stops.
+Without one it stays in MAP until it has sent one whole block in MAP, and
+then starts a new attempt at TRAIN. The MAP block tells the partner which
+lanes are bad, so the partner ends its attempt as well rather than wait in
+MAP for a control word that never comes.
 
 Sessions
 ^^^^^^^^
 
-A side holds a session from its first ACTIVE until it is reset. It sends
-``resume = 1`` while it holds one.
+A side holds a session from the first flit that it receives, which is the
+first word after the block that carried the partner's GO, until it is reset.
+Because a flit can carry a request, the session is taken at that point even
+when the side's own GO has not yet gone out and it has not reached ACTIVE.
+A side sends ``resume = 1`` while it holds a session.
 
 * Both sides send ``resume = 0``. Sequence numbers start at 0, ``ack_seq`` at 255 and
   the credit counts at 0.
@@ -464,21 +488,61 @@ A side holds a session from its first ACTIVE until it is reset. It sends
 Retraining
 ^^^^^^^^^^
 
-While ACTIVE a side starts retraining when its error bucket passes its
-threshold or when four consecutive flits fail CRC1, which is what a partner
-that has started retraining causes. It stops sending flits at a flit
+While ACTIVE a side starts retraining in three cases:
+
+* Its error bucket passes its threshold.
+* Four consecutive flits fail CRC1, which is what a partner that has started
+  retraining causes.
+* No flit has started to arrive for ``silence_timeout`` cycles, which is what
+  a partner that has stopped sending causes. Cycles in which every lane is a
+  gap, or ``i_rx_phy_ready`` is low, count toward this timeout. A partner
+  that holds its transmit for that long while ACTIVE therefore causes a
+  retrain, and the retrain counts like any other.
+
+A retraining side stops sending flits at a flit
 boundary, sends training blocks, realigns every lane and goes through the
 same states with ``resume = 1``. The receiver never looks for the marker in
 ACTIVE, so user data equal to the marker is harmless.
 
+When two causes meet in one cycle, the retrain record names the error
+bucket before the CRC1 run, and the CRC1 run before silence. The silence
+counter runs only while ACTIVE. It is cleared in every other state,
+DISABLED included, and by every flit that starts to arrive.
+
 The error bucket adds one for every flit that fails CRC1 or CRC2 while
 ACTIVE, leaks one every ``bucket_leak`` cycles, and starts a retrain when its
 count is greater than ``bucket_thresh``. It is cleared when a retrain starts.
-The retrain bucket adds one for every retrain and every failed training
-attempt and leaks one every ``retrain_leak`` cycles. An event that arrives
-while its count is already ``retrain_thresh`` or more fail-stops the port,
-so with the defaults the fifth retrain within the leak time fail-stops. A
-training attempt times out ``train_timeout`` cycles after it entered TRAIN.
+
+The retrain bucket counts events of a port that holds a session. An event is
+a retrain started from ACTIVE or a training attempt that times out. The
+bucket adds one for every event and leaks one every ``retrain_leak`` cycles,
+with the leak period counted from the port's reset. An event that arrives
+while the count is already ``retrain_thresh`` or more fail-stops the port
+instead, with ``REASON`` training timeout for a timed-out attempt and retrain
+bucket for a retrain. With the defaults the fifth event within the leak time
+fail-stops. Starting from an empty bucket, a port whose partner goes silent
+while ACTIVE therefore retrains once, times out three attempts, and
+fail-stops when the fourth attempt times out, unless the retrain bucket
+leaks in between. Every event that does not fail-stop raises a retrain
+record.
+
+A port that holds no session does not count its timed-out attempts and never
+fail-stops because of them. It trains again and again, without limit, until
+its partner answers or you clear ``ENABLE`` in ``PORT_CTRL``, and you can
+follow the attempts in ``TRAIN_ATTEMPTS``. The block therefore comes up with
+a host that starts at any time after reset, with no register write. After a
+reset of the port, the first such timeout of an attempt that locked a lane
+raises one retrain record with cause training timeout, so that you can see
+a partner that answers but never finishes. Other timed-out attempts of a
+port without a session raise no record.
+
+Clearing ``ENABLE`` stops, in the next cycle, a port that has not
+fail-stopped. It sends nothing, its state reads DISABLED, and it keeps its
+session, if any. A fail-stop cause that is already in the pipeline, from a
+flit that arrived before ``ENABLE`` was cleared, still fail-stops the port
+within the usual bound, and FAILED takes precedence over DISABLED. Setting
+``ENABLE`` again starts a new attempt, which does not count as an event.
+
 A retraining side finishes the flit in progress (four beats, or eight lane
 words at x4) before its first training block. A leak period or timeout of
 zero turns that leak or timeout off.
@@ -509,6 +573,8 @@ word state of a block is fixed at its marker word.
      - 4
    * - ``train_timeout``
      - 16,384 cycles
+   * - ``silence_timeout``
+     - 1,024 cycles
    * - ``replay_timeout``
      - 512 cycles
 
@@ -618,9 +684,13 @@ Errors and containment
      - Outcome
    * - CRC failure or sequence gap
      - ERROR ack, replay, error bucket
-   * - Error bucket over its threshold
+   * - Error bucket over its threshold, CRC1 run, receive silence
      - Retrain
-   * - Three bad lanes, retrain bucket over its threshold
+   * - Training attempt times out, port holds no session
+     - New attempt
+   * - Three bad lanes, port holds no session
+     - New attempt, lane record
+   * - Three bad lanes with a session, retrain bucket over its threshold
      - Fail-stop
    * - Malformed flit or message
      - Fail-stop
@@ -632,8 +702,8 @@ Errors and containment
      - Fail-stop
    * - Partner's first bring-up while the port holds a session
      - Fail-stop
-   * - Replay buffer double-bit error
-     - Fail-stop
+   * - Internal memory double-bit error
+     - Per memory, in the table below
    * - Translation failure
      - ERROR response, record
    * - Memory timeout, AXI error response
@@ -642,16 +712,151 @@ Errors and containment
      - Corrected data, record, write-back
    * - Uncorrectable memory error or poison
      - RD_DATA with POISON, record
-   * - Write data buffer double-bit error
-     - Line written poisoned, CPL with ERROR
    * - Internal memory single-bit error
      - Corrected, counted
 
+The starve timer runs only while the flit layer runs, which is from GO
+through ACTIVE and RETRAIN until the next attempt enters TRAIN. In every
+other state, and whenever no response waits on host credits, it restarts
+from zero. With the defaults a silent partner is retrained long before the
+starve limit, so it reaches the retrain limit without a starve fail-stop.
+
 A port fail-stops within 64 cycles of the last beat of the offending flit at
-its pins. It stops transmitting, drops its queued requests and retires its
-requests. A restart through the registers is accepted once the host holds no
-request and no read buffer slot. It resets the port and brings the link up
-afresh. The other ports do not see a fail-stop.
+its pins, whether or not ``ENABLE`` has been cleared in the meantime. It
+stops transmitting, drops its queued requests and retires its requests. A
+restart through the registers is accepted once the host holds no request
+and no read buffer slot. It resets the port and brings the link up afresh. The other ports do not see a fail-stop.
+
+Internal memories
+^^^^^^^^^^^^^^^^^
+
+Every RAM that maps to a macro stores each word with SECDED check bits
+(an extended Hamming code). A read that finds one bit wrong, data or check
+bit, uses the corrected word and adds one to the memory's counter in the
+registers. A read that finds two bits wrong ends as the table below says.
+Nothing read from a word with a double-bit error is used as an address, a
+tag, a tracker number or a slot number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Each
+     - Double-bit error
+     - Record
+   * - Replay buffer
+     - port
+     - The replayed flit is sent with CRC2 inverted and the port fail-stops,
+       ``REASON`` replay buffer ECC
+     - 11
+   * - Write data buffer
+     - port
+     - The line is written poisoned and the write gets CPL with ERROR
+     - 10
+   * - Ingress queue
+     - port
+     - The request is not passed on and the port fail-stops, ``REASON``
+       ingress queue ECC
+     - 11
+   * - Extent table
+     - host
+     - The request is an error request and the entry is written invalid
+     - 5
+   * - Read return buffer
+     - AXI port
+     - RD_DATA with POISON. For a partial write, the line is written poisoned
+       and the write gets CPL with ERROR
+     - 17
+   * - Read response table
+     - AXI port
+     - The read ends as after an AXI error response. A read gets RD_DATA with
+       ERROR, a partial write gets CPL with ERROR and writes nothing, and a
+       patrol read or corrected host read raises no write-back
+     - 16
+   * - Write response table
+     - AXI port
+     - The write gets CPL with ERROR, as after an AXI error response. A
+       zero-fill write completes as usual
+     - 16
+
+A response table is indexed by the slot that the AXI ID lists give for the
+response, and the ID lists are held in flops. The table macro holds only the
+device line address of each slot. The tracker number, the read kind and the
+zero-fill flag of every slot are held in flops beside it, so a double-bit
+error never changes which tracker is answered or freed, and every other
+tracker is answered as usual. A response whose table entry has a
+double-bit error raises code 16 and no other record, whatever its AXI
+response and the result of its memory ECC. Note that a write that gets CPL with ERROR
+this way has been written by the memory, so the line holds the new data,
+as it may after any AXI error response.
+
+A double-bit error in the ingress queue fail-stops the port within 8 cycles
+of the read. The port's other queued requests are dropped with the rest of
+the queue.
+
+Forcing memory errors in simulation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The RAM wrappers (``jpm_ram_1r1w`` and ``jpm_ram_1rw``) contain a
+behavioral model, which is compiled unless ``JPM_MACROS`` is defined. The
+model holds the stored words, check bits included, in the array ``mem_r``,
+indexed by word address. You can invert bits of ``mem_r[address]`` from the
+testbench at any time. To hit a word that is certain to be read, call the
+model's task instead:
+
+.. code-block:: systemverilog
+
+   task flip_next_read(input logic [WIDTH-1:0] pattern);
+
+In the cycle of the next read of the array, the task inverts the bits set in
+``pattern`` in the stored word that is read, so the read sees them and the
+word stays corrupted until it is written again. A pattern with one bit set
+makes a single-bit error and a pattern with two bits set a double-bit error,
+wherever the bits lie in the word. A later call replaces a pattern that is
+still waiting.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Instance under ``jpm_top``
+     - Words x bits
+     - Read when
+   * - Replay buffer
+     - ``g_port[h].u_port.u_ftx.u_replay_ram``
+     - 256 x 523
+     - A flit is replayed
+   * - Write data buffer
+     - ``g_port[h].u_port.u_msg.u_wdb.u_ram``
+     - 96 x 587
+     - A write's data is fetched for the AXI write
+   * - Ingress queue
+     - ``g_port[h].u_port.u_msg.u_ingress.g_bank[b].u_ram``
+     - 2 x 128 x 64
+     - A request leaves the queue, but see below
+   * - Extent table
+     - ``u_dec.g_host[h].u_host.u_table``
+     - 2048 x 19
+     - A request is translated, a command runs or the sweep reads the entry
+   * - Read return buffer
+     - ``u_mem.g_port[p].u_port.u_rrb.u_ram``
+     - 128 x 523
+     - The line is sent to the host or merged into a partial write
+   * - Read response table
+     - ``u_mem.g_port[p].u_port.u_rd_meta``
+     - 128 x 40
+     - An R beat arrives on AXI port ``p``
+   * - Write response table
+     - ``u_mem.g_port[p].u_port.u_wrsp.u_meta``
+     - 128 x 40
+     - A B response arrives on AXI port ``p``
+
+The ingress queue writes entry ``n`` of a port, counted from 0 at the port's
+reset, to bank ``n mod 2``. An entry that arrives while the queue is empty
+and its output is free bypasses the banks and is never read from them, so a
+pattern waits for the next entry that queues behind another. The queue
+takes up to two requests a cycle and passes on one, so flits that carry
+several requests each will queue some of them.
 
 Reset
 -----

@@ -253,7 +253,14 @@ specification.
      - ``TRAIN_TIMEOUT``
      - RW
      - 16,384
-     - 15:0 cycles per training attempt
+     - 15:0 cycles per training attempt. 0 turns the timeout off, and
+       other values must be 2,048 or more
+   * - 0x068
+     - ``SILENCE_TIMEOUT``
+     - RW
+     - 1,024
+     - 15:0 cycles without an arriving flit before an ACTIVE port retrains.
+       0 turns it off
 
 Scrub engine
 ------------
@@ -296,8 +303,11 @@ Scrub engine
 Internal memory errors
 ----------------------
 
-Each counter adds one for every corrected single-bit error seen on a read
-of an internal memory.
+Each counter adds one in every cycle in which a read of one of its
+memories corrects a single-bit error. Two of its memories that correct in
+the same cycle add one, so you should expect an exact count only when errors
+are spaced apart. The outcome of a double-bit error in each memory is given
+in the interface specification, under Errors and containment.
 
 .. list-table::
    :header-rows: 1
@@ -322,6 +332,16 @@ of an internal memory.
      - RO
      - 0
      - Replay and write data buffers of all four ports
+   * - 0x0AC
+     - ``SRAM_SEC_INGRESS``
+     - RO
+     - 0
+     - Ingress queues of all four ports
+   * - 0x0B0
+     - ``SRAM_SEC_RSP``
+     - RO
+     - 0
+     - Read and write response tables of the four memory managers
 
 Host ports
 ----------
@@ -357,6 +377,11 @@ offsets below are within that block.
      - 1:0 ``RESULT`` of the last request: 0 none, 1 accepted, 2 refused.
        4 ``NOT_FAILED``, 5 ``HOST_BUSY``, 6 ``RRB_HELD``: why it was
        refused
+   * - 0x0C
+     - ``TRAIN_ATTEMPTS``
+     - RO
+     - 0
+     - Training attempts started, counting every entry into TRAIN
    * - 0x10
      - ``CRC1_ERRORS``
      - RO
@@ -386,7 +411,7 @@ offsets below are within that block.
      - ``RETRAINS``
      - RO
      - 0
-     - Retrains started
+     - Retrains started from ACTIVE
    * - 0x28
      - ``FAIL_STOPS``
      - RO
@@ -440,10 +465,26 @@ offsets below are within that block.
    * - 10
      - 
      - session
+   * - 11
+     - 
+     - ingress queue ECC
 
 ``SKIP_LANE`` is the physical lane left out of the steering and
 ``BAD_LANES`` has one bit per physical lane. ``SESSION`` is high while the
 port holds link-layer state.
+
+``ENABLE`` is set after reset, so every port trains as soon as
+``INIT_DONE`` rises and keeps training until its partner answers. A port
+without a session never fails for want of a partner, and
+``TRAIN_ATTEMPTS`` shows it trying, one attempt every ``TRAIN_TIMEOUT + 1``
+cycles while nothing answers. Clear ``ENABLE`` to stop a port, and set it
+to start again. Clearing it has no effect on a port whose ``STATE`` is
+FAILED, which only a restart leaves, and a fail-stop cause already in the
+pipeline when you clear it still takes the port to FAILED.
+
+A write of 0x2 to ``PORT_CTRL`` requests a restart and clears ``ENABLE`` in
+the same write. If the restart is accepted, the port comes out of its reset
+into DISABLED and stays there until you set ``ENABLE``.
 
 A restart is accepted only when ``STATE`` is FAILED and the host holds no
 tracker and no read return buffer slot. The port is then held in reset for
@@ -543,19 +584,35 @@ of either with a latency of one cycle.
      - Port fail-stop
      - ``REASON`` in bits 3:0
    * - 12
-     - Lane marked bad
+     - Lanes marked bad in MAP
      - Bad lanes in bits 8:0
    * - 13
-     - Retrain
-     - Bad lanes in bits 8:0
+     - Retrain, or a timed-out training attempt
+     - Cause in bits 3:0: 1 error bucket, 2 CRC1 run, 3 training timeout,
+       4 receive silence
    * - 14
      - Scrub write-back dropped because its queue was full
      - Device line address
    * - 15
      - Internal memory single-bit error
      - None
+   * - 16
+     - Response table double-bit error
+     - Slot in bits 6:0, 0 read or 1 write table in bit 7, AXI port in
+       bits 9:8
+   * - 17
+     - Read return buffer double-bit error
+     - Slot in bits 6:0, AXI port in bits 9:8
 
 ``TAG`` holds the host tag where the record belongs to a request, and zero
-otherwise. A double-bit error that the background sweep of an extent table
-finds raises code 5 with tag zero and the first host line address of that
-entry.
+otherwise. Codes 16 and 17 go to the global queue with tag zero, because
+the memory managers hold no host tag. Code 13 names one cause. When causes
+meet in one cycle the error bucket comes first, then the CRC1 run, then
+silence. Every retrain and every timed-out attempt of a port that holds a
+session raises code 13, except the event that fail-stops the port, which
+raises code 11 instead. A port without a session raises code 13 only for
+the first timed-out attempt after its reset that locked a lane. A port
+raises code 12 whenever MAP finds a bad lane, before any code 11 that the
+bad lanes cause. A double-bit error that the background sweep of
+an extent table finds raises code 5 with tag zero and the first host line
+address of that entry.

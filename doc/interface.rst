@@ -677,7 +677,7 @@ Errors and containment
    * - Uncorrectable memory error or poison
      - RD_DATA with POISON, record
    * - Internal memory single-bit error
-     - Corrected, counted
+     - Corrected, counted, record
 
 A port fail-stops within 64 cycles of the last beat of the offending flit at
 its pins. It stops transmitting, drops its queued requests and retires its
@@ -691,9 +691,11 @@ Internal memories
 Every RAM that maps to a macro stores each word with SECDED check bits
 (an extended Hamming code). A read that finds one bit wrong, data or check
 bit, uses the corrected word and adds one to the memory's counter in the
-registers. A read that finds two bits wrong ends as the table below says.
-Nothing read from a word with a double-bit error is used as an address, a
-tag, a tracker number or a slot number.
+registers, for every such read. A read that finds two bits wrong ends as
+the table below says. Nothing read from a word with a double-bit error is
+used as an address, a tag, a tracker number or a slot number. The owner
+table, the AXI ID lists and the other tables of the block are held in
+flops, which carry no check bits.
 
 .. list-table::
    :header-rows: 1
@@ -733,45 +735,90 @@ tag, a tracker number or a slot number.
      - 16
    * - Write response table
      - AXI port
-     - The write gets CPL with ERROR, as after an AXI error response. A
-       zero-fill write completes as usual
+     - The write gets CPL as its ``BRESP`` decides. A zero-fill write
+       completes as usual and a scrub write-back ends
      - 16
 
 A response table is indexed by the slot that the AXI ID lists give for the
-response, and the ID lists are held in flops. The table macro holds only the
-device line address of each slot. The tracker number, the read kind and the
-zero-fill flag of every slot are held in flops beside it, so a double-bit
-error never changes which tracker is answered or freed, and every other
-tracker is answered as usual. A response whose table entry has a
-double-bit error raises code 16 and no other record, whatever its AXI
-response and the result of its memory ECC. Note that a write that gets CPL with ERROR
-this way has been written by the memory, so the line holds the new data,
-as it may after any AXI error response.
+response. The table macro holds only the device line address of each slot.
+The tracker number, the read kind and the zero-fill flag of every slot are
+held in flops beside it, so a double-bit error never changes which tracker
+is answered or freed, and every other tracker is answered as usual. A
+response whose table entry has a double-bit error raises code 16 and no
+other record, whatever its AXI response and the result of its memory ECC.
+
+After a read response table error, the read's return buffer slot is freed
+as after an AXI error response. The line lock and the same-line order are
+released by tracker number, not by address, so a later read of the same
+line returns the data the line held before. A response that arrives after
+its request has timed out raises code 16 only and answers nobody, because
+the host has had its answer. A write response table error cannot change
+the data path, because the tracker, the data and the write itself were
+intact, so a host write gets CPL with OK unless ``BRESP`` is an error.
 
 A double-bit error in the ingress queue fail-stops the port within 8 cycles
 of the read. The port's other queued requests are dropped with the rest of
-the queue.
+the queue. The drop resets the queue pointers and reads nothing from the
+banks, so no further error is found in them.
+
+The table below gives how often each memory reads a word. A word with a
+single-bit error stays wrong until it is written again and is counted on
+every read that corrects it, except where the table says the corrected word
+is written back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Reads of a word
+   * - Replay buffer
+     - Each of the four words of a flit once per replay of that flit
+   * - Write data buffer
+     - Once per write, when the data is fetched for the AXI write
+   * - Ingress queue
+     - Once, when the request leaves the queue
+   * - Extent table
+     - Once per translation, command and sweep of the entry. A translation
+       or sweep that corrects the entry writes it back corrected, so reads
+       that start after the write-back see it clean. Reads already in the
+       pipeline count again
+   * - Read return buffer
+     - Once, when the line is sent to the host or merged into a partial
+       write
+   * - Read response table
+     - Once per R beat
+   * - Write response table
+     - Once per B response
 
 Forcing memory errors in simulation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The RAM wrappers (``jpm_ram_1r1w`` and ``jpm_ram_1rw``) contain a
 behavioral model, which is compiled unless ``JPM_MACROS`` is defined. The
-model holds the stored words, check bits included, in the array ``mem_r``,
-indexed by word address. You can invert bits of ``mem_r[address]`` from the
-testbench at any time. To hit a word that is certain to be read, call the
-model's task instead:
+model holds the stored words, check bits included, indexed by word address.
+A read and a write of the same address in one cycle of ``jpm_ram_1r1w``
+return the old word, and the macros behave the same way. A testbench
+corrupts stored words only through the two tasks of the model, which act
+through the model's own write process:
 
 .. code-block:: systemverilog
 
-   task flip_next_read(input logic [WIDTH-1:0] pattern);
+   task flip_next_read(input logic [WIDTH-1:0] pattern, input int address = -1);
+   task flip_word(input int address, input logic [WIDTH-1:0] pattern);
 
-In the cycle of the next read of the array, the task inverts the bits set in
-``pattern`` in the stored word that is read, so the read sees them and the
-word stays corrupted until it is written again. A pattern with one bit set
-makes a single-bit error and a pattern with two bits set a double-bit error,
-wherever the bits lie in the word. A later call replaces a pattern that is
-still waiting.
+``flip_next_read`` inverts the bits set in ``pattern`` in the stored word in
+the cycle of the next read of the array, so that read sees them. With an
+``address`` of 0 or more, it waits for the next read of that word and lets
+reads of other words pass, which keeps a background sweep from taking the
+flip. A later call replaces a pattern that is still waiting.
+
+``flip_word`` inverts the bits set in ``pattern`` in the word at
+``address`` at the next rising edge of ``i_clk``, and returns at once. A
+write to the same word at that edge replaces the word and the flip is lost.
+
+Either way the word stays corrupted until it is written again. A pattern
+with one bit set makes a single-bit error and a pattern with two bits set a
+double-bit error, wherever the bits lie in the word.
 
 .. list-table::
    :header-rows: 1
@@ -810,11 +857,13 @@ still waiting.
      - A B response arrives on AXI port ``p``
 
 The ingress queue writes entry ``n`` of a port, counted from 0 at the port's
-reset, to bank ``n mod 2``. An entry that arrives while the queue is empty
-and its output is free bypasses the banks and is never read from them, so a
-pattern waits for the next entry that queues behind another. The queue
-takes up to two requests a cycle and passes on one, so flits that carry
-several requests each will queue some of them.
+reset, to bank ``n mod 2`` at word ``(n mod 256) / 2``. An entry that
+arrives while the queue is empty and its output is free bypasses the banks
+and is never read from them, so a pattern waits for the next entry that
+queues behind another. The queue takes up to two requests a cycle and
+passes on one, so flits that carry several requests each will queue some
+of them. A response table word is the slot number, and the device line
+address sits in its low 33 bits.
 
 Reset
 -----

@@ -301,11 +301,10 @@ Scrub engine
 Internal memory errors
 ----------------------
 
-Each counter adds one in every cycle in which a read of one of its
-memories corrects a single-bit error. Two of its memories that correct in
-the same cycle add one, so you should expect an exact count only when errors
-are spaced apart. The outcome of a double-bit error in each memory is given
-in the interface specification, under Errors and containment.
+Each counter adds one for every read of one of its memories that corrects
+a single-bit error, including reads of several memories in the same cycle.
+How often each memory reads a word, and the outcome of a double-bit error,
+are given in the interface specification, under Errors and containment.
 
 .. list-table::
    :header-rows: 1
@@ -529,9 +528,15 @@ the global queue) has a block at ``0x200 + 0x20q``.
 You read ``ERRQ_REC0`` first and ``ERRQ_REC1`` last. Both read zero when
 the queue is empty, and a read of ``ERRQ_REC1`` from an empty queue removes
 nothing. When several sources raise a record in one cycle, they enter the
-queue in the order port, translation, trackers for a host queue, and
-memory managers 0 to 3 then scrub for the global queue. A record that
-finds the queue full is dropped and counted.
+queue in the order port, translation, trackers, then code 15 for a host
+queue, and memory managers 0 to 3, scrub, then code 15 for the global
+queue. A record that finds the queue full is dropped and counted.
+
+A memory manager passes on one record a cycle and holds up to 8 more. The
+records it raises in one cycle leave it in the order read response, write
+response, read return buffer, write data buffer. A record that finds the
+manager's 8 places taken is dropped and counted in the global queue's
+``DROPS`` and ``OVERFLOW``, as if it had found the global queue full.
 
 The interrupt of a queue (``o_irq_host[q]`` or ``o_irq_global``) is high
 while ``IRQ_EN`` is set and the queue holds a record. It follows a change
@@ -588,7 +593,7 @@ of either with a latency of one cycle.
      - Device line address
    * - 15
      - Internal memory single-bit error
-     - None
+     - Memories that corrected, in the table below
    * - 16
      - Response table double-bit error
      - Slot in bits 6:0, 0 read or 1 write table in bit 7, AXI port in
@@ -598,8 +603,43 @@ of either with a latency of one cycle.
      - Slot in bits 6:0, AXI port in bits 9:8
 
 ``TAG`` holds the host tag where the record belongs to a request, and zero
-otherwise. Codes 16 and 17 go to the global queue with tag zero, because
-the memory managers hold no host tag. A timed-out attempt of a port without
-a session raises no record. A double-bit error that the background sweep of
-an extent table finds raises code 5 with tag zero and the first host line
-address of that entry.
+otherwise. Codes 10, 16 and 17 go to the global queue with tag zero,
+because the memory managers raise them and hold no host tag. A timed-out
+attempt of a port without a session raises no record. A double-bit error
+that the background sweep of an extent table finds raises code 5 with tag
+zero and the first host line address of that entry.
+
+A queue takes one code 15 in each cycle in which one or more of its
+memories correct a word. Host
+queue ``h`` takes it for the replay buffer, write data buffer and ingress
+queue of port ``h`` and for the extent table of host ``h``. The global queue
+takes it for the read return buffers and response tables of the four memory
+managers. The address has one bit per memory that corrected in that cycle.
+
+.. list-table:: Code 15 address bits
+   :header-rows: 1
+
+   * - Queue
+     - Bit
+     - Memory
+   * - Host ``h``
+     - 0
+     - Extent table of host ``h``
+   * - Host ``h``
+     - 1
+     - Replay buffer of port ``h``
+   * - Host ``h``
+     - 2
+     - Write data buffer of port ``h``
+   * - Host ``h``
+     - 3
+     - Ingress queue of port ``h``
+   * - Global
+     - ``p``, 0 to 3
+     - Read return buffer of AXI port ``p``
+   * - Global
+     - ``4 + p``
+     - Read response table of AXI port ``p``
+   * - Global
+     - ``8 + p``
+     - Write response table of AXI port ``p``

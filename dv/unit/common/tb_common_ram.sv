@@ -67,6 +67,123 @@ module tb_common_ram #(
     return value;
   endfunction
 
+`ifndef JPM_MACROS
+  // One read of each model at the next edge, data checked at the negedge after it
+  task automatic read_both(input int sp_address, input int tp_address,
+                           input logic [WIDTH-1:0] sp_want, input logic [WIDTH-1:0] tp_want,
+                           input string what);
+    sp_en = 1;
+    sp_we = 0;
+    sp_addr = ADDR_W'(sp_address);
+    tp_re = 1;
+    tp_we = 0;
+    tp_raddr = ADDR_W'(tp_address);
+    @(negedge clk);
+    sp_en = 0;
+    tp_re = 0;
+    if (sp_rdata !== sp_want) begin
+      errors++;
+      $display("%0t: %s, 1RW read %h, expected %h", $time, what, sp_rdata, sp_want);
+    end
+    if (tp_rdata !== tp_want) begin
+      errors++;
+      $display("%0t: %s, 1R1W read %h, expected %h", $time, what, tp_rdata, tp_want);
+    end
+  endtask
+
+  function automatic logic [WIDTH-1:0] two_bits();
+    int first;
+    logic [WIDTH-1:0] pattern;
+    first = $urandom_range(WIDTH - 1);
+    pattern = '0;
+    pattern[first] = 1'b1;
+    pattern[(first+1+$urandom_range(WIDTH - 2))%WIDTH] = 1'b1;
+    return pattern;
+  endfunction
+
+  // Flips go through the model tasks only, and follow the read-first rule
+  task automatic flip_checks();
+    int address;
+    int other;
+    logic [WIDTH-1:0] pattern;
+    logic [WIDTH-1:0] old_word;
+    $display("flip_word and flip_next_read, with and without an address");
+    @(negedge clk);
+    sp_en = 0;
+    tp_re = 0;
+    tp_we = 0;
+    address = $urandom_range(DEPTH - 1);
+    other = (address + 1 + $urandom_range(DEPTH - 2)) % DEPTH;
+
+    // A word flip lands at the next edge and stays
+    pattern = two_bits();
+    u_single.flip_word(address, pattern);
+    u_dual.flip_word(address, pattern);
+    sp_model[address] ^= pattern;
+    tp_model[address] ^= pattern;
+    @(negedge clk);
+    read_both(address, address, sp_model[address], tp_model[address], "flip_word");
+    read_both(address, address, sp_model[address], tp_model[address], "flip_word again");
+
+    // A filtered read flip lets reads of other words pass
+    pattern = two_bits();
+    u_single.flip_next_read(pattern, address);
+    u_dual.flip_next_read(pattern, address);
+    read_both(other, other, sp_model[other], tp_model[other], "other word before the filter");
+    sp_model[address] ^= pattern;
+    tp_model[address] ^= pattern;
+    read_both(address, address, sp_model[address], tp_model[address], "filtered read flip");
+    read_both(address, address, sp_model[address], tp_model[address], "word stays flipped");
+
+    // An unfiltered read flip takes the next read of any word
+    pattern = two_bits();
+    u_single.flip_next_read(pattern);
+    u_dual.flip_next_read(pattern);
+    sp_model[other] ^= pattern;
+    tp_model[other] ^= pattern;
+    read_both(other, other, sp_model[other], tp_model[other], "unfiltered read flip");
+    read_both(other, other, sp_model[other], tp_model[other], "one flip per call");
+
+    // A read flip meeting a write of the same word: the read sees the flipped old word,
+    // and the write then replaces it
+    pattern = two_bits();
+    u_dual.flip_next_read(pattern, address);
+    old_word = tp_model[address];
+    tp_re = 1;
+    tp_raddr = ADDR_W'(address);
+    tp_we = 1;
+    tp_waddr = ADDR_W'(address);
+    tp_wdata = random_word();
+    tp_model[address] = tp_wdata;
+    @(negedge clk);
+    tp_re = 0;
+    tp_we = 0;
+    if (tp_rdata !== (old_word ^ pattern)) begin
+      errors++;
+      $display("%0t: read flip with a write, read %h", $time, tp_rdata);
+    end
+    read_both(other, address, sp_model[other], tp_model[address], "write after a read flip");
+
+    // A word flip meeting a write of the same word is lost
+    pattern = two_bits();
+    u_single.flip_word(address, pattern);
+    u_dual.flip_word(address, pattern);
+    sp_en = 1;
+    sp_we = 1;
+    sp_addr = ADDR_W'(address);
+    sp_wdata = random_word();
+    sp_model[address] = sp_wdata;
+    tp_we = 1;
+    tp_waddr = ADDR_W'(address);
+    tp_wdata = random_word();
+    tp_model[address] = tp_wdata;
+    @(negedge clk);
+    sp_en = 0;
+    tp_we = 0;
+    read_both(address, address, sp_model[address], tp_model[address], "word flip under a write");
+  endtask
+`endif
+
   initial begin
     $display("RAM models of %0d words of %0d bits, hold %b", DEPTH, WIDTH, HOLD);
     sp_en = 0;
@@ -140,6 +257,10 @@ module tb_common_ram #(
       errors++;
       $display("read data changed without a read");
     end
+
+`ifndef JPM_MACROS
+    flip_checks();
+`endif
 
     $display("%0d same-address read and write cycles", same_address);
     if (errors == 0) $display("TEST PASSED");

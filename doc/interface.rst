@@ -848,7 +848,7 @@ double-bit error, wherever the bits lie in the word.
      - 128 x 523
      - The line is sent to the host or merged into a partial write
    * - Read response table
-     - ``u_mem.g_port[p].u_port.u_rd_meta``
+     - ``u_mem.g_port[p].u_port.u_rd_table.u_ram``
      - 128 x 40
      - An R beat arrives on AXI port ``p``
    * - Write response table

@@ -33,6 +33,7 @@ rtl/core/jpm_mem_alloc.sv
 rtl/core/jpm_mem_arb.sv
 rtl/core/jpm_mem_idlist.sv
 rtl/core/jpm_mem_rrb.sv
+rtl/core/jpm_mem_rdtab.sv
 rtl/core/jpm_mem_wrsp.sv
 rtl/core/jpm_mem_port.sv
 rtl/core/jpm_mem.sv

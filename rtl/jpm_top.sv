@@ -78,6 +78,7 @@ module jpm_top
   logic [NUM_HOSTS-1:0] port_err_valid;
   err_rec_t [NUM_HOSTS-1:0] port_err;
   logic [NUM_HOSTS-1:0] port_sram_sec;
+  logic [NUM_HOSTS-1:0] ingress_sram_sec;
   logic [NUM_HOSTS-1:0][NUM_LANES-1:0][PRBS_COUNT_W-1:0] prbs_count;
   logic [NUM_HOSTS-1:0] ing_valid;
   ing_req_t [NUM_HOSTS-1:0] ing_req;
@@ -90,7 +91,7 @@ module jpm_top
   logic [NUM_HOSTS-1:0] drain_done;
   logic [NUM_HOSTS-1:0] dec_err_valid;
   err_rec_t [NUM_HOSTS-1:0] dec_err;
-  logic dec_sram_sec;
+  logic [NUM_HOSTS-1:0] dec_sram_sec;
   logic init_done;
 
   // Extent commands
@@ -163,7 +164,8 @@ module jpm_top
   dline_t [NUM_AXI-1:0] mem_wb_dline;
   logic [NUM_AXI-1:0] mem_err_valid;
   err_rec_t [NUM_AXI-1:0] mem_err;
-  logic mem_sram_sec;
+  logic [NUM_AXI-1:0][2:0] mem_sram_sec;
+  logic [NUM_AXI-1:0][3:0] mem_err_lost;
   logic [31:0] patrol_count;
   logic [31:0] writeback_count;
   logic [31:0] drop_count;
@@ -175,7 +177,6 @@ module jpm_top
   err_rec_t [NUM_HOSTS-1:0][2:0] host_err;
   logic [NUM_AXI:0] glob_err_valid;
   err_rec_t [NUM_AXI:0] glob_err;
-  logic [2:0] sram_sec;
 
   // Host ports
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_port
@@ -220,7 +221,8 @@ module jpm_top
         .o_events           (port_events[h]),
         .o_err_valid        (port_err_valid[h]),
         .o_err              (port_err[h]),
-        .o_sram_sec         (port_sram_sec[h])
+        .o_sram_sec         (port_sram_sec[h]),
+        .o_ingress_sec      (ingress_sram_sec[h])
     );
 
     // Collect the host's error records
@@ -228,6 +230,9 @@ module jpm_top
     assign host_err[h] = {trk_err[h], dec_err[h], port_err[h]};
   end
 
+  // The registers count the corrections of each host's table, so the any-host pulse is
+  // left open
+  /* verilator lint_off PINCONNECTEMPTY */
   jpm_dec #(
       .EXTENT_LOG2(EXTENT_LOG2),
       .DEVICE_LOG2(DEVICE_LOG2)
@@ -257,8 +262,10 @@ module jpm_top
       .o_own            (own),
       .o_err_valid      (dec_err_valid),
       .o_err            (dec_err),
-      .o_sram_sec       (dec_sram_sec)
+      .o_sram_sec       (),
+      .o_host_sec       (dec_sram_sec)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   jpm_trk u_trk (
       .i_clk              (i_clk),
@@ -366,6 +373,7 @@ module jpm_top
       .o_wb_dline         (mem_wb_dline),
       .o_err_valid        (mem_err_valid),
       .o_err              (mem_err),
+      .o_err_lost         (mem_err_lost),
       .o_sram_sec         (mem_sram_sec)
   );
 
@@ -405,7 +413,6 @@ module jpm_top
   // Collect global error records and SRAM events
   assign glob_err_valid = {scrub_err_valid, mem_err_valid};
   assign glob_err = {scrub_err, mem_err};
-  assign sram_sec = {|port_sram_sec, mem_sram_sec, dec_sram_sec};
 
   jpm_csr u_csr (
       .i_clk            (i_clk),
@@ -436,10 +443,14 @@ module jpm_top
       .i_host_err       (host_err),
       .i_glob_err_valid (glob_err_valid),
       .i_glob_err       (glob_err),
+      .i_glob_err_lost  (mem_err_lost),
       .i_patrol_count   (patrol_count),
       .i_writeback_count(writeback_count),
       .i_drop_count     (drop_count),
-      .i_sram_sec       (sram_sec),
+      .i_dec_sec        (dec_sram_sec),
+      .i_wdb_sec        (port_sram_sec),
+      .i_ingress_sec    (ingress_sram_sec),
+      .i_mem_sec        (mem_sram_sec),
       .o_irq_host       (o_irq_host),
       .o_irq_global     (o_irq_global)
   );

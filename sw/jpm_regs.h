@@ -120,6 +120,8 @@
 #define JPM_SRAM_SEC_DEC            0x0A0u
 #define JPM_SRAM_SEC_MEM            0x0A4u
 #define JPM_SRAM_SEC_PORT           0x0A8u
+#define JPM_SRAM_SEC_INGRESS        0x0ACu
+#define JPM_SRAM_SEC_RSP            0x0B0u
 
 /* Host ports, one block of 0x40 each */
 #define JPM_PORT_BASE(p)            (0x100u + 0x40u * (p))
@@ -163,6 +165,7 @@
 #define JPM_FS_REPLAY_ECC           8u
 #define JPM_FS_SEQUENCE             9u
 #define JPM_FS_SESSION              10u
+#define JPM_FS_INGRESS_ECC          11u
 
 #define JPM_PORT_CTRL(p)            (JPM_PORT_BASE(p) + 0x04u)
 #define JPM_PORT_CTRL_ENABLE_MASK   0x00000001u
@@ -237,5 +240,22 @@
 #define JPM_ER_RETRAIN              13u
 #define JPM_ER_SCRUB_DROP           14u
 #define JPM_ER_SRAM_SEC             15u
+#define JPM_ER_RSP_ECC              16u
+#define JPM_ER_RRB_ECC              17u
+
+/* Address fields of codes 15, 16 and 17 */
+#define JPM_ER_SEC_HOST_TABLE       0x001u
+#define JPM_ER_SEC_HOST_REPLAY      0x002u
+#define JPM_ER_SEC_HOST_WDB         0x004u
+#define JPM_ER_SEC_HOST_INGRESS     0x008u
+#define JPM_ER_SEC_GLOB_RRB(p)      (0x001u << (p))
+#define JPM_ER_SEC_GLOB_RD_TABLE(p) (0x010u << (p))
+#define JPM_ER_SEC_GLOB_WR_TABLE(p) (0x100u << (p))
+#define JPM_ER_SLOT_MASK            0x0000007Fu
+#define JPM_ER_SLOT_SHIFT           0
+#define JPM_ER_WRITE_TABLE_MASK     0x00000080u
+#define JPM_ER_WRITE_TABLE_SHIFT    7
+#define JPM_ER_AXI_PORT_MASK        0x00000300u
+#define JPM_ER_AXI_PORT_SHIFT       8
 
 #endif

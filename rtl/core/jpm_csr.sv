@@ -42,15 +42,21 @@ module jpm_csr
     input logic     [NUM_HOSTS-1:0][2:0] i_host_err_valid,
     input err_rec_t [NUM_HOSTS-1:0][2:0] i_host_err,
 
-    // Global error records: four memory managers and the scrub engine
-    input logic     [NUM_AXI:0] i_glob_err_valid,
-    input err_rec_t [NUM_AXI:0] i_glob_err,
+    // Global error records: four memory managers and the scrub engine, and the records
+    // each manager lost to its own full queue
+    input logic     [  NUM_AXI:0]      i_glob_err_valid,
+    input err_rec_t [  NUM_AXI:0]      i_glob_err,
+    input logic     [NUM_AXI-1:0][3:0] i_glob_err_lost,
 
     // Counters
     input logic [31:0] i_patrol_count,
     input logic [31:0] i_writeback_count,
     input logic [31:0] i_drop_count,
-    input logic [ 2:0] i_sram_sec,         // dec, mem, msg of any port
+    // Memory corrections, each bit one read. The replay buffers report in i_port_events.
+    input logic [NUM_HOSTS-1:0]     i_dec_sec,
+    input logic [NUM_HOSTS-1:0]     i_wdb_sec,
+    input logic [NUM_HOSTS-1:0]     i_ingress_sec,
+    input logic [  NUM_AXI-1:0][2:0] i_mem_sec,       // write table, read table, RRB
 
     output logic [NUM_HOSTS-1:0] o_irq_host,
     output logic                 o_irq_global
@@ -88,6 +94,8 @@ module jpm_csr
   localparam logic [11:0] A_SRAM_SEC_DEC = 12'h0A0;
   localparam logic [11:0] A_SRAM_SEC_MEM = 12'h0A4;
   localparam logic [11:0] A_SRAM_SEC_PORT = 12'h0A8;
+  localparam logic [11:0] A_SRAM_SEC_INGRESS = 12'h0AC;
+  localparam logic [11:0] A_SRAM_SEC_RSP = 12'h0B0;
 
   // Port blocks at 0x100 + 0x40 p, queue blocks at 0x200 + 0x20 q
   localparam logic [3:0] PORT_PAGE = 4'h1;
@@ -104,7 +112,13 @@ module jpm_csr
   localparam logic [4:0] Q_REC1 = 5'h0C;
 
   localparam int PORT_COUNTERS = 7;
-  localparam int SRAM_COUNTERS = 3;
+  localparam int SRAM_COUNTERS = 5;
+  localparam int SEC_SUM_W = 4;
+  localparam int SRAM_DEC = 0;
+  localparam int SRAM_MEM = 1;
+  localparam int SRAM_PORT = 2;
+  localparam int SRAM_INGRESS = 3;
+  localparam int SRAM_RSP = 4;
   localparam int QUEUES = NUM_HOSTS + 1;
   localparam int QUEUE_DEPTH = 16;
   localparam int QCNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -149,8 +163,20 @@ module jpm_csr
   port_events_t [NUM_HOSTS-1:0] events_r;
   logic [NUM_HOSTS-1:0][PORT_COUNTERS-1:0] event_bits;
   logic [NUM_HOSTS-1:0][PORT_COUNTERS-1:0][31:0] port_count_r;
-  logic [SRAM_COUNTERS-1:0] sram_sec_r;
+  logic [NUM_HOSTS-1:0] dec_sec_r;
+  logic [NUM_HOSTS-1:0] replay_sec_r;
+  logic [NUM_HOSTS-1:0] wdb_sec_r;
+  logic [NUM_HOSTS-1:0] ingress_sec_r;
+  logic [NUM_AXI-1:0][2:0] mem_sec_r;
+  logic [SRAM_COUNTERS-1:0][SEC_SUM_W-1:0] sram_sum;
   logic [SRAM_COUNTERS-1:0][31:0] sram_count_r;
+
+  // Code 15 records
+  logic [NUM_HOSTS-1:0] host_sec_valid;
+  err_rec_t [NUM_HOSTS-1:0] host_sec_rec;
+  logic glob_sec_valid;
+  err_rec_t glob_sec_rec;
+  logic [QCNT_W-1:0] glob_lost;
 
   // Restarts
   logic [NUM_HOSTS-1:0][RESTART_W-1:0] restart_count_r;
@@ -305,6 +331,8 @@ module jpm_csr
         A_SRAM_SEC_DEC: rdata = sram_count_r[0];
         A_SRAM_SEC_MEM: rdata = sram_count_r[1];
         A_SRAM_SEC_PORT: rdata = sram_count_r[2];
+        A_SRAM_SEC_INGRESS: rdata = sram_count_r[3];
+        A_SRAM_SEC_RSP: rdata = sram_count_r[4];
         default: mapped = 1'b0;
       endcase
     end
@@ -457,25 +485,70 @@ module jpm_csr
     end
   end
 
-  // Count internal memory single-bit errors
+  // Register the events and corrections
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events_r      <= '0;
+      dec_sec_r     <= '0;
+      wdb_sec_r     <= '0;
+      ingress_sec_r <= '0;
+      mem_sec_r     <= '0;
+    end else begin
+      events_r      <= i_port_events;
+      dec_sec_r     <= i_dec_sec;
+      wdb_sec_r     <= i_wdb_sec;
+      ingress_sec_r <= i_ingress_sec;
+      mem_sec_r     <= i_mem_sec;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_HOSTS; p++) replay_sec_r[p] = events_r[p].sram_sec;
+  end
+
+  // Count every correction of a counter's memories
+  always_comb begin
+    sram_sum = '0;
+    for (int p = 0; p < NUM_HOSTS; p++) begin
+      sram_sum[SRAM_DEC]     += SEC_SUM_W'(dec_sec_r[p]);
+      sram_sum[SRAM_PORT]    += SEC_SUM_W'(replay_sec_r[p]) + SEC_SUM_W'(wdb_sec_r[p]);
+      sram_sum[SRAM_INGRESS] += SEC_SUM_W'(ingress_sec_r[p]);
+    end
+    for (int p = 0; p < NUM_AXI; p++) begin
+      sram_sum[SRAM_MEM] += SEC_SUM_W'(mem_sec_r[p][0]);
+      sram_sum[SRAM_RSP] += SEC_SUM_W'(mem_sec_r[p][1]) + SEC_SUM_W'(mem_sec_r[p][2]);
+    end
+  end
+
   for (genvar c = 0; c < SRAM_COUNTERS; c++) begin : g_sram_count
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         sram_count_r[c] <= '0;
-      end else if (sram_sec_r[c]) begin
-        sram_count_r[c] <= sram_count_r[c] + 1'b1;
+      end else begin
+        sram_count_r[c] <= sram_count_r[c] + 32'(sram_sum[c]);
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      events_r   <= '0;
-      sram_sec_r <= '0;
-    end else begin
-      events_r   <= i_port_events;
-      sram_sec_r <= i_sram_sec;
+  // Raise code 15 with one address bit per memory that corrected
+  always_comb begin
+    for (int p = 0; p < NUM_HOSTS; p++) begin
+      host_sec_valid[p] = dec_sec_r[p] || replay_sec_r[p] || wdb_sec_r[p] || ingress_sec_r[p];
+      host_sec_rec[p] = '{
+          code: ER_SRAM_SEC,
+          tag: '0,
+          addr: 40'({ingress_sec_r[p], wdb_sec_r[p], replay_sec_r[p], dec_sec_r[p]})
+      };
     end
+    glob_sec_rec = '{code: ER_SRAM_SEC, tag: '0, addr: '0};
+    for (int p = 0; p < NUM_AXI; p++) begin
+      glob_sec_rec.addr[p]     = mem_sec_r[p][0];
+      glob_sec_rec.addr[4+p]   = mem_sec_r[p][1];
+      glob_sec_rec.addr[8+p]   = mem_sec_r[p][2];
+    end
+    glob_sec_valid = glob_sec_rec.addr != '0;
+    glob_lost = '0;
+    for (int p = 0; p < NUM_AXI; p++) glob_lost += QCNT_W'(i_glob_err_lost[p]);
   end
 
   // Error queues
@@ -485,37 +558,45 @@ module jpm_csr
         queue_offset == Q_STATUS && i_pwdata[8];
 
     if (q < NUM_HOSTS) begin : g_host
+      /* verilator lint_off PINCONNECTEMPTY */
       jpm_csr_errq #(
-          .SOURCES(3),
+          .SOURCES(4),
           .DEPTH  (QUEUE_DEPTH)
       ) u_queue (
           .i_clk     (i_clk),
           .i_rst_n   (i_rst_n),
-          .i_valid   (i_host_err_valid[q]),
-          .i_rec     (i_host_err[q]),
+          .i_valid   ({host_sec_valid[q], i_host_err_valid[q]}),
+          .i_rec     ({host_sec_rec[q], i_host_err[q]}),
+          .i_lost    ('0),
           .i_pop     (queue_pop[q]),
           .i_clear   (queue_clear[q]),
           .o_head    (queue_head[q]),
           .o_count   (queue_count[q]),
           .o_overflow(queue_overflow[q]),
-          .o_drops   (queue_drops[q])
+          .o_drops   (queue_drops[q]),
+          .o_dropped ()
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end else begin : g_global
+      /* verilator lint_off PINCONNECTEMPTY */
       jpm_csr_errq #(
-          .SOURCES(NUM_AXI + 1),
+          .SOURCES(NUM_AXI + 2),
           .DEPTH  (QUEUE_DEPTH)
       ) u_queue (
           .i_clk     (i_clk),
           .i_rst_n   (i_rst_n),
-          .i_valid   (i_glob_err_valid),
-          .i_rec     (i_glob_err),
+          .i_valid   ({glob_sec_valid, i_glob_err_valid}),
+          .i_rec     ({glob_sec_rec, i_glob_err}),
+          .i_lost    (glob_lost),
           .i_pop     (queue_pop[q]),
           .i_clear   (queue_clear[q]),
           .o_head    (queue_head[q]),
           .o_count   (queue_count[q]),
           .o_overflow(queue_overflow[q]),
-          .o_drops   (queue_drops[q])
+          .o_drops   (queue_drops[q]),
+          .o_dropped ()
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   end
 
@@ -549,6 +630,12 @@ module jpm_csr
       o_cmd_valid && !i_cmd_done |=> o_cmd_valid && $stable(
       o_cmd
   ));
+  a_sec_sum_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sram_sum[SRAM_PORT] <= SEC_SUM_W'(2 * NUM_HOSTS) && sram_sum[SRAM_RSP] <= SEC_SUM_W'(2 * NUM_AXI));
+  a_code15_only_on_sec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      glob_sec_valid |-> $past(i_mem_sec) != '0);
   for (genvar p = 0; p < NUM_HOSTS; p++) begin : g_restart_assert
     a_restart_only_failed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(

@@ -13,12 +13,16 @@ module jpm_csr_errq
     input logic     [SOURCES-1:0] i_valid,
     input err_rec_t [SOURCES-1:0] i_rec,
 
+    // Records lost ahead of the queue, counted as drops here
+    input logic [CNT_W-1:0] i_lost,
+
     input  logic                 i_pop,
     input  logic                 i_clear,
     output err_rec_t             o_head,
     output logic     [CNT_W-1:0] o_count,
     output logic                 o_overflow,
-    output logic     [     15:0] o_drops
+    output logic     [     15:0] o_drops,
+    output logic     [CNT_W-1:0] o_dropped
 );
 
   localparam int PTR_W = $clog2(DEPTH);
@@ -82,7 +86,7 @@ module jpm_csr_errq
   end
 
   // Count drops, saturating
-  assign drops_sum = {1'b0, drops_r} + 17'(dropped);
+  assign drops_sum = {1'b0, drops_r} + 17'(dropped) + 17'(i_lost);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -91,7 +95,7 @@ module jpm_csr_errq
     end else if (i_clear) begin
       overflow_r <= 1'b0;
       drops_r    <= '0;
-    end else if (dropped != '0) begin
+    end else if (dropped != '0 || i_lost != '0) begin
       overflow_r <= 1'b1;
       drops_r    <= drops_sum[16] ? '1 : drops_sum[15:0];
     end
@@ -101,6 +105,7 @@ module jpm_csr_errq
   assign o_count    = count_r;
   assign o_overflow = overflow_r;
   assign o_drops    = drops_r;
+  assign o_dropped  = dropped;
 
   // Assertions
   a_count_range :

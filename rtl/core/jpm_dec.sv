@@ -42,7 +42,8 @@ module jpm_dec
 
     output logic     [NUM_HOSTS-1:0] o_err_valid,
     output err_rec_t [NUM_HOSTS-1:0] o_err,
-    output logic                     o_sram_sec
+    output logic                     o_sram_sec,
+    output logic     [NUM_HOSTS-1:0] o_host_sec
 );
 
   localparam int GROUP_W = 6;
@@ -98,6 +99,7 @@ module jpm_dec
   logic init_done;
   logic [NUM_HOSTS-1:0] host_sram_sec;
   logic sram_sec_r;
+  logic [NUM_HOSTS-1:0] host_sec_r;
 
   // Translation pipelines
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
@@ -133,13 +135,16 @@ module jpm_dec
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sram_sec_r <= 1'b0;
+      host_sec_r <= '0;
     end else begin
       sram_sec_r <= |host_sram_sec;
+      host_sec_r <= host_sram_sec;
     end
   end
 
   assign o_init_done = init_done;
   assign o_sram_sec = sram_sec_r;
+  assign o_host_sec = host_sec_r;
 
   // Sequence one command at a time
   assign cmd_ack = |(host_cmd_ack & host_cmd_req);

@@ -87,9 +87,11 @@ module jpm_mem
     output logic       [NUM_AXI-1:0] o_wb_valid,
     output dline_t     [NUM_AXI-1:0] o_wb_dline,
 
-    output logic     [NUM_AXI-1:0] o_err_valid,
-    output err_rec_t [NUM_AXI-1:0] o_err,
-    output logic                   o_sram_sec
+    output logic     [NUM_AXI-1:0]       o_err_valid,
+    output err_rec_t [NUM_AXI-1:0]       o_err,
+    output logic     [NUM_AXI-1:0][ 3:0] o_err_lost,
+    // Corrections per manager: write table, read table, RRB from bit 2
+    output logic     [NUM_AXI-1:0][ 2:0] o_sram_sec
 );
 
   localparam logic [2:0] AXSIZE_LINE = 3'd6;
@@ -106,7 +108,6 @@ module jpm_mem
   line_t [NUM_AXI-1:0] egr_port_data;
   logic [NUM_AXI-1:0] egr_port_ded;
   logic [NUM_AXI-1:0][NUM_HOSTS-1:0] port_held;
-  logic [NUM_AXI-1:0] port_sec;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -211,7 +212,9 @@ module jpm_mem
 
   // Managers
   for (genvar port = 0; port < NUM_AXI; port++) begin : g_port
-    jpm_mem_port u_port (
+    jpm_mem_port #(
+        .PORT(port)
+    ) u_port (
         .i_clk              (i_clk),
         .i_rst_n            (i_rst_n),
         .i_weight           (i_cfg.arb_weight),
@@ -270,7 +273,8 @@ module jpm_mem
         .o_wb_dline         (o_wb_dline[port]),
         .o_err_valid        (o_err_valid[port]),
         .o_err              (o_err[port]),
-        .o_sram_sec         (port_sec[port])
+        .o_err_lost         (o_err_lost[port]),
+        .o_sram_sec         (o_sram_sec[port])
     );
   end
 
@@ -279,7 +283,6 @@ module jpm_mem
     for (int port = 0; port < NUM_AXI; port++) o_rrb_held |= port_held[port];
   end
 
-  assign o_sram_sec = |port_sec;
 
   // Assertions
   a_egr_one_per_packer :

@@ -21,7 +21,7 @@ package jpm_mem_pkg;
   // Zero-fill writes waiting for B, which bounds their response queue
   localparam int ZERO_MAX = 16;
   localparam int ZERO_CNT_W = 5;
-  localparam int ERR_DEPTH = 4;
+  localparam int ERR_DEPTH = 8;
 
   localparam int RRB_CHECK_W = secded_check_w(LINE_W);
   localparam int RRB_CNT_W = 8;

@@ -3,7 +3,10 @@
 module jpm_mem_port
   import jpm_pkg::*;
   import jpm_mem_pkg::*;
-(
+#(
+    parameter  int PORT    = 0,
+    localparam int LOST_W  = $clog2(ERR_DEPTH + 1)
+) (
     input logic                    i_clk,
     input logic                    i_rst_n,
     input logic [NUM_SRC-1:0][3:0] i_weight,
@@ -73,12 +76,17 @@ module jpm_mem_port
     output logic       o_wb_valid,
     output dline_t     o_wb_dline,
 
-    output logic     o_err_valid,
-    output err_rec_t o_err,
-    output logic     o_sram_sec
+    // Records, and those lost to a full record queue
+    output logic              o_err_valid,
+    output err_rec_t          o_err,
+    output logic [LOST_W-1:0] o_err_lost,
+
+    // Corrections of the write table, read table and RRB, in that order from bit 2
+    output logic [2:0] o_sram_sec
 );
 
   localparam int SRC_IDX_W = $clog2(NUM_SRC);
+  localparam int ERR_SOURCES = 4;
 
   // Run flag, low in reset and in the cycle reset rises
   logic run_r;
@@ -106,12 +114,14 @@ module jpm_mem_port
   logic                      r3_valid_r;
   rrb_idx_t                  r3_slot_r;
   logic                      r3_error_r;
-  rd_meta_t                  r3_meta_r;
   logic                      r4_valid_r;
   rrb_idx_t                  r4_slot_r;
   logic                      r4_error_r;
-  rd_meta_t                  r4_meta_r;
-  rd_meta_t                  rd_meta_out;
+  trk_id_t                   r4_trk;
+  logic     [           1:0] r4_kind;
+  dline_t                    r4_dline;
+  logic                      r4_table_sec;
+  logic                      r4_table_ded;
   logic                      dec_valid;
   line_t                     dec_data;
   logic     [           1:0] dec_result;
@@ -351,6 +361,8 @@ module jpm_mem_port
 
   logic                  w3_poison_r;
   logic                  w3_zero_r;
+  dline_t                w2_dline_r;
+  dline_t                w3_dline_r;
   line_t                 w3_old_r;
   logic                  w3_old_bad_r;
   wr_meta_t              issue_wr_meta;
@@ -387,6 +399,7 @@ module jpm_mem_port
     w2_merge_r    <= w1_merge_r;
     w2_poison_r   <= w1_poison_r;
     w2_zero_r     <= w1_meta_r.zero;
+    w2_dline_r    <= w1_meta_r.dline;
     w3_widx_r     <= w2_widx_r;
     w3_host_r     <= w2_host_r;
     w3_full_r     <= w2_full_r;
@@ -394,12 +407,14 @@ module jpm_mem_port
 
     w3_poison_r   <= w2_poison_r;
     w3_zero_r     <= w2_zero_r;
+    w3_dline_r    <= w2_dline_r;
   end
 
   // Fetch write data and the old line
   line_t rrb_rd_data;
   logic rrb_rd_sec;
   logic rrb_rd_ded;
+  rrb_idx_t rrb_ded_slot;
   logic rrb_rd_valid;
   rrb_idx_t rrb_rd_slot;
 
@@ -513,10 +528,8 @@ module jpm_mem_port
     r2_error_r <= i_rerror;
     r3_slot_r  <= r2_slot_r;
     r3_error_r <= r2_error_r;
-    r3_meta_r  <= rd_meta_out;
     r4_slot_r  <= r3_slot_r;
     r4_error_r <= r3_error_r;
-    r4_meta_r  <= r3_meta_r;
   end
 
   jpm_mem_idlist #(
@@ -532,21 +545,27 @@ module jpm_mem_port
       .o_pop_entry (r1_slot)
   );
 
-  jpm_ram_1r1w #(
-      .DEPTH(RRB_SLOTS),
-      .WIDTH($bits(rd_meta_t))
-  ) u_rd_meta (
-      .i_clk  (i_clk),
-      .i_we   (link_rd_valid_r),
-      .i_waddr(link_rd_slot_r),
-      .i_wdata(link_rd_meta_r),
-      .i_re   (r0_valid),
-      .i_raddr(r1_slot),
-      .o_rdata(rd_meta_out)
+  jpm_mem_rdtab u_rd_table (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_link_valid(link_rd_valid_r),
+      .i_link_slot (link_rd_slot_r),
+      .i_link_meta (link_rd_meta_r),
+      .i_r0_valid  (r0_valid),
+      .i_r1_slot   (r1_slot),
+      .i_r2_slot   (r2_slot_r),
+      .i_r3_valid  (r3_valid_r),
+      .o_r4_trk    (r4_trk),
+      .o_r4_kind   (r4_kind),
+      .o_r4_dline  (r4_dline),
+      .o_r4_sec    (r4_table_sec),
+      .o_r4_ded    (r4_table_ded)
   );
 
-  // Read responses
+  // Read responses. A table double-bit error ends the read as an AXI error does, and its
+  // record takes the place of any other.
   logic r4_patrol;
+  logic r4_error;
   logic r4_corrected;
   logic r4_poison;
   logic [1:0] r4_status;
@@ -554,22 +573,32 @@ module jpm_mem_port
   logic r_err_valid;
   err_rec_t r_err;
 
-  assign r4_patrol = r4_meta_r.kind == RK_PATROL;
-  assign r4_corrected = !r4_error_r && dec_result == EC_CORRECTED;
-  assign r4_poison = !r4_error_r && dec_result == EC_POISON;
+  assign r4_patrol = r4_kind == RK_PATROL;
+  assign r4_error = r4_error_r || r4_table_ded;
+  assign r4_corrected = !r4_error && dec_result == EC_CORRECTED;
+  assign r4_poison = !r4_error && dec_result == EC_POISON;
 
   always_comb begin
-    if (r4_error_r) begin
+    if (r4_error) begin
       r4_status = RSP_ERROR;
       r4_result = EC_AXI_ERROR;
     end else begin
       r4_status = r4_poison ? RSP_POISON : RSP_OK;
       r4_result = dec_result;
     end
-    r_err_valid = r4_valid_r && (r4_error_r || r4_corrected || r4_poison);
-    r_err.code  = r4_error_r ? ER_AXI : (r4_corrected ? ER_CORRECTED : ER_POISON);
+    r_err_valid = r4_valid_r && (r4_error || r4_corrected || r4_poison);
     r_err.tag   = r4_corrected ? TAG_W'(dec_device) : '0;
-    r_err.addr  = 40'(r4_meta_r.dline);
+    r_err.addr  = 40'(r4_dline);
+    if (r4_table_ded) begin
+      r_err.code = ER_RSP_ECC;
+      r_err.addr = 40'({2'(PORT), 1'b0, r4_slot_r});
+    end else if (r4_error_r) begin
+      r_err.code = ER_AXI;
+    end else if (r4_corrected) begin
+      r_err.code = ER_CORRECTED;
+    end else begin
+      r_err.code = ER_POISON;
+    end
   end
 
   jpm_mem_rrb u_rrb (
@@ -588,6 +617,7 @@ module jpm_mem_port
       .o_rd_data      (rrb_rd_data),
       .o_rd_sec       (rrb_rd_sec),
       .o_rd_ded       (rrb_rd_ded),
+      .o_rd_slot      (rrb_ded_slot),
       .i_release_valid(i_rrb_release_valid),
       .i_release_slot (i_rrb_release_slot),
       .i_drop_valid   (r4_valid_r && r4_patrol),
@@ -595,26 +625,28 @@ module jpm_mem_port
       .o_held         (o_rrb_held)
   );
 
+  logic wt_sec;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_rd_done_valid <= 1'b0;
       o_wb_valid      <= 1'b0;
-      o_sram_sec      <= 1'b0;
+      o_sram_sec      <= '0;
     end else begin
       o_rd_done_valid <= r4_valid_r && !r4_patrol;
-      o_wb_valid      <= r4_valid_r && r4_meta_r.kind == RK_HOST && r4_corrected;
-      o_sram_sec      <= rrb_rd_sec;
+      o_wb_valid      <= r4_valid_r && r4_kind == RK_HOST && r4_corrected;
+      o_sram_sec      <= {wt_sec, r4_valid_r && r4_table_sec, rrb_rd_sec};
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_rd_done <= '{
-        trk: r4_meta_r.trk,
+        trk: r4_trk,
         rrb_slot: r4_slot_r,
         status: r4_status,
         corrected: r4_corrected
     };
-    o_wb_dline <= r4_meta_r.dline;
+    o_wb_dline <= r4_dline;
   end
 
   // Write responses and the outputs shared with the read side, which goes first
@@ -622,15 +654,15 @@ module jpm_mem_port
   scrub_rsp_t zero_head;
   logic zero_pop;
   logic b_err_valid;
-  err_rec_t b_err_head;
-  logic b_err_pop;
+  err_rec_t b_err;
   logic patrol_rsp_valid;
 
   assign patrol_rsp_valid = r4_valid_r && r4_patrol;
   assign zero_pop = !patrol_rsp_valid && zero_valid;
-  assign b_err_pop = !r_err_valid && b_err_valid;
 
-  jpm_mem_wrsp u_wrsp (
+  jpm_mem_wrsp #(
+      .PORT(PORT)
+  ) u_wrsp (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_alloc        (issue_write),
@@ -652,8 +684,8 @@ module jpm_mem_port
       .o_zero_rsp     (zero_head),
       .i_zero_pop     (zero_pop),
       .o_err_valid    (b_err_valid),
-      .o_err          (b_err_head),
-      .i_err_pop      (b_err_pop)
+      .o_err          (b_err),
+      .o_sec          (wt_sec)
   );
 
   always_ff @(posedge i_clk) begin
@@ -668,18 +700,66 @@ module jpm_mem_port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_scr_rsp_valid <= 1'b0;
-      o_err_valid     <= 1'b0;
     end else begin
       o_scr_rsp_valid <= patrol_rsp_valid || zero_pop;
-      o_err_valid     <= r_err_valid || b_err_pop;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_scr_rsp <= patrol_rsp_valid ?
-    '{kind: SK_PATROL, dline: r4_meta_r.dline, result: r4_result}
+    '{kind: SK_PATROL, dline: r4_dline, result: r4_result}
     : zero_head;
-    o_err <= r_err_valid ? r_err : b_err_head;
+  end
+
+  // Records of the read side, write side, RRB and WDB, in that order within a cycle
+  logic [ERR_SOURCES-1:0] rec_valid;
+  err_rec_t [ERR_SOURCES-1:0] rec;
+  logic w3_wdb_bad;
+  err_rec_t rec_head;
+  logic [LOST_W-1:0] rec_count;
+  logic [LOST_W-1:0] rec_dropped;
+
+  assign w3_wdb_bad = w3_valid_r && w3_wdb_r && i_wdb_rd_error[w3_host_r];
+  assign rec_valid = {w3_wdb_bad, rrb_rd_ded, b_err_valid, r_err_valid};
+  assign rec = {
+    err_rec_t'{code: ER_WDB_ECC, tag: '0, addr: 40'(w3_dline_r)},
+    err_rec_t'{code: ER_RRB_ECC, tag: '0, addr: 40'({2'(PORT), 1'b0, rrb_ded_slot})},
+    b_err,
+    r_err
+  };
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  jpm_csr_errq #(
+      .SOURCES(ERR_SOURCES),
+      .DEPTH  (ERR_DEPTH)
+  ) u_err_queue (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (rec_valid),
+      .i_rec     (rec),
+      .i_lost    ('0),
+      .i_pop     (1'b1),
+      .i_clear   (1'b0),
+      .o_head    (rec_head),
+      .o_count   (rec_count),
+      .o_overflow(),
+      .o_drops   (),
+      .o_dropped (rec_dropped)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_err_valid <= 1'b0;
+      o_err_lost  <= '0;
+    end else begin
+      o_err_valid <= rec_count != '0;
+      o_err_lost  <= rec_dropped;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_err <= rec_head;
   end
 
   // Assertions
@@ -723,6 +803,15 @@ module jpm_mem_port
   a_read_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    issue_read && !issue_scrub |-> rd_pick.kind inside {IK_READ, IK_PREAD});
+  a_table_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(r4_table_sec && r4_table_ded));
+  a_table_flags_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   r4_table_sec || r4_table_ded |-> r4_valid_r);
+  a_ded_ends_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   r4_valid_r && r4_table_ded |=> !o_wb_valid &&
+                   (!o_rd_done_valid || o_rd_done.status == RSP_ERROR));
   a_wdb_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    issue_write && !issue_scrub && grant_needs_wdb |->

@@ -25,6 +25,7 @@ module jpm_mem_rrb
     output line_t    o_rd_data,
     output logic     o_rd_sec,
     output logic     o_rd_ded,
+    output rrb_idx_t o_rd_slot,
 
     // Slots dropped without a read
     input logic     i_release_valid,
@@ -48,6 +49,7 @@ module jpm_mem_rrb
   logic [RRB_CHECK_W-1:0] wr_check;
   logic [WORD_W-1:0] rd_word;
   logic rd_valid_r;
+  rrb_idx_t rd_slot_r;
   logic sec;
   logic ded;
 
@@ -156,8 +158,15 @@ module jpm_mem_rrb
     end
   end
 
-  assign o_rd_sec = rd_valid_r && sec;
-  assign o_rd_ded = rd_valid_r && ded;
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) begin
+      rd_slot_r <= i_rd_slot;
+    end
+  end
+
+  assign o_rd_sec  = rd_valid_r && sec;
+  assign o_rd_ded  = rd_valid_r && ded;
+  assign o_rd_slot = rd_slot_r;
 
   // Assertions
   a_alloc_offered :
@@ -171,5 +180,11 @@ module jpm_mem_rrb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    count_r[0] <= RRB_CNT_W'(RRB_HOST_MAX) && count_r[1] <= RRB_CNT_W'(RRB_HOST_MAX) &&
                    count_r[2] <= RRB_CNT_W'(RRB_HOST_MAX) && count_r[3] <= RRB_CNT_W'(RRB_HOST_MAX));
+  a_flags_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_rd_sec, o_rd_ded}));
+  a_flags_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_sec || o_rd_ded |-> $past(
+      i_rd_valid
+  ));
 
 endmodule

@@ -62,7 +62,8 @@ module jpm_msg
 
     output logic       o_fail,
     output logic [3:0] o_fail_reason,
-    output logic       o_sram_sec
+    output logic       o_sram_sec,
+    output logic       o_ingress_sec
 );
 
   logic fresh_r;
@@ -95,6 +96,7 @@ module jpm_msg
   logic rx_live_tag;
   logic tx_credit_return;
   logic tx_starved;
+  logic ingress_ded;
 
   // Clear the credit counts as a fresh bring-up starts
   always_ff @(posedge i_clk) begin
@@ -162,7 +164,9 @@ module jpm_msg
       .i_push_req (push_req),
       .o_req_valid(o_req_valid),
       .o_req      (o_req),
-      .i_req_ready(i_req_ready)
+      .i_req_ready(i_req_ready),
+      .o_sec      (o_ingress_sec),
+      .o_ded      (ingress_ded)
   );
 
   jpm_msg_tx u_tx (
@@ -218,7 +222,8 @@ module jpm_msg
       fail_r   <= 1'b0;
       reason_r <= FS_NONE;
     end else if (!fail_r) begin
-      fail_r <= rx_malformed || rx_credit_overrun || rx_live_tag || tx_credit_return || tx_starved;
+      fail_r <= rx_malformed || rx_credit_overrun || rx_live_tag || tx_credit_return ||
+          tx_starved || ingress_ded;
       if (rx_malformed) begin
         reason_r <= FS_MALFORMED;
       end else if (rx_credit_overrun || tx_credit_return) begin
@@ -227,6 +232,8 @@ module jpm_msg
         reason_r <= FS_LIVE_TAG;
       end else if (tx_starved) begin
         reason_r <= FS_STARVED;
+      end else if (ingress_ded) begin
+        reason_r <= FS_INGRESS_ECC;
       end
     end
   end

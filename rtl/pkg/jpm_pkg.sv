@@ -198,7 +198,8 @@ package jpm_pkg;
     FS_STARVED       = 4'd7,
     FS_REPLAY_ECC    = 4'd8,
     FS_SEQUENCE      = 4'd9,
-    FS_SESSION       = 4'd10
+    FS_SESSION       = 4'd10,
+    FS_INGRESS_ECC   = 4'd11
   } fail_reason_e;
 
   // Request kinds after unpacking
@@ -355,7 +356,9 @@ package jpm_pkg;
     ER_LANE         = 5'd12,
     ER_RETRAIN      = 5'd13,
     ER_SCRUB_DROP   = 5'd14,
-    ER_SRAM_SEC     = 5'd15
+    ER_SRAM_SEC     = 5'd15,
+    ER_RSP_ECC      = 5'd16,
+    ER_RRB_ECC      = 5'd17
   } err_code_e;
 
   typedef struct packed {

@@ -50,7 +50,8 @@ module jpm_port
     output port_events_t                                   o_events,
     output logic                                           o_err_valid,
     output err_rec_t                                       o_err,
-    output logic                                           o_sram_sec
+    output logic                                           o_sram_sec,
+    output logic                                           o_ingress_sec
 );
 
   // Lane and training
@@ -283,7 +284,8 @@ module jpm_port
       .i_egr_poison       (i_egr_poison),
       .o_fail             (msg_fail),
       .o_fail_reason      (msg_fail_reason),
-      .o_sram_sec         (o_sram_sec)
+      .o_sram_sec         (o_sram_sec),
+      .o_ingress_sec      (o_ingress_sec)
   );
 
   logic fail_stop_r;

@@ -62,7 +62,11 @@ module tb_csr;
   logic [31:0] patrol_count = 32'h1234_5678;
   logic [31:0] writeback_count = 32'h0BAD_F00D;
   logic [31:0] drop_count = 32'h0000_0042;
-  logic [2:0] sram_sec = '0;
+  logic [NUM_HOSTS-1:0] dec_sec = '0;
+  logic [NUM_HOSTS-1:0] wdb_sec = '0;
+  logic [NUM_HOSTS-1:0] ingress_sec = '0;
+  logic [NUM_AXI-1:0][2:0] mem_sec = '0;
+  logic [NUM_AXI-1:0][3:0] glob_err_lost = '0;
   logic [NUM_HOSTS-1:0][NUM_LANES-1:0][PRBS_COUNT_W-1:0] prbs_count;
   logic [NUM_HOSTS-1:0] irq_host;
   logic irq_global;
@@ -101,10 +105,14 @@ module tb_csr;
       .i_host_err       (host_err),
       .i_glob_err_valid (glob_err_valid),
       .i_glob_err       (glob_err),
+      .i_glob_err_lost  (glob_err_lost),
       .i_patrol_count   (patrol_count),
       .i_writeback_count(writeback_count),
       .i_drop_count     (drop_count),
-      .i_sram_sec       (sram_sec),
+      .i_dec_sec        (dec_sec),
+      .i_wdb_sec        (wdb_sec),
+      .i_ingress_sec    (ingress_sec),
+      .i_mem_sec        (mem_sec),
       .o_irq_host       (irq_host),
       .o_irq_global     (irq_global)
   );
@@ -271,7 +279,7 @@ module tb_csr;
         if (offset != 4) expect_reg(queue_base(queue) + offset, 0, "queue register");
       end
     end
-    for (int offset = 0; offset < 3; offset++)
+    for (int offset = 0; offset < 5; offset++)
       expect_reg(R_SRAM_SEC_DEC + 4 * offset, 0, "SRAM_SEC");
 
     $display("settings reach the configuration");
@@ -324,7 +332,7 @@ module tb_csr;
         'h04C,
         'h068,
         'h094,
-        'h0AC,
+        'h0B4,
         'h0FC,
         'h10C,
         'h210,
@@ -386,7 +394,7 @@ module tb_csr;
     end
     begin
       int counts[NUM_HOSTS][7];
-      int sram_counts[3];
+      int sram_counts[5];
       for (int step = 0; step < 300; step++) begin
         @(negedge clk);
         for (int port = 0; port < NUM_HOSTS; port++) begin
@@ -399,19 +407,33 @@ module tb_csr;
           counts[port][5] += port_events[port].retrain;
           counts[port][6] += port_events[port].fail_stop;
         end
-        sram_sec = 3'($urandom);
-        for (int kind = 0; kind < 3; kind++) sram_counts[kind] += sram_sec[kind];
+        dec_sec = NUM_HOSTS'($urandom);
+        wdb_sec = NUM_HOSTS'($urandom);
+        ingress_sec = NUM_HOSTS'($urandom);
+        mem_sec = (3 * NUM_AXI)'($urandom);
+        for (int unit = 0; unit < NUM_HOSTS; unit++) begin
+          sram_counts[0] += dec_sec[unit];
+          sram_counts[2] += port_events[unit].sram_sec + wdb_sec[unit];
+          sram_counts[3] += ingress_sec[unit];
+        end
+        for (int unit = 0; unit < NUM_AXI; unit++) begin
+          sram_counts[1] += mem_sec[unit][0];
+          sram_counts[4] += mem_sec[unit][1] + mem_sec[unit][2];
+        end
       end
       @(negedge clk);
       port_events = '0;
-      sram_sec = '0;
+      dec_sec = '0;
+      wdb_sec = '0;
+      ingress_sec = '0;
+      mem_sec = '0;
       repeat (3) @(negedge clk);
       for (int port = 0; port < NUM_HOSTS; port++) begin
         for (int counter = 0; counter < 7; counter++) begin
           expect_reg(port_base(port) + 'h10 + 4 * counter, counts[port][counter], "port counter");
         end
       end
-      for (int kind = 0; kind < 3; kind++) begin
+      for (int kind = 0; kind < 5; kind++) begin
         expect_reg(R_SRAM_SEC_DEC + 4 * kind, sram_counts[kind], "SRAM_SEC");
       end
     end
@@ -435,6 +457,89 @@ module tb_csr;
     record.code = word1[20:16];
     record.tag = word1[15:8];
     record.addr = {word1[7:0], word0};
+  endtask
+
+  // Code 15 per queue and cycle, after the other sources, and records lost in a manager
+  task automatic test_sram_records();
+    err_rec_t model_q[NUM_HOSTS+1][$];
+    int lost = 0;
+    err_rec_t record;
+    bit valid;
+    int data;
+    $display("code 15 records with one address bit per memory, behind the other sources");
+    for (int step = 0; step < 10; step++) begin
+      @(negedge clk);
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        host_err_valid[host][0] = step == 3;
+        host_err[host][0] = random_record();
+        if (host_err_valid[host][0]) model_q[host].push_back(host_err[host][0]);
+      end
+      glob_err_valid[1] = step == 3;
+      glob_err[1] = random_record();
+      if (glob_err_valid[1]) model_q[NUM_HOSTS].push_back(glob_err[1]);
+      port_events = '0;
+      dec_sec = '0;
+      wdb_sec = '0;
+      ingress_sec = '0;
+      mem_sec = '0;
+      glob_err_lost = '0;
+      if (step % 3 == 0) begin
+        dec_sec = NUM_HOSTS'($urandom);
+        wdb_sec = NUM_HOSTS'($urandom);
+        ingress_sec = NUM_HOSTS'($urandom);
+        mem_sec = (3 * NUM_AXI)'($urandom);
+        for (int host = 0; host < NUM_HOSTS; host++) begin
+          port_events[host].sram_sec = 1'($urandom);
+        end
+        glob_err_lost[step % NUM_AXI] = 4'($urandom_range(3));
+        lost += int'(glob_err_lost[step % NUM_AXI]);
+      end
+      // The memory bits reach the queues a cycle after the records of the same cycle
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        logic [3:0] bits;
+        bits = {ingress_sec[host], wdb_sec[host], port_events[host].sram_sec, dec_sec[host]};
+        if (bits != '0) begin
+          model_q[host].push_back('{code: ER_SRAM_SEC, tag: '0, addr: 40'(bits)});
+        end
+      end
+      if (mem_sec != '0) begin
+        logic [11:0] bits;
+        for (int port = 0; port < NUM_AXI; port++) begin
+          bits[port] = mem_sec[port][0];
+          bits[4+port] = mem_sec[port][1];
+          bits[8+port] = mem_sec[port][2];
+        end
+        model_q[NUM_HOSTS].push_back('{code: ER_SRAM_SEC, tag: '0, addr: 40'(bits)});
+      end
+    end
+    @(negedge clk);
+    host_err_valid = '0;
+    glob_err_valid = '0;
+    port_events = '0;
+    dec_sec = '0;
+    wdb_sec = '0;
+    ingress_sec = '0;
+    mem_sec = '0;
+    glob_err_lost = '0;
+    repeat (2) @(negedge clk);
+    for (int queue = 0; queue <= NUM_HOSTS; queue++) begin
+      automatic int expected_drops = queue == NUM_HOSTS ? lost : 0;
+      read_reg(queue_base(queue), data);
+      if (data[4:0] != model_q[queue].size()) begin
+        fail($sformatf("queue %0d count %0d expected %0d", queue, data[4:0], model_q[queue].size()));
+      end
+      if (data[8] != (expected_drops != 0) || data[31:16] != expected_drops) begin
+        fail($sformatf("queue %0d drops %0d expected %0d", queue, data[31:16], expected_drops));
+      end
+      while (model_q[queue].size() != 0) begin
+        automatic err_rec_t expected = model_q[queue].pop_front();
+        pop_record(queue, record, valid);
+        if (!valid || record !== expected) begin
+          fail($sformatf("queue %0d record %p expected %p", queue, record, expected));
+        end
+      end
+    end
+    $display("%0d records lost in the managers counted as drops", lost);
   endtask
 
   task automatic test_queues();
@@ -671,6 +776,7 @@ module tb_csr;
     case (test_name)
       "regs": test_regs();
       "queues": test_queues();
+      "sram_records": test_sram_records();
       "restart": test_restart();
       "commands": test_commands();
       "reset": test_reset();

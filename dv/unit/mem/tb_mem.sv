@@ -86,7 +86,8 @@ module tb_mem;
   dline_t [NUM_AXI-1:0] wb_dline;
   logic [NUM_AXI-1:0] err_valid;
   err_rec_t [NUM_AXI-1:0] err;
-  logic sram_sec;
+  logic [NUM_AXI-1:0][3:0] err_lost;
+  logic [NUM_AXI-1:0][2:0] sram_sec;
 
   jpm_mem u_dut (
       .i_clk              (i_clk),
@@ -158,6 +159,7 @@ module tb_mem;
       .o_wb_dline         (wb_dline),
       .o_err_valid        (err_valid),
       .o_err              (err),
+      .o_err_lost         (err_lost),
       .o_sram_sec         (sram_sec)
   );
 
@@ -271,6 +273,12 @@ module tb_mem;
   int single_flips = 0;
   int double_flips = 0;
   int sec_seen = 0;
+  int rd_table_sec_seen[NUM_AXI];
+  int wr_table_sec_seen[NUM_AXI];
+  int lost_seen = 0;
+  bit rd_table_ded[dline_t];
+  bit wr_table_ded[dline_t];
+  int expect_rsp_any[NUM_AXI][2];
   int egr_poison_seen = 0;
   int ops_target[NUM_SRC];
   int ops_issued[NUM_SRC];
@@ -395,6 +403,7 @@ module tb_mem;
     if (kind == OP_WRITE || kind == OP_PART) begin
       ops[trk].wdb_slot = wdb_free[src].pop_front();
       ops[trk].wdb_error = $urandom_range(99, 0) < wdb_error_pct;
+      if (ops[trk].wdb_error) expect_record(ER_WDB_ECC, dline);
       wdb[src][ops[trk].wdb_slot] = '{
           data: ops[trk].data,
           mask: ops[trk].mask,
@@ -481,6 +490,22 @@ module tb_mem;
       fail($sformatf("read done for tracker %0d that has no read on port %0d", trk, port));
       return;
     end
+
+    // A read table double-bit error ends the read as an AXI error, with record 16 only.
+    // Free the slot and end the tracker as jpm_trk does, without a write phase.
+    if (rd_table_ded.exists(op.dline)) begin
+      rd_table_ded.delete(op.dline);
+      if (rd_done[port].status != RSP_ERROR || rd_done[port].corrected) begin
+        fail($sformatf("tracker %0d line %0h: status %0d after a read table error", trk,
+                       op.dline, rd_done[port].status));
+      end
+      expect_record(ER_RSP_ECC, dline_t'({2'(port), 1'b0, rd_done[port].rrb_slot}));
+      release_queue[port].push_back(int'(rd_done[port].rrb_slot));
+      release_owner[port].push_back(op.src);
+      finish_op(trk);
+      return;
+    end
+
     status = read_outcome(op.dline, fixed, corrected);
     if (int'(rd_done[port].status) != status || rd_done[port].corrected != corrected) begin
       fail($sformatf(
@@ -505,19 +530,21 @@ module tb_mem;
       else double_flips++;
     end
     if (op.kind == OP_READ) begin
-      if ($urandom_range(99, 0) < release_pct) begin
+      if (flips == 0 && $urandom_range(99, 0) < release_pct) begin
         release_queue[port].push_back(int'(rd_done[port].rrb_slot));
         release_owner[port].push_back(op.src);
       end else begin
         egr_queue[op.src].push_back('{port: port, slot: int'(rd_done[port].rrb_slot),
                                     data: status == RSP_ERROR ? '0 : fixed,
                                     check: status != RSP_POISON, poison: flips == 2});
+        if (flips == 2) expect_record(ER_RRB_ECC, dline_t'({2'(port), 1'b0, rd_done[port].rrb_slot}));
       end
       finish_op(trk);
     end else begin
       issue_t item;
       ops[trk].poison = status != RSP_OK;
       ops[trk].rrb_bad = flips == 2;
+      if (flips == 2) expect_record(ER_RRB_ECC, dline_t'({2'(port), 1'b0, rd_done[port].rrb_slot}));
       item = '{
           trk: trk_id_t'(trk),
           kind: IK_PWRITE,
@@ -537,12 +564,18 @@ module tb_mem;
     automatic op_t op = ops[trk];
     bit slverr;
     bit bad;
+    bit table_bad;
     if (!op.live || !(op.kind inside {OP_WRITE, OP_PART, OP_WB}) || op.port != port) begin
       fail($sformatf("write done for tracker %0d that has no write on port %0d", trk, port));
       return;
     end
     slverr = write_slverr[op.dline];
     bad = op.poison || op.wdb_error || op.rrb_bad;
+    table_bad = wr_table_ded.exists(op.dline);
+    if (table_bad) begin
+      wr_table_ded.delete(op.dline);
+      expect_rsp_any[port][1]++;
+    end
     if (wr_done[port].error != (bad || slverr)) begin
       fail($sformatf(
            "tracker %0d line %0h: write error %0d, expected %0d",
@@ -553,7 +586,7 @@ module tb_mem;
            ));
     end
     if (slverr) begin
-      expect_record(ER_AXI, op.dline);
+      if (!table_bad) expect_record(ER_AXI, op.dline);
     end else if (bad) begin
       content_poison[op.dline] = 1'b1;
     end else if (op.kind == OP_WRITE) begin
@@ -570,6 +603,17 @@ module tb_mem;
     automatic scrub_rsp_t rsp = scr_rsp[port];
     op_t op;
     int trk;
+    // After a table error the answer's line is not to be trusted, so find the patrol or
+    // zero-fill that took the flip by its port
+    if (!scr_pending.exists(rsp.dline)) begin
+      foreach (scr_pending[line]) begin
+        if (port_of(line) == port && (rsp.kind == SK_PATROL ?
+            scr_pending[line].kind == OP_PATROL && rd_table_ded.exists(line) :
+            scr_pending[line].kind == OP_ZERO && wr_table_ded.exists(line))) begin
+          rsp.dline = line;
+        end
+      end
+    end
     if (!scr_pending.exists(rsp.dline)) begin
       fail($sformatf("scrub answer for line %0h that was not asked", rsp.dline));
       return;
@@ -577,7 +621,11 @@ module tb_mem;
     op = scr_pending[rsp.dline];
     scr_pending.delete(rsp.dline);
     if (rsp.kind != (op.kind == OP_PATROL ? SK_PATROL : SK_ZERO)) fail("scrub answer kind");
-    if (op.kind == OP_PATROL) begin
+    if (op.kind == OP_PATROL && rd_table_ded.exists(op.dline)) begin
+      rd_table_ded.delete(op.dline);
+      expect_rsp_any[port][0]++;
+      if (rsp.result != EC_AXI_ERROR) fail("patrol result after a read table error");
+    end else if (op.kind == OP_PATROL) begin
       line_t fixed;
       bit corrected;
       automatic int status = read_outcome(op.dline, fixed, corrected);
@@ -590,9 +638,14 @@ module tb_mem;
       end
     end else begin
       automatic bit slverr = write_slverr[op.dline];
+      automatic bit table_bad = wr_table_ded.exists(op.dline);
       if (int'(rsp.result) != (slverr ? EC_AXI_ERROR : EC_CLEAN)) fail("zero-fill result");
+      if (table_bad) begin
+        wr_table_ded.delete(op.dline);
+        expect_rsp_any[port][1]++;
+      end
       if (slverr) begin
-        expect_record(ER_AXI, op.dline);
+        if (!table_bad) expect_record(ER_AXI, op.dline);
       end else begin
         content[op.dline] = '0;
         content_poison[op.dline] = 1'b0;
@@ -685,10 +738,20 @@ module tb_mem;
         end
         if (err_valid[port]) begin
           automatic string key = $sformatf("%0d:%0h", err[port].code, dline_t'(err[port].addr));
+          automatic int which = int'(err[port].addr[7]);
           err_seen++;
-          if (!expect_err.exists(key) || expect_err[key] == 0) fail({"unexpected record ", key});
-          else expect_err[key]--;
+          if (err[port].code == ER_RSP_ECC && int'(err[port].addr[9:8]) != port) begin
+            fail({"record 16 names another port ", key});
+          end
+          if (expect_err.exists(key) && expect_err[key] > 0) begin
+            expect_err[key]--;
+          end else if (err[port].code == ER_RSP_ECC && expect_rsp_any[port][which] > 0) begin
+            expect_rsp_any[port][which]--;
+          end else begin
+            fail({"unexpected record ", key});
+          end
         end
+        lost_seen += int'(err_lost[port]);
       end
 
       // Packers
@@ -781,8 +844,44 @@ module tb_mem;
   endfunction
 
   always @(posedge i_clk) begin
-    if (i_rst_n && sram_sec) sec_seen++;
+    if (i_rst_n) begin
+      for (int port = 0; port < NUM_AXI; port++) begin
+        sec_seen += int'(sram_sec[port][0]);
+        rd_table_sec_seen[port] += int'(sram_sec[port][1]);
+        wr_table_sec_seen[port] += int'(sram_sec[port][2]);
+      end
+    end
   end
+
+  // Flip bits of a response table word through its model's task
+  function automatic logic [39:0] table_pattern(int bits);
+    automatic int first = $urandom_range(39, 0);
+    automatic int second = (first + $urandom_range(38, 1)) % 40;
+    automatic logic [39:0] pattern = '0;
+    pattern[first] = 1'b1;
+    if (bits == 2) pattern[second] = 1'b1;
+    return pattern;
+  endfunction
+
+  task automatic flip_rd_table(int port, int bits);
+    automatic logic [39:0] pattern = table_pattern(bits);
+    case (port)
+      0: u_dut.g_port[0].u_port.u_rd_table.u_ram.flip_next_read(pattern);
+      1: u_dut.g_port[1].u_port.u_rd_table.u_ram.flip_next_read(pattern);
+      2: u_dut.g_port[2].u_port.u_rd_table.u_ram.flip_next_read(pattern);
+      default: u_dut.g_port[3].u_port.u_rd_table.u_ram.flip_next_read(pattern);
+    endcase
+  endtask
+
+  task automatic flip_wr_table(int port, int bits);
+    automatic logic [39:0] pattern = table_pattern(bits);
+    case (port)
+      0: u_dut.g_port[0].u_port.u_wrsp.u_meta.flip_next_read(pattern);
+      1: u_dut.g_port[1].u_port.u_wrsp.u_meta.flip_next_read(pattern);
+      2: u_dut.g_port[2].u_port.u_wrsp.u_meta.flip_next_read(pattern);
+      default: u_dut.g_port[3].u_port.u_wrsp.u_meta.flip_next_read(pattern);
+    endcase
+  endtask
 
   // Nothing is accepted in a cycle that starts in reset, which includes the cycle it rises
   logic rst_seen_r = 1'b1;
@@ -926,7 +1025,14 @@ module tb_mem;
         g_axi[2].u_model.protocol_errors + g_axi[3].u_model.protocol_errors != 0) begin
       fail("AXI burst fields");
     end
-    if (sram_sec) fail("SRAM correction without an SRAM error");
+    if (sram_sec != '0) fail("SRAM correction without an SRAM error");
+    for (int port = 0; port < NUM_AXI; port++) begin
+      if (expect_rsp_any[port][0] != 0 || expect_rsp_any[port][1] != 0) begin
+        fail($sformatf("missing record 16 of port %0d", port));
+      end
+    end
+    if (rd_table_ded.size() != 0 || wr_table_ded.size() != 0) fail("table flip never taken");
+    if (lost_seen != 0) fail($sformatf("%0d records lost in a manager", lost_seen));
     if (completed == 0) fail("nothing completed");
   endtask
 
@@ -1080,6 +1186,88 @@ module tb_mem;
         pct_part  = 30;
         set_random(300, 1'b1);
       end
+      "tables": begin
+        $display("tables: single and double flips in the read and write response tables");
+        fault_fixed = 1'b1;
+        for (int port = 0; port < NUM_AXI; port++) begin
+          automatic dline_t line_a = pool[0][4*port];
+          automatic dline_t line_b = pool[0][4*port+1];
+          automatic fault_t clean = '{kind: FAULT_NONE, device: 0, second: 0};
+          automatic fault_t one = '{kind: FAULT_ONE, device: 3, second: 0};
+          fault[line_a] = clean;
+          fault[line_b] = clean;
+          read_slverr[line_a] = 1'b0;
+          read_slverr[line_b] = 1'b0;
+          run_one(OP_WRITE, 0, line_a);
+
+          $display("tables: port %0d read table, one bit on a corrected host read", port);
+          fault[line_a] = one;
+          flip_rd_table(port, 1);
+          run_one(OP_READ, 0, line_a);
+
+          $display("tables: port %0d read table, two bits on a corrected host read", port);
+          rd_table_ded[line_a] = 1'b1;
+          flip_rd_table(port, 2);
+          run_one(OP_READ, 0, line_a);
+
+          $display("tables: port %0d read table, two bits on a read with SLVERR", port);
+          fault[line_a] = clean;
+          read_slverr[line_a] = 1'b1;
+          rd_table_ded[line_a] = 1'b1;
+          flip_rd_table(port, 2);
+          run_one(OP_READ, 0, line_a);
+          read_slverr[line_a] = 1'b0;
+
+          $display("tables: port %0d read table, two bits on a partial write, then a read", port);
+          rd_table_ded[line_a] = 1'b1;
+          flip_rd_table(port, 2);
+          run_one(OP_PART, 0, line_a);
+          run_one(OP_READ, 0, line_a);
+
+          $display("tables: port %0d read table, two bits on a corrected patrol read", port);
+          fault[line_a] = one;
+          rd_table_ded[line_a] = 1'b1;
+          flip_rd_table(port, 2);
+          run_one(OP_PATROL, SRC_INTERNAL, line_a);
+          fault[line_a] = clean;
+
+          $display("tables: port %0d write table, one bit on a host write", port);
+          flip_wr_table(port, 1);
+          run_one(OP_WRITE, 0, line_b);
+          run_one(OP_READ, 0, line_b);
+
+          $display("tables: port %0d write table, two bits on a host write, then a read", port);
+          wr_table_ded[line_b] = 1'b1;
+          flip_wr_table(port, 2);
+          run_one(OP_WRITE, 0, line_b);
+          run_one(OP_READ, 0, line_b);
+
+          $display("tables: port %0d write table, two bits on a write with SLVERR", port);
+          slverr_pct = 100;
+          wr_table_ded[line_b] = 1'b1;
+          flip_wr_table(port, 2);
+          run_one(OP_WRITE, 0, line_b);
+          slverr_pct = 0;
+          write_slverr[line_b] = 1'b0;
+
+          $display("tables: port %0d write table, two bits on a zero-fill write", port);
+          wr_table_ded[line_b] = 1'b1;
+          flip_wr_table(port, 2);
+          run_one(OP_ZERO, SRC_INTERNAL, line_b);
+
+          $display("tables: port %0d write table, two bits on a write-back", port);
+          wr_table_ded[line_a] = 1'b1;
+          flip_wr_table(port, 2);
+          run_one(OP_WB, SRC_INTERNAL, line_a);
+          run_one(OP_READ, 0, line_a);
+
+          $display("tables: port %0d counted %0d read table and %0d write table corrections",
+                   port, rd_table_sec_seen[port], wr_table_sec_seen[port]);
+          if (rd_table_sec_seen[port] != 1) fail("read table corrections not counted exactly");
+          if (wr_table_sec_seen[port] != 1) fail("write table corrections not counted exactly");
+        end
+        if (sec_seen != 0) fail("RRB corrections without an RRB flip");
+      end
       "reset": begin
         $display("reset: reset in mid-traffic, then traffic from the first cycle after it");
         set_random(400, 1'b1);
@@ -1153,7 +1341,7 @@ module tb_mem;
     if (test == "sram") begin
       $display("sram: %0d single and %0d double flips, %0d corrections, %0d poisoned egress reads",
                single_flips, double_flips, sec_seen, egr_poison_seen);
-      if (single_flips == 0 || sec_seen == 0 || sec_seen > single_flips) fail("SRAM corrections");
+      if (single_flips == 0 || sec_seen != single_flips) fail("SRAM corrections");
       if (double_flips == 0 || egr_poison_seen == 0) fail("SRAM double-bit errors");
     end
     if (test == "poison" && poison_reads == 0) fail("no poison seen");

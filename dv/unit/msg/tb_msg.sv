@@ -96,6 +96,7 @@ module tb_msg;
   logic fail;
   logic [3:0] fail_reason;
   logic sram_sec;
+  logic ingress_sec;
 
   jpm_msg u_dut (
       .i_clk              (clk),
@@ -139,7 +140,8 @@ module tb_msg;
       .i_egr_poison       (egr_poison),
       .o_fail             (fail),
       .o_fail_reason      (fail_reason),
-      .o_sram_sec         (sram_sec)
+      .o_sram_sec         (sram_sec),
+      .o_ingress_sec      (ingress_sec)
   );
 
   // Test state
@@ -196,6 +198,8 @@ module tb_msg;
   int slots_freed_prev = 0;
   int sec_seen = 0;
   int ded_seen = 0;
+  int ingress_sec_seen = 0;
+  int ingress_flip_cycle = -1;
   rsp_t rsp_pool[$];
   expect_rsp_t expect_rsp[256];
   bit expect_packed[256];
@@ -464,14 +468,14 @@ module tb_msg;
         wdb_pipe[0].line  = job.line;
         wdb_pipe[0].mask  = job.mask;
         if ((flip_next_one || flip_next_two) && job.reads == 1) begin
-          word = u_dut.u_wdb.u_ram.mem_r[job.slot];
+          word = '0;
           flip_bit = $urandom_range(575);
-          word[flip_bit] ^= 1'b1;
+          word[flip_bit] = 1'b1;
           if (flip_next_two) begin
             flip_bit = 576 + $urandom_range(10);
-            word[flip_bit] ^= 1'b1;
+            word[flip_bit] = 1'b1;
           end
-          u_dut.u_wdb.u_ram.mem_r[job.slot] = word;
+          u_dut.u_wdb.u_ram.flip_next_read(word, int'(job.slot));
           wdb_pipe[0].flip_one = flip_next_one;
           wdb_pipe[0].flip_two = flip_next_two;
           flip_next_one = 0;
@@ -669,6 +673,15 @@ module tb_msg;
     if (cycle % 2000 == 0 && cycle != 0) begin
       $display("cycle %0d: %0d of %0d messages answered, %0d flits received", cycle, msgs_done,
                msgs_sent, flits_received);
+    end
+  end
+
+  // Count ingress corrections and note the bank read that takes a forced flip
+  always @(posedge clk) begin
+    if (rst_n && ingress_sec) ingress_sec_seen++;
+    if (rst_n && (u_dut.u_ingress.g_bank[0].u_ram.read_flip ||
+                  u_dut.u_ingress.g_bank[1].u_ram.read_flip)) begin
+      ingress_flip_cycle = cycle;
     end
   end
 
@@ -1086,6 +1099,72 @@ module tb_msg;
     if (sec_seen != 2 || ded_seen != 1) report_error("forced WDB flips not all seen");
   endtask
 
+  // Queue six reads behind a stalled translation, so all but the first sit in the banks
+  task automatic queue_behind_stall();
+    int ops[$];
+    hold_dec = 1;
+    ops = '{OPC_RD_REQ, OPC_RD_REQ, OPC_RD_REQ, OPC_RD_REQ, OPC_RD_REQ, OPC_RD_REQ};
+    queue_flit(ops, 1);
+    repeat (30) @(posedge clk);
+    if (u_dut.u_ingress.count_r < 4) report_error("reads did not queue in the banks");
+  endtask
+
+  function automatic logic [63:0] ingress_pattern(input int bits);
+    int first;
+    int second;
+    logic [63:0] pattern;
+    first = $urandom_range(63);
+    second = (first + $urandom_range(62, 1)) % 64;
+    pattern = '0;
+    pattern[first] = 1'b1;
+    if (bits == 2) pattern[second] = 1'b1;
+    return pattern;
+  endfunction
+
+  task automatic test_ingress_flip();
+    int start;
+    // A single-bit flip in each bank is corrected and counted once
+    queue_behind_stall();
+    $display("cycle %0d: one bit flipped in the next read of each ingress bank", cycle);
+    u_dut.u_ingress.g_bank[0].u_ram.flip_next_read(ingress_pattern(1));
+    u_dut.u_ingress.g_bank[1].u_ram.flip_next_read(ingress_pattern(1));
+    hold_dec = 0;
+    wait_quiet(5000);
+    check_totals();
+    $display("cycle %0d: %0d ingress corrections", cycle, ingress_sec_seen);
+    if (ingress_sec_seen != 2) report_error("ingress corrections not counted exactly");
+
+    // A double-bit flip in bank 0 stops the queue at the third read, which is the first
+    // read of bank 0 because the first read bypassed the banks
+    reset_dut();
+    ingress_sec_seen = 0;
+    ingress_flip_cycle = -1;
+    queue_behind_stall();
+    $display("cycle %0d: two bits flipped in the next read of ingress bank 0", cycle);
+    u_dut.u_ingress.g_bank[0].u_ram.flip_next_read(ingress_pattern(2));
+    hold_dec = 0;
+    start = cycle;
+    while (!fail && cycle - start < 200) @(posedge clk);
+    if (!fail) begin
+      report_error("ingress double-bit error did not fail the port");
+    end else begin
+      $display("cycle %0d: reason %0d, %0d cycles after the bank read, %0d reads passed on",
+               cycle, fail_reason, cycle - ingress_flip_cycle, reads_popped);
+      if (fail_reason !== FS_INGRESS_ECC) report_error("fail-stop reason not ingress queue ECC");
+      if (ingress_flip_cycle < 0 || cycle - ingress_flip_cycle > 8) begin
+        report_error("ingress fail-stop more than 8 cycles after the read");
+      end
+      if (reads_popped != 2) report_error("requests other than the two ahead were passed on");
+      if (cycle - ingress_flip_cycle > worst_fail_latency) begin
+        worst_fail_latency = cycle - ingress_flip_cycle;
+      end
+    end
+    repeat (10) @(posedge clk);
+    if (!fail_stop || req_valid) report_error("ingress queue still offers after the fail-stop");
+    if (ingress_sec_seen != 0) report_error("double-bit error counted as a correction");
+    reset_dut();
+  endtask
+
   task automatic test_fail_stop();
     int ops[$];
     // Fail-stop in mid-traffic drops queued requests and responses
@@ -1169,6 +1248,7 @@ module tb_msg;
       "pack_latency": test_pack_latency();
       "starve": test_starve();
       "sram_flip": test_sram_flip();
+      "ingress_flip": test_ingress_flip();
       "fail_stop": test_fail_stop();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase

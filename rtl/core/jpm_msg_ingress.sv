@@ -174,9 +174,16 @@ module jpm_msg_ingress
   assign o_req = head_r;
   assign o_req_valid = head_valid_r && !head_bad_r && !i_drop;
 
-  // Report each bank read once, in the cycle after it
-  assign o_sec = read_fresh_r && read_sec;
-  assign o_ded = read_fresh_r && read_ded;
+  // Report each bank read once, from a register to keep the decoder off the port outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_drop) begin
+      o_sec <= 1'b0;
+      o_ded <= 1'b0;
+    end else begin
+      o_sec <= read_fresh_r && read_sec;
+      o_ded <= read_fresh_r && read_ded;
+    end
+  end
 
   // Assertions
   a_push_order :

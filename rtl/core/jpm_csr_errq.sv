@@ -40,6 +40,7 @@ module jpm_csr_errq
   logic [CNT_W-1:0] dropped;
   logic [CNT_W-1:0] space;
   logic pop;
+  logic [CNT_W:0] lost_r;
   logic [16:0] drops_sum;
 
   // Place the sources in order behind the tail, dropping those that find no room
@@ -85,8 +86,17 @@ module jpm_csr_errq
     end
   end
 
-  // Count drops, saturating
-  assign drops_sum = {1'b0, drops_r} + 17'(dropped) + 17'(i_lost);
+  // Count drops, saturating. The drops of a cycle are added in the next one, to keep the
+  // placement of the sources off the counter's adder.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_r <= '0;
+    end else begin
+      lost_r <= (CNT_W + 1)'(dropped) + (CNT_W + 1)'(i_lost);
+    end
+  end
+
+  assign drops_sum = {1'b0, drops_r} + 17'(lost_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -95,7 +105,7 @@ module jpm_csr_errq
     end else if (i_clear) begin
       overflow_r <= 1'b0;
       drops_r    <= '0;
-    end else if (dropped != '0 || i_lost != '0) begin
+    end else if (lost_r != '0) begin
       overflow_r <= 1'b1;
       drops_r    <= drops_sum[16] ? '1 : drops_sum[15:0];
     end

@@ -610,11 +610,11 @@ that the background sweep of an extent table finds raises code 5 with tag
 zero and the first host line address of that entry.
 
 A queue takes one code 15 in each cycle in which one or more of its
-memories correct a word. Host
-queue ``h`` takes it for the replay buffer, write data buffer and ingress
-queue of port ``h`` and for the extent table of host ``h``. The global queue
-takes it for the read return buffers and response tables of the four memory
-managers. The address has one bit per memory that corrected in that cycle.
+memories correct a word. Host queue ``h`` takes it for the replay buffer,
+write data buffer and ingress queue of port ``h`` and for the extent table
+of host ``h``. The global queue takes it for the read return buffers and
+response tables of the four memory managers. The address has one bit per
+memory that corrected in that cycle.
 
 .. list-table:: Code 15 address bits
    :header-rows: 1

@@ -171,7 +171,9 @@ module jpm_csr
   logic [SRAM_COUNTERS-1:0][SEC_SUM_W-1:0] sram_sum;
   logic [SRAM_COUNTERS-1:0][31:0] sram_count_r;
 
-  // Code 15 records
+  // Global records registered at the border, and code 15 records
+  logic [NUM_AXI:0] glob_err_valid_r;
+  err_rec_t [NUM_AXI:0] glob_err_r;
   logic [NUM_HOSTS-1:0] host_sec_valid;
   err_rec_t [NUM_HOSTS-1:0] host_sec_rec;
   logic glob_sec_valid;
@@ -530,6 +532,20 @@ module jpm_csr
     end
   end
 
+  // Register the global records on their way in, so the placement of its six sources
+  // starts from flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      glob_err_valid_r <= '0;
+    end else begin
+      glob_err_valid_r <= i_glob_err_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    glob_err_r <= i_glob_err;
+  end
+
   // Raise code 15 with one address bit per memory that corrected
   always_comb begin
     for (int p = 0; p < NUM_HOSTS; p++) begin
@@ -585,8 +601,8 @@ module jpm_csr
       ) u_queue (
           .i_clk     (i_clk),
           .i_rst_n   (i_rst_n),
-          .i_valid   ({glob_sec_valid, i_glob_err_valid}),
-          .i_rec     ({glob_sec_rec, i_glob_err}),
+          .i_valid   ({glob_sec_valid, glob_err_valid_r}),
+          .i_rec     ({glob_sec_rec, glob_err_r}),
           .i_lost    (glob_lost),
           .i_pop     (queue_pop[q]),
           .i_clear   (queue_clear[q]),

@@ -259,6 +259,7 @@ module tb_csr;
     for (int queue = 0; queue <= NUM_HOSTS; queue++) begin
       add_rw(queue_base(queue) + 'h04, 0, 'h1, $sformatf("ERRQ_CTRL%0d", queue));
     end
+    add_rw('h068, 1024, 'hFFFF, "SILENCE_TIMEOUT");
 
     $display("reset values");
     expect_reg(R_ID, 'h4A504D43, "ID");
@@ -270,6 +271,7 @@ module tb_csr;
       expect_reg(rw_regs[number].addr, rw_regs[number].reset, rw_regs[number].name);
     for (int port = 0; port < NUM_HOSTS; port++) begin
       expect_reg(port_base(port) + 'h08, 0, "PORT_RESTART");
+      expect_reg(port_base(port) + 'h0C, 0, "TRAIN_ATTEMPTS");
       for (int offset = 'h10; offset <= 'h28; offset += 4) begin
         expect_reg(port_base(port) + offset, 0, "port counter");
       end
@@ -286,7 +288,8 @@ module tb_csr;
     if (cfg.arb_weight != {NUM_SRC{4'd4}} || cfg.trk_timeout != 64 || cfg.starve_limit != 64 ||
         cfg.replay_timeout != 512 || cfg.bucket_leak != 256 || cfg.bucket_thresh != 8 ||
         cfg.retrain_leak != 1048576 || cfg.retrain_thresh != 4 || cfg.train_timeout != 16384 ||
-        cfg.scrub_enable != 0 || cfg.scrub_interval != 1024 || cfg.port_enable != 4'hF)
+        cfg.scrub_enable != 0 || cfg.scrub_interval != 1024 || cfg.port_enable != 4'hF ||
+        cfg.silence_timeout != 1024)
       fail($sformatf("configuration after reset %p", cfg));
 
     $display("write and read back");
@@ -330,11 +333,10 @@ module tb_csr;
         'h00C,
         'h030,
         'h04C,
-        'h068,
+        'h06C,
         'h094,
         'h0B4,
         'h0FC,
-        'h10C,
         'h210,
         'h2A0,
         'h300,

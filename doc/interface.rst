@@ -406,14 +406,18 @@ four more clean blocks are seen.
 Bring-up follows the control-word state, which each side raises as follows:
 
 1. TRAIN. Send blocks and align the lanes. Leave for MAP when every lane is
-   good, or once 64 blocks have been sent while at least one lane was
-   locked, with ``rx_good`` then frozen. The count pauses while no lane is
-   locked, so a side that has locked no lane stays in TRAIN. A link partner
-   should count in the same way. One that leaves TRAIN before it hears the
-   block reports no good lane, and the attempt fails.
-2. MAP. Send the frozen ``rx_good``. On a valid control word from the partner
-   in state MAP or later, take the bad lanes as those missing from either
-   side's ``rx_good``, choose the width below, and go to CONFIG.
+   good, or once 64 blocks have been received while at least one lane was
+   locked, with ``rx_good`` then frozen. A block is counted as its last word
+   is received, so the count pauses during gaps, while ``i_rx_phy_ready`` is
+   low and while no lane is locked. A side that has locked no lane stays in
+   TRAIN, and a side whose receiver stalls does not freeze ``rx_good`` before
+   its good lanes have had their four clean blocks. A link partner should
+   count in the same way. One that leaves TRAIN before it hears the block
+   reports no good lane, and the attempt fails.
+2. MAP. Send the frozen ``rx_good``, which every control word from MAP
+   through GO carries. On a valid control word from the partner in state
+   MAP or later, take the bad lanes as those missing from either side's
+   ``rx_good``, choose the width below, and go to CONFIG.
 3. CONFIG. Send ``resume``, ``next_seq`` and the credit limits. On a valid
    control word in state CONFIG or later, keep the partner's values and go to
    READY.
@@ -447,31 +451,43 @@ through MAP, CONFIG, READY and GO. The timer starts again from zero once per
 attempt, in the cycle after the first lane locks, so a partner that starts
 late gets a whole attempt to finish the bring-up. An attempt that has not
 reached ACTIVE when the timer reaches ``train_timeout`` times out, and the
-next attempt enters TRAIN in the following cycle. An attempt in which no lane
-locks therefore lasts ``train_timeout + 1`` cycles. When the timeout and the
+next attempt enters TRAIN in the following cycle. With a nonzero
+``train_timeout``, an attempt in which no lane locks therefore lasts
+``train_timeout + 1`` cycles. When the timeout and the
 first lock fall in the same cycle, the timeout wins and the new attempt
 starts with no lane locked. Whether a timed-out attempt counts toward
 fail-stop depends on the session, as described under Retraining.
-``train_timeout`` must be zero or at least 2,048 cycles, because TRAIN alone
-can take 64 blocks (1,024 cycles) after the first lock and the three control
-words that follow each need a round trip. With a smaller value an attempt
-can time out before it leaves TRAIN, and the port never comes up.
+``train_timeout`` must be zero or at least 4,096 cycles. It must cover a
+partner that runs up to one TRAIN period (64 blocks, 1,024 cycles) behind,
+plus that TRAIN period itself and the three round trips of the control
+words that follow. With 2,048 cycles, two sides that fell out of step by a
+lost MAP block can time out in turn, each just before the other's MAP word
+arrives, and the port never comes up.
 
-A side that meets three or more bad lanes in MAP ends the attempt and
-raises a lane record with the bad lanes. With a session it fail-stops.
-Without one it stays in MAP until it has sent one whole block in MAP, and
-then starts a new attempt at TRAIN. The MAP block tells the partner which
-lanes are bad, so the partner ends its attempt as well rather than wait in
-MAP for a control word that never comes.
+A side that meets three or more bad lanes in MAP ends the attempt. With a
+session it raises a lane record and fail-stops. Without one it stays in MAP
+and starts a new attempt at TRAIN in the cycle after the last word of the
+first block whose marker went out after it met the bad lanes. That whole
+MAP block tells the partner which lanes are bad, so the partner ends its
+attempt as well rather than wait in MAP for a control word that never
+comes. If the attempt times out first, for example while
+``i_tx_phy_ready`` is low, the timeout starts the next attempt and raises
+no retrain record. Lane records of a port without a session are described
+under Retraining.
 
 Sessions
 ^^^^^^^^
 
-A side holds a session from the first flit that it receives, which is the
-first word after the block that carried the partner's GO, until it is reset.
-Because a flit can carry a request, the session is taken at that point even
-when the side's own GO has not yet gone out and it has not reached ACTIVE.
-A side sends ``resume = 1`` while it holds a session.
+A side holds a session from the first DATA flit that it sends or accepts
+until it is reset. A flit is accepted when its sequence number is the one
+expected and both its CRCs pass. Because a DATA flit can carry a request,
+the session is taken at that point even when the side's own GO has not yet
+gone out and it has not reached ACTIVE. An IDLE flit, a flit that fails a
+CRC and a gap give no session, so a first bring-up whose GO is lost in one
+direction times out on both sides with ``resume = 0`` and comes up at the
+next attempt. The chip sends DATA flits only to carry responses, so it
+takes its session with the first DATA flit it accepts. A side sends
+``resume = 1`` while it holds a session.
 
 * Both sides send ``resume = 0``. Sequence numbers start at 0, ``ack_seq`` at 255 and
   the credit counts at 0.
@@ -533,12 +549,24 @@ follow the attempts in ``TRAIN_ATTEMPTS``. The block therefore comes up with
 a host that starts at any time after reset, with no register write. After a
 reset of the port, the first such timeout of an attempt that locked a lane
 raises one retrain record with cause training timeout, so that you can see
-a partner that answers but never finishes. Other timed-out attempts of a
-port without a session raise no record.
+a partner that answers but never finishes. A timeout that ends a wait for
+the MAP block after three bad lanes is not such a timeout. Other timed-out
+attempts of a port without a session raise no record.
+
+A port without a session raises a lane record only when the set of bad
+lanes found in MAP differs from the set in the last lane record that it
+raised. A reset of the port and the start of a session clear that memory,
+so the first set after either is always recorded. A port whose three dead
+lanes make it start again about every 1,150 cycles therefore raises one
+lane record, not one per attempt. A port with a session raises a lane
+record every time MAP finds a bad lane.
 
 Clearing ``ENABLE`` stops, in the next cycle, a port that has not
 fail-stopped. It sends nothing, its state reads DISABLED, and it keeps its
-session, if any. A fail-stop cause that is already in the pipeline, from a
+session, if any. The messages of every flit that was accepted before the
+port stopped are still delivered, because the expected sequence number has
+already moved past that flit and the host will not replay it. Their
+responses wait until the port is ACTIVE again. A fail-stop cause that is already in the pipeline, from a
 flit that arrived before ``ENABLE`` was cleared, still fail-stops the port
 within the usual bound, and FAILED takes precedence over DISABLED. Setting
 ``ENABLE`` again starts a new attempt, which does not count as an event.
@@ -689,7 +717,7 @@ Errors and containment
    * - Training attempt times out, port holds no session
      - New attempt
    * - Three bad lanes, port holds no session
-     - New attempt, lane record
+     - New attempt, lane record if the set of bad lanes changed
    * - Three bad lanes with a session, retrain bucket over its threshold
      - Fail-stop
    * - Malformed flit or message

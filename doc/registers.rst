@@ -254,7 +254,7 @@ specification.
      - RW
      - 16,384
      - 15:0 cycles per training attempt. 0 turns the timeout off, and
-       other values must be 2,048 or more
+       other values must be 4,096 or more
    * - 0x068
      - ``SILENCE_TIMEOUT``
      - RW
@@ -476,8 +476,8 @@ port holds link-layer state.
 ``ENABLE`` is set after reset, so every port trains as soon as
 ``INIT_DONE`` rises and keeps training until its partner answers. A port
 without a session never fails for want of a partner, and
-``TRAIN_ATTEMPTS`` shows it trying, one attempt every ``TRAIN_TIMEOUT + 1``
-cycles while nothing answers. Clear ``ENABLE`` to stop a port, and set it
+``TRAIN_ATTEMPTS`` shows it trying while nothing answers, one attempt every
+``TRAIN_TIMEOUT + 1`` cycles when ``TRAIN_TIMEOUT`` is not zero. Clear ``ENABLE`` to stop a port, and set it
 to start again. Clearing it has no effect on a port whose ``STATE`` is
 FAILED, which only a restart leaves, and a fail-stop cause already in the
 pipeline when you clear it still takes the port to FAILED.
@@ -611,8 +611,11 @@ meet in one cycle the error bucket comes first, then the CRC1 run, then
 silence. Every retrain and every timed-out attempt of a port that holds a
 session raises code 13, except the event that fail-stops the port, which
 raises code 11 instead. A port without a session raises code 13 only for
-the first timed-out attempt after its reset that locked a lane. A port
-raises code 12 whenever MAP finds a bad lane, before any code 11 that the
-bad lanes cause. A double-bit error that the background sweep of
+the first timed-out attempt after its reset that locked a lane, and never
+for a timeout that ends its wait for the MAP block after three bad lanes.
+A port with a session raises code 12 whenever MAP finds a bad lane, before
+any code 11 that the bad lanes cause. A port without a session raises code
+12 only when the set of bad lanes differs from the one in its last code 12,
+and a reset of the port or the start of a session clears that memory. A double-bit error that the background sweep of
 an extent table finds raises code 5 with tag zero and the first host line
 address of that entry.

@@ -407,9 +407,9 @@ Bring-up follows the control-word state, which each side raises as follows:
 
 1. TRAIN. Send blocks and align the lanes. Leave for MAP when every lane is
    good, or once 64 blocks have been received while at least one lane was
-   locked, with ``rx_good`` then frozen. A block is counted as its last word
-   is received, so the count pauses during gaps, while ``i_rx_phy_ready`` is
-   low and while no lane is locked. A side that has locked no lane stays in
+   locked, with ``rx_good`` then frozen. A block is counted when its control
+   word arrives valid on a locked lane, so the count pauses during gaps,
+   while ``i_rx_phy_ready`` is low and while no lane is locked. A side that has locked no lane stays in
    TRAIN, and a side whose receiver stalls does not freeze ``rx_good`` before
    its good lanes have had their four clean blocks. A link partner should
    count in the same way. One that leaves TRAIN before it hears the block
@@ -530,7 +530,10 @@ ACTIVE, leaks one every ``bucket_leak`` cycles, and starts a retrain when its
 count is greater than ``bucket_thresh``. It is cleared when a retrain starts.
 
 The retrain bucket counts events of a port that holds a session. An event is
-a retrain started from ACTIVE or a training attempt that times out. The
+a retrain started from ACTIVE or a training attempt that times out. A port
+can reach ACTIVE without a session when only IDLE flits have passed. Its
+retrains from ACTIVE are neither counted nor recorded, like its timed-out
+attempts. The
 bucket adds one for every event and leaks one every ``retrain_leak`` cycles,
 with the leak period counted from the port's reset. An event that arrives
 while the count is already ``retrain_thresh`` or more fail-stops the port

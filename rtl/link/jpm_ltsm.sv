@@ -69,8 +69,11 @@ module jpm_ltsm
   logic [ATTEMPT_W-1:0] attempt_r;
   logic [BLOCK_CNT_W-1:0] blocks_r;
   logic locked_seen_r;
-  logic [1:0] map_ends_r;
+  logic map_armed_r;
   logic map_retry_r;
+  seq_t next_seq_r;
+  logic lane_noted_r;
+  logic [NUM_LANES-1:0] lane_noted_bad_r;
   logic [SILENCE_W-1:0] silence_r;
   logic stall_noted_r;
   logic train_attempt_r;
@@ -120,13 +123,17 @@ module jpm_ltsm
   logic first_lock;
   logic timeout;
   logic timeout_counted;
+  logic retrain_counted;
   logic stall_note;
   logic silence;
   logic err_over;
   logic retrain_go;
   logic retrain_event;
   logic lanes_bad;
+  logic map_wait;
   logic map_sent;
+  logic flit_accepted;
+  logic lane_note;
   logic attempt_fail;
   logic retrain_over;
   logic start_attempt;
@@ -157,8 +164,12 @@ module jpm_ltsm
   assign lanes_bad = state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP
       && bad_count > LANE_CNT_W'(2);
 
-  // A whole MAP block has gone out once two block ends have passed in MAP
-  assign map_sent = map_ends_r == 2'd2;
+  // Wait for the end of a MAP block whose marker left after the bad lanes were met
+  assign map_wait = (lanes_bad && !session_r) || map_retry_r;
+  assign map_sent = map_armed_r && i_tx_block_end;
+
+  // Take the session on the first accepted DATA flit, which moves the expected number
+  assign flit_accepted = i_rx_next_seq != next_seq_r;
 
   // Ignore locks in the realign cycle, which still show the previous attempt
   assign lane_locked = |i_rx_locked && !realign_r;
@@ -223,13 +234,14 @@ module jpm_ltsm
     end
   end
 
-  // Count retrains with a leak. Only a port with a session counts its timeouts, and a
+  // Count retrains with a leak. Only a port with a session counts its events, and a
   // port without one notes the first timeout of an attempt that locked a lane.
   assign timeout = in_training && i_cfg.train_timeout != '0 && attempt_r >= i_cfg.train_timeout;
   assign timeout_counted = timeout && session_r;
-  assign stall_note = timeout && !session_r && locked_seen_r && !stall_noted_r;
+  assign retrain_counted = retrain_go && session_r;
+  assign stall_note = timeout && !session_r && locked_seen_r && !stall_noted_r && !map_wait;
   assign retrain_go = state_r == LS_ACTIVE && (err_over || i_crc1_run || silence);
-  assign retrain_event = retrain_go || timeout_counted;
+  assign retrain_event = retrain_counted || timeout_counted;
   assign retrain_leak = i_cfg.retrain_leak != '0 && retrain_leak_r >= i_cfg.retrain_leak - 1'b1;
   assign retrain_over = retrain_bucket_r >= i_cfg.retrain_thresh;
   assign attempt_fail = retrain_event && retrain_over;
@@ -347,8 +359,9 @@ module jpm_ltsm
       attempt_r <= '0;
       blocks_r <= '0;
       locked_seen_r <= 1'b0;
-      map_ends_r <= '0;
+      map_armed_r <= 1'b0;
       map_retry_r <= 1'b0;
+      next_seq_r <= '0;
       stall_noted_r <= 1'b0;
       train_attempt_r <= 1'b0;
       rx_good_r <= '0;
@@ -390,23 +403,25 @@ module jpm_ltsm
       end
 
       // Hold a failed MAP until the partner has had a whole MAP block, so that it learns
-      // of the bad lanes too and does not wait in MAP for a word that never comes
+      // of the bad lanes too and does not wait in MAP for a word that never comes. The
+      // next marker leaves after a block end, so a block end at or after the event arms.
       if (start_attempt) begin
-        map_ends_r  <= '0;
+        map_armed_r <= 1'b0;
         map_retry_r <= 1'b0;
       end else begin
-        if (state_r == LS_MAP && i_tx_block_end && !map_sent) begin
-          map_ends_r <= map_ends_r + 1'b1;
+        if (state_r == LS_MAP && map_wait && i_tx_block_end) begin
+          map_armed_r <= 1'b1;
         end
         if (lanes_bad && !session_r) begin
           map_retry_r <= 1'b1;
         end
       end
 
-      // Count blocks sent while a lane is locked
+      // Count blocks received on a locked lane, one per valid control word. Gaps and a
+      // stalled receiver bring no word, so they pause the count.
       if (start_attempt) begin
         blocks_r <= '0;
-      end else if (state_r == LS_TRAIN && lane_locked && i_tx_block_end && blocks_r != '1) begin
+      end else if (state_r == LS_TRAIN && i_rx_ctl_valid && !realign_r && blocks_r != '1) begin
         blocks_r <= blocks_r + 1'b1;
       end
 
@@ -441,8 +456,9 @@ module jpm_ltsm
           tx_started_r <= 1'b1;
         end
       end
-      // Take the session with the first flit, which may carry a request
-      if (state_r == LS_GO && i_rx_flit_start) begin
+      // Take the session with the first accepted DATA flit, which may carry a request
+      next_seq_r <= i_rx_next_seq;
+      if (flit_accepted) begin
         session_r <= 1'b1;
       end
 
@@ -467,19 +483,28 @@ module jpm_ltsm
   end
 
   // Send error records, one per cycle
+  assign lane_note = state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP
+      && bad_map != '0 && !map_retry_r
+      && (session_r || !lane_noted_r || bad_map != lane_noted_bad_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_lane_r <= 1'b0;
+      lane_noted_r <= 1'b0;
+      lane_noted_bad_r <= '0;
       pend_retrain_r <= 1'b0;
       pend_fail_r <= 1'b0;
       retrain_cause_r <= '0;
       err_valid_r <= 1'b0;
       err_r <= '0;
     end else begin
-      if (state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP && bad_map != '0) begin
-        if (!map_retry_r) begin
-          pend_lane_r <= 1'b1;
-        end
+      // Record a bad-lane set that changed, or every one while a session is held
+      if (lane_note) begin
+        pend_lane_r <= 1'b1;
+        lane_noted_r <= 1'b1;
+        lane_noted_bad_r <= bad_map;
+      end else if (session_r) begin
+        lane_noted_r <= 1'b0;
       end
       if ((retrain_event && !attempt_fail) || stall_note) begin
         pend_retrain_r <= 1'b1;
@@ -581,8 +606,6 @@ module jpm_ltsm
   a_active_after_go :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != LS_ACTIVE && state_nxt == LS_ACTIVE |-> state_r == LS_GO);
-  a_session_when_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == LS_ACTIVE |-> session_r);
   a_bucket_needs_session :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !session_r |-> retrain_bucket_r == '0);
   a_sessionless_never_times_out_to_fail :
@@ -601,7 +624,26 @@ module jpm_ltsm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_train_attempt |-> state_r == LS_TRAIN);
   a_map_retry_waits_for_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == LS_MAP && state_nxt == LS_TRAIN && !timeout |-> map_sent);
+      state_r == LS_MAP && state_nxt == LS_TRAIN && !timeout |-> map_sent && map_armed_r);
+  a_map_armed_by_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) map_armed_r |-> map_retry_r);
+  a_no_record_for_map_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall_note |-> !map_retry_r);
+  a_frozen_good_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {LS_MAP, LS_CONFIG, LS_READY, LS_GO} |-> o_tx_ctl.rx_good == rx_good_r);
+  a_frozen_good_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {LS_CONFIG, LS_READY, LS_GO} |-> $stable(rx_good_r));
+  a_train_blocks_received :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      blocks_r != $past(blocks_r) && !$past(start_attempt) |-> $past(i_rx_ctl_valid));
+  a_session_by_accepted_flit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $rose(session_r) |-> $past(flit_accepted));
+  a_sessionless_lane_record_changed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_note && !session_r && lane_noted_r |-> bad_map != lane_noted_bad_r);
   a_map_retry_sessionless :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) map_retry_r |-> !session_r);
   a_one_stall_record :

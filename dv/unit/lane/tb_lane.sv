@@ -8,7 +8,7 @@ module tb_lane;
 
   localparam int WATCHDOG = 400000;
   localparam int BRINGUP_LIMIT = 20000;
-  localparam int MIN_TIMEOUT = 2048;
+  localparam int MIN_TIMEOUT = 4096;
   localparam int LATE_START = 200000;
 
   logic clk = 0;
@@ -107,14 +107,17 @@ module tb_lane;
   bit late_go;
   bit partner_hold;
   bit hold_go;
+  bit idle_flits;
+  bit hold_map = 0;
   bit gaps;
+  logic rx_phy_ready = 1'b1;
 
   jpm_lane u_lane (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_rx_data      (rx_data),
       .i_rx_valid     (rx_valid),
-      .i_rx_phy_ready (1'b1),
+      .i_rx_phy_ready (rx_phy_ready),
       .o_tx_data      (tx_data),
       .o_tx_valid     (tx_valid),
       .i_tx_phy_ready (tx_ready_pins),
@@ -222,6 +225,7 @@ module tb_lane;
       .bogus_map     (bogus_map),
       .stall_map     (stall_map),
       .late_go       (late_go),
+      .idle_flits    (idle_flits),
       .hold          (partner_hold)
   );
 
@@ -237,12 +241,50 @@ module tb_lane;
 
   // Hold the chip's transmit PHY from the cycle the chip enters GO, when asked, so its GO
   // block never leaves
-  assign tx_ready_pins = tx_ready && !(hold_go && status.state == LS_GO);
+  assign tx_ready_pins = tx_ready && !(hold_go && status.state == LS_GO)
+      && !(hold_map && status.state == LS_MAP);
 
   // Note every training attempt
   int attempt_cycles[$];
   always @(posedge clk) begin
     if (rst_n && train_attempt) attempt_cycles.push_back(cycle);
+  end
+
+  // Follow each exit from MAP after three bad lanes. The attempt must end in the cycle after
+  // the second block end at or after the event, the first one ending the block in progress.
+  bit map_open = 0;
+  int map_ends = 0;
+  int map_last_end = 0;
+  int map_exits = 0;
+  int map_exit_errors = 0;
+  int map_timeouts = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      map_open <= 0;
+    end else begin
+      if (!map_open && status.state == LS_MAP && u_ltsm.lanes_bad && !status.session) begin
+        map_open = 1;
+        map_ends = 0;
+      end
+      if (map_open && tx_block_end) begin
+        map_ends++;
+        map_last_end = cycle;
+      end
+      if (map_open && train_attempt) begin
+        map_open = 0;
+        if (hold_map) begin
+          map_timeouts++;
+          if (map_ends >= 2) map_exit_errors++;
+        end else begin
+          map_exits++;
+          if (map_ends != 2 || map_last_end != cycle - 1) begin
+            map_exit_errors++;
+            $display("%t MAP exit after %0d block ends, last at %0d", $time, map_ends,
+                     map_last_end);
+          end
+        end
+      end
+    end
   end
 
   // Note the resume bit the chip sends in CONFIG
@@ -303,7 +345,11 @@ module tb_lane;
   int frx_bad;
   int frx_order;
 
-  assign rx_next_seq = frx_next;
+  // Hand the expected number over in the NBA region, as a flop would, because the sink
+  // below updates it with blocking assignments at the clock edge
+  logic [7:0] frx_next_q;
+  always @(posedge clk) frx_next_q <= frx_next;
+  assign rx_next_seq = frx_next_q;
   assign crc1_run = frx_crc1_fails >= 4;
 
   always @(posedge clk) begin
@@ -334,7 +380,7 @@ module tb_lane;
           end
         end
         frx_beat++;
-        if (frx_beat == 4 && frx_hdr_good) begin
+        if (frx_beat == 4 && frx_hdr_good && !is_idle(frx_buf[0])) begin
           seq = frx_buf[0][9:2];
           expect_flit = make_flit(DIR_TO_CHIP, seq, marker_fill);
           if (expect_flit != frx_buf) begin
@@ -578,6 +624,7 @@ module tb_lane;
     late_go = 0;
     partner_hold = 0;
     hold_go = 0;
+    idle_flits = 0;
     stuck = '0;
     only_in = $test$plusargs("only_in");
     only_out = $test$plusargs("only_out");
@@ -620,11 +667,14 @@ module tb_lane;
       end
       "timeout_config": cfg.train_timeout = 16'd3000;
       "late_partner", "crash_early": partner_hold = 1;
-      "early_flit": begin
+      "early_flit", "go_lost": begin
         cfg.train_timeout = 16'd10000;
         late_go = 1;
         hold_go = 1;
+        idle_flits = test == "go_lost";
       end
+      "rx_stall": stuck = '0;
+      "map_exit": stuck = dead_mask(1, 3, 7);
       default: ;
     endcase
 
@@ -670,17 +720,65 @@ module tb_lane;
       traffic(2000, 1);
     end else if (test == "three_dead") begin
       // Without a session three bad lanes end the attempt, not the port
+      // and the same bad set is recorded once, not once per attempt
       start = cycle;
-      while (records.size() < 3 && !fail_stop && cycle - start < BRINGUP_LIMIT) @(posedge clk);
+      while (attempt_cycles.size() < 20 && !fail_stop && cycle - start < 4 * BRINGUP_LIMIT) begin
+        @(posedge clk);
+      end
+      wait_cycles(10);
       $display("%t %0d lane records, %0d attempts", $time, records.size(), attempt_cycles.size());
       check(!fail_stop, "three bad lanes without a session do not fail-stop");
-      check(records.size() >= 3, "the attempts go on");
+      check(attempt_cycles.size() >= 20, "a new attempt after each MAP");
+      check(records.size() == 1, "one record for an unchanged bad-lane set");
       foreach (records[i]) begin
         check(records[i].code == ER_LANE && records[i].addr == 40'(9'h54),
               "lane record with the bad map, no other record");
       end
-      check(attempt_cycles.size() >= 3, "a new attempt after each MAP");
-      check(status.bad_lanes == dead_mask(2, 4, 6), "bad lane map");
+      stuck = dead_mask(2, 4, 5);
+      $display("%t lane 5 fails in place of lane 6", $time);
+      start = cycle;
+      while (records.size() < 2 && cycle - start < BRINGUP_LIMIT) @(posedge clk);
+      wait_cycles(3 * 1200);
+      check(records.size() == 2 && records[1].code == ER_LANE && records[1].addr == 40'(9'h34),
+            "a changed bad-lane set is recorded once");
+      check(status.bad_lanes == dead_mask(2, 4, 5), "bad lane map");
+    end else if (test == "map_exit") begin
+      // Leave MAP at the end of the first block that started after the bad lanes were met
+      start = cycle;
+      while (map_exits < 4 && cycle - start < 4 * BRINGUP_LIMIT) @(posedge clk);
+      $display("%t %0d MAP exits checked", $time, map_exits);
+      check(map_exits >= 4 && map_exit_errors == 0, "each MAP exit follows one whole MAP block");
+      check(records.size() == 1, "one lane record so far");
+      // Hold the transmit PHY in MAP, so the timeout comes first and raises no retrain record
+      hold_map = 1;
+      start = cycle;
+      while (map_timeouts < 1 && cycle - start < 3 * 16384) @(posedge clk);
+      hold_map = 0;
+      $display("%t %0d MAP waits ended by a timeout", $time, map_timeouts);
+      check(map_timeouts == 1 && map_exit_errors == 0, "the timeout ends a MAP wait held by the PHY");
+      wait_cycles(2000);
+      check(!fail_stop, "no fail-stop");
+      check(records.size() == 1 && records[0].code == ER_LANE, "one lane record and no retrain record");
+    end else if (test == "go_lost") begin
+      // The partner sends IDLE flits in GO while the chip's GO is held back: no session
+      start = cycle;
+      while (!(status.state == LS_GO && rx_flit_start) && cycle - start < BRINGUP_LIMIT) begin
+        @(posedge clk);
+      end
+      check(status.state == LS_GO, "IDLE flits arrive in GO");
+      while (status.state == LS_GO && cycle - start < BRINGUP_LIMIT) @(posedge clk);
+      hold_go = 0;
+      wait_cycles(3);
+      $display("%t attempt timed out", $time);
+      check(!status.session && !u_partner.session, "IDLE flits give neither side a session");
+      check(records.size() == 1 && records[0].code == ER_RETRAIN && records[0].addr == 40'd3,
+            "the first sessionless timeout after a lock raises one record");
+      wait_active(2 * BRINGUP_LIMIT, took);
+      check(!fail_stop, "no fail-stop");
+      check(fresh_count == 2 && resume_count == 0, "the next attempt is a fresh bring-up");
+      check(records.size() == 1, "no further record");
+      traffic(2000, 1);
+      check(status.session, "the first DATA flit gives the session");
     end else if (test == "late_partner") begin
       // The partner starts 200,000 cycles after the port
       wait_cycles(LATE_START);
@@ -701,17 +799,17 @@ module tb_lane;
       partner_hold = 1;
       start = cycle;
       $display("%t partner stops", $time);
-      while (status.state != LS_MAP && cycle - start < 5000) @(posedge clk);
-      check(status.state == LS_MAP && tx_ctl.rx_good == '0,
-            "the port reaches MAP with no good lane while the partner is away");
-      wait_cycles(5000 - (cycle - start));
+      // No block arrives, so the TRAIN count pauses and the port waits in TRAIN
+      while (status.state == LS_TRAIN && cycle - start < 5000) @(posedge clk);
+      check(status.state == LS_TRAIN && attempt_cycles.size() == 1,
+            "the port waits in TRAIN of its first attempt while the partner is away");
       $display("%t partner returns", $time);
       partner_hold = 0;
       wait_active(BRINGUP_LIMIT, took);
       check(!fail_stop, "no fail-stop");
       check(fresh_count == 1 && resume_count == 0, "first bring-up is fresh");
-      check(records.size() == 1 && records[0].code == ER_LANE && records[0].addr == 40'(9'h1FF),
-            "one lane record for the failed attempt");
+      check(records.size() == 0, "no record");
+      check(attempt_cycles.size() == 1, "the first attempt comes up");
       check_width('0);
       traffic(2000, 1);
     end else if (test == "early_flit") begin
@@ -724,23 +822,21 @@ module tb_lane;
       while (status.state == LS_GO && cycle - start < BRINGUP_LIMIT) @(posedge clk);
       wait_cycles(3);
       $display("%t attempt timed out", $time);
+      hold_go = 0;
       check(!fail_stop && status.session, "the session is kept over the timeout");
       check(frx_good > 0, "flits were received in GO");
       check(records.size() == 1 && records[0].code == ER_RETRAIN && records[0].addr == 40'd3,
             "the timeout counts and raises a record");
       check(fresh_count == 1 && resume_count == 0 && retrain_count == 0, "no retrain pulse");
-      // The partner never received a flit, so it answers with resume = 0
-      while (!fail_stop && cycle - start < 2 * BRINGUP_LIMIT) @(posedge clk);
-      $display("%t fail-stop, reason %0d, partner saw resume %0d", $time, status.reason,
-               u_partner.config_resume);
-      check(config_resume_sent == 1, "the new attempt sends resume = 1 in CONFIG");
-      check(fail_stop && status.reason == FS_SESSION, "a fresh partner fail-stops the session");
-      wait_cycles(3);
-      check(
-          records.size() == 2 && records[1].code == ER_FAIL_STOP
-            && records[1].addr == 40'(FS_SESSION),
-          "fail-stop record");
-      check_quiet(1000);
+      // The partner took its session with the DATA flits it sent, so both sides resume
+      partner_seq = u_partner.next_seq;
+      wait_active(2 * BRINGUP_LIMIT, took);
+      check(!fail_stop, "no fail-stop");
+      check(config_resume_sent == 1 && u_partner.resumed, "both sides resume");
+      check(resume_count == 1 && fresh_count == 1 && resume_seen == partner_seq,
+            "the chip resumes at the partner's next_seq");
+      check(records.size() == 1, "no further record");
+      traffic(2000, 1);
     end else begin
       wait_active(BRINGUP_LIMIT, took);
       $display("MEASURE bringup_cycles %0d cycles target %0d", took, BRINGUP_LIMIT);
@@ -868,6 +964,28 @@ module tb_lane;
               check_quiet(2000);
             end
           end
+        end
+        "rx_stall": begin
+          // A lane sticks, and the receiver stalls in TRAIN of the retrain for 57 blocks
+          traffic(1000, 1);
+          stuck[2] = 1;
+          start = cycle;
+          while (!retrain && cycle - start < 2000) @(posedge clk);
+          check(retrain, "a stuck lane trips retraining");
+          while (!(status.state == LS_TRAIN && rx_locked != '0) && cycle - start < 4000) begin
+            @(posedge clk);
+          end
+          wait_cycles(5 * 16);
+          $display("%t receiver stalls in TRAIN", $time);
+          rx_phy_ready = 0;
+          wait_cycles(57 * 16);
+          rx_phy_ready = 1;
+          $display("%t receiver runs again", $time);
+          wait_active(BRINGUP_LIMIT, took);
+          check(!fail_stop, "no fail-stop");
+          check_width(dead_mask(2, -1, -1));
+          check(resume_count == 1 && fresh_count == 1, "retraining resumes the session");
+          traffic(2000, 0);
         end
         "resume": begin
           traffic(1500, 1);

@@ -23,6 +23,7 @@ module tb_lane_partner
     input bit bogus_map,
     input bit stall_map,
     input bit late_go,
+    input bit idle_flits,
     input bit hold
 );
 
@@ -58,7 +59,9 @@ module tb_lane_partner
   int tx_pos;
   int tx_beat;
   bit tx_half;
+  bit tx_idle;
   logic [7:0] tx_seq;
+  int last_ctl_cycle;
 
   // Receive side
   bit rx_flits;
@@ -107,13 +110,6 @@ module tb_lane_partner
     return m;
   endfunction
 
-  function automatic bit any_sync();
-    for (int l = 0; l < LANES; l++) begin
-      if (sync[l]) return 1;
-    end
-    return 0;
-  endfunction
-
   function automatic int ctl_state_code();
     case (st)
       P_TRAIN: return CS_TRAIN;
@@ -151,7 +147,7 @@ module tb_lane_partner
   task automatic flit_done();
     flit_words_t expect_flit;
     logic [7:0] seq;
-    if (!hdr_good) return;
+    if (!hdr_good || is_idle(rx_buf[0])) return;
     seq = rx_buf[0][9:2];
     expect_flit = make_flit(DIR_TO_HOST, seq, marker_fill);
     if (expect_flit != rx_buf) begin
@@ -160,9 +156,11 @@ module tb_lane_partner
     end else if (seq == next_seq) begin
       next_seq++;
       good_flits++;
+      session = 1;
     end else if (lenient) begin
       next_seq = seq + 1;
       good_flits++;
+      session = 1;
     end else begin
       order_errors++;
       $display("%t partner: flit %0d from the chip, expected %0d", $time, seq, next_seq);
@@ -246,10 +244,9 @@ module tb_lane_partner
         end
         pos[l] = (p + 1) % 16;
       end
-      // Take the session with the first flit
+      // Receive flits after the block that carried the chip's GO
       if (start) begin
         rx_flits = 1;
-        session  = 1;
         go_armed = 0;
         rx_beat  = 0;
         rx_half  = 0;
@@ -297,7 +294,12 @@ module tb_lane_partner
       tx_pos   = 0;
     end
     if (tx_flits) begin
-      f = make_flit(DIR_TO_CHIP, tx_seq, marker_fill);
+      // Send IDLE flits until ACTIVE when asked, and take the session with the first DATA flit
+      if (tx_beat == 0 && !tx_half) begin
+        tx_idle = idle_flits && !active;
+        if (!tx_idle) session = 1;
+      end
+      f = tx_idle ? make_idle(DIR_TO_CHIP) : make_flit(DIR_TO_CHIP, tx_seq, marker_fill);
       base = upper ? 4 : 0;
       for (int p = 0; p < LANES; p++) begin
         lp = p < skip ? p : p - 1;
@@ -320,8 +322,10 @@ module tb_lane_partner
         tx_beat++;
         if (tx_beat == 4) begin
           tx_beat = 0;
-          tx_seq++;
-          sent_flits++;
+          if (!tx_idle) begin
+            tx_seq++;
+            sent_flits++;
+          end
         end
       end
       return;
@@ -342,7 +346,6 @@ module tb_lane_partner
     end
     tx_pos = (tx_pos + 1) % 16;
     if (tx_pos == 0) begin
-      if (st == P_TRAIN && any_sync()) train_blocks++;
       if (st == P_MAP) begin
         map_blocks++;
         map_sent++;
@@ -377,7 +380,9 @@ module tb_lane_partner
       tx_pos = 0;
       tx_beat = 0;
       tx_half = 0;
+      tx_idle = 0;
       tx_seq = 0;
+      last_ctl_cycle = 0;
       next_seq = 0;
       rx_beat = 0;
       rx_half = 0;
@@ -406,6 +411,12 @@ module tb_lane_partner
     end else begin
       cycle++;
       receive(ctl_seen, ctl);
+
+      // Count TRAIN blocks as their control words arrive, once per block over the skew
+      if (st == P_TRAIN && ctl_seen && cycle - last_ctl_cycle > 4) begin
+        train_blocks++;
+        last_ctl_cycle = cycle;
+      end
       if (force_retrain) retrain_pending = 1;
       if (forget_session) begin
         session = 0;

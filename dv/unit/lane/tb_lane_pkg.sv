@@ -121,6 +121,23 @@ package tb_lane_pkg;
     return f;
   endfunction
 
+  // Build an IDLE flit, which carries no sequence number
+  function automatic flit_words_t make_idle(input int dir);
+    flit_words_t f;
+    logic [63:0] fold;
+    f = make_flit(dir, 8'd0, 1'b0);
+    f[0][1:0] = 2'd0;
+    f[0][63:48] = crc16(f[0][47:0], 16'hFFFF);
+    fold = '0;
+    for (int w = 0; w < FLIT_WORDS - 1; w++) fold = fold ^ f[w];
+    f[FLIT_WORDS-1] = fold;
+    return f;
+  endfunction
+
+  function automatic bit is_idle(input logic [63:0] header);
+    return header[1:0] == 2'd0;
+  endfunction
+
   function automatic bit header_ok(input logic [63:0] header);
     return crc16(header[47:0], 16'hFFFF) == header[63:48];
   endfunction

@@ -225,6 +225,17 @@ module tb_link;
   int flit_errors_seen;
   logic retraining;
   int resume_offset;
+
+  // Count link stops that follow the last beat of a flit, and flits released while stopped
+  int cuts;
+  int cut_after_last = 0;
+  int released_while_down = 0;
+  logic link_active_q = 1'b0;
+  always @(posedge clk) begin
+    if (link_active_q && !link_active && u_frx.check_r) cut_after_last++;
+    if (!link_active && rel_valid) released_while_down++;
+    link_active_q <= link_active;
+  end
   logic credits_frozen;
 
   // Reference CRCs, bit 0 first
@@ -757,6 +768,37 @@ module tb_link;
     $display("cycle %0d: resumed, chip from %0d, partner from %0d", cycle, p_expect, p_ack);
   endtask
 
+  // Stop the link at any beat, as clearing ENABLE does, then resume both sides
+  task automatic cut_link(input int offset);
+    repeat (offset) begin
+      @(posedge clk);
+      tick();
+    end
+    $display("cycle %0d: link stopped at partner beat %0d", cycle, p_beat);
+    link_active <= 1'b0;
+    retraining = 1'b1;
+    repeat (3 * LATENCY) begin
+      @(posedge clk);
+      tick();
+    end
+    p_rx_beat = BEATS_PER_FLIT;
+    p_beat = 0;
+    if (seq_t'(next_seq - p_ack) > seq_t'(p_tail - p_ack)) fail("chip next_seq outside the partner window");
+    p_ack = next_seq;
+    p_tx = next_seq;
+    p_timer = 0;
+    p_ignored_used = 1'b0;
+    retraining = 1'b0;
+    link_active <= 1'b1;
+    resume_valid <= 1'b1;
+    resume_seq <= p_expect;
+    stream_started = 1'b0;
+    @(posedge clk);
+    tick();
+    resume_valid <= 1'b0;
+    $display("cycle %0d: resumed, chip from %0d, partner from %0d", cycle, p_expect, p_ack);
+  endtask
+
   function automatic bit all_done();
     return delivered_at_partner >= num_msgs && delivered_at_chip >= num_msgs
         && u_ftx.ack_r == u_ftx.tail_r && p_ack == p_tail && expect_at_partner.size() == 0
@@ -881,6 +923,7 @@ module tb_link;
         rev_burst_ppm = 1500;
         resume_offset = 0;
       end
+      "disable_cut": num_msgs = 2500;
       "resume_bad": begin
         num_msgs = 1500;
         resume_offset = 100;
@@ -908,6 +951,7 @@ module tb_link;
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     errors = 0;
     cycle = 0;
+    cuts = 0;
     setup();
     $display("link test %s: %0d flits each way, x%0d", test_name, num_msgs, x4 ? 4 : 8);
 
@@ -936,6 +980,10 @@ module tb_link;
       end
       if (test_name == "reset_mid" && cycle == 2000) mid_reset();
       if ((test_name == "resume" || test_name == "resume_bad") && cycle % 1500 == 0) retrain();
+      if (test_name == "disable_cut" && cycle % 700 == 0) begin
+        cut_link(cuts % 8);
+        cuts++;
+      end
       if (cycle % 2000 == 0) begin
         $display("cycle %0d: chip sent %0d, partner got %0d, partner sent %0d, chip got %0d",
                  cycle, sent_by_chip, delivered_at_partner, sent_by_partner, delivered_at_chip);
@@ -1041,6 +1089,12 @@ module tb_link;
         if (idle_errors_seen == 0) fail("no IDLE CRC2 error counted");
         if (chip_errors_seen != 0) fail("IDLE CRC2 error answered with ERROR");
         $display("IDLE CRC2 errors counted %0d", idle_errors_seen);
+      end
+      "disable_cut": begin
+        $display("%0d stops, %0d right after a last beat, %0d flits released while stopped", cuts,
+                 cut_after_last, released_while_down);
+        if (cut_after_last == 0) fail("no stop came right after the last beat of a flit");
+        if (released_while_down == 0) fail("no accepted flit was released after the stop");
       end
       "x4": begin
         $display("MEASURE ftx_flit_interval_x4 %0.2f cycles target 8", real'(last_accept - first_accept)

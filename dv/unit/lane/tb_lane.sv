@@ -109,6 +109,9 @@ module tb_lane;
   bit hold_go;
   bit idle_flits;
   bit hold_map = 0;
+  int partner_timeout = 16384;
+  logic [LANES-1:0] transient_in = '0;
+  bit lost_out = 0;
   bit gaps;
   logic rx_phy_ready = 1'b1;
 
@@ -226,12 +229,13 @@ module tb_lane;
       .stall_map     (stall_map),
       .late_go       (late_go),
       .idle_flits    (idle_flits),
+      .train_timeout (partner_timeout),
       .hold          (partner_hold)
   );
 
   // Kill lanes in one direction only when asked
-  assign stuck_in  = only_out ? '0 : stuck;
-  assign stuck_out = only_in ? '0 : stuck;
+  assign stuck_in  = (only_out ? '0 : stuck) | transient_in;
+  assign stuck_out = (only_in ? '0 : stuck) | {LANES{lost_out}};
 
   // Stall the PHYs at random when asked
   always @(posedge clk) begin
@@ -674,6 +678,11 @@ module tb_lane;
         idle_flits = test == "go_lost";
       end
       "rx_stall": stuck = '0;
+      "lost_map": begin
+        stuck = dead_mask(8, -1, -1);
+        if (!$value$plusargs("timeout=%d", partner_timeout)) partner_timeout = MIN_TIMEOUT;
+        cfg.train_timeout = 16'(partner_timeout);
+      end
       "map_exit": stuck = dead_mask(1, 3, 7);
       default: ;
     endcase
@@ -742,6 +751,26 @@ module tb_lane;
       check(records.size() == 2 && records[1].code == ER_LANE && records[1].addr == 40'(9'h34),
             "a changed bad-lane set is recorded once");
       check(status.bad_lanes == dead_mask(2, 4, 5), "bad lane map");
+    end else if (test == "lost_map") begin
+      // Both sides start together with the spare dead, so TRAIN runs its 64 blocks. The chip
+      // meets three more bad lanes for one attempt, and its MAP block is lost at the partner,
+      // which waits in MAP while the chip starts again.
+      transient_in = dead_mask(1, 3, 5);
+      start = cycle;
+      while (status.state != LS_MAP && cycle - start < BRINGUP_LIMIT) @(posedge clk);
+      lost_out = 1;
+      $display("%t chip in MAP, its MAP blocks are lost", $time);
+      while (!train_attempt && cycle - start < BRINGUP_LIMIT) @(posedge clk);
+      lost_out = 0;
+      transient_in = '0;
+      $display("%t chip starts again, lanes clean; partner state %0d", $time, u_partner.st);
+      check(u_partner.st == 1, "the partner waits in MAP");
+      wait_active(BRINGUP_LIMIT, took);
+      $display("%t %0d attempts with TRAIN_TIMEOUT %0d", $time, attempt_cycles.size(),
+               partner_timeout);
+      check(!fail_stop, "no fail-stop");
+      check(fresh_count == 1 && resume_count == 0, "first bring-up is fresh");
+      traffic(2000, 1);
     end else if (test == "map_exit") begin
       // Leave MAP at the end of the first block that started after the bad lanes were met
       start = cycle;
@@ -966,7 +995,8 @@ module tb_lane;
           end
         end
         "rx_stall": begin
-          // A lane sticks, and the receiver stalls in TRAIN of the retrain for 57 blocks
+          // A lane sticks, and the receiver stalls in TRAIN of the retrain from its first
+          // block after the first lock, before any lane is good, for 62 blocks
           traffic(1000, 1);
           stuck[2] = 1;
           start = cycle;
@@ -975,10 +1005,11 @@ module tb_lane;
           while (!(status.state == LS_TRAIN && rx_locked != '0) && cycle - start < 4000) begin
             @(posedge clk);
           end
-          wait_cycles(5 * 16);
+          wait_cycles(16);
+          check(rx_lane_ok == '0, "no lane is good yet when the receiver stalls");
           $display("%t receiver stalls in TRAIN", $time);
           rx_phy_ready = 0;
-          wait_cycles(57 * 16);
+          wait_cycles(62 * 16);
           rx_phy_ready = 1;
           $display("%t receiver runs again", $time);
           wait_active(BRINGUP_LIMIT, took);

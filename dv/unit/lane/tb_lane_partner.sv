@@ -24,6 +24,7 @@ module tb_lane_partner
     input bit stall_map,
     input bit late_go,
     input bit idle_flits,
+    input int train_timeout,
     input bit hold
 );
 
@@ -34,7 +35,6 @@ module tb_lane_partner
   localparam int P_GOING = 4;
   localparam int P_ACTIVE = 5;
   localparam int P_FAILED = 6;
-  localparam int TRAIN_TIMEOUT = 16384;
   localparam int BUCKET_LEAK = 256;
   localparam int BUCKET_THRESH = 8;
 
@@ -62,6 +62,7 @@ module tb_lane_partner
   bit tx_idle;
   logic [7:0] tx_seq;
   int last_ctl_cycle;
+  bit locked_once;
 
   // Receive side
   bit rx_flits;
@@ -136,6 +137,7 @@ module tb_lane_partner
     train_blocks = 0;
     map_sent = 0;
     map_retry = 0;
+    locked_once = 0;
     active = 0;
     bucket = 0;
     crc1_fails = 0;
@@ -203,6 +205,9 @@ module tb_lane_partner
         w = i_rx_data[l];
         if (!sync[l]) begin
           if (w == MARKER) begin
+            // Time the attempt again from the first lock, as the chip does
+            if (!locked_once && st == P_TRAIN) attempt = 0;
+            locked_once = 1;
             sync[l] = 1;
             pos[l] = 1;
             blk_err[l] = 0;
@@ -381,6 +386,7 @@ module tb_lane_partner
       tx_beat = 0;
       tx_half = 0;
       tx_idle = 0;
+      locked_once = 0;
       tx_seq = 0;
       last_ctl_cycle = 0;
       next_seq = 0;
@@ -488,7 +494,7 @@ module tb_lane_partner
         end
         default: ;
       endcase
-      if (st >= P_TRAIN && st <= P_GOING && attempt > TRAIN_TIMEOUT) begin
+      if (st >= P_TRAIN && st <= P_GOING && attempt > train_timeout) begin
         retrains++;
         start_training();
       end

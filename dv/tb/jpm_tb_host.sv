@@ -761,6 +761,7 @@ module jpm_tb_host
         if (discard) discard_exit_cycle = cycle;
         discard = 1'b0;
         expected_seq++;
+        session = 1'b1;
         deliver_flit(flit, pin_cycle);
       end else if (ahead >= 256 - TB_REPLAY_WINDOW) begin
         return;
@@ -1106,6 +1107,7 @@ module jpm_tb_host
         tail_seq++;
         tx_ptr = tail_seq;
         flits_sent++;
+        session = 1'b1;
         count_overrun_flit(overrun_sent != overrun_before);
       end else begin
         header.kind = TB_FLIT_IDLE;
@@ -1363,7 +1365,6 @@ module jpm_tb_host
       run_timers();
       if (!link_up && rx_mode == MODE_FLITS && tx_mode == MODE_FLITS) begin
         link_up = 1'b1;
-        session = 1'b1;
         $display("[%0d] host %0d: link up at x%0d, lane %0d skipped, bad lanes %b", cycle, HOST, width,
                  skip_lane, bad_lanes);
       end

@@ -465,7 +465,13 @@ task automatic link_session_drop(int reads);
   longint stop;
   longint started;
   link_port_t port;
-  if (reads > 0) link_reads(1, reads);
+  // Pass a DATA flit each way first, because a side holds no session before one
+  if (reads == 0) begin
+    link_reads(1, 1);
+    drain_and_check();
+  end else begin
+    link_reads(1, reads);
+  end
   repeat (20) @(posedge clk);
   started = cycle;
   progress($sformatf("host 1: drops its session with %0d requests outstanding", g_host[1].u_host.live_count));
@@ -478,7 +484,7 @@ task automatic link_session_drop(int reads);
   model.abandon_host(1);
   link_restart(1, 100000);
   link_wait_port_active(1, port);
-  if (!port.session || !g_host[1].u_host.session) fail("host 1: no session after the fresh bring-up");
+  if (port.session || g_host[1].u_host.session) fail("host 1: a session before any DATA flit");
 endtask
 
 task automatic test_link_session();

@@ -4,9 +4,12 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each fault below was shown with a concrete case
 and has been fixed in the plan. A second reading of the plan found six more
-cases, listed after the first eight. The last column names the test or run
-that covers each case. Every test named passes except where the column says
-otherwise.
+cases, listed after the first eight. Two later changes to the error rules
+were read in the same way before they were built, by readers who had only
+the requirements, the specification and the change: the training rule for
+a partner that starts late (rows 15 to 27, two readings) and SECDED on every
+RAM macro (rows 28 to 34). The last column names the test or run that covers
+each case. Every test named passes except where the column says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -149,3 +152,150 @@ otherwise.
      - The specification requires the block reset to be asserted with the
        reset of all four controllers' AXI interfaces.
      - ``mem_global_reset`` resets the memory models with the block
+   * - 15
+     - A port without a session is in READY with its own GO held back
+       (transmit PHY not ready) when the partner's GO and a DATA flit with a
+       read arrive. The read reaches a tracker, then the attempt times out
+       and the port restarts fresh with the tracker live, so a reused tag
+       gets the old read's data.
+     - High
+     - A side holds a session from the first DATA flit it accepts. A later
+       timeout counts and the next attempt resumes with ``resume = 1``.
+     - ``lane_early_flit``
+   * - 16
+     - A port without a session locks, the partner crashes before any lane is
+       good and returns within the same attempt. The port reaches MAP with
+       stale lane status, sees nine bad lanes and fail-stops.
+     - Medium
+     - Without a session, three or more bad lanes in MAP end the attempt and
+       start a new one. TRAIN counts its 64 blocks only while a lane is
+       locked.
+     - ``lane_crash_early``, ``lane_three_dead``, ``lane_die_sequence``
+   * - 17
+     - Software clears ``ENABLE`` a few cycles after a flit with a live tag,
+       before the check ends, so the fail-stop is lost and a later enable
+       resumes the bad host.
+     - Medium
+     - A fail-stop cause already in the pipeline still takes the port to
+       FAILED, and FAILED takes precedence over DISABLED.
+     - ``lane_fail_disable``
+   * - 18
+     - The silent-partner count assumed an empty retrain bucket and did not
+       say whether the starve timer runs outside ACTIVE.
+     - Medium
+     - The starve timer runs only while flits are exchanged, and the stated
+       count starts from an empty bucket.
+     - ``lane_silent_partner``, ``spec_silent_partner``
+   * - 19
+     - Two retrain causes meet in one flit, and record 13 names neither
+       reliably.
+     - Low
+     - The bucket comes first, then the CRC1 run, then silence.
+     - ``lane_bucket``, ``lane_silent_partner``. A same-cycle meeting is not
+       tested
+   * - 20
+     - The timeout sentences disagreed, a restart written with ``ENABLE``
+       clear was unstated, and no minimum ``TRAIN_TIMEOUT`` was given.
+     - Low
+     - Specification text, and a minimum in the register header.
+     - ``lane_timeout``, ``lane_late_partner``
+   * - 21
+     - With ``TRAIN_TIMEOUT`` at the old minimum of 2,048, a MAP block lost
+       at the partner leaves the two sides one TRAIN period out of step for
+       ever.
+     - Medium
+     - The minimum is 4,096, which covers a partner one TRAIN period behind
+       plus three round trips.
+     - ``lane_lost_map`` (shows 4,096 comes up. It does not reproduce the
+       loop at 2,048)
+   * - 22
+     - A port with a session retrains after a lane sticks, its receive PHY
+       stalls in TRAIN, the count of sent blocks runs on and MAP finds eight
+       bad lanes, so it fail-stops instead of moving onto the spare.
+     - Medium
+     - TRAIN counts control words received on a locked lane.
+     - ``lane_rx_stall``
+   * - 23
+     - Taking the session on the first word after the partner's GO fail-stops
+       a first bring-up whose own GO is lost.
+     - Medium
+     - The session is taken on the first accepted DATA flit. An IDLE flit, a
+       corrupt word or a gap gives none.
+     - ``lane_go_lost``, ``link_session``
+   * - 24
+     - Software clears ``ENABLE`` one cycle after a read's flit is accepted,
+       and the read could be dropped while its sequence number is already
+       acknowledged.
+     - Medium
+     - The messages of every accepted flit are delivered, and their responses
+       wait until the port is ACTIVE again. The RTL already did this.
+     - ``flit_disable_cut`` (flit receiver only; delivery to the ingress
+       queue after a disable is not tested at the top level)
+   * - 25
+     - The lane status carried after MAP was unstated, so the two sides could
+       choose different steering.
+     - Low
+     - Every control word from MAP through GO carries the frozen lane status.
+     - Assertions in every lane test
+   * - 26
+     - The exit from MAP after bad lanes could be read 16 cycles apart, and
+       conflicted with a timeout while the transmit PHY is not ready.
+     - Low
+     - The side leaves at the end of the first block that started after the
+       event, and a timeout that comes first wins without a record.
+     - ``lane_map_exit``
+   * - 27
+     - Three dead lanes without a session raise a lane record every attempt,
+       so the queue overflows and the interrupt never stays clear.
+     - Low
+     - A port without a session records a bad-lane set only when it differs
+       from the last one recorded.
+     - ``lane_three_dead``
+   * - 28
+     - A read times out and its tag is reused, then the late R beat meets a
+       double-bit error in its table entry, and the error answer goes to the
+       new request.
+     - Medium
+     - The tracker number is held in flops, a timed-out tracker ignores the
+       response, and only record 16 is raised.
+     - Not tested
+   * - 29
+     - Inverting bits of a RAM array from the testbench gives it two drivers
+       and races a write in the same cycle.
+     - Medium
+     - Flips go through tasks of the RAM models that use the model's own
+       write process.
+     - ``common_ram``, ``msg_sram_flip``
+   * - 30
+     - A flipped word is counted on every read that corrects it, so the
+       counters cannot be predicted.
+     - Medium
+     - Each counter adds every correction, and the specification gives how
+       often each memory reads a word.
+     - ``csr_regs``, ``mgr_sram``, ``mgr_tables``, ``msg_ingress_flip``
+   * - 31
+     - One manager raises several records in a cycle that cannot stall its
+       AXI ready, in no stated order.
+     - Low
+     - An 8-deep record queue per manager with a stated order. Losses count
+       in the global drops.
+     - ``csr_sram_records``, ``mgr_errors``
+   * - 32
+     - A write-table double-bit error on a scrub write-back had no stated
+       outcome.
+     - Low
+     - The write-back ends with record 16 only.
+     - ``mgr_tables``
+   * - 33
+     - The owner table was not listed among the protected memories.
+     - Low
+     - It is built from flops, which carry no SECDED anywhere in the block,
+       and the specification says so.
+     - None (text only)
+   * - 34
+     - Which queue takes record 15 was unstated, and the replay buffer's
+       corrections, record 10 and record 15 were never raised.
+     - Low
+     - Record 15 goes to the host or the global queue with one bit per
+       memory, and the three missing events are raised.
+     - ``csr_sram_records``, ``csr_regs``, ``mgr_errors``

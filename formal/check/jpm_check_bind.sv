@@ -1,6 +1,9 @@
 // Reference checkers in simulation
 
-bind jpm_mem_idlist jpm_mem_idlist_check #(.ENTRIES(ENTRIES)) u_idlist_check (.*);
+bind jpm_mem_idlist jpm_mem_idlist_check #(
+    .ENTRIES(ENTRIES),
+    .ID_W   (ID_W)
+) u_idlist_check (.*);
 
 bind jpm_scrub_wbq jpm_scrub_wbq_check #(
     .SOURCES(SOURCES),

@@ -5,32 +5,41 @@ module jpm_mem_idlist_check
   import jpm_mem_pkg::*;
 #(
     parameter  int ENTRIES = 128,
+    parameter  int ID_W    = AXI_ID_W,
     parameter  bit FORMAL  = 0,
     localparam int ENTRY_W = $clog2(ENTRIES),
-    localparam int CNT_W   = $clog2(ENTRIES + 1)
+    localparam int CNT_W   = $clog2(ENTRIES + 1),
+    localparam int IDS     = 1 << ID_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                  i_push,
-    input axi_id_t               i_push_id,
-    input logic    [ENTRY_W-1:0] i_push_entry,
-    input logic                  i_pop,
-    input axi_id_t               i_pop_id,
-    input logic    [ENTRY_W-1:0] o_pop_entry,
+    input logic               i_push,
+    input logic [   ID_W-1:0] i_push_id,
+    input logic [ENTRY_W-1:0] i_push_entry,
+    input logic               i_pop,
+    input logic [   ID_W-1:0] i_pop_id,
+    input logic [ENTRY_W-1:0] o_pop_entry,
 
-    input logic [ID_NUM-1:0] valid_r
+    input logic [IDS-1:0] valid_r,
+
+    // Only the proof lemmas read these registers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [ENTRY_W-1:0] head_r[IDS],
+    input logic [ENTRY_W-1:0] tail_r[IDS],
+    input logic [ENTRY_W-1:0] next_r[ENTRIES]
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Reference: every live entry knows its ID and its place in that ID's queue
   logic [ENTRIES-1:0] live_r;
-  axi_id_t [ENTRIES-1:0] owner_r;
+  logic [ENTRIES-1:0][ID_W-1:0] owner_r;
   logic [ENTRIES-1:0][ENTRY_W-1:0] place_r;
-  logic [ID_NUM-1:0][CNT_W-1:0] count_r;
+  logic [IDS-1:0][CNT_W-1:0] count_r;
 
   logic [ENTRY_W-1:0] expected;
   logic expected_found;
-  logic [ID_NUM-1:0] nonempty;
+  logic [IDS-1:0] nonempty;
   logic push_free;
 
   // Find the entry at the front of the popped ID
@@ -46,7 +55,7 @@ module jpm_mem_idlist_check
   end
 
   always_comb begin
-    for (int id = 0; id < ID_NUM; id++) begin
+    for (int id = 0; id < IDS; id++) begin
       nonempty[id] = count_r[id] != '0;
     end
   end
@@ -104,6 +113,51 @@ module jpm_mem_idlist_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_push || push_free);
     a_pop_nonempty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pop || nonempty[i_pop_id]);
+  end
+
+  // Tie heads, tails and links to the reference, which makes the proof inductive
+  if (FORMAL) begin : g_lemmas
+    logic [IDS-1:0] id_ok;
+    logic [ENTRIES-1:0] entry_ok;
+
+    always_comb begin
+      for (int id = 0; id < IDS; id++) begin
+        logic [CNT_W-1:0] members;
+        members = '0;
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (live_r[entry] && owner_r[entry] == ID_W'(id)) members = members + 1'b1;
+        end
+        id_ok[id] = members == count_r[id];
+        if (valid_r[id]) begin
+          id_ok[id] &= live_r[head_r[id]] && owner_r[head_r[id]] == ID_W'(id);
+          id_ok[id] &= place_r[head_r[id]] == '0;
+          id_ok[id] &= live_r[tail_r[id]] && owner_r[tail_r[id]] == ID_W'(id);
+          id_ok[id] &= CNT_W'(place_r[tail_r[id]]) == count_r[id] - 1'b1;
+        end
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        logic [ENTRY_W-1:0] next;
+        next = next_r[entry];
+        entry_ok[entry] = 1'b1;
+        if (live_r[entry]) begin
+          entry_ok[entry] = CNT_W'(place_r[entry]) < count_r[owner_r[entry]];
+          for (int other = 0; other < ENTRIES; other++) begin
+            if (other != entry && live_r[other] && owner_r[other] == owner_r[entry]) begin
+              entry_ok[entry] &= place_r[other] != place_r[entry];
+            end
+          end
+          if (CNT_W'(place_r[entry]) != count_r[owner_r[entry]] - 1'b1) begin
+            entry_ok[entry] &= live_r[next] && owner_r[next] == owner_r[entry];
+            entry_ok[entry] &= place_r[next] == place_r[entry] + 1'b1;
+          end
+        end
+      end
+    end
+
+    l_lists :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) &id_ok);
+    l_links :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) &entry_ok);
   end
 
   // Check order, loss and duplication

@@ -5,28 +5,30 @@ module jpm_mem_idlist
   import jpm_mem_pkg::*;
 #(
     parameter  int ENTRIES = 128,
-    localparam int ENTRY_W = $clog2(ENTRIES)
+    parameter  int ID_W    = AXI_ID_W,
+    localparam int ENTRY_W = $clog2(ENTRIES),
+    localparam int IDS     = 1 << ID_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Append an entry to the tail of an ID
-    input logic                  i_push,
-    input axi_id_t               i_push_id,
-    input logic    [ENTRY_W-1:0] i_push_entry,
+    input logic               i_push,
+    input logic [   ID_W-1:0] i_push_id,
+    input logic [ENTRY_W-1:0] i_push_entry,
 
     // Take the head of an ID
-    input  logic                  i_pop,
-    input  axi_id_t               i_pop_id,
-    output logic    [ENTRY_W-1:0] o_pop_entry
+    input  logic               i_pop,
+    input  logic [   ID_W-1:0] i_pop_id,
+    output logic [ENTRY_W-1:0] o_pop_entry
 );
 
-  logic [ID_NUM-1:0] valid_r;
-  logic [ID_NUM-1:0] valid_nxt;
-  logic [ENTRY_W-1:0] head_r[ID_NUM];
-  logic [ENTRY_W-1:0] head_nxt[ID_NUM];
-  logic [ENTRY_W-1:0] tail_r[ID_NUM];
-  logic [ENTRY_W-1:0] tail_nxt[ID_NUM];
+  logic [IDS-1:0] valid_r;
+  logic [IDS-1:0] valid_nxt;
+  logic [ENTRY_W-1:0] head_r[IDS];
+  logic [ENTRY_W-1:0] head_nxt[IDS];
+  logic [ENTRY_W-1:0] tail_r[IDS];
+  logic [ENTRY_W-1:0] tail_nxt[IDS];
   logic [ENTRY_W-1:0] next_r[ENTRIES];
   logic pop_hit;
   logic pop_last;
@@ -40,15 +42,15 @@ module jpm_mem_idlist
   assign link        = i_push && valid_r[i_push_id] && !(pop_last && i_pop_id == i_push_id);
 
   always_comb begin
-    for (int id = 0; id < ID_NUM; id++) begin
+    for (int id = 0; id < IDS; id++) begin
       valid_nxt[id] = valid_r[id];
       head_nxt[id]  = head_r[id];
       tail_nxt[id]  = tail_r[id];
-      if (i_pop && pop_hit && i_pop_id == AXI_ID_W'(id)) begin
+      if (i_pop && pop_hit && i_pop_id == ID_W'(id)) begin
         if (pop_last) valid_nxt[id] = 1'b0;
         else head_nxt[id] = next_r[head_r[id]];
       end
-      if (i_push && i_push_id == AXI_ID_W'(id)) begin
+      if (i_push && i_push_id == ID_W'(id)) begin
         valid_nxt[id] = 1'b1;
         tail_nxt[id]  = i_push_entry;
         if (!link) head_nxt[id] = i_push_entry;

@@ -520,7 +520,8 @@ module jpm_mem_port
   end
 
   jpm_mem_idlist #(
-      .ENTRIES(RRB_SLOTS)
+      .ENTRIES(RRB_SLOTS),
+      .ID_W   (AXI_ID_W)
   ) u_rd_list (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -2,7 +2,10 @@
 
 module jpm_ftx_formal
   import jpm_pkg::*;
-(
+  import jpm_ftx_formal_pkg::*;
+#(
+    parameter bit KEPT_RAM = 0
+) (
     input logic             i_clk,
     input logic             i_rst_n,
     input cfg_t             i_cfg,
@@ -22,6 +25,8 @@ module jpm_ftx_formal
     input logic             i_tx_beat_ready
 );
 
+  // Drive only the payload bits that the delivery proof compares, the rest stay zero
+  flit_body_t flit;
   logic flit_ready;
   logic ack_sent;
   logic [BEAT_W-1:0] tx_beat;
@@ -30,6 +35,8 @@ module jpm_ftx_formal
   logic fail;
   logic [3:0] fail_reason;
   port_events_t events;
+
+  assign flit = i_flit & PAYLOAD;
 
   jpm_ftx #(
       .REPLAY_FLITS(8),
@@ -43,7 +50,7 @@ module jpm_ftx_formal
       .i_resume_valid   (i_resume_valid),
       .i_resume_seq     (i_resume_seq),
       .i_flit_valid     (i_flit_valid),
-      .i_flit           (i_flit),
+      .i_flit           (flit),
       .o_flit_ready     (flit_ready),
       .i_credit_a       (i_credit_a),
       .i_credit_b       (i_credit_b),
@@ -71,6 +78,87 @@ module jpm_ftx_formal
     if (!started_r) assume (!i_rst_n);
     if (!i_rst_n) accepted_r <= '0;
     else if (flit_ready && i_flit_valid && accepted_r != 4'd15) accepted_r <= accepted_r + 1'b1;
+  end
+
+  // Keep the reduced RAM exact when it stores real data
+  if (KEPT_RAM) begin : g_kept
+    localparam int CHECK_W = secded_check_w(BEAT_W);
+    localparam logic [1:0] KIND_IDLE = 2'd0;
+    localparam logic [1:0] KIND_NEW = 2'd1;
+    localparam logic [1:0] KIND_REPLAY = 2'd2;
+    localparam int HELD_LOW = BEAT_W - 64;
+
+    logic held;
+    logic [2:0] slot;
+    logic [BEAT_W-1:0] beat[BEATS_PER_FLIT];
+    logic [BEAT_W-1:0] mask[BEATS_PER_FLIT];
+    logic [CHECK_W-1:0] check[BEATS_PER_FLIT];
+    logic [BEATS_PER_FLIT-1:0] stored_ok;
+    logic building;
+    logic stages_ok;
+
+    a_zero_outside :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !u_ftx.u_replay_ram.write_outside);
+
+    // Expected words of the watched flit
+    assign held = u_ftx.u_check.held;
+    assign slot = u_ftx.u_check.watch_seq_r[2:0];
+
+    for (genvar index = 0; index < BEATS_PER_FLIT; index++) begin : g_beat
+      assign mask[index] = u_ftx.u_check.compared_flit[BEAT_W*index+:BEAT_W];
+      assign beat[index] = u_ftx.u_check.expected_flit[BEAT_W*index+:BEAT_W] & mask[index];
+
+      jpm_secded_enc #(
+          .DATA_W(BEAT_W)
+      ) u_enc (
+          .i_data (beat[index]),
+          .o_check(check[index])
+      );
+    end
+
+    // Tie the stored words and the pipeline stages to the watched flit, which makes the
+    // delivery proof inductive. A beat of the flit still being built is not yet stored.
+    assign building = u_ftx.build_kind_r == KIND_NEW && u_ftx.build_index_r != '0
+        && u_ftx.build_seq_r == u_ftx.u_check.watch_seq_r;
+
+    always_comb begin
+      for (int index = 0; index < BEATS_PER_FLIT; index++) begin
+        stored_ok[index] = !held || (building && 2'(index) >= u_ftx.build_index_r)
+            || u_ftx.u_replay_ram.mem_r[{slot, 2'(index)}]
+            == ({check[index], beat[index]} & u_ftx.u_replay_ram.KEPT);
+      end
+      stages_ok = 1'b1;
+      if (held && u_ftx.b_valid_r && u_ftx.b_seq_r == u_ftx.u_check.watch_seq_r) begin
+        if (u_ftx.b_kind_r == KIND_NEW) begin
+          stages_ok &= ((u_ftx.b_data_r ^ beat[u_ftx.b_index_r]) & mask[u_ftx.b_index_r]) == '0;
+        end
+        if (u_ftx.b_kind_r == KIND_REPLAY) begin
+          stages_ok &= u_ftx.u_replay_ram.o_rdata
+              == ({check[u_ftx.b_index_r], beat[u_ftx.b_index_r]} & u_ftx.u_replay_ram.KEPT);
+        end
+      end
+      if (held && u_ftx.c_valid_r && u_ftx.c_kind_r != KIND_IDLE
+          && u_ftx.c_seq_r == u_ftx.u_check.watch_seq_r) begin
+        stages_ok &= ((u_ftx.c_data_r ^ beat[u_ftx.c_index_r]) & mask[u_ftx.c_index_r]) == '0;
+      end
+      if (held && u_ftx.d_valid_r && u_ftx.d_kind_r != KIND_IDLE
+          && u_ftx.d_seq_r == u_ftx.u_check.watch_seq_r) begin
+        stages_ok &= ((u_ftx.d_data_r ^ beat[u_ftx.d_index_r]) & mask[u_ftx.d_index_r]) == '0;
+      end
+      if (held && u_ftx.out_valid_r && u_ftx.out_kind_r != KIND_IDLE
+          && u_ftx.out_seq_r == u_ftx.u_check.watch_seq_r) begin
+        stages_ok &= ((u_ftx.out_data_r ^ beat[u_ftx.out_index_r]) & mask[u_ftx.out_index_r])
+            == '0;
+      end
+    end
+
+    l_body :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_ftx.build_kind_r != KIND_NEW || (u_ftx.body_r & ~PAYLOAD[FLIT_BODY_W-1:HELD_LOW]) == '0);
+    l_stored :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) &stored_ok);
+    l_stages :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stages_ok);
   end
 
   // Reach a full window, replays, a sent ERROR and both fail reasons

@@ -1,1 +1,3 @@
 dv/unit/link/tb_link.sv
+formal/check/jpm_ftx_check.sv
+formal/check/jpm_ftx_bind.sv

@@ -7,6 +7,7 @@ module jpm_mem_idlist_check
     parameter  int ENTRIES = 128,
     parameter  int ID_W    = AXI_ID_W,
     parameter  bit FORMAL  = 0,
+    parameter  bit LEMMAS  = FORMAL,
     localparam int ENTRY_W = $clog2(ENTRIES),
     localparam int CNT_W   = $clog2(ENTRIES + 1),
     localparam int IDS     = 1 << ID_W
@@ -116,7 +117,7 @@ module jpm_mem_idlist_check
   end
 
   // Tie heads, tails and links to the reference, which makes the proof inductive
-  if (FORMAL) begin : g_lemmas
+  if (LEMMAS) begin : g_lemmas
     logic [IDS-1:0] id_ok;
     logic [ENTRIES-1:0] entry_ok;
 

@@ -90,6 +90,7 @@ module jpm_ftx_formal
 
     logic held;
     logic [2:0] slot;
+    logic [3:0] slot_seq;
     logic [BEAT_W-1:0] beat[BEATS_PER_FLIT];
     logic [BEAT_W-1:0] mask[BEATS_PER_FLIT];
     logic [CHECK_W-1:0] check[BEATS_PER_FLIT];
@@ -103,6 +104,7 @@ module jpm_ftx_formal
     // Expected words of the watched flit
     assign held = u_ftx.u_check.held;
     assign slot = u_ftx.u_check.watch_seq_r[2:0];
+    assign slot_seq = u_ftx.u_check.watch_seq_r;
 
     for (genvar index = 0; index < BEATS_PER_FLIT; index++) begin : g_beat
       assign mask[index] = u_ftx.u_check.compared_flit[BEAT_W*index+:BEAT_W];
@@ -125,7 +127,7 @@ module jpm_ftx_formal
       for (int index = 0; index < BEATS_PER_FLIT; index++) begin
         stored_ok[index] = !held || (building && 2'(index) >= u_ftx.build_index_r)
             || u_ftx.u_replay_ram.mem_r[{slot, 2'(index)}]
-            == ({check[index], beat[index]} & u_ftx.u_replay_ram.KEPT);
+            == u_ftx.u_replay_ram.pack({check[index], beat[index]});
       end
       stages_ok = 1'b1;
       if (held && u_ftx.b_valid_r && u_ftx.b_seq_r == u_ftx.u_check.watch_seq_r) begin
@@ -133,8 +135,8 @@ module jpm_ftx_formal
           stages_ok &= ((u_ftx.b_data_r ^ beat[u_ftx.b_index_r]) & mask[u_ftx.b_index_r]) == '0;
         end
         if (u_ftx.b_kind_r == KIND_REPLAY) begin
-          stages_ok &= u_ftx.u_replay_ram.o_rdata
-              == ({check[u_ftx.b_index_r], beat[u_ftx.b_index_r]} & u_ftx.u_replay_ram.KEPT);
+          stages_ok &= u_ftx.u_replay_ram.read_r ==
+              u_ftx.u_replay_ram.pack({check[u_ftx.b_index_r], beat[u_ftx.b_index_r]});
         end
       end
       if (held && u_ftx.c_valid_r && u_ftx.c_kind_r != KIND_IDLE
@@ -147,11 +149,74 @@ module jpm_ftx_formal
       end
       if (held && u_ftx.out_valid_r && u_ftx.out_kind_r != KIND_IDLE
           && u_ftx.out_seq_r == u_ftx.u_check.watch_seq_r) begin
-        stages_ok &= ((u_ftx.out_data_r ^ beat[u_ftx.out_index_r]) & mask[u_ftx.out_index_r])
-            == '0;
+        stages_ok &= ((u_ftx.out_data_r ^ beat[u_ftx.out_index_r]) & mask[u_ftx.out_index_r]) == '0;
       end
     end
 
+    // Tie the order of the flits in flight to the watched flit. Positions run from the
+    // output stage to the flit being built, and each DATA flit that starts with the next
+    // sequence number must find the watched flit as the nearest DATA flit ahead of it.
+    localparam int POSITIONS = 5;
+
+    logic [POSITIONS-1:0] position_data;
+    logic [POSITIONS-1:0] position_start;
+    logic [3:0] position_seq[POSITIONS];
+    logic [3:0] next_seq;
+    logic [3:0] ahead_seq[POSITIONS+1];
+    logic [POSITIONS:0] ahead_valid;
+    logic order_ok;
+
+    assign next_seq = u_ftx.u_check.watch_seq_r + 1'b1;
+
+    always_comb begin
+      position_data[0] = u_ftx.out_valid_r && u_ftx.out_kind_r != KIND_IDLE;
+      position_data[1] = u_ftx.d_valid_r && u_ftx.d_kind_r != KIND_IDLE;
+      position_data[2] = u_ftx.c_valid_r && u_ftx.c_kind_r != KIND_IDLE;
+      position_data[3] = u_ftx.b_valid_r && u_ftx.b_kind_r != KIND_IDLE;
+      position_data[4] = u_ftx.build_emit_r && u_ftx.build_index_r != '0
+          && u_ftx.build_kind_r != KIND_IDLE;
+      position_start[0] = u_ftx.out_index_r == '0;
+      position_start[1] = u_ftx.d_index_r == '0;
+      position_start[2] = u_ftx.c_index_r == '0;
+      position_start[3] = u_ftx.b_index_r == '0;
+      position_start[4] = 1'b0;
+      position_seq[0] = u_ftx.out_seq_r;
+      position_seq[1] = u_ftx.d_seq_r;
+      position_seq[2] = u_ftx.c_seq_r;
+      position_seq[3] = u_ftx.b_seq_r;
+      position_seq[4] = u_ftx.build_seq_r;
+
+      // Nearest DATA flit ahead of each position, the partly sent flit and the last
+      // completed one included
+      if (u_ftx.u_check.next_beat_r != '0 && u_ftx.u_check.flit_data_r) begin
+        ahead_valid[0] = 1'b1;
+        ahead_seq[0]   = u_ftx.u_check.flit_seq_r[3:0];
+      end else begin
+        ahead_valid[0] = u_ftx.u_check.last_valid_r;
+        ahead_seq[0]   = u_ftx.u_check.last_seq_r[3:0];
+      end
+      for (int position = 0; position < POSITIONS; position++) begin
+        ahead_valid[position+1] = position_data[position] || ahead_valid[position];
+        ahead_seq[position+1] = position_data[position] ? position_seq[position]
+            : ahead_seq[position];
+      end
+
+      order_ok = 1'b1;
+      if (held) begin
+        for (int position = 0; position < POSITIONS; position++) begin
+          if (position_data[position] && position_start[position]
+              && position_seq[position] == next_seq) begin
+            order_ok &= ahead_valid[position] && ahead_seq[position] == slot_seq;
+          end
+        end
+        if (!u_ftx.u_check.down_r && !u_ftx.fail_r && u_ftx.tx_r == next_seq) begin
+          order_ok &= ahead_valid[POSITIONS] && ahead_seq[POSITIONS] == slot_seq;
+        end
+      end
+    end
+
+    l_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) order_ok);
     l_body :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         u_ftx.build_kind_r != KIND_NEW || (u_ftx.body_r & ~PAYLOAD[FLIT_BODY_W-1:HELD_LOW]) == '0);

@@ -15,28 +15,35 @@ module jpm_ram_1rw #(
 
   // Store beat bits 1:0 and 65:64 and the check bits above the 512-bit beat
   localparam int BEAT_W = 512;
+  localparam int CHECK_W = WIDTH - BEAT_W;
+  localparam int STORED_W = CHECK_W + 4;
 
-  function automatic logic [WIDTH-1:0] kept_bits();
-    logic [WIDTH-1:0] mask;
-    mask = '0;
-    for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
-      mask[bit_index] = bit_index < 2 || bit_index == 64 || bit_index == 65 || bit_index >= BEAT_W;
-    end
-    return mask;
+  logic [STORED_W-1:0] mem_r  [DEPTH];
+  logic [STORED_W-1:0] read_r;
+
+  function automatic logic [STORED_W-1:0] pack(input logic [WIDTH-1:0] word);
+    return {word[WIDTH-1:BEAT_W], word[65:64], word[1:0]};
   endfunction
 
-  localparam logic [WIDTH-1:0] KEPT = kept_bits();
-
-  logic [WIDTH-1:0] mem_r[DEPTH];
+  function automatic logic [WIDTH-1:0] unpack(input logic [STORED_W-1:0] stored);
+    logic [WIDTH-1:0] word;
+    word = '0;
+    word[WIDTH-1:BEAT_W] = stored[STORED_W-1:4];
+    word[65:64] = stored[3:2];
+    word[1:0] = stored[1:0];
+    return word;
+  endfunction
 
   always_ff @(posedge i_clk) begin
-    if (i_en && i_we) mem_r[i_addr] <= i_wdata & KEPT;
-    if (i_en && !i_we) o_rdata <= mem_r[i_addr] & KEPT;
+    if (i_en && i_we) mem_r[i_addr] <= pack(i_wdata);
+    if (i_en && !i_we) read_r <= mem_r[i_addr];
   end
+
+  assign o_rdata = unpack(read_r);
 
   // Flag a write of a bit that is not stored, which the proof asserts never happens outside reset
   logic write_outside;
 
-  assign write_outside = i_en && i_we && (i_wdata & ~KEPT) != '0;
+  assign write_outside = i_en && i_we && i_wdata != unpack(pack(i_wdata));
 
 endmodule

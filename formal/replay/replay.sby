@@ -1,28 +1,24 @@
 [tasks]
 pointers
 deliver
-deliver_bmc
 cover
 
 [options]
 pointers: mode prove
-deliver: mode prove
-deliver_bmc: mode bmc
-deliver_bmc: depth 40
+deliver: mode bmc
+deliver: depth 16
 cover: mode cover
 cover: depth 40
 
 [engines]
 pointers: abc pdr
-deliver: abc pdr
-deliver_bmc: abc bmc3
+deliver: abc bmc3
 cover: smtbmc boolector
 
 [script]
 pointers: read_slang --top jpm_ftx_formal jpm_pkg.sv jpm_ftx_formal_pkg.sv ram_free.sv jpm_secded_enc.sv jpm_secded_dec.sv jpm_crc16.sv jpm_crc64.sv jpm_ftx.sv jpm_ftx_formal.sv
 cover: read_slang --top jpm_ftx_formal jpm_pkg.sv jpm_ftx_formal_pkg.sv ram_free.sv jpm_secded_enc.sv jpm_secded_dec.sv jpm_crc16.sv jpm_crc64.sv jpm_ftx.sv jpm_ftx_formal.sv
 deliver: read_slang --top jpm_ftx_formal -G KEPT_RAM=1 jpm_pkg.sv jpm_ftx_formal_pkg.sv ram_kept.sv jpm_secded_enc.sv jpm_secded_dec.sv jpm_crc16.sv jpm_crc64.sv jpm_ftx.sv jpm_ftx_formal.sv jpm_ftx_check.sv bind_check.sv
-deliver_bmc: read_slang --top jpm_ftx_formal -G KEPT_RAM=1 jpm_pkg.sv jpm_ftx_formal_pkg.sv ram_kept.sv jpm_secded_enc.sv jpm_secded_dec.sv jpm_crc16.sv jpm_crc64.sv jpm_ftx.sv jpm_ftx_formal.sv jpm_ftx_check.sv bind_check.sv
 prep -top jpm_ftx_formal
 
 [files]

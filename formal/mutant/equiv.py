@@ -16,26 +16,27 @@ sys.path.insert(0, os.path.join(ROOT, "formal"))
 from mutants import TABLE, locate  # noqa: E402
 from sva_single import rewrite  # noqa: E402
 
-# Each row: the unit read as top, its sources in order, and the registers that the mutant
+# Each row: the unit read as top, its sources in order, the registers that the mutant
 # changes on purpose, which are left unmatched so that only the unit's outputs and its other
-# registers must agree
+# registers must agree, and the submodules that the mutant leaves alone. Those are read as
+# black boxes in both copies, so a pair is equal once its inputs are.
 ROWS = {
     "M18": ("jpm_lane_rx", ["rtl/pkg/jpm_pkg.sv", "rtl/link/jpm_lane_pkg.sv",
-                            "rtl/link/jpm_lane_rx.sv"], []),
+                            "rtl/link/jpm_lane_rx.sv"], [], []),
     "M29": ("jpm_lane", ["rtl/pkg/jpm_pkg.sv", "rtl/link/jpm_lane_pkg.sv", "rtl/link/jpm_lane_rx.sv",
                          "rtl/link/jpm_lane_tx.sv", "rtl/link/jpm_lane.sv"],
-            ["go_armed_r", "go_armed_nxt"]),
+            ["go_armed_r", "go_armed_nxt"], ["jpm_lane_rx", "jpm_lane_tx"]),
 }
 
 SCRIPT = """\
-read_slang --top {top} {gold}
+read_slang --top {top} {boxes}{gold}
 prep -flatten -top {top}
 chformal -remove
 memory_map
 opt_clean
 rename {top} gold
 design -stash gold
-read_slang --top {top} {gate}
+read_slang --top {top} {boxes}{gate}
 prep -flatten -top {top}
 chformal -remove
 memory_map
@@ -48,7 +49,7 @@ equiv_make {blacklist}gold gate equiv
 hierarchy -top equiv
 async2sync
 equiv_simple
-equiv_induct -seq 2
+equiv_induct -seq 2 equiv/*{unboxed}
 equiv_status -assert
 """
 
@@ -66,7 +67,7 @@ def load_row(row_id):
 # the proof front end cannot read
 def prepare(row_id, folder):
     row = load_row(row_id)
-    top, sources, blacklist = ROWS[row_id]
+    top, sources, blacklist, boxes = ROWS[row_id]
     if row["file"] not in sources:
         sys.exit(f"equiv: {row_id} changes {row['file']}, which the proof does not read")
     shutil.rmtree(folder, ignore_errors=True)
@@ -97,9 +98,12 @@ def prepare(row_id, folder):
         with open(os.path.join(folder, "blacklist.txt"), "w", encoding="utf-8") as handle:
             handle.write("\n".join(blacklist) + "\n")
         blacklist_option = "-blacklist blacklist.txt "
+    box_options = "".join(f"--blackboxed-module {box} " for box in boxes)
+    unboxed = "".join(f" equiv/t:{box} %d" for box in boxes)
     with open(os.path.join(folder, "equiv.ys"), "w", encoding="utf-8") as handle:
         handle.write(SCRIPT.format(top=top, gold=" ".join(gold), gate=" ".join(gate),
-                                   blacklist=blacklist_option))
+                                   blacklist=blacklist_option, boxes=box_options,
+                                   unboxed=unboxed))
 
 
 # Pass only on the closing line of a complete proof, never on the exit code alone

@@ -1,22 +1,26 @@
 Formal proofs
 =============
 
-The proofs cover the queues and lists in which simulation finds loss, duplication
-and reordering least easily. Each proof binds a reference checker to the unit, so
-the RTL is read as it is, and compares the unit with a model that keeps its
-contents in the plainest form, a shift register or a table of live entries. The
-same checkers are bound into simulation (see `Checkers in simulation`_).
+The proofs cover the queues, lists and the replay buffer, where simulation
+finds loss, duplication and reordering least easily. Each proof binds a
+reference checker to the unit, so the RTL is read as it is, and compares the
+unit with a model that keeps its contents in the plainest form: a shift
+register, a table of live entries, or one watched flit with the pointers kept
+by the rules of the specification. The same checkers are bound into the unit
+tests (see `Checkers in simulation`_).
 
 You run every proof with ``make formal``. It runs each SymbiYosys job under
-``formal/`` with all its tasks, one after the other on one solver thread, writes
-the logs to ``build/formal/`` and fails if any task fails, is undecided or runs
-past the time limit (``FORMAL_TIMEOUT``, 900 seconds a job).
+``formal/`` with all its tasks, one after the other on one solver thread, and
+then the equivalence proofs of the mutant rows held to be equivalent. It
+writes the logs to ``build/formal/`` and fails if any task fails, is
+undecided or runs past the time limit (``FORMAL_TIMEOUT``, 900 seconds a
+job).
 
 What is proved
 --------------
 
-A proof by induction holds for every reachable state. A bounded proof holds for
-every input sequence up to the stated number of cycles after reset.
+A proof by induction holds for every reachable state. A bounded proof holds
+for every input sequence up to the stated number of cycles after reset.
 
 .. list-table::
    :header-rows: 1
@@ -36,11 +40,15 @@ every input sequence up to the stated number of cycles after reset.
      - No line is held twice. The front line, the valid flag, the drop count
        and the first dropped line match a reference that merges a request with
        a queued, held or earlier same-cycle line and drops what finds no room.
+   * - ``idlist`` (``ids4``)
+     - ``jpm_mem_idlist``, 4 AXI IDs (``ID_W = 2``), 4 entries
+     - Induction
+     - Every pop returns the oldest live entry of that ID, and an ID's list
+       is valid exactly while it holds a live entry.
    * - ``idlist`` (``full``)
      - ``jpm_mem_idlist``, all 64 AXI IDs, 4 entries
      - Bounded, 6 cycles
-     - Every pop returns the oldest live entry of that ID, and an ID's list
-       is valid exactly while it holds a live entry.
+     - As above, at the built ID count.
    * - ``secded`` (``w8``, ``w13``)
      - ``jpm_secded_enc`` and ``jpm_secded_dec``, 8 and 13 data bits
      - Complete (combinational)
@@ -53,25 +61,87 @@ every input sequence up to the stated number of cycles after reset.
      - As above. The code is linear, so the outcome depends only on the
        flipped bits, and the data is held at zero to keep the solver off the
        parity trees.
-   * - ``replay`` (``prove``, ``cover``)
-     - ``jpm_ftx`` at 8 replay entries and 4-bit sequence numbers
+   * - ``replay`` (``deliver``)
+     - ``jpm_ftx`` at 8 replay entries and 4-bit sequence numbers, replay RAM
+       storing 2 payload bits a beat and the check bits
+     - Bounded, 16 cycles
+     - See `Replay delivery`_.
+   * - ``replay`` (``pointers``, ``cover``)
+     - ``jpm_ftx`` at the same size, with any replay RAM read data
      - Induction, and cover to 40 cycles
-     - The transmitter's own assertions, and reachability of its cover points
-       (a full window, a replay, a sent ERROR and the fail-stops among them).
+     - The transmitter's own assertions with corrupted RAM words included,
+       and reachability of its cover points (a full window, a replay, a sent
+       ERROR and the fail-stops among them).
+   * - ``equiv`` (``M18``, ``M29``)
+     - ``jpm_lane_rx`` and ``jpm_lane`` as built, each against its mutant
+     - Induction (equivalence)
+     - The mutant has the same outputs and the same other registers as the
+       unit from reset, for every input sequence.
 
-The proofs also take in the unit's own assertions. Before the unit is read, each
-single-cycle implication (``A |-> B``) in its copy is rewritten to ``!(A) || (B)``,
-which is the form the proof front end reads. Assertions that look across cycles
-or use ``$isunknown`` are left out of the proof copy and stay simulation checks.
+The proofs also take in the unit's own assertions. Before the unit is read,
+each single-cycle implication (``A |-> B``) in its copy is rewritten to
+``!(A) || (B)``, which is the form the proof front end reads. Assertions that
+look across cycles or use ``$isunknown`` are left out of the proof copy and
+stay simulation checks.
+
+Replay delivery
+^^^^^^^^^^^^^^^
+
+The ``deliver`` task gives the transmitter a replay RAM with real storage.
+The flit payload is cut to two bits in each beat (flit bits 65:64, 513:512,
+1025:1024 and 1537:1536), the other payload bits are driven with zero, and
+the RAM stores those four data bits of each word and all its check bits. An
+assertion that every other written bit is zero keeps the reduction exact.
+
+The checker (``formal/check/jpm_ftx_check.sv``) keeps ``A`` and the tail by
+the rules of the specification and watches one flit. In the proof the solver
+chooses the watched flit freely among the flits accepted. In simulation the
+next flit accepted is watched as soon as the last one is acknowledged, and the
+whole payload is compared. It asserts the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+   * - ``a_ack_pointer``, ``a_tail_pointer``
+     - The transmitter's ``A`` and tail equal the reference. A flit leaves
+       the buffer only when an accepted ack or a resume covers it.
+   * - ``a_window``
+     - No flit is accepted while the window is full.
+   * - ``a_watched_payload``
+     - Every DATA flit sent with the watched flit's sequence number, while
+       that flit is unacknowledged, carries its payload.
+   * - ``a_watched_order``
+     - The DATA flit after the watched one completes only straight after the
+       watched flit, in the first send and after every replay, so the watched
+       flit is never skipped.
+   * - ``a_replay_bound``
+     - After an accepted ERROR that leaves flits to replay, at most 8 beats
+       taken by the lane come before the first beat of the flit at ``A``,
+       because one flit may still be built and one is in the output pipeline.
+       While the lane takes a beat every cycle, that is a delay of at most 8
+       cycles. A later ack that moves ``A`` restarts the count.
+
+The proof assumes three rules of the link layer. A resume or a fresh start
+arrives only in the cycle in which the link comes up, no ack arrives in that
+cycle, and after the link drops it comes back only with a resume or a fresh
+start. The first rule matters, because the transmitter does not clear its
+pipeline on a fresh start, so beats of a flit accepted before it would leave
+with a sequence number of the new session. A fresh start begins a new
+session, so it ends the watch. Payload checks stop at a fail-stop, because
+the flit that read an uncorrectable word is sent on purpose with a broken
+CRC2.
 
 Results
 -------
 
-One run of ``make formal`` on a shared eight-core machine took 167 seconds in
-all. Every task passed. The cover tasks reach the cases that the assumptions
-must leave open: a push and a pop while the FIFO is full, a full write-back
-queue, a drop and a merge with a held line, a pop from a three-deep ID list, and
-a push and last pop of one ID in the same cycle.
+One run of ``make formal`` on a shared eight-core machine, at a load average
+near 50, took 206 seconds in all. Every task passed. The cover tasks reach the cases that the
+assumptions must leave open: a push and a pop while the FIFO is full, a full
+write-back queue, a drop and a merge with a held line, a pop from a
+three-deep ID list, a push and last pop of one ID in the same cycle, a full
+replay window, a replay and both fail-stops of the transmitter.
 
 .. list-table::
    :header-rows: 1
@@ -83,42 +153,55 @@ a push and last pop of one ID in the same cycle.
    * - ``fifo`` ``depth1``, ``depth3``, ``depth4``, ``depth6``
      - smtbmc yices
      - Proved
-     - 2, 1, 1, 4
+     - 1, 1, 1, 3
    * - ``fifo`` ``cover`` (depth 3, to 8 cycles)
      - smtbmc yices
      - Reached
      - 1
+   * - ``idlist`` ``ids4``
+     - smtbmc bitwuzla
+     - Proved
+     - 5
    * - ``idlist`` ``full``
      - smtbmc bitwuzla
      - Passed to 6 cycles
-     - 40
-   * - ``idlist`` ``cover`` (to 6 cycles)
+     - 20
+   * - ``idlist`` ``cover`` (4 IDs, to 6 cycles)
      - smtbmc bitwuzla
      - Reached
-     - 16
-   * - ``replay`` ``prove``, ``cover``
+     - 1
+   * - ``replay`` ``deliver``
+     - abc bmc3
+     - Passed to 16 cycles
+     - 75
+   * - ``replay`` ``pointers``, ``cover``
      - abc pdr, smtbmc boolector
      - Proved, every cover point reached
-     - 9, 27
+     - 9, 19
    * - ``secded`` ``w8``, ``w13``, ``w64``
      - abc pdr
      - Proved
-     - 1, 3, 4
+     - 1, 4, 4
    * - ``wbq`` ``depth4``
      - smtbmc bitwuzla
      - Proved
-     - 48
+     - 37
    * - ``wbq`` ``cover`` (to 6 cycles)
      - smtbmc bitwuzla
      - Reached
      - 2
+   * - ``equiv`` ``M18``, ``M29``
+     - Yosys ``equiv_simple`` and ``equiv_induct``
+     - Proved
+     - 3, 8
 
 Each proof was also run once against a copy of its unit with a one-line fault
-(the FIFO count held on a pop, the queue's merge with held lines removed, the ID
-list linking behind a tail that leaves in the same cycle, and the SECDED
+(the FIFO count held on a pop, the queue's merge with held lines removed, the
+ID list linking behind a tail that leaves in the same cycle, and the SECDED
 double-error flag cut to one syndrome bit). Each fault stopped its task short
-of a pass. The FIFO, ID list and SECDED tasks gave a counterexample from reset,
-and the queue task failed its induction step.
+of a pass. The delivery checker was run in the ``flit_noisy_s1`` test against
+a copy of ``jpm_ftx`` that replays from the neighbouring slot, and
+``a_watched_payload`` failed there.
 
 Assumptions
 -----------
@@ -140,40 +223,99 @@ also checks the units around it.
    * - ``jpm_mem_idlist``
      - A pushed entry is not live, or it is the entry popped in the same
        cycle. A pop names an ID that holds a live entry.
+   * - ``jpm_ftx``
+     - A resume or a fresh start only in the cycle in which the link comes
+       up, and no ack in that cycle. After the link drops, it comes back only
+       with a resume or a fresh start.
 
-The induction proofs of the FIFO and the write-back queue also state lemmas that
-tie the unit's registers to the reference (pointers, counts and each stored
-entry). They are checked like the other assertions and are left out of
-simulation.
+The induction proofs of the FIFO, the write-back queue and the ID list also
+state lemmas that tie the unit's registers to the reference (pointers, counts,
+each stored entry, and each ID's head, tail and links). They are checked like
+the other assertions and are left out of simulation.
+
+Mutant equivalence
+------------------
+
+``formal/mutant/equiv.py`` applies a row of ``dv/mutants/table.csv`` to a copy
+of its unit, the way the mutant runner does, and proves the copy equal to the
+unit with Yosys's equivalence passes. Signals of the same name are matched,
+except the registers that the mutant changes on purpose, and every match is
+proved by induction over two cycles under the assumption that all matches held
+before. The two copies start from the same reset state. Submodules that the
+row leaves alone (``jpm_lane_rx`` and ``jpm_lane_tx`` for M29) are read as black
+boxes in both copies, and a pair counts as equal once its inputs are. A copy
+of ``jpm_lane`` that leaves the GO flag set on a realign, which is not
+equivalent, fails the proof. eqy was tried first, but it split the flattened
+``jpm_lane`` into about 30,000 partitions, far too many to run. Row M29 leaves
+``go_armed_r`` set in flit mode, where ``freeze`` is already held by
+``rx_flit_r``, and the proof shows that no output and no other register of
+``jpm_lane`` changes. Row M18 changes nothing in ``jpm_lane_rx``.
+
+Row M14 is not proved, because the proof front end cannot read
+``jpm_trk_alloc`` and ``jpm_trk_pick`` (``$onehot0``, an unrolled loop past
+its limit and an operation on a memory variable), and it stays waived by the
+argument in ``dv/mutants/README.rst``.
 
 What is not proved
 ------------------
 
-- ``jpm_mem_idlist`` is bounded. Its ID count comes from the shared package and
-  cannot be reduced through a parameter. At 64 IDs, induction with lemmas for
-  the list structure did not finish within a few minutes, and each cycle past
-  six roughly doubles the run time.
-- ``jpm_scrub_wbq`` is proved at depth 4. Induction at its built depth of 16 did
-  not finish within a few minutes. The held
-  lines are free inputs, so the proof does not show that a queued line is never
-  also held. That follows from the scrub pipeline, which the proof leaves out.
+- ``jpm_mem_idlist`` is proved by induction at 4 IDs and 4 entries. At 8 IDs
+  and 8 entries the same proof did not finish within ten minutes. The built
+  ID count is checked to 6 cycles only.
+- ``jpm_scrub_wbq`` is proved at depth 4. Induction at its built depth of 16
+  did not finish within a few minutes. The held lines are free inputs, so the
+  proof does not show that a queued line is never also held. That follows
+  from the scrub pipeline, which the proof leaves out.
+- The replay delivery proof is bounded. A full window needs 32 cycles, so
+  the bound does not reach a wrap of the sequence numbers or eight flits
+  outstanding. Induction was tried with ``abc pdr`` and lemmas that tie the
+  stored words, the pipeline stages and the order of the flits in flight to
+  the watched flit (``formal/replay/jpm_ftx_formal.sv``). In about ten
+  minutes it proved the pointer assertions of the checker and most of the
+  transmitter's own, but closed neither the lemmas nor the payload, order and
+  replay-bound assertions, so the task runs as a bounded check. After the
+  solver's own reductions the model holds about 2,200 registers. Each cycle
+  past 16 adds more than the last, and 19 cycles took 14 minutes on the
+  loaded machine.
+- The delivery proof compares two payload bits of each beat and does not
+  flip stored bits, and the ``pointers`` task covers the corrupted words. It
+  does not show that a replay is ever sent (only that one starts in time once
+  due), and it does not check CRC1 and CRC2 of a sent flit.
+- Ownership in ``jpm_dec`` and ``jpm_dec_host`` is not proved. Their owner
+  table and extent tables are sized by the package's extent count (2048), and
+  without a parameter to shrink it the units are far too large for a proof.
 - The SECDED pair is proved for any data only at 8 and 13 bits, and for the
-  error patterns at 64 bits. The 512-bit and 576-bit words of the replay buffer,
-  the read return buffer and the write data buffer did not finish within five
-  minutes and are left to simulation.
+  error patterns at 64 bits. The 512-bit and 576-bit words of the replay
+  buffer, the read return buffer and the write data buffer did not finish
+  within five minutes and are left to simulation.
 - The message unit's credit counters are not proved, because they are not a
   separate module.
 
 Checkers in simulation
 ----------------------
 
-``formal/check/files.f`` lists the checkers and a bind file that attaches them to
-every ``jpm_fifo``, ``jpm_scrub_wbq`` and ``jpm_mem_idlist`` instance at its own
-size. You add it after the design's file list:
+Every checker is written as concurrent assertions, so the simulator and
+Verilator (with ``--assert``) run the same properties that the proofs read.
+With ``FORMAL`` clear the checkers assert the input rules instead of assuming
+them and leave out the lemmas and the free choice of the watched flit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound by
+     - Unit tests that run it
+   * - ``jpm_fifo_check``, ``jpm_scrub_wbq_check``, ``jpm_mem_idlist_check``
+     - ``formal/check/files.f``
+     - ``common_fifo``, every ``mgr_`` test and every ``scrub_`` test
+   * - ``jpm_ftx_check``
+     - ``dv/unit/link/files.f``
+     - Every ``flit_`` test
+
+``formal/check/files.f`` attaches its checkers to every ``jpm_fifo``,
+``jpm_scrub_wbq`` and ``jpm_mem_idlist`` instance at its own size. You add it
+after the design's file list:
 
 .. code-block:: text
 
    -f rtl/jpm.f -f dv/unit/mem/files.f -f formal/check/files.f --top tb_mem
-
-The checkers then assert the reference and the input rules in every cycle. The
-simulator and Verilator (with ``--assert``) both run them.

@@ -229,6 +229,8 @@ module tb_top;
     );
   end
 
+  jpm_tb_probe u_probe ();
+
   jpm_tb_apb u_apb (
       .i_clk    (clk),
       .i_rst_n  (rst_n),

@@ -75,9 +75,9 @@ otherwise.
      - Medium
      - At most 32 read-buffer slots per host, and a port whose responses wait
        on credits past a programmed limit fail-stops.
-     - ``link_starve`` fails: the starved ports fail-stop at the limit, but the
-       other hosts fall to about 0.4 of their throughput before that (a known
-       issue)
+     - ``link_starve`` on three seeds. ``link_starve_cap`` fails: two such
+       hosts at the 192-tracker cap leave the others only their 12 reserved
+       trackers until the fail-stop (a known issue)
    * - 7
      - The transmitter already holds GOOD(N-1) when flit N fails. The
        receiver's ERROR(N-1) lies just outside the window of unacknowledged

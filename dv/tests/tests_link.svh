@@ -162,6 +162,14 @@ task automatic link_map_all(bit [3:0] mask);
   for (int h = 0; h < 4; h++) if (mask[h]) map_extent(h, 0, 8 + h, 1);
 endtask
 
+// Fifteen more extents for each masked host, device extents 64 + 16 * host + index
+task automatic link_spread_extents(bit [3:0] mask);
+  for (int h = 0; h < 4; h++) begin
+    if (!mask[h]) continue;
+    for (int index = 1; index < 16; index++) map_extent(h, index, 64 + 16 * h + index, 1);
+  end
+endtask
+
 task automatic link_bring_up(bit [3:0] mask);
   wait_links_up(mask, LINK_UP_CYCLES);
   for (int h = 0; h < 4; h++) begin
@@ -492,67 +500,101 @@ task automatic test_link_session();
   drain_and_check();
 endtask
 
+// Responses of every host in a window of a given length while hosts 1 and 2 read
+task automatic link_starve_window(int reads, longint length, output longint counts[4]);
+  longint opening[4];
+  longint closing[4];
+  longint start = cycle;
+  link_responses(opening);
+  run_traffic(4'b0110, reads, 100, 0);
+  while (cycle - start < length) @(posedge clk);
+  link_responses(closing);
+  foreach (counts[h]) counts[h] = closing[h] - opening[h];
+endtask
+
+// Hosts 0 and 3 spread their traffic over sixteen extents each with no hot lines.
+// On one 64-line extent with 192 requests outstanding most of their trackers wait
+// in line chains, so their rate follows the share of the tracker pool they hold and
+// falls for thousands of cycles while the chains grow. The windows would then
+// measure the chains rather than the block. The reference is the same reads of
+// hosts 1 and 2 with credits returned, in windows of the same length.
 task automatic test_link_starve();
-  longint base[4];
-  longint base_end[4];
-  longint during[4];
-  longint during_end[4];
-  longint base_cycles;
-  longint during_start;
+  longint starved[4];
+  longint clean[2][4];
+  longint opening[4];
+  longint closing[4];
+  longint start;
+  longint window;
   longint stop[4];
   longint limit = 8 * 256;
+  int reads = 180;
+  void'($value$plusargs("starve_reads=%d", reads));
   apb_write(LINK_STARVE_LIMIT, 32'(limit / 256));
   link_bring_up(4'hF);
   link_map_all(4'hF);
-
-  // Baseline of hosts 0 and 3 while hosts 1 and 2 read
+  link_spread_extents(4'b1001);
+  hot_pct = 0;
   link_start_traffic(4'b1001, 1000000, 50, 30);
-  repeat (1000) @(posedge clk);
-  link_responses(base);
-  base_cycles = cycle;
-  run_traffic(4'b0110, 400, 100, 0);
-  link_responses(base_end);
-  base_cycles = cycle - base_cycles;
-  link_drain_hosts(4'b0110);
+  repeat (2000) @(posedge clk);
 
-  // Hosts 1 and 2 stop returning credits
-  progress("hosts 1 and 2 hold their credits");
+  // Hosts 1 and 2 read and hold their credits until both ports fail-stop
+  progress($sformatf("hosts 1 and 2 send %0d reads each and hold their credits", reads));
+  u_probe.set_interval(500);
   g_host[1].u_host.hold_credits(1);
   g_host[2].u_host.hold_credits(1);
-  link_responses(during);
-  during_start = cycle;
-  run_traffic(4'b0110, 180, 100, 0);
+  link_responses(opening);
+  start = cycle;
+  run_traffic(4'b0110, reads, 100, 0);
   for (int h = 1; h <= 2; h++) begin
-    link_wait_stop(h, during_start, limit + 20000, stop[h]);
+    link_wait_stop(h, start, limit + 20000, stop[h]);
     if (stop[h] >= 0) begin
       longint out;
       out = `JPM_LINK_GET(h, credit_out_pin);
       measure($sformatf("link_starve_host%0d", h), real'(stop[h] - out), "cycles", $sformatf("about %0d", limit));
       if (out < 0 || stop[h] - out < limit - 256 || stop[h] - out > limit + 1024)
-        fail($sformatf("host %0d: fail-stop %0d cycles after its credits ran out, limit %0d", h, stop[h] - out,
+        fail($sformatf("host %0d: fail-stop %0d cycles closing its credits ran out, limit %0d", h, stop[h] - out,
                        limit));
     end
   end
-  link_responses(during_end);
-  during_start = cycle - during_start;
+  link_responses(closing);
+  window = cycle - start;
+  u_probe.set_interval(0);
+  u_probe.print_all();
+  foreach (starved[h]) starved[h] = closing[h] - opening[h];
   link_expect_failed(1, LINK_REASON_STARVED);
   link_expect_failed(2, LINK_REASON_STARVED);
-  g_host[1].u_host.flush_requests();
-  g_host[2].u_host.flush_requests();
-  model.abandon_host(1);
-  model.abandon_host(2);
+  for (int h = 1; h <= 2; h++) begin
+    `JPM_LINK_DO(h, flush_requests())
+    `JPM_LINK_DO(h, hold_credits(0))
+    model.abandon_host(h);
+  end
+
+  // The same reads with credits returned, twice, in windows of the same length
+  link_wait_down(1, 2000);
+  link_wait_down(2, 2000);
+  link_restart(1, 100000);
+  link_restart(2, 100000);
+  for (int pass = 0; pass < 2; pass++) begin
+    progress($sformatf("clean window %0d: hosts 1 and 2 send %0d reads each, %0d cycles", pass, reads, window));
+    link_starve_window(reads, window, clean[pass]);
+    link_drain_hosts(4'b0110);
+  end
   link_stop_traffic();
   drain_and_check();
 
   for (int h = 0; h < 4; h += 3) begin
-    real before_rate;
-    real during_rate;
+    real clean_mean;
+    real spread;
     real share;
-    before_rate = real'(base_end[h] - base[h]) / real'(base_cycles);
-    during_rate = real'(during_end[h] - during[h]) / real'(during_start);
-    share = before_rate > 0.0 ? during_rate / before_rate : 0.0;
+    clean_mean = real'(clean[0][h] + clean[1][h]) / 2.0;
+    spread = clean_mean > 0.0 ? real'(clean[0][h] > clean[1][h] ? clean[0][h] - clean[1][h] :
+                                      clean[1][h] - clean[0][h]) / clean_mean : 1.0;
+    share = clean_mean > 0.0 ? real'(starved[h]) / clean_mean : 0.0;
+    progress($sformatf("host %0d: %0d responses in %0d cycles while starved, %0d and %0d in the clean windows", h,
+                       starved[h], window, clean[0][h], clean[1][h]));
+    measure($sformatf("link_starve_clean_spread_host%0d", h), spread, "ratio", "none, printed as the noise");
     measure($sformatf("link_starve_share_host%0d", h), share, "ratio", "at least 0.95");
-    if (share < 0.95) fail($sformatf("host %0d: throughput fell to %0.3f of its baseline", h, share));
+    if (share < 0.95) fail($sformatf("host %0d: throughput fell to %0.3f of the clean windows", h, share));
   end
 endtask
 

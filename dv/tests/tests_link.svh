@@ -372,33 +372,44 @@ task automatic link_bad_case(string label, int kind, int reason, ref longint wor
   link_restart(2, 100000);
 endtask
 
+// Hosts 0, 1 and 3 spread their traffic over sixteen extents each with no hot
+// lines, for the reason given at test_link_starve. Their share is the rate over all
+// the bad cases against the rate of two clean windows taken just before, which
+// must agree within 1%.
 task automatic test_link_bad_host();
-  longint base_start;
-  longint base[4];
-  longint base_end[4];
-  longint bad_start;
+  longint clean[2][4];
+  longint opening[4];
+  longint closing[4];
   longint bad[4];
-  longint bad_end[4];
+  longint bad_start;
+  longint bad_cycles;
   longint worst = 0;
+  int clean_cycles = 16000;
   int first = 0;
   int last = 11;
   void'($value$plusargs("bad_first=%d", first));
   void'($value$plusargs("bad_last=%d", last));
+  void'($value$plusargs("clean_cycles=%d", clean_cycles));
   link_bring_up(4'hF);
   link_map_all(4'hF);
   map_extent(2, 1, 20, 1);
+  link_spread_extents(4'b1011);
+  hot_pct = 0;
 
-  // Baseline throughput of the good hosts
+  // Two clean windows of the good hosts
   link_start_traffic(4'b1011, 1000000, 50, 30);
   repeat (2000) @(posedge clk);
-  link_responses(base);
-  base_start = cycle;
-  repeat (6000) @(posedge clk);
-  link_responses(base_end);
-  base_start = cycle - base_start;
+  for (int pass = 0; pass < 2; pass++) begin
+    link_responses(opening);
+    repeat (clean_cycles) @(posedge clk);
+    link_responses(closing);
+    foreach (opening[h]) clean[pass][h] = closing[h] - opening[h];
+    progress($sformatf("clean window %0d: %0d, %0d and %0d responses to hosts 0, 1 and 3 in %0d cycles", pass,
+                       clean[pass][0], clean[pass][1], clean[pass][3], clean_cycles));
+  end
 
   // Cases 0 to 8 are the malformed kinds, then credits, credit returns and tags
-  link_responses(bad);
+  link_responses(opening);
   bad_start = cycle;
   for (int number = first; number <= last; number++) begin
     if (number < 9)
@@ -408,8 +419,9 @@ task automatic test_link_bad_host();
       link_bad_case("read-data credits returned that were never used", 101, LINK_REASON_CREDITS, worst);
     else link_bad_case("read with a live tag", 102, LINK_REASON_LIVE_TAG, worst);
   end
-  link_responses(bad_end);
-  bad_start = cycle - bad_start;
+  link_responses(closing);
+  bad_cycles = cycle - bad_start;
+  foreach (bad[h]) bad[h] = closing[h] - opening[h];
   measure("link_bad_host_fail_stop", real'(worst), "cycles", "at most 64");
 
   // Out-of-range and unmapped addresses get errors and leave the port up
@@ -429,16 +441,25 @@ task automatic test_link_bad_host();
   link_stop_traffic();
   drain_and_check();
 
-  foreach (base[h]) begin
-    real before_rate;
-    real during_rate;
+  // A clean spread of 1% or more would hide a miss of the 95% target
+  foreach (bad[h]) begin
+    real clean_rate;
+    real bad_rate;
+    real spread;
     if (h == 2) continue;
-    before_rate = real'(base_end[h] - base[h]) / real'(base_start);
-    during_rate = real'(bad_end[h] - bad[h]) / real'(bad_start);
-    measure($sformatf("link_bad_host_share_host%0d", h), before_rate > 0.0 ? during_rate / before_rate : 0.0,
-            "ratio", "at least 0.95");
-    if (during_rate < 0.95 * before_rate)
-      fail($sformatf("host %0d: throughput fell from %0.3f to %0.3f responses per cycle", h, before_rate, during_rate));
+    clean_rate = real'(clean[0][h] + clean[1][h]) / real'(2 * clean_cycles);
+    bad_rate = real'(bad[h]) / real'(bad_cycles);
+    spread = clean_rate > 0.0 ? real'(clean[0][h] > clean[1][h] ? clean[0][h] - clean[1][h] :
+                                      clean[1][h] - clean[0][h]) / real'(clean_cycles) / clean_rate : 1.0;
+    progress($sformatf("host %0d: %0.4f responses per cycle clean, %0.4f over %0d cycles of bad cases", h,
+                       clean_rate, bad_rate, bad_cycles));
+    measure($sformatf("link_bad_host_clean_spread_host%0d", h), spread, "ratio", "under 0.01");
+    measure($sformatf("link_bad_host_share_host%0d", h), clean_rate > 0.0 ? bad_rate / clean_rate : 0.0, "ratio",
+            "at least 0.95");
+    if (spread >= 0.01)
+      fail($sformatf("host %0d: the clean windows differ by %0.3f, too much to measure the share", h, spread));
+    if (bad_rate < 0.95 * clean_rate)
+      fail($sformatf("host %0d: throughput fell from %0.3f to %0.3f responses per cycle", h, clean_rate, bad_rate));
   end
 endtask
 

@@ -573,7 +573,7 @@ task automatic test_link_starve();
       out = `JPM_LINK_GET(h, credit_out_pin);
       measure($sformatf("link_starve_host%0d", h), real'(stop[h] - out), "cycles", $sformatf("about %0d", limit));
       if (out < 0 || stop[h] - out < limit - 256 || stop[h] - out > limit + 1024)
-        fail($sformatf("host %0d: fail-stop %0d cycles closing its credits ran out, limit %0d", h, stop[h] - out,
+        fail($sformatf("host %0d: fail-stop %0d cycles after its credits ran out, limit %0d", h, stop[h] - out,
                        limit));
     end
   end

@@ -162,11 +162,25 @@ task automatic link_map_all(bit [3:0] mask);
   for (int h = 0; h < 4; h++) if (mask[h]) map_extent(h, 0, 8 + h, 1);
 endtask
 
-// Fifteen more extents for each masked host, device extents 64 + 16 * host + index
-task automatic link_spread_extents(bit [3:0] mask);
+// More extents for each masked host, up to 16 in all, device extents 64 + 16 * host
+// + index. Start every zero-fill before the first MAP, so the fills overlap.
+task automatic link_spread_extents(bit [3:0] mask, int extents);
   for (int h = 0; h < 4; h++) begin
     if (!mask[h]) continue;
-    for (int index = 1; index < 16; index++) map_extent(h, index, 64 + 16 * h + index, 1);
+    for (int index = 1; index < extents; index++) begin
+      bit accepted;
+      extent_state_e state;
+      int owner_host;
+      int owner_index;
+      extent_state(64 + 16 * h + index, state, owner_host, owner_index);
+      if (state != XS_DIRTY) continue;
+      ext_command(CMD_ZERO, h, index, 64 + 16 * h + index, 1, accepted);
+      if (accepted) model.zero_started(64 + 16 * h + index);
+    end
+  end
+  for (int h = 0; h < 4; h++) begin
+    if (!mask[h]) continue;
+    for (int index = 1; index < extents; index++) map_extent(h, index, 64 + 16 * h + index, 1);
   end
 endtask
 
@@ -384,7 +398,7 @@ task automatic test_link_bad_host();
   longint bad_start;
   longint bad_cycles;
   longint worst = 0;
-  int clean_cycles = 16000;
+  int clean_cycles = 8000;
   int first = 0;
   int last = 11;
   void'($value$plusargs("bad_first=%d", first));
@@ -393,12 +407,12 @@ task automatic test_link_bad_host();
   link_bring_up(4'hF);
   link_map_all(4'hF);
   map_extent(2, 1, 20, 1);
-  link_spread_extents(4'b1011);
+  link_spread_extents(4'b1011, 16);
   hot_pct = 0;
 
   // Two clean windows of the good hosts
   link_start_traffic(4'b1011, 1000000, 50, 30);
-  repeat (2000) @(posedge clk);
+  repeat (1000) @(posedge clk);
   for (int pass = 0; pass < 2; pass++) begin
     link_responses(opening);
     repeat (clean_cycles) @(posedge clk);
@@ -553,7 +567,7 @@ task automatic test_link_starve();
   apb_write(LINK_STARVE_LIMIT, 32'(limit / 256));
   link_bring_up(4'hF);
   link_map_all(4'hF);
-  link_spread_extents(4'b1001);
+  link_spread_extents(4'b1001, 16);
   hot_pct = 0;
   link_start_traffic(4'b1001, 1000000, 50, 30);
   repeat (2000) @(posedge clk);

@@ -1,16 +1,21 @@
 # Coverage under Verilator, included from the Makefile
 
 VERILATOR_COVERAGE ?= verilator_coverage
-COVERAGE_JOBS      ?= 4
+COVERAGE_JOBS      ?= $(shell nproc)
 COVERAGE_OPTS      ?=
 
-# Build each testbench top with line, branch and user coverage
-# The model is compiled without optimization. The tests are short, so the C++
-# build dominates, and at the default level the lane loop testbench took over
-# 30 minutes to build where -O0 took 3.
+# Optimization of the evaluation code, and of the code that runs once
+COVERAGE_OPT_FAST  ?= -O1
+COVERAGE_OPT_SLOW  ?= -O0
+
+# Build each testbench top once with line, branch and user coverage, on every core
+# The evaluation code is compiled at -O1, which inlines Verilator's small
+# helpers that take half the run time at -O0. Construction and initial code
+# runs once and stays at -O0, because optimizing it only lengthens the build.
 COVERAGE_COMPILE = $(VERILATOR) --binary --timing --assert --coverage-line \
-	--coverage-user --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j 1 \
-	--MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
+	--coverage-user --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	-j $(COVERAGE_JOBS) \
+	--MAKEFLAGS 'OPT_FAST=$(COVERAGE_OPT_FAST) OPT_SLOW=$(COVERAGE_OPT_SLOW) OPT_GLOBAL=$(COVERAGE_OPT_FAST)'
 
 # Run options of a test binary
 COVERAGE_SEED_FMT   = +verilator+seed+{seed}
@@ -20,7 +25,8 @@ COVERAGE_DATA_FMT   = +verilator+coverage+file+{file}
 .PHONY: coverage
 
 coverage: cases
+	@command -v $(VERILATOR_COVERAGE) >/dev/null || { echo "coverage: $(VERILATOR_COVERAGE) not found"; exit 1; }
 	python3 scripts/run_coverage.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \
 		--compile "$(COVERAGE_COMPILE)" --merge "$(VERILATOR_COVERAGE)" \
 		--seed-fmt "$(COVERAGE_SEED_FMT)" --random-fmt "$(COVERAGE_RANDOM_FMT)" \
-		--data-fmt "$(COVERAGE_DATA_FMT)" $(COVERAGE_OPTS)
+		--data-fmt "$(COVERAGE_DATA_FMT)" --details $(COVERAGE_OPTS)

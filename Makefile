@@ -16,7 +16,7 @@ TOP      = jpm_top
 # Units whose share of the mutant table runs in CI
 MUTANT_UNITS ?= lane,ltsm,frx,ftx,msg,dec,csr,scrub,trk,mem,ecc
 
-.PHONY: all lint lint-verilator lint-slang test elab model mutants coverage-ci clean
+.PHONY: all lint lint-verilator lint-slang test elab model mutants clean
 
 all: lint test elab
 
@@ -40,15 +40,6 @@ elab:
 
 model:
 	$(MAKE) -C model
-
-# Coverage in CI: every unit test and the shortest top-level test, which
-# reaches the top and the port wrapper. The other top-level tests take
-# minutes each under coverage and run in the simulator only.
-coverage-ci:
-	mkdir -p $(BUILD)/coverage
-	grep -hoE '^[a-z0-9_]+' dv/unit/*/tests.list > $(BUILD)/coverage/ci_subset.txt
-	echo mem_smoke >> $(BUILD)/coverage/ci_subset.txt
-	$(MAKE) coverage COVERAGE_JOBS=$(JOBS) COVERAGE_OPTS="--subset $(BUILD)/coverage/ci_subset.txt"
 
 mutants:
 	python3 scripts/mutants.py run --units $(MUTANT_UNITS) --sim "$(SIM)" --build $(abspath $(BUILD))/mutants --jobs $(JOBS)

@@ -7,16 +7,20 @@ import concurrent.futures as futures
 import fnmatch
 import glob
 import hashlib
+import heapq
+import itertools
+import json
 import os
 import re
 import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import load_tests  # noqa: E402
+from run_tests import load_known, load_tests  # noqa: E402
 
 TARGET = 90.0
 SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".vh")
@@ -35,6 +39,7 @@ class Test:
         self.group = None
         self.state = "not run"
         self.seconds = 0.0
+        self.cpu = 0.0
         self.log = ""
         self.data = ""
         self.folder = name
@@ -88,6 +93,7 @@ class Group:
         self.tests = []
         self.built = False
         self.seconds = 0.0
+        self.cpu = 0.0
         self.log = ""
         self.binary = ""
 
@@ -116,16 +122,38 @@ def list_sources(args, root):
 
 
 def run_command(command, timeout):
-    """Run a command in its own process group, which a time-out ends as a whole."""
+    """Run a command in its own process group, which a time-out ends as a whole.
+
+    Returns the output, the exit code and the processor seconds of the command
+    and its children, which stay meaningful on a loaded machine.
+    """
     process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                text=True, errors="replace", start_new_session=True)
-    try:
-        output, _ = process.communicate(timeout=timeout)
-        return output, process.returncode
-    except subprocess.TimeoutExpired:
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
         os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
-        return output + f"\nTIMEOUT after {timeout} s\n", -1
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    output = process.stdout.read()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    process.stdout.close()
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        return output + f"\nTIMEOUT after {timeout} s\n", -1, cpu
+    return output, process.returncode, cpu
+
+
+def expected_cycles(test):
+    """Cycle budget of a test, from its watchdog plusarg, to start long tests first."""
+    for word in test.plusargs:
+        if word.startswith("+max_cycles="):
+            return int(word.split("=", 1)[1])
+    return 0
 
 
 def build_group(group, options, folder):
@@ -136,7 +164,7 @@ def build_group(group, options, folder):
     command = (shlex.split(options.compile) + ["--top-module", group.top, "--Mdir", target,
                                                "-o", "Vsim"] + group.build_args)
     start = time.time()
-    output, code = run_command(command, options.build_timeout)
+    output, code, group.cpu = run_command(command, options.build_timeout)
     with open(group.log, "w") as handle:
         handle.write(" ".join(shlex.quote(word) for word in command) + "\n" + output)
     group.seconds = time.time() - start
@@ -160,7 +188,7 @@ def run_test(test, group, options, folder):
         command += shlex.split(options.random_fmt.format(seed=test.random_seed))
     command += shlex.split(options.data_fmt.format(file=data))
     start = time.time()
-    output, code = run_command(command, options.timeout)
+    output, code, test.cpu = run_command(command, options.timeout)
     with open(test.log, "w") as handle:
         handle.write(" ".join(shlex.quote(word) for word in command) + "\n" + output)
     test.seconds = time.time() - start
@@ -172,6 +200,8 @@ def run_test(test, group, options, folder):
         test.state = "timeout"
     else:
         test.state = f"fail (exit {code})"
+    if test.state != "pass" and test.name in options.known:
+        test.state = f"known issue, {test.state}"
     return test
 
 
@@ -270,6 +300,8 @@ def summarize(points, rtl_files, rules, root):
         path = os.path.normpath(fields.get("f", ""))
         kind = fields.get("t", "")
         if kind in ("user", "covergroup"):
+            if fields.get("bin_type") in ("default", "ignore", "illegal"):
+                continue
             name = fields.get("h", fields.get("o", ""))
             key = (path, int(fields.get("l", 0)), name)
             cover[key] = cover.get(key, 0) + count
@@ -346,6 +378,12 @@ def compress(numbers):
     return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in ranges)
 
 
+def file_figures(row):
+    return (f"{row['lines_hit']:6d}/{row['lines']:<6d} {percent(row['lines_hit'], row['lines']):6.1f} "
+            f"{row['branches_hit']:6d}/{row['branches']:<6d} "
+            f"{percent(row['branches_hit'], row['branches']):6.1f}")
+
+
 def write_report(out, rows, cover, rules, groups, tests, seconds, options):
     def say(text=""):
         print(text)
@@ -361,13 +399,19 @@ def write_report(out, rows, cover, rules, groups, tests, seconds, options):
             state = "package, no points" if row["package"] else "NOT MEASURED"
             say(f"{row['file']:38s} {state:>20s}")
             continue
-        say(f"{row['file']:38s} {row['lines_hit']:6d}/{row['lines']:<6d} "
-            f"{percent(row['lines_hit'], row['lines']):6.1f} "
-            f"{row['branches_hit']:6d}/{row['branches']:<6d} "
-            f"{percent(row['branches_hit'], row['branches']):6.1f}")
+        say(f"{row['file']:38s} {file_figures(row)}")
         unit = units.setdefault(row["unit"], [0, 0, 0, 0])
         for index, field in enumerate(("lines_hit", "lines", "branches_hit", "branches")):
             unit[index] += row[field]
+
+    # Rank the files by their lower figure
+    measured = [row for row in rows if row["measured"] and (row["lines"] or row["branches"])]
+    measured.sort(key=lambda row: (min(percent(row["lines_hit"], row["lines"]),
+                                       percent(row["branches_hit"], row["branches"])), row["file"]))
+    say()
+    say("lowest ten files")
+    for row in measured[:10]:
+        say(f"  {row['file']:36s} {file_figures(row)}")
 
     say()
     say(f"{'unit':38s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s}")
@@ -389,12 +433,24 @@ def write_report(out, rows, cover, rules, groups, tests, seconds, options):
     if not rules:
         say("  none")
 
+    # Cover points by group, then the holes
     say()
-    say("cover points (covergroup bins and cover properties)")
+    hit = sum(1 for count in cover.values() if count)
+    say(f"cover points: {hit} of {len(cover)} hit")
     if not cover:
-        say("  none in the measured sources")
-    for (path, line, name), count in sorted(cover.items()):
-        say(f"  {'HIT ' if count else 'MISS'} {count:8d} {path}:{line} {name}")
+        say("  NONE in the measured sources")
+    groups_seen = collections.OrderedDict()
+    for (path, line, name), count in sorted(cover.items(), key=lambda item: (item[0][0], item[0][2])):
+        group, _, point = name.rpartition(".")
+        groups_seen.setdefault((path, group), []).append((point, count))
+    for (path, group), points in groups_seen.items():
+        text = ", ".join(f"{point} {count}" for point, count in points)
+        say(f"  {os.path.basename(path)} {group}: {text}")
+    holes = [(path, line, name) for (path, line, name), count in sorted(cover.items()) if not count]
+    say()
+    say(f"cover holes: {len(holes)}")
+    for path, line, name in holes:
+        say(f"  HOLE {path}:{line} {name}")
 
     say()
     say("builds")
@@ -403,10 +459,24 @@ def write_report(out, rows, cover, rules, groups, tests, seconds, options):
             state = "skipped, no RTL"
         else:
             state = "built" if group.built else f"BUILD FAILED, see {group.log}"
-        names = " ".join(t.name for t in group.tests)
-        say(f"  {group.name}: {state} ({group.seconds:.0f} s) tests {names}")
+        say(f"  {group.name}: {state} in {group.seconds:.0f} s ({group.cpu:.0f} s of processor), "
+            f"{len(group.tests)} tests")
 
-    bad = [t for t in tests if t.state not in ("pass", "skipped, no RTL")]
+    say()
+    say("test run times")
+    timed = sorted((t for t in tests if t.seconds), key=lambda t: -t.seconds)
+    for test in timed:
+        say(f"  {test.seconds:7.1f} s ({test.cpu:7.1f} s of processor) {test.name} ({test.state})")
+
+    bad = [t for t in tests if t.state not in ("pass", "skipped, no RTL")
+           and not t.state.startswith("known issue")]
+    known = [t for t in tests if t.state.startswith("known issue")]
+    say()
+    say("known issues left out of the figures")
+    for test in known:
+        say(f"  {test.name}: {test.state} {test.log} ({options.known[test.name]})")
+    if not known:
+        say("  none")
     say()
     say("tests not counted")
     for test in bad:
@@ -440,7 +510,8 @@ def write_report(out, rows, cover, rules, groups, tests, seconds, options):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count(),
+                        help="builds and tests run at once")
     parser.add_argument("--compile", required=True,
                         help="command that builds a test binary with coverage")
     parser.add_argument("--merge", required=True, help="command that merges coverage data")
@@ -450,6 +521,8 @@ def main():
     parser.add_argument("--data-fmt", required=True,
                         help="run option naming the coverage data file, with {file}")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--known", default="dv/known_issues.list",
+                        help="tests whose failure is listed and does not fail the run")
     parser.add_argument("--subset", default="", help="file of test names to run, one a line")
     parser.add_argument("--filter", default="", help="run only tests whose name contains this")
     parser.add_argument("--skip-top", action="append", default=[],
@@ -461,6 +534,7 @@ def main():
 
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     os.chdir(root)
+    options.known = load_known(options.known)
     folder = os.path.abspath(options.build)
     os.makedirs(folder, exist_ok=True)
     started = time.time()
@@ -511,26 +585,49 @@ def main():
     print(f"coverage: {len(tests)} tests in {len(wanted_groups)} builds on {options.jobs} jobs",
           flush=True)
 
-    # Build each testbench once, then run its tests
+    # Build each testbench once, the largest first, then run its tests, the longest first
+    durations_file = os.path.join(folder, "durations.json")
+    durations = {}
+    if os.path.exists(durations_file):
+        with open(durations_file) as handle:
+            durations = json.load(handle)
+    order = itertools.count()
+    queue = []
+    for group in wanted_groups:
+        heapq.heappush(queue, ((0, -len(group.sources)), next(order), group))
+    running = {}
     with futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        pending = {pool.submit(build_group, g, options, folder): g for g in wanted_groups}
-        while pending:
-            done, _ = futures.wait(pending, return_when=futures.FIRST_COMPLETED)
+        while queue or running:
+            while queue and len(running) < options.jobs:
+                _, _, item = heapq.heappop(queue)
+                if isinstance(item, Group):
+                    running[pool.submit(build_group, item, options, folder)] = item
+                else:
+                    running[pool.submit(run_test, item, item.group, options, folder)] = item
+            done, _ = futures.wait(running, return_when=futures.FIRST_COMPLETED)
             for job in done:
-                item = pending.pop(job)
+                item = running.pop(job)
                 if isinstance(item, Group):
                     group = job.result()
                     state = "built" if group.built else f"BUILD FAILED ({group.log})"
                     print(f"coverage: {state} {group.name} in {group.seconds:.0f} s", flush=True)
                     for test in group.tests:
                         if group.built:
-                            pending[pool.submit(run_test, test, group, options, folder)] = test
+                            expected = durations.get(test.name, expected_cycles(test) / 1e4)
+                            heapq.heappush(queue, ((1, -expected), next(order), test))
                         else:
                             test.state = "build failed"
                 else:
                     test = job.result()
                     print(f"coverage: {test.state:5s} {test.name} ({test.seconds:.0f} s)",
                           flush=True)
+
+    # Keep the run times to order the next run
+    for test in tests:
+        if test.state == "pass":
+            durations[test.name] = round(test.seconds, 1)
+    with open(durations_file, "w") as handle:
+        json.dump(durations, handle, indent=1, sort_keys=True)
 
     # Merge the data of the passing tests
     data = [t.data for t in tests if t.state == "pass"]

@@ -7,4 +7,5 @@ dv/tb/jpm_tb_phy.sv
 dv/tb/jpm_tb_host.sv
 dv/tb/jpm_tb_axi_mem.sv
 dv/tb/jpm_tb_apb.sv
+dv/tb/jpm_tb_cover.sv
 dv/tb/tb_top.sv

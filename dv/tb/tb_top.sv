@@ -242,6 +242,21 @@ module tb_top;
       .i_pslverr(pslverr)
   );
 
+  // Test plan cover points, with the link and memory monitors bound into their agents
+  jpm_tb_cover #(
+      .HOSTS(HOSTS)
+  ) u_cover (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_psel   (psel),
+      .i_penable(penable),
+      .i_pwrite (pwrite),
+      .i_paddr  (paddr),
+      .i_pwdata (pwdata),
+      .i_prdata (prdata),
+      .i_pready (pready)
+  );
+
   // Count cycles and check the transmit side in reset
   always @(posedge clk) begin
     cycle++;

@@ -541,6 +541,7 @@ module jpm_tb_cover
   int     extent_known   [int];
   int     port_state     [HOSTS];
   bit     port_x4        [HOSTS];
+  int     port_reason    [HOSTS];
   bit     rst_q;
   longint received_q     [HOSTS];
   jpm_tb_model model;
@@ -624,8 +625,10 @@ module jpm_tb_cover
     if (addr >= PORT_REGS && addr < PORT_REGS + HOSTS * PORT_STRIDE && (addr - PORT_REGS) % PORT_STRIDE == 0) begin
       int host = (addr - PORT_REGS) / PORT_STRIDE;
       int state = int'(data[3:0]);
-      if (state == PORT_STATE_FAILED && port_state[host] != PORT_STATE_FAILED) begin
+      // Count a new reason too, because a restarted port may fail again before a read shows it ACTIVE
+      if (state == PORT_STATE_FAILED && (port_state[host] != PORT_STATE_FAILED || port_reason[host] != int'(data[7:4]))) begin
         fail_reason = int'(data[7:4]);
+        port_reason[host] = fail_reason;
         cov_port.sample();
       end
       if (state == PORT_STATE_ACTIVE && (port_state[host] != PORT_STATE_ACTIVE || port_x4[host] != data[8])) begin

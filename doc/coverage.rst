@@ -82,8 +82,8 @@ A second run reuses the builds whose sources have not changed, because
 Verilator skips a build whose inputs are identical.
 
 The command exits with 1 when a build or a test fails, when a file of
-``rtl/jpm.f`` was not measured by any passing test, or when either figure is
-under the target. A test listed in ``dv/known_issues.list`` that fails is
+``rtl/jpm.f`` is in no build that has a passing test, or when either figure
+is under the target. A test listed in ``dv/known_issues.list`` that fails is
 left out of the merge and named in the report, and does not fail the
 command. Cover point holes are listed and fail nothing.
 
@@ -231,7 +231,8 @@ group are merged, so a bin is hit when any host or port reaches it.
      - Use case 2
    * - ``cg_port``
      - Each fail-stop ``REASON`` of ``PORT_STATUS`` (1 to 10), taken when a
-       read first shows FAILED
+       read first shows FAILED, or shows it with another reason than the
+       last one
      - Use cases 2 and 3
    * - ``cg_port_event``
      - A port read ACTIVE at x8 and at x4, ACTIVE after FAILED (a restart),
@@ -453,7 +454,7 @@ The seven missed branches are gaps of the tests:
 Cover point results
 -------------------
 
-Of the 115 bins of ``jpm_tb_cover.sv``, 82 were hit and 33 are holes. The
+Of the 115 bins of ``jpm_tb_cover.sv``, 83 were hit and 32 are holes. The
 report also lists the ``cover property`` statements of the formal checkers
 that the unit testbenches bind, and five of those were not reached.
 
@@ -482,11 +483,8 @@ The holes are:
        whose data is left out
    * - ``cg_port``
      - Fail-stop reasons retrain bucket, training timeout, malformed,
-       live tag, starved, replay buffer ECC and sequence number
-     - Malformed and starved come from the two known-issue tests. The
-       live-tag fail-stop of ``link_bad_host_credits`` follows a credit
-       fail-stop of the same port, with no read of ACTIVE between, and the
-       group counts a reason only when a read first shows FAILED. No
+       starved, replay buffer ECC and sequence number
+     - Malformed and starved come from the two known-issue tests. No
        top-level test drives the other four
    * - ``cg_error_record``
      - Codes 4, 5, 6, 10, 11, 12, 13, 14 and 15
@@ -536,8 +534,9 @@ processor seconds beside them:
    * - ``make coverage COVERAGE_JOBS=3``, builds new
      - 1,989 s
      - 
-   * - ``make coverage COVERAGE_JOBS=3``, ``tb_top`` compiled again
-     - 1,288 s
+   * - ``make coverage COVERAGE_JOBS=3``, evaluation code of ``tb_top``
+       compiled again
+     - 1,288 s and 951 s
      - 
 
 A full run takes about 3,500 s of processor time. On 8 idle cores the

@@ -477,10 +477,14 @@ The holes are:
      - Holes
      - Cause
    * - ``cg_bad_host``
-     - The nine malformed flit kinds, a return of read-data credits never
-       received
+     - The nine malformed flit kinds
      - Only ``link_bad_host_malformed`` sends them, and it is a known issue
        whose data is left out
+   * - ``cg_bad_host``
+     - A return of read-data credits never received
+     - ``link_bad_host_credits`` sends it, but the partner's flag that the
+       monitor watches can rise and fall within one time step, so this is
+       likely a miss of the monitor. It was not checked further
    * - ``cg_port``
      - Fail-stop reasons retrain bucket, training timeout, malformed,
        starved, replay buffer ECC and sequence number

@@ -17,6 +17,7 @@ module jpm_tb_apb (
   longint accesses = 0;
   int last_wait = 0;
   bit busy = 0;
+  time last_end = -1;
   bit rst_q = 1;
 
   initial begin
@@ -40,6 +41,9 @@ module jpm_tb_apb (
     bit ready = 0;
     while (busy) @(posedge i_clk);
     busy = 1;
+    // Start a transfer that follows another in the same time step one cycle later. Verilator
+    // keeps the earlier of two nonblocking writes that a suspended task makes in one step.
+    if (last_end == $time) @(posedge i_clk);
     o_psel    <= 1;
     o_penable <= 0;
     o_pwrite  <= write;
@@ -65,6 +69,7 @@ module jpm_tb_apb (
     o_psel    <= 0;
     o_penable <= 0;
     last_wait = waited;
+    last_end = $time;
     accesses++;
     busy = 0;
   endtask

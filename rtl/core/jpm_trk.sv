@@ -181,7 +181,6 @@ module jpm_trk
 
   // Allocation
   logic [NUM_ALLOC-1:0] lane_take;
-  logic [NUM_ALLOC-1:0] lane_line;
   logic [NUM_ALLOC-1:0] lane_err;
   trk_id_t [NUM_ALLOC-1:0] lane_id;
   dline_t [NUM_ALLOC-1:0] lane_dline;
@@ -189,6 +188,17 @@ module jpm_trk
   logic [NUM_ALLOC-1:0][1:0] lane_op;
   tag_t [NUM_ALLOC-1:0] lane_tag;
   wdb_idx_t [NUM_ALLOC-1:0] lane_wdb;
+
+  // Requests taken in the last cycle, written to the table in stage 1
+  logic [NUM_ALLOC-1:0] s1_take_r;
+  logic [NUM_ALLOC-1:0] s1_err_r;
+  logic [NUM_ALLOC-1:0] s1_line;
+  trk_id_t [NUM_ALLOC-1:0] s1_id_r;
+  dline_t [NUM_ALLOC-1:0] s1_dline_r;
+  issue_kind_e [NUM_ALLOC-1:0] s1_kind_r;
+  logic [NUM_ALLOC-1:0] s1_read_r;
+  tag_t [NUM_ALLOC-1:0] s1_tag_r;
+  wdb_idx_t [NUM_ALLOC-1:0] s1_wdb_r;
 
   // Line check results in stage 2
   logic [NUM_ALLOC-1:0] s2_valid;
@@ -232,9 +242,6 @@ module jpm_trk
   logic [NUM_AXI-1:0] ret_valid;
   trk_id_t [NUM_AXI-1:0] ret_id;
   trk_vec_t [NUM_AXI-1:0] ret_grant;
-
-  logic [NUM_ALLOC-1:0] err_take_r;
-  trk_id_t [NUM_ALLOC-1:0] err_id_r;
 
   // Memory completions, one cycle after they arrive
   logic [NUM_AXI-1:0] rd_done_valid_r;
@@ -341,7 +348,6 @@ module jpm_trk
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
       lane_err[h] = i_req[h].err != DE_NONE;
-      lane_line[h] = lane_take[h] && !lane_err[h];
       lane_dline[h] = i_req[h].dline;
       lane_op[h] = i_req[h].op;
       lane_tag[h] = i_req[h].tag;
@@ -353,7 +359,6 @@ module jpm_trk
       endcase
     end
     lane_err[SRC_INTERNAL] = 1'b0;
-    lane_line[SRC_INTERNAL] = lane_take[SRC_INTERNAL];
     lane_dline[SRC_INTERNAL] = i_wb_dline;
     lane_op[SRC_INTERNAL] = REQ_WR_PART;
     lane_tag[SRC_INTERNAL] = '0;
@@ -367,11 +372,11 @@ module jpm_trk
   jpm_trk_check u_check (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_lane_valid(lane_line),
-      .i_lane_id   (lane_id),
-      .i_lane_dline(lane_dline),
-      .i_lane_kind (lane_kind),
-      .i_lane_wdb  (lane_wdb),
+      .i_lane_valid(s1_line),
+      .i_lane_id   (s1_id_r),
+      .i_lane_dline(s1_dline_r),
+      .i_lane_kind (s1_kind_r),
+      .i_lane_wdb  (s1_wdb_r),
       .i_tail      (matchable),
       .i_active    (active_r),
       .i_done      (done_now),
@@ -505,21 +510,17 @@ module jpm_trk
     assign o_rrb_release_slot[p] = ret_view[p].rrb;
   end
 
-  // Register the memory completions, which arrive late in the cycle, and the
-  // error requests taken in this cycle
+  // Register the memory completions, which arrive late in the cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_done_valid_r <= '0;
       wr_done_valid_r <= '0;
-      err_take_r <= '0;
     end else begin
-      err_take_r <= lane_take & lane_err;
       rd_done_valid_r <= i_rd_done_valid;
       wr_done_valid_r <= i_wr_done_valid;
     end
     rd_done_r <= i_rd_done;
     wr_done_r <= i_wr_done;
-    err_id_r  <= lane_id;
   end
 
   // Decode pops, completions and engine steps
@@ -667,6 +668,27 @@ module jpm_trk
     free_now = bulk_free | ret_exec_hit;
   end
 
+  // Register the requests taken at the tracker boundary. The handshake
+  // depends on the request and on the host counts, so the table is written
+  // from these registers a cycle later and the allocator counts the trackers
+  // in this stage as busy.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_take_r <= '0;
+    end else begin
+      s1_take_r <= lane_take;
+    end
+    s1_err_r   <= lane_err;
+    s1_id_r    <= lane_id;
+    s1_dline_r <= lane_dline;
+    s1_kind_r  <= lane_kind;
+    s1_tag_r   <= lane_tag;
+    s1_wdb_r   <= lane_wdb;
+    for (int l = 0; l < NUM_ALLOC; l++) s1_read_r[l] <= lane_op[l] == REQ_RD;
+  end
+
+  assign s1_line = s1_take_r & ~s1_err_r;
+
   // Next state of every tracker
   always_comb begin
     valid_nxt = valid_r;
@@ -692,38 +714,34 @@ module jpm_trk
     next_nxt = link_succ;
     stamp_nxt = stamp_r;
 
-    // Allocate at stage 0
+    // Write new trackers at stage 1, and answer error requests at once
     for (int l = 0; l < NUM_ALLOC; l++) begin
-      if (lane_take[l]) begin
-        valid_nxt[lane_id[l]] = 1'b1;
-        active_nxt[lane_id[l]] = 1'b0;
-        tail_nxt[lane_id[l]] = 1'b0;
-        next_valid_nxt[lane_id[l]] = 1'b0;
-        rrb_held_nxt[lane_id[l]] = 1'b0;
-        timed_out_nxt[lane_id[l]] = 1'b0;
-        poison_nxt[lane_id[l]] = 1'b0;
-        is_read_nxt[lane_id[l]] = lane_op[l] == REQ_RD;
-        has_line_nxt[lane_id[l]] = 1'b0;
-        writeback_nxt[lane_id[l]] = l == SRC_INTERNAL;
-        retire_q_nxt[lane_id[l]] = 1'b0;
-        host_nxt[lane_id[l]] = HOST_W'(l);
-        tag_nxt[lane_id[l]] = lane_tag[l];
-        dline_nxt[lane_id[l]] = lane_dline[l];
-        wdb_nxt[lane_id[l]] = lane_wdb[l];
-        kind_nxt[lane_id[l]] = lane_kind[l];
-        mstate_nxt[lane_id[l]] = M_PEND;
-        rstate_nxt[lane_id[l]] = R_NONE;
-        status_nxt[lane_id[l]] = 2'(RSP_OK);
-      end
-    end
-
-    // Answer error requests a cycle after allocation, which keeps the error
-    // field of the request off the path into the table
-    for (int l = 0; l < NUM_ALLOC; l++) begin
-      if (err_take_r[l]) begin
-        mstate_nxt[err_id_r[l]] = M_DONE;
-        rstate_nxt[err_id_r[l]] = R_PEND;
-        status_nxt[err_id_r[l]] = 2'(RSP_ERROR);
+      if (s1_take_r[l]) begin
+        valid_nxt[s1_id_r[l]] = 1'b1;
+        active_nxt[s1_id_r[l]] = 1'b0;
+        tail_nxt[s1_id_r[l]] = 1'b0;
+        next_valid_nxt[s1_id_r[l]] = 1'b0;
+        rrb_held_nxt[s1_id_r[l]] = 1'b0;
+        timed_out_nxt[s1_id_r[l]] = 1'b0;
+        poison_nxt[s1_id_r[l]] = 1'b0;
+        is_read_nxt[s1_id_r[l]] = s1_read_r[l];
+        has_line_nxt[s1_id_r[l]] = 1'b0;
+        writeback_nxt[s1_id_r[l]] = l == SRC_INTERNAL;
+        retire_q_nxt[s1_id_r[l]] = 1'b0;
+        host_nxt[s1_id_r[l]] = HOST_W'(l);
+        tag_nxt[s1_id_r[l]] = s1_tag_r[l];
+        dline_nxt[s1_id_r[l]] = s1_dline_r[l];
+        wdb_nxt[s1_id_r[l]] = s1_wdb_r[l];
+        kind_nxt[s1_id_r[l]] = s1_kind_r[l];
+        if (s1_err_r[l]) begin
+          mstate_nxt[s1_id_r[l]] = M_DONE;
+          rstate_nxt[s1_id_r[l]] = R_PEND;
+          status_nxt[s1_id_r[l]] = 2'(RSP_ERROR);
+        end else begin
+          mstate_nxt[s1_id_r[l]] = M_PEND;
+          rstate_nxt[s1_id_r[l]] = R_NONE;
+          status_nxt[s1_id_r[l]] = 2'(RSP_OK);
+        end
       end
     end
 

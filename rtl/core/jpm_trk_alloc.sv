@@ -82,6 +82,19 @@ module jpm_trk_alloc
   logic [NUM_HOSTS-1:0][HOST_TRK-1:0] drain_snap_r;
   logic [NUM_HOSTS-1:0][HOST_TRK-1:0] owned;
   logic [NUM_HOSTS-1:0][HOST_TRK-1:0] left;
+  logic [NUM_SRC-1:0][NUM_TRK-1:0] pending;
+  logic [NUM_TRK-1:0] busy;
+
+  // Count the trackers taken in the last cycle as busy. The table writes
+  // their entries only in this cycle.
+  always_comb begin
+    pending = '0;
+    for (int l = 0; l < NUM_SRC; l++) begin
+      if (last_take_r[l]) pending[l][last_id_r[l]] = 1'b1;
+    end
+    busy = i_valid;
+    for (int l = 0; l < NUM_SRC; l++) busy |= pending[l];
+  end
 
   // Count host trackers against the reservation
   always_comb begin
@@ -173,7 +186,7 @@ module jpm_trk_alloc
       bank_fresh = '0;
       for (int b = 0; b < NUM_HOSTS; b++) begin
         if (bank == 2'(b)) begin
-          bank_free  = ~i_valid[b*BANK_TRK+:BANK_TRK];
+          bank_free  = ~busy[b*BANK_TRK+:BANK_TRK];
           bank_fresh = bank_free & ~offered[b*BANK_TRK+:BANK_TRK];
         end
       end
@@ -206,7 +219,7 @@ module jpm_trk_alloc
   end
 
   // Pick the next free internal tracker
-  assign int_free  = ~i_valid[HOST_TRK+:INT_TRK];
+  assign int_free  = ~busy[HOST_TRK+:INT_TRK];
   assign int_fresh = int_free & ~offered[HOST_TRK+:INT_TRK];
 
   jpm_trk_pick #(
@@ -266,9 +279,9 @@ module jpm_trk_alloc
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
       for (int i = 0; i < HOST_TRK; i++) begin
-        owned[h][i] = i_valid[i] && i_host[i] == HOST_W'(h);
+        owned[h][i] = (i_valid[i] && i_host[i] == HOST_W'(h)) || pending[h][i];
       end
-      left[h] = drain_snap_r[h] & i_valid[HOST_TRK-1:0];
+      left[h] = drain_snap_r[h] & busy[HOST_TRK-1:0];
     end
   end
 
@@ -302,6 +315,6 @@ module jpm_trk_alloc
     assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[h] <= USED_W'(TRK_HOST_MAX));
   end
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & i_valid) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & busy) == '0);
 
 endmodule

@@ -6,7 +6,7 @@ module jpm_trk_check
     input logic i_clk,
     input logic i_rst_n,
 
-    // Allocations of this cycle in lane order
+    // Requests in stage 1, taken in the last cycle, in lane order
     input logic        [NUM_SRC-1:0] i_lane_valid,
     input trk_id_t     [NUM_SRC-1:0] i_lane_id,
     input dline_t      [NUM_SRC-1:0] i_lane_dline,
@@ -28,13 +28,6 @@ module jpm_trk_check
     output logic        [NUM_SRC-1:0]              o_link,
     output logic        [NUM_SRC-1:0][NUM_TRK-1:0] o_pred
 );
-
-  // Stage 1 holds the new requests
-  logic [NUM_SRC-1:0] s1_valid_r;
-  trk_id_t [NUM_SRC-1:0] s1_id_r;
-  dline_t [NUM_SRC-1:0] s1_dline_r;
-  issue_kind_e [NUM_SRC-1:0] s1_kind_r;
-  wdb_idx_t [NUM_SRC-1:0] s1_wdb_r;
 
   // Stage 2 holds the requests and the results of the compare
   logic [NUM_SRC-1:0] s2_valid_r;
@@ -62,37 +55,31 @@ module jpm_trk_check
       older_any[l] = 1'b0;
       older_id[l]  = '0;
       for (int j = 0; j < NUM_SRC; j++) begin
-        if (j < l && s1_valid_r[j] && s1_dline_r[j] == s1_dline_r[l]) begin
+        if (j < l && i_lane_valid[j] && i_lane_dline[j] == i_lane_dline[l]) begin
           peer_any[l] = 1'b1;
-          peer_id[l]  = s1_id_r[j];
+          peer_id[l]  = i_lane_id[j];
         end
-        if (s2_valid_r[j] && s2_dline_r[j] == s1_dline_r[l]) begin
+        if (s2_valid_r[j] && s2_dline_r[j] == i_lane_dline[l]) begin
           older_any[l] = 1'b1;
           older_id[l]  = s2_id_r[j];
         end
       end
       for (int i = 0; i < NUM_TRK; i++) begin
-        match[l][i] = i_tail[i] && i_dline[i] == s1_dline_r[l];
+        match[l][i] = i_tail[i] && i_dline[i] == i_lane_dline[l];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid_r <= '0;
       s2_valid_r <= '0;
     end else begin
-      s1_valid_r <= i_lane_valid;
-      s2_valid_r <= s1_valid_r;
+      s2_valid_r <= i_lane_valid;
     end
-    s1_id_r <= i_lane_id;
-    s1_dline_r <= i_lane_dline;
-    s1_kind_r <= i_lane_kind;
-    s1_wdb_r <= i_lane_wdb;
-    s2_id_r <= s1_id_r;
-    s2_dline_r <= s1_dline_r;
-    s2_kind_r <= s1_kind_r;
-    s2_wdb_r <= s1_wdb_r;
+    s2_id_r <= i_lane_id;
+    s2_dline_r <= i_lane_dline;
+    s2_kind_r <= i_lane_kind;
+    s2_wdb_r <= i_lane_wdb;
     peer_any_r <= peer_any;
     peer_id_r <= peer_id;
     older_any_r <= older_any;

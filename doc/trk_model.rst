@@ -6,20 +6,24 @@ The allocation and line check of ``jpm_trk`` is checked with a Murphi model,
 by cycle, with the same tables, stages and bypass, and with no stall or
 bypass that the RTL does not have. You run it with ``make model``, which
 checks every model in ``model/`` with a five-minute limit. The tracker model
-takes about 70 seconds on an idle machine and under four minutes with a
-synthesis run beside it.
+took 113 seconds on a loaded machine and 283 seconds on a heavily loaded one,
+so the limit leaves little room when the machine is busy.
 
 The pipeline
 ------------
 
-A request is allocated in stage 0, in the cycle of its handshake. The
-tracker entry is written with its device line and marked pending. Up to five
-requests allocate in one cycle, one from each host and one write-back from the
-scrub engine, and their lane order (hosts 0 to 3, then the scrub engine) is
-the order in which they take effect.
+A request is taken in stage 0, in the cycle of its handshake, on a tracker
+that the allocator offered a cycle earlier. The request and its tracker number
+are registered at the tracker boundary, and stage 1 writes the tracker entry
+from those registers with its device line and marks it pending. Until then
+the entry still reads as free, so the allocator counts the trackers in stage
+1 as busy, both for its offers and for the drain snapshots. Up to five
+requests are taken in one cycle, one from each host and one write-back from
+the scrub engine, and their lane order (hosts 0 to 3, then the scrub engine)
+is the order in which they take effect.
 
-Stage 1 compares the new line with three groups, and the youngest match is
-the predecessor:
+Stage 1 also compares the new line with three groups, and the youngest match
+is the predecessor:
 
 #. Earlier lanes of the same cycle. The highest earlier lane that matches
    wins, and it is always live.
@@ -39,9 +43,14 @@ through its read, so it holds the line from its read to its write response.
 When the line work ends, the successor is woken and the tracker drops out of
 the compare. It is freed later, when its response leaves.
 
-Because a tracker that stops being line-active can be freed and reallocated
-only two cycles later, and a reallocated tracker becomes line-active only at
+Because a tracker that stops being line-active can be freed and taken again
+only two cycles later, and a tracker taken again becomes line-active only at
 its own stage 2, a link never names a freed or reallocated tracker.
+
+A request in stage 0 needs no compare of its own. Every tracker that is
+older than it is in stage 1, in stage 2 or resolved in the table by the time
+it reaches stage 1, and line work that ends while it is in stage 0 or stage 1
+has already cleared the tracker from the table compare.
 
 The model
 ---------
@@ -70,7 +79,9 @@ The model
 
 The cycle rule chooses a host request (idle, or a read, full write or partial
 write of either line), a write-back of either line, and at most one tracker
-whose memory operation completes. Memory taking a ready tracker and a
+whose memory operation completes. Like the RTL, the model holds a new
+request in stage 1 with its tracker entry still free, writes the entry at the
+end of stage 1, and lets its allocator skip the trackers in stage 1. Memory taking a ready tracker and a
 response leaving are separate rules, because nothing in a cycle reads them
 before the next one. A full write and a partial write both change the line
 (the partial write adds one to the old value), so a partial write that
@@ -91,6 +102,8 @@ Properties
    * - A merge reads the last earlier write of its line
      - Assertion
    * - A link never names a freed tracker
+     - Assertion
+   * - Stage 1 writes the entry of a free tracker
      - Assertion
    * - A tracker has at most one successor, and a freed tracker is nobody's
        successor
@@ -117,7 +130,10 @@ Results
    * - Run
      - Result
    * - ``trk_pipe.m`` as shipped
-     - No error, 244,356 states in about 70 seconds
+     - No error, 244,356 states and 7,676,068 rules fired, in 283 seconds
+       on a heavily loaded machine
+   * - Allocation that does not count stage 1 as busy
+     - Stage 1 writes the entry of a free tracker fails
    * - Stage 1 without the compare against stage 2
      - At most one ready tracker per line fails
    * - Stage 2 without the bypass
@@ -126,6 +142,11 @@ Results
      - At most one ready tracker per line fails
    * - First case, with the invariant taken out
      - A merge reads the last earlier write fails
+
+Each cut-down row is a copy of ``trk_pipe.m`` with that one change, run as
+the model stands today, with stage 1 writing the entries. Without the busy
+count, the allocator offers the host tracker that stage 1 is about to write,
+and the next request takes it.
 
 Without the stage 2 compare, a host write of line 1 and a write-back of line 1
 allocated in the next cycle are both ready, so the write-back can read the old

@@ -28,11 +28,14 @@ type
     data: val_t;        -- read: expected data, write: data to store
   end;
 
-  -- Allocation stage 1 holds the request, stage 2 the result of the compare
+  -- Stage 1 holds the request taken in the last cycle, whose tracker entry
+  -- is written at the end of stage 1, and stage 2 the result of the compare
   stage1_t: record
     valid: boolean;
     id: trk_t;
     line: line_t;
+    kind: kind_t;
+    data: val_t;
   end;
 
   stage2_t: record
@@ -74,6 +77,21 @@ begin
   return m = M_WAIT | m = M_READY | m = M_ISSUED;
 end;
 
+-- The allocator counts a tracker in stage 1 as busy, because its entry is
+-- still free in the table
+function busy(i: trk_t): boolean;
+begin
+  if s.t[i].m != M_FREE then
+    return true;
+  end;
+  for l: lane_t do
+    if s.s1[l].valid & s.s1[l].id = i then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
 startstate
 begin
   for i: trk_t do
@@ -83,6 +101,8 @@ begin
     s.s1[l].valid := false;
     s.s1[l].id := 0;
     s.s1[l].line := 0;
+    s.s1[l].kind := K_READ;
+    s.s1[l].data := 0;
     s.s2[l].valid := false;
     s.s2[l].id := 0;
     s.s2[l].has_peer := false;
@@ -208,6 +228,20 @@ begin
     end;
   end;
 
+  -- Stage 1: write the tracker entries
+  for l: lane_t do
+    if s.s1[l].valid then
+      id := s.s1[l].id;
+      assert s.t[id].m = M_FREE "stage 1 writes a free tracker";
+      clear_trk(n.t[id]);
+      n.t[id].m := M_PEND;
+      n.t[id].line := s.s1[l].line;
+      n.t[id].kind := s.s1[l].kind;
+      n.t[id].data := s.s1[l].data;
+      n.t[id].writeback := l = 1;
+    end;
+  end;
+
   -- Stage 1: compare with earlier lanes, stage 2 and the live tails
   for l: lane_t do
     n.s2[l].valid := s.s1[l].valid;
@@ -244,11 +278,13 @@ begin
     end;
   end;
 
-  -- Stage 0: allocate in lane order and keep the expected data
+  -- Stage 0: take trackers in lane order and keep the expected data
   for l: lane_t do
     n.s1[l].valid := false;
     n.s1[l].id := 0;
     n.s1[l].line := 0;
+    n.s1[l].kind := K_READ;
+    n.s1[l].data := 0;
   end;
   if hreq != 0 then
     op := (hreq - 1) / NUM_LINES;
@@ -256,26 +292,23 @@ begin
     found := false;
     free_id := 0;
     for i: trk_t do
-      if !found & i < HOST_TRK & s.t[i].m = M_FREE then
+      if !found & i < HOST_TRK & !busy(i) then
         found := true;
         free_id := i;
       end;
     end;
     if found then
-      clear_trk(n.t[free_id]);
-      n.t[free_id].m := M_PEND;
-      n.t[free_id].line := line;
       switch op
       case 0:
-        n.t[free_id].kind := K_READ;
-        n.t[free_id].data := n.ghost[line];
+        n.s1[0].kind := K_READ;
+        n.s1[0].data := n.ghost[line];
       case 1:
-        n.t[free_id].kind := K_WRITE;
-        n.t[free_id].data := (n.ghost[line] + 1) % NUM_VALS;
+        n.s1[0].kind := K_WRITE;
+        n.s1[0].data := (n.ghost[line] + 1) % NUM_VALS;
         n.ghost[line] := (n.ghost[line] + 1) % NUM_VALS;
       case 2:
-        n.t[free_id].kind := K_PREAD;
-        n.t[free_id].data := n.ghost[line];
+        n.s1[0].kind := K_PREAD;
+        n.s1[0].data := n.ghost[line];
         n.ghost[line] := (n.ghost[line] + 1) % NUM_VALS;
       end;
       n.s1[0].valid := true;
@@ -283,17 +316,13 @@ begin
       n.s1[0].line := line;
     end;
   end;
-  if wreq != 0 & s.t[HOST_TRK].m = M_FREE then
+  if wreq != 0 & !busy(HOST_TRK) then
     line := wreq - 1;
-    clear_trk(n.t[HOST_TRK]);
-    n.t[HOST_TRK].m := M_PEND;
-    n.t[HOST_TRK].line := line;
-    n.t[HOST_TRK].kind := K_PREAD;
-    n.t[HOST_TRK].writeback := true;
-    n.t[HOST_TRK].data := n.ghost[line];
     n.s1[1].valid := true;
     n.s1[1].id := HOST_TRK;
     n.s1[1].line := line;
+    n.s1[1].kind := K_PREAD;
+    n.s1[1].data := n.ghost[line];
   end;
 
   s := n;
@@ -329,8 +358,8 @@ invariant "a successor pointer names a waiting tracker"
   end;
 
 invariant "idle memory holds the last write"
-  (forall i: trk_t do s.t[i].m = M_FREE end) ->
+  (forall i: trk_t do !busy(i) end) ->
     (forall l: line_t do s.mem[l] = s.ghost[l] end);
 
 liveness "every tracker can be freed"
-  forall i: trk_t do s.t[i].m = M_FREE end;
+  forall i: trk_t do !busy(i) end;

@@ -126,6 +126,8 @@ module tb_trk;
   int wb_accepted = 0;
   int releases_seen = 0;
   int bypass_hits = 0;
+  int take_hits = 0;
+  int write_hits = 0;
   int older_hits = 0;
   int peer_hits = 0;
   int errors = 0;
@@ -459,6 +461,22 @@ module tb_trk;
           if (!u_dut.u_check.peer_any_r[l] && |(u_dut.pred_vec[l] & u_dut.done_now)) bypass_hits++;
         end
       end
+
+      // Count line work that ends as a request of its line is taken (stage 0)
+      // or written and compared (stage 1)
+      if (u_dut.done_now != '0) begin
+        for (int i = 0; i < NUM_TRK; i++) begin
+          if (u_dut.done_now[i] && u_dut.matchable[i]) begin
+            for (int l = 0; l < NUM_SRC; l++) begin
+              if (u_dut.lane_take[l] && !u_dut.lane_err[l] &&
+                  u_dut.lane_dline[l] == u_dut.dline_r[i]) begin
+                take_hits++;
+              end
+              if (u_dut.s1_line[l] && u_dut.s1_dline_r[l] == u_dut.dline_r[i]) write_hits++;
+            end
+          end
+        end
+      end
     end
 
     // Drive requests
@@ -706,17 +724,22 @@ module tb_trk;
     pop_pct = 100;
     pop_source = 1;
     rsp_ready_pct = 100;
-    for (int round = 0; round < 128; round++) begin
+    // Step the offset every second round, so both first operations meet it
+    for (int round = 0; round < 192; round++) begin
       dline_t line;
       line = host_line(1, round % 8, round % NUM_AXI);
       send(1, (round % 2 != 0) ? REQ_WR_FULL : REQ_WR_PART, line);
-      wait_cycles(4 + (round % 16));
+      wait_cycles(4 + (round / 2) % 24);
       send(1, (round % 3 != 0) ? REQ_RD : REQ_WR_PART, line);
       if (round % 32 == 31) $display("[%0d] bypass: %0d rounds", cycle, round + 1);
       wait_cycles(30);
     end
     drain_all("bypass");
+    $display("MEASURE bypass_take_hits %0d count target 1", take_hits);
+    $display("MEASURE bypass_write_hits %0d count target 1", write_hits);
     $display("MEASURE bypass_hits %0d count target 1", bypass_hits);
+    if (take_hits == 0) fail("no line work ended as a request of its line was taken");
+    if (write_hits == 0) fail("no line work ended as a request of its line was compared");
     if (bypass_hits == 0) fail("no completion met a line match in the same cycle");
   endtask
 

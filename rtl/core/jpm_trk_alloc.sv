@@ -27,8 +27,6 @@ module jpm_trk_alloc
 );
 
   localparam int BANK_TRK = HOST_TRK / NUM_HOSTS;
-  localparam int BANK_IDX_W = $clog2(BANK_TRK);
-  localparam int INT_IDX_W = $clog2(INT_TRK);
   localparam int USED_W = $clog2(TRK_HOST_MAX + 1);
   localparam int SHARED_TRK = HOST_TRK - NUM_HOSTS * TRK_RESERVED;
   localparam int SHARED_W = $clog2(SHARED_TRK + 1);
@@ -42,17 +40,57 @@ module jpm_trk_alloc
   trk_id_t [NUM_SRC-1:0] last_id_r;
   logic [NUM_HOSTS-1:0] cand_valid_r;
   trk_id_t [NUM_HOSTS-1:0] cand_id_r;
+  logic [NUM_HOSTS-1:0][1:0] cand_bank_r;
+  logic [NUM_HOSTS-1:0][BANK_TRK-1:0] cand_grant_r;
   logic int_cand_valid_r;
   trk_id_t int_cand_id_r;
+  logic [INT_TRK-1:0] int_cand_grant_r;
   logic [1:0] rotate_r;
   logic running_r;
   logic [INT_TRK-1:0] int_free;
-  logic int_valid;
-  logic [INT_IDX_W-1:0] int_index;
+  logic [INT_TRK-1:0] int_fresh_grant;
+  logic [INT_TRK-1:0] int_free_grant;
+  logic [NUM_TRK-1:0] take_mask;
+  logic [NUM_TRK-1:0] take_mask_r;
   logic [NUM_TRK-1:0] free_r;
   logic [USED_W-1:0] used_r[NUM_HOSTS];
   logic [USED_W-1:0] freed[NUM_HOSTS];
   logic [USED_W-1:0] freed_r[NUM_HOSTS];
+
+  // Keep the lowest set bit, in log depth
+  function automatic logic [BANK_TRK-1:0] lowest_bank(input logic [BANK_TRK-1:0] bits);
+    logic [BANK_TRK-1:0] filled;
+    filled = bits;
+    for (int step = 1; step < BANK_TRK; step = step * 2) filled = filled | (filled << step);
+    return bits & ~(filled << 1);
+  endfunction
+
+  function automatic logic [INT_TRK-1:0] lowest_int(input logic [INT_TRK-1:0] bits);
+    logic [INT_TRK-1:0] filled;
+    filled = bits;
+    for (int step = 1; step < INT_TRK; step = step * 2) filled = filled | (filled << step);
+    return bits & ~(filled << 1);
+  endfunction
+
+  // Encode a one-hot bank grant as a tracker number, with the bank offset
+  // folded into the encoder so that no adder follows it
+  function automatic trk_id_t bank_id(input logic [1:0] bank, input logic [BANK_TRK-1:0] grant);
+    trk_id_t id;
+    id = '0;
+    for (int i = 0; i < BANK_TRK; i++) begin
+      if (grant[i]) id |= TRK_ID_W'(32'(bank) * BANK_TRK + i);
+    end
+    return id;
+  endfunction
+
+  function automatic trk_id_t int_id(input logic [INT_TRK-1:0] grant);
+    trk_id_t id;
+    id = '0;
+    for (int i = 0; i < INT_TRK; i++) begin
+      if (grant[i]) id |= TRK_ID_W'(HOST_TRK + i);
+    end
+    return id;
+  endfunction
 
   // Count the set bits of a host's tracker vector with a balanced adder tree
   function automatic logic [USED_W-1:0] count_ones(input logic [HOST_TRK-1:0] bits);
@@ -82,18 +120,40 @@ module jpm_trk_alloc
   logic [NUM_HOSTS-1:0][HOST_TRK-1:0] drain_snap_r;
   logic [NUM_HOSTS-1:0][HOST_TRK-1:0] owned;
   logic [NUM_HOSTS-1:0][HOST_TRK-1:0] left;
-  logic [NUM_SRC-1:0][NUM_TRK-1:0] pending;
+  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] pending;
   logic [NUM_TRK-1:0] busy;
 
-  // Count the trackers taken in the last cycle as busy. The table writes
-  // their entries only in this cycle.
+  // Count the trackers taken in the last cycle as busy, because the table
+  // writes their entries only in this cycle. They are kept one-hot, which
+  // keeps a decoder off the offer path.
+  always_comb begin
+    take_mask = '0;
+    for (int b = 0; b < NUM_HOSTS; b++) begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (o_take[h] && cand_bank_r[h] == 2'(b)) begin
+          take_mask[b*BANK_TRK+:BANK_TRK] |= cand_grant_r[h];
+        end
+      end
+    end
+    if (o_take[SRC_INTERNAL]) take_mask[HOST_TRK+:INT_TRK] = int_cand_grant_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_mask_r <= '0;
+    end else begin
+      take_mask_r <= take_mask;
+    end
+  end
+
+  assign busy = i_valid | take_mask_r;
+
+  // Name the host of each tracker taken in the last cycle
   always_comb begin
     pending = '0;
-    for (int l = 0; l < NUM_SRC; l++) begin
-      if (last_take_r[l]) pending[l][last_id_r[l]] = 1'b1;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (last_take_r[h]) pending[h][last_id_r[h]] = 1'b1;
     end
-    busy = i_valid;
-    for (int l = 0; l < NUM_SRC; l++) busy |= pending[l];
   end
 
   // Count host trackers against the reservation
@@ -166,19 +226,24 @@ module jpm_trk_alloc
   // them so that a bank with one free tracker still serves every host
   always_comb begin
     offered = '0;
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (cand_valid_r[h]) offered[cand_id_r[h]] = 1'b1;
+    for (int b = 0; b < NUM_HOSTS; b++) begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (cand_valid_r[h] && cand_bank_r[h] == 2'(b)) begin
+          offered[b*BANK_TRK+:BANK_TRK] |= cand_grant_r[h];
+        end
+      end
     end
-    if (int_cand_valid_r) offered[int_cand_id_r] = 1'b1;
+    if (int_cand_valid_r) offered[HOST_TRK+:INT_TRK] = int_cand_grant_r;
   end
 
-  // Pick the next free tracker of each host from a rotating bank
+  // Pick the next free tracker of each host from a rotating bank. The picks
+  // among fresh and among all free trackers run side by side.
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cand
     logic [1:0] bank;
     logic [BANK_TRK-1:0] bank_free;
     logic [BANK_TRK-1:0] bank_fresh;
-    logic bank_valid;
-    logic [BANK_IDX_W-1:0] bank_index;
+    logic [BANK_TRK-1:0] fresh_grant;
+    logic [BANK_TRK-1:0] free_grant;
 
     always_comb begin
       bank = 2'(h) + rotate_r;
@@ -190,52 +255,30 @@ module jpm_trk_alloc
           bank_fresh = bank_free & ~offered[b*BANK_TRK+:BANK_TRK];
         end
       end
+      fresh_grant = lowest_bank(bank_fresh);
+      free_grant  = lowest_bank(bank_free);
     end
-
-    jpm_trk_pick #(
-        .N(BANK_TRK)
-    ) u_bank_pick (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_req    ((|bank_fresh) ? bank_fresh : bank_free),
-        .i_advance(1'b0),
-        .o_valid  (bank_valid),
-        .o_index  (bank_index),
-        // Only the index of the free tracker is kept
-        /* verilator lint_off PINCONNECTEMPTY */
-        .o_grant  ()
-        /* verilator lint_on PINCONNECTEMPTY */
-    );
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         cand_valid_r[h] <= 1'b0;
         cand_id_r[h] <= '0;
       end else begin
-        cand_valid_r[h] <= bank_valid;
-        cand_id_r[h] <= TRK_ID_W'(32'(bank) * BANK_TRK + 32'(bank_index));
+        cand_valid_r[h] <= |bank_free;
+        cand_id_r[h] <= (|bank_fresh) ? bank_id(bank, fresh_grant) : bank_id(bank, free_grant);
       end
+      cand_bank_r[h]  <= bank;
+      cand_grant_r[h] <= (|bank_fresh) ? fresh_grant : free_grant;
     end
   end
 
   // Pick the next free internal tracker
-  assign int_free  = ~busy[HOST_TRK+:INT_TRK];
-  assign int_fresh = int_free & ~offered[HOST_TRK+:INT_TRK];
-
-  jpm_trk_pick #(
-      .N(INT_TRK)
-  ) u_int_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    ((|int_fresh) ? int_fresh : int_free),
-      .i_advance(1'b0),
-      .o_valid  (int_valid),
-      .o_index  (int_index),
-      // Only the index of the free tracker is kept
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_grant  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  always_comb begin
+    int_free = ~busy[HOST_TRK+:INT_TRK];
+    int_fresh = int_free & ~offered[HOST_TRK+:INT_TRK];
+    int_fresh_grant = lowest_int(int_fresh);
+    int_free_grant = lowest_int(int_free);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -246,11 +289,12 @@ module jpm_trk_alloc
       free_r <= '0;
     end else begin
       free_r <= i_free;
-      int_cand_valid_r <= int_valid;
-      int_cand_id_r <= TRK_ID_W'(HOST_TRK + 32'(int_index));
+      int_cand_valid_r <= |int_free;
+      int_cand_id_r <= (|int_fresh) ? int_id(int_fresh_grant) : int_id(int_free_grant);
       rotate_r <= rotate_r + 2'd1;
       running_r <= 1'b1;
     end
+    int_cand_grant_r <= (|int_fresh) ? int_fresh_grant : int_free_grant;
   end
 
   // Count host trackers. Frees are counted two cycles late, through a

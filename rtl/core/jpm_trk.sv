@@ -106,7 +106,7 @@ module jpm_trk
 
   typedef struct packed {
     logic     active;
-    logic     done;
+    logic     read_final;
     logic     next_valid;
     trk_id_t  next;
     logic     rrb_held;
@@ -308,7 +308,7 @@ module jpm_trk
       rsp_view[i].port = port_of[i];
       rsp_view[i].rrb = rrb_r[i];
       chain_view[i].active = active_r[i];
-      chain_view[i].done = done_now[i];
+      chain_view[i].read_final = kind_r[i] == IK_READ || cancel[i] || timed_out_r[i];
       chain_view[i].next_valid = next_valid_r[i];
       chain_view[i].next = next_r[i];
       chain_view[i].rrb_held = rrb_held_r[i];
@@ -553,12 +553,15 @@ module jpm_trk
     end
   end
 
-  // Wake the successor of each tracker whose line work ends
+  // Wake the successor of each tracker whose line work ends. A read
+  // completion ends the line work of its own tracker, so its status is taken
+  // from the port that delivered it rather than through the tracker's port.
   always_comb begin
     for (int p = 0; p < NUM_AXI; p++) begin
       rd_view[p] = chain_view[rd_done_r[p].trk];
       wr_view[p] = chain_view[wr_done_r[p].trk];
-      wake_valid[3*p] = rd_done_valid_r[p] && rd_view[p].done && rd_view[p].next_valid;
+      wake_valid[3*p] = rd_done_valid_r[p] && rd_view[p].next_valid &&
+          (rd_view[p].read_final || rd_done_r[p].status == 2'(RSP_ERROR));
       wake_id[3*p] = rd_view[p].next;
       wake_valid[3*p+1] = wr_done_valid_r[p] && wr_view[p].next_valid;
       wake_id[3*p+1] = wr_view[p].next;
@@ -915,6 +918,12 @@ module jpm_trk
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_done_valid_r[p] |-> valid_r[wr_done_r[p].trk] && mstate_r[wr_done_r[p].trk] == M_ISSUED &&
           (kind_r[wr_done_r[p].trk] == IK_WRITE || kind_r[wr_done_r[p].trk] == IK_PWRITE));
+    a_read_done_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_done_valid_r[p] |-> port_of[rd_done_r[p].trk] == 2'(p));
+    a_write_done_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_done_valid_r[p] |-> port_of[wr_done_r[p].trk] == 2'(p));
   end
 
 

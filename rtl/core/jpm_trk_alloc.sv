@@ -57,41 +57,6 @@ module jpm_trk_alloc
   logic [USED_W-1:0] freed[NUM_HOSTS];
   logic [USED_W-1:0] freed_r[NUM_HOSTS];
 
-  // Keep the lowest set bit, in log depth
-  function automatic logic [BANK_TRK-1:0] lowest_bank(input logic [BANK_TRK-1:0] bits);
-    logic [BANK_TRK-1:0] filled;
-    filled = bits;
-    for (int step = 1; step < BANK_TRK; step = step * 2) filled = filled | (filled << step);
-    return bits & ~(filled << 1);
-  endfunction
-
-  function automatic logic [INT_TRK-1:0] lowest_int(input logic [INT_TRK-1:0] bits);
-    logic [INT_TRK-1:0] filled;
-    filled = bits;
-    for (int step = 1; step < INT_TRK; step = step * 2) filled = filled | (filled << step);
-    return bits & ~(filled << 1);
-  endfunction
-
-  // Encode a one-hot bank grant as a tracker number, with the bank offset
-  // folded into the encoder so that no adder follows it
-  function automatic trk_id_t bank_id(input logic [1:0] bank, input logic [BANK_TRK-1:0] grant);
-    trk_id_t id;
-    id = '0;
-    for (int i = 0; i < BANK_TRK; i++) begin
-      if (grant[i]) id |= TRK_ID_W'(32'(bank) * BANK_TRK + i);
-    end
-    return id;
-  endfunction
-
-  function automatic trk_id_t int_id(input logic [INT_TRK-1:0] grant);
-    trk_id_t id;
-    id = '0;
-    for (int i = 0; i < INT_TRK; i++) begin
-      if (grant[i]) id |= TRK_ID_W'(HOST_TRK + i);
-    end
-    return id;
-  endfunction
-
   // Count the set bits of a host's tracker vector with a balanced adder tree
   function automatic logic [USED_W-1:0] count_ones(input logic [HOST_TRK-1:0] bits);
     logic [HOST_TRK-1:0][USED_W-1:0] level;
@@ -122,39 +87,6 @@ module jpm_trk_alloc
   logic [NUM_HOSTS-1:0][HOST_TRK-1:0] left;
   logic [NUM_HOSTS-1:0][HOST_TRK-1:0] pending;
   logic [NUM_TRK-1:0] busy;
-
-  // Count the trackers taken in the last cycle as busy, because the table
-  // writes their entries only in this cycle. They are kept one-hot, which
-  // keeps a decoder off the offer path.
-  always_comb begin
-    take_mask = '0;
-    for (int b = 0; b < NUM_HOSTS; b++) begin
-      for (int h = 0; h < NUM_HOSTS; h++) begin
-        if (o_take[h] && cand_bank_r[h] == 2'(b)) begin
-          take_mask[b*BANK_TRK+:BANK_TRK] |= cand_grant_r[h];
-        end
-      end
-    end
-    if (o_take[SRC_INTERNAL]) take_mask[HOST_TRK+:INT_TRK] = int_cand_grant_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      take_mask_r <= '0;
-    end else begin
-      take_mask_r <= take_mask;
-    end
-  end
-
-  assign busy = i_valid | take_mask_r;
-
-  // Name the host of each tracker taken in the last cycle
-  always_comb begin
-    pending = '0;
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (last_take_r[h]) pending[h][last_id_r[h]] = 1'b1;
-    end
-  end
 
   // Count host trackers against the reservation
   always_comb begin
@@ -221,6 +153,74 @@ module jpm_trk_alloc
     end
     last_id_r <= o_id;
   end
+
+  // Count the trackers taken in the last cycle as busy, because the table
+  // writes their entries only in this cycle. They are kept one-hot, which
+  // keeps a decoder off the offer path.
+  always_comb begin
+    take_mask = '0;
+    for (int b = 0; b < NUM_HOSTS; b++) begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (o_take[h] && cand_bank_r[h] == 2'(b)) begin
+          take_mask[b*BANK_TRK+:BANK_TRK] |= cand_grant_r[h];
+        end
+      end
+    end
+    if (o_take[SRC_INTERNAL]) take_mask[HOST_TRK+:INT_TRK] = int_cand_grant_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_mask_r <= '0;
+    end else begin
+      take_mask_r <= take_mask;
+    end
+  end
+
+  assign busy = i_valid | take_mask_r;
+
+  // Name the host of each tracker taken in the last cycle
+  always_comb begin
+    pending = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (last_take_r[h]) pending[h][last_id_r[h]] = 1'b1;
+    end
+  end
+
+  // Keep the lowest set bit, in log depth
+  function automatic logic [BANK_TRK-1:0] lowest_bank(input logic [BANK_TRK-1:0] bits);
+    logic [BANK_TRK-1:0] filled;
+    filled = bits;
+    for (int step = 1; step < BANK_TRK; step = step * 2) filled = filled | (filled << step);
+    return bits & ~(filled << 1);
+  endfunction
+
+  function automatic logic [INT_TRK-1:0] lowest_int(input logic [INT_TRK-1:0] bits);
+    logic [INT_TRK-1:0] filled;
+    filled = bits;
+    for (int step = 1; step < INT_TRK; step = step * 2) filled = filled | (filled << step);
+    return bits & ~(filled << 1);
+  endfunction
+
+  // Encode a one-hot bank grant as a tracker number, with the bank offset
+  // folded into the encoder so that no adder follows it
+  function automatic trk_id_t bank_id(input logic [1:0] bank, input logic [BANK_TRK-1:0] grant);
+    trk_id_t id;
+    id = '0;
+    for (int i = 0; i < BANK_TRK; i++) begin
+      if (grant[i]) id |= TRK_ID_W'(32'(bank) * BANK_TRK + i);
+    end
+    return id;
+  endfunction
+
+  function automatic trk_id_t int_id(input logic [INT_TRK-1:0] grant);
+    trk_id_t id;
+    id = '0;
+    for (int i = 0; i < INT_TRK; i++) begin
+      if (grant[i]) id |= TRK_ID_W'(HOST_TRK + i);
+    end
+    return id;
+  endfunction
 
   // Prefer trackers that are not on offer in this cycle, and fall back to
   // them so that a bank with one free tracker still serves every host

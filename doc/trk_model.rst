@@ -192,15 +192,18 @@ Tests from the counterexamples
        reference memory, and more than one stage 2 match
    * - A request meets a completion in its stage 2
      - ``trk_bypass``
-     - A second request to a line at every offset from the first one's
-       completion, and more than one bypass hit
+     - A second request to a line at 24 offsets from the first one, each
+       after a full and after a partial write, with line work that ends in
+       the handshake cycle, in stage 1 and in stage 2 each seen at least once
    * - Two sources to one line in one cycle
      - ``trk_same_cycle``
      - Hosts 0 to 2 and a write-back to one line in one cycle, and more than
        one same-cycle match
 
 A copy of the RTL with any one of the three compares removed fails its test on
-an assertion or the watchdog.
+an assertion or the watchdog. A copy whose allocator does not count the
+trackers in stage 1 as busy fails ``trk_chain`` on the allocation and link
+assertions and then on the watchdog.
 
 What the model leaves out
 -------------------------

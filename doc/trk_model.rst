@@ -6,8 +6,10 @@ The allocation and line check of ``jpm_trk`` is checked with a Murphi model,
 by cycle, with the same tables, stages and bypass, and with no stall or
 bypass that the RTL does not have. You run it with ``make model``, which
 checks every model in ``model/`` with a five-minute limit. The tracker model
-took 113 seconds on a loaded machine and 283 seconds on a heavily loaded one,
-so the limit leaves little room when the machine is busy.
+needs about 110 seconds of CPU time. It finished in 113 seconds on a loaded
+machine and in 283 seconds on a heavily loaded one, and once ``make model``
+stopped it at the limit on a machine with a load average of about 75 on eight
+cores, so run it on a quiet machine.
 
 The pipeline
 ------------

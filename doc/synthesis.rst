@@ -150,14 +150,14 @@ both layout corners use.
 Results
 -------
 
-The full ``jpm_top`` was synthesized at full size in about 23 minutes of
-CPU time on 4 threads, with a peak of 8.4 GB. It misses the clock by 346 ps
-by the estimate, and the worst path ends in the ``jpm_mem`` slot allocator
-described below. The units keep their own hierarchy in this run, so paths
-that cross a unit border are built against a share of the period that
-synthesis guesses for each border. The tracker changed after this run (its
-memory completions are now registered at its boundary), and the ``jpm_trk``
-row below is from the newer RTL.
+The full ``jpm_top`` was synthesized at full size with ``make synth`` in
+22 minutes of CPU time on 4 threads, with a peak of 8.4 GB. It includes the
+``jpm_mem`` slot allocator and ``jpm_trk`` changes described under Worst
+paths. It misses the clock by 42 ps by the estimate, which times the whole
+block again with the estimate's wires because the units keep their own
+hierarchy. The latest path runs inside the ``jpm_mem`` read return buffer
+allocator of port 0 (``u_rrb.u_alloc.o_slot`` to itself). An earlier run,
+before those changes, missed by 346 ps.
 
 .. list-table::
    :header-rows: 1
@@ -165,19 +165,50 @@ row below is from the newer RTL.
    * - Figure
      - ``jpm_top``
    * - Cells
-     - 1,726,396
+     - 1,771,666
    * - Flops
-     - 252,981
+     - 260,930
    * - Area (um\ :sup:`2`, with macros)
-     - 307,097
+     - 312,212
    * - Setup slack, estimate (ps)
-     - -346
+     - -42
    * - Setup slack, ideal clock (ps)
-     - -738
+     - -595
    * - Latches
      - 0
    * - Macros
      - 12 fakeram7_256x256, 4 fakeram7_2048x39, 92 fakeregfile_128x64
+
+The five worst endpoints of that run with ideal clocks all cross from the
+flit transmitter of a port (``u_msg.u_tx``) into the read return buffer of
+``jpm_mem``, and end at the registers that hold the owner of a freed slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack, ideal clock (ps)
+   * - ``g_port[3].u_port/u_msg.u_tx.fill_r``
+     - ``u_mem/g_port[2].u_port.u_rrb.free_owner_r[2]``
+     - -595
+   * - ``g_port[3].u_port/u_msg.u_tx.fill_r``
+     - ``u_mem/g_port[2].u_port.u_rrb.free_owner_r[1]``
+     - -554
+   * - ``g_port[3].u_port/u_msg.u_tx.fill_r``
+     - ``u_mem/g_port[2].u_port.u_rrb.free_owner_r[0]``
+     - -538
+   * - ``g_port[2].u_port/u_msg.u_tx.fill_r``
+     - ``u_mem/g_port[1].u_port.u_rrb.free_owner_r[2]``
+     - -461
+   * - ``g_port[2].u_port/u_msg.u_tx.fill_r``
+     - ``u_mem/g_port[1].u_port.u_rrb.free_owner_r[1]``
+     - -455
+
+These paths were not changed. Each unit alone meets the clock on them by the
+estimate, because a unit port is timed against its 625 ps budget, and the
+whole-block run shows that the packer and the buffer together take more than
+the period.
 
 Each unit was also synthesized alone with ``make synth-units``, at full size
 and from the same constraints, to show which unit holds which paths. There,
@@ -214,11 +245,11 @@ clock tree latency.
      - -25
      - 4 fakeram7_2048x39
    * - ``jpm_trk``
-     - 741,111
-     - 62,561
-     - 91,580
-     - 27
-     - -398
+     - 760,575
+     - 69,734
+     - 94,465
+     - 26
+     - -195
      - none
    * - ``jpm_mem``
      - 231,323
@@ -263,11 +294,36 @@ slot was read from the 128-entry owner table in the cycle of the free. The
 owner is now looked up in that cycle and counted in the next, which can hold
 a host back for a cycle but never lets it past its cap. With both changes
 ``jpm_mem`` meets the clock by the estimate with 40 ps to spare (``make
-synth-units SYNTH_UNITS=jpm_mem``). The full-block figures above were
-measured before these changes and were not run again.
+synth-units SYNTH_UNITS=jpm_mem``), and the full-block figures above include
+both changes.
+
+``jpm_trk`` missed the clock by 398 ps with ideal clocks from its request
+inputs into the tracker table. The handshake with ``jpm_dec`` depends on the
+drain bit of the request and on the host tracker counts, and every table
+entry was written from it in the same cycle. The requests taken and their
+tracker numbers are now registered at the tracker boundary, and the table is
+written from these registers in the next cycle, which is stage 1 of the line
+check. The pipeline keeps its length, so the idle read latency stays at 40
+cycles (``mem_measure``). The allocator counts the trackers in stage 1 as
+busy, and ``doc/trk_model.rst`` describes how the model and the tests cover
+the stage. With this change ``jpm_trk`` meets the clock by the estimate with
+23 ps to spare (``make synth-units SYNTH_UNITS=jpm_trk``).
+
+Two paths of that run still missed with ideal clocks, by 262 ps and 176 ps,
+and both were changed afterwards. The offer of the next free tracker decoded
+each candidate number into a 400-bit mask, chose between fresh and free trackers, picked and then
+added the bank offset. The candidates and last cycle's takes are now kept as
+one-hot masks, both picks run side by side, and the encoder folds in the bank
+offset. A read completion woke its tracker's successor through a 400-way view
+of each tracker's line-work end, which muxed the completion status by the
+tracker's port. The status is now taken from the port that delivered the
+completion, which is always the tracker's own. With both changes ``jpm_trk``
+meets the clock by the estimate with 26 ps to spare, and its row above is
+from that run. Its worst path with ideal clocks now runs from a registered
+read completion into the tracker state, at -195 ps.
 
 The other units meet the clock by the estimate. Their worst paths with ideal
-clocks are listed below. All but the tracker ready pick start at unit input
+clocks are listed below. All but the ``jpm_trk`` paths start at unit input
 ports, where the ideal-clock figure is pessimistic.
 
 .. list-table::
@@ -299,15 +355,10 @@ ports, where the ideal-clock figure is pessimistic.
      - Owner table write decode, 2048 entries
      - -25
    * - ``jpm_trk``
-     - ``i_req``
+     - ``rd_done_r``
      - ``mstate_r``
-     - Tracker state update on allocation
-     - -398
-   * - ``jpm_trk``
-     - ``u_ready.pick_src_r``
-     - ``u_ready.u_pick.above_r``
-     - Ready list pick mask
-     - -379
+     - Tracker state update on a read completion
+     - -195
 
 Layout of jpm_csr
 -----------------

@@ -43,6 +43,8 @@ module jpm_mem_rrb
   rrb_idx_t [FREES-1:0] free_slot;
   src_t owner_r[RRB_SLOTS];
   logic [RRB_CNT_W-1:0] count_r[NUM_SRC];
+  logic [FREES-1:0] free_q_r;
+  rrb_idx_t [FREES-1:0] free_slot_r;
   logic [FREES-1:0] free_r;
   src_t [FREES-1:0] free_owner_r;
   logic [RRB_CNT_W-1:0] count_nxt[NUM_SRC];
@@ -76,17 +78,22 @@ module jpm_mem_rrb
     end
   end
 
-  // Look up the owners of freed slots a cycle before they are counted, to keep the
-  // owner read off the count path. A count is then one cycle late on a free only, which
-  // can hold a source back for a cycle but never lets it past its cap.
+  // Register the freed slots, look up their owners in the next cycle and count them in
+  // the one after, to keep the packer's slot number and the 128-entry owner read off one
+  // path. A count is then two cycles late on a free only, which can hold a source back
+  // but never lets it past its cap. The owner entry cannot change before the lookup,
+  // because the allocator offers a freed slot a cycle after the free at the earliest.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_r <= '0;
+      free_q_r <= '0;
+      free_r   <= '0;
     end else begin
-      free_r <= free;
+      free_q_r <= free;
+      free_r   <= free_q_r;
     end
+    free_slot_r <= free_slot;
     for (int port = 0; port < FREES; port++) begin
-      free_owner_r[port] <= owner_r[free_slot[port]];
+      free_owner_r[port] <= owner_r[free_slot_r[port]];
     end
   end
 

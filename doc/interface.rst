@@ -406,9 +406,11 @@ four more clean blocks are seen.
 Bring-up follows the control-word state, which each side raises as follows:
 
 1. TRAIN. Send blocks and align the lanes. Leave for MAP when every lane is
-   good, or once it has sent 64 blocks since it entered TRAIN, with
-   ``rx_good`` then frozen. A link partner that counts from its first locked
-   lane instead also works with the block.
+   good, or once it has sent 64 blocks since the first lane locked in this
+   attempt, with ``rx_good`` then frozen. A side that has locked no lane stays
+   in TRAIN. A link partner should count in the same way, because one that
+   leaves TRAIN before it hears the block reports no good lane, and the block
+   then fail-stops with three or more bad lanes.
 2. MAP. Send the frozen ``rx_good``. On a valid control word from the partner
    in state MAP or later, take the bad lanes as those missing from either
    side's ``rx_good``, choose the width below, and go to CONFIG.
@@ -440,8 +442,12 @@ IDLE flits.
    * - 3 or more
      - Fail-stop
 
-A training attempt that has not reached ACTIVE after ``train_timeout`` cycles
-starts again at TRAIN and counts as a retrain.
+A training attempt that has not reached ACTIVE ``train_timeout`` cycles after
+it entered TRAIN times out and starts again at TRAIN. The timer starts again
+once per attempt, when the first lane locks, so a partner that starts late
+gets a whole attempt to finish the bring-up. Whether a timed-out attempt
+counts toward fail-stop depends on the session, as described under
+Retraining.
 
 Sessions
 ^^^^^^^^
@@ -464,9 +470,16 @@ A side holds a session from its first ACTIVE until it is reset. It sends
 Retraining
 ^^^^^^^^^^
 
-While ACTIVE a side starts retraining when its error bucket passes its
-threshold or when four consecutive flits fail CRC1, which is what a partner
-that has started retraining causes. It stops sending flits at a flit
+While ACTIVE a side starts retraining in three cases:
+
+* Its error bucket passes its threshold.
+* Four consecutive flits fail CRC1, which is what a partner that has started
+  retraining causes.
+* No flit has started to arrive for ``silence_timeout`` cycles, which is what
+  a partner that has stopped sending causes. Cycles in which every lane is a
+  gap, or ``i_rx_phy_ready`` is low, count toward this timeout.
+
+A retraining side stops sending flits at a flit
 boundary, sends training blocks, realigns every lane and goes through the
 same states with ``resume = 1``. The receiver never looks for the marker in
 ACTIVE, so user data equal to the marker is harmless.
@@ -474,11 +487,30 @@ ACTIVE, so user data equal to the marker is harmless.
 The error bucket adds one for every flit that fails CRC1 or CRC2 while
 ACTIVE, leaks one every ``bucket_leak`` cycles, and starts a retrain when its
 count is greater than ``bucket_thresh``. It is cleared when a retrain starts.
-The retrain bucket adds one for every retrain and every failed training
-attempt and leaks one every ``retrain_leak`` cycles. An event that arrives
-while its count is already ``retrain_thresh`` or more fail-stops the port,
-so with the defaults the fifth retrain within the leak time fail-stops. A
-training attempt times out ``train_timeout`` cycles after it entered TRAIN.
+
+The retrain bucket counts events of a port that holds a session. An event is
+a retrain started from ACTIVE or a training attempt that times out. The
+bucket adds one for every event and leaks one every ``retrain_leak`` cycles,
+with the leak period counted from the port's reset. An event that arrives
+while the count is already ``retrain_thresh`` or more fail-stops the port
+instead, with ``REASON`` training timeout for a timed-out attempt and retrain
+bucket for a retrain. With the defaults the fifth event within the leak time
+fail-stops. A port whose partner goes silent while ACTIVE therefore
+retrains once, times out three attempts, and fail-stops when the fourth
+attempt times out, unless the retrain bucket leaks in between.
+
+A port that holds no session does not count its timed-out attempts and never
+fail-stops because of them. It trains again and again, without limit, until
+its partner answers or you clear ``ENABLE`` in ``PORT_CTRL``. Such an attempt
+raises no error record, and you can follow the attempts in
+``TRAIN_ATTEMPTS``. The block therefore comes up with a host that starts at
+any time after reset, with no register write. A port whose partner answers
+with three or more bad lanes still fail-stops.
+
+Clearing ``ENABLE`` stops at once a port that has not fail-stopped. It sends
+nothing, its state reads DISABLED, and it keeps its session, if any. Setting
+``ENABLE`` again starts a new attempt, which does not count as an event.
+
 A retraining side finishes the flit in progress (four beats, or eight lane
 words at x4) before its first training block. A leak period or timeout of
 zero turns that leak or timeout off.
@@ -509,6 +541,8 @@ word state of a block is fixed at its marker word.
      - 4
    * - ``train_timeout``
      - 16,384 cycles
+   * - ``silence_timeout``
+     - 1,024 cycles
    * - ``replay_timeout``
      - 512 cycles
 
@@ -618,8 +652,10 @@ Errors and containment
      - Outcome
    * - CRC failure or sequence gap
      - ERROR ack, replay, error bucket
-   * - Error bucket over its threshold
+   * - Error bucket over its threshold, CRC1 run, receive silence
      - Retrain
+   * - Training attempt times out, port holds no session
+     - New attempt
    * - Three bad lanes, retrain bucket over its threshold
      - Fail-stop
    * - Malformed flit or message
@@ -632,8 +668,8 @@ Errors and containment
      - Fail-stop
    * - Partner's first bring-up while the port holds a session
      - Fail-stop
-   * - Replay buffer double-bit error
-     - Fail-stop
+   * - Internal memory double-bit error
+     - Per memory, in the table below
    * - Translation failure
      - ERROR response, record
    * - Memory timeout, AXI error response
@@ -642,16 +678,194 @@ Errors and containment
      - Corrected data, record, write-back
    * - Uncorrectable memory error or poison
      - RD_DATA with POISON, record
-   * - Write data buffer double-bit error
-     - Line written poisoned, CPL with ERROR
    * - Internal memory single-bit error
-     - Corrected, counted
+     - Corrected, counted, record
 
 A port fail-stops within 64 cycles of the last beat of the offending flit at
 its pins. It stops transmitting, drops its queued requests and retires its
 requests. A restart through the registers is accepted once the host holds no
 request and no read buffer slot. It resets the port and brings the link up
 afresh. The other ports do not see a fail-stop.
+
+Internal memories
+^^^^^^^^^^^^^^^^^
+
+Every RAM that maps to a macro stores each word with SECDED check bits
+(an extended Hamming code). A read that finds one bit wrong, data or check
+bit, uses the corrected word and adds one to the memory's counter in the
+registers, for every such read. A read that finds two bits wrong ends as
+the table below says. Nothing read from a word with a double-bit error is
+used as an address, a tag, a tracker number or a slot number. The owner
+table, the AXI ID lists and the other tables of the block are held in
+flops, which carry no check bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Each
+     - Double-bit error
+     - Record
+   * - Replay buffer
+     - port
+     - The replayed flit is sent with CRC2 inverted and the port fail-stops,
+       ``REASON`` replay buffer ECC
+     - 11
+   * - Write data buffer
+     - port
+     - The line is written poisoned and the write gets CPL with ERROR
+     - 10
+   * - Ingress queue
+     - port
+     - The request is not passed on and the port fail-stops, ``REASON``
+       ingress queue ECC
+     - 11
+   * - Extent table
+     - host
+     - The request is an error request and the entry is written invalid
+     - 5
+   * - Read return buffer
+     - AXI port
+     - RD_DATA with POISON. For a partial write, the line is written poisoned
+       and the write gets CPL with ERROR
+     - 17
+   * - Read response table
+     - AXI port
+     - The read ends as after an AXI error response. A read gets RD_DATA with
+       ERROR, a partial write gets CPL with ERROR and writes nothing, and a
+       patrol read or corrected host read raises no write-back
+     - 16
+   * - Write response table
+     - AXI port
+     - The write gets CPL as its ``BRESP`` decides. A zero-fill write
+       completes as usual and a scrub write-back ends
+     - 16
+
+A response table is indexed by the slot that the AXI ID lists give for the
+response. The table macro holds only the device line address of each slot.
+The tracker number, the read kind and the zero-fill flag of every slot are
+held in flops beside it, so a double-bit error never changes which tracker
+is answered or freed, and every other tracker is answered as usual. A
+response whose table entry has a double-bit error raises code 16 and no
+other record, whatever its AXI response and the result of its memory ECC.
+
+After a read response table error, the read's return buffer slot is freed
+as after an AXI error response. The line lock and the same-line order are
+released by tracker number, not by address, so a later read of the same
+line returns the data the line held before. A response that arrives after
+its request has timed out raises code 16 only and answers nobody, because
+the host has had its answer. A write response table error cannot change
+the data path, because the tracker, the data and the write itself were
+intact, so a host write gets CPL with OK unless ``BRESP`` is an error.
+
+A double-bit error in the ingress queue fail-stops the port within 8 cycles
+of the read. The port's other queued requests are dropped with the rest of
+the queue. The drop resets the queue pointers and reads nothing from the
+banks, so no further error is found in them.
+
+The table below gives how often each memory reads a word. A word with a
+single-bit error stays wrong until it is written again and is counted on
+every read that corrects it, except where the table says the corrected word
+is written back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Reads of a word
+   * - Replay buffer
+     - Each of the four words of a flit once per replay of that flit
+   * - Write data buffer
+     - Once per write, when the data is fetched for the AXI write
+   * - Ingress queue
+     - Once, when the request leaves the queue
+   * - Extent table
+     - Once per translation, command and sweep of the entry. A translation
+       or sweep that corrects the entry writes it back corrected, so reads
+       that start after the write-back see it clean. Reads already in the
+       pipeline count again
+   * - Read return buffer
+     - Once, when the line is sent to the host or merged into a partial
+       write
+   * - Read response table
+     - Once per R beat
+   * - Write response table
+     - Once per B response
+
+Forcing memory errors in simulation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The RAM wrappers (``jpm_ram_1r1w`` and ``jpm_ram_1rw``) contain a
+behavioral model, which is compiled unless ``JPM_MACROS`` is defined. The
+model holds the stored words, check bits included, indexed by word address.
+A read and a write of the same address in one cycle of ``jpm_ram_1r1w``
+return the old word, and the macros behave the same way. A testbench
+corrupts stored words only through the two tasks of the model, which act
+through the model's own write process:
+
+.. code-block:: systemverilog
+
+   task flip_next_read(input logic [WIDTH-1:0] pattern, input int address = -1);
+   task flip_word(input int address, input logic [WIDTH-1:0] pattern);
+
+``flip_next_read`` inverts the bits set in ``pattern`` in the stored word in
+the cycle of the next read of the array, so that read sees them. With an
+``address`` of 0 or more, it waits for the next read of that word and lets
+reads of other words pass, which keeps a background sweep from taking the
+flip. A later call replaces a pattern that is still waiting.
+
+``flip_word`` inverts the bits set in ``pattern`` in the word at
+``address`` at the next rising edge of ``i_clk``, and returns at once. A
+write to the same word at that edge replaces the word and the flip is lost.
+
+Either way the word stays corrupted until it is written again. A pattern
+with one bit set makes a single-bit error and a pattern with two bits set a
+double-bit error, wherever the bits lie in the word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Instance under ``jpm_top``
+     - Words x bits
+     - Read when
+   * - Replay buffer
+     - ``g_port[h].u_port.u_ftx.u_replay_ram``
+     - 256 x 523
+     - A flit is replayed
+   * - Write data buffer
+     - ``g_port[h].u_port.u_msg.u_wdb.u_ram``
+     - 96 x 587
+     - A write's data is fetched for the AXI write
+   * - Ingress queue
+     - ``g_port[h].u_port.u_msg.u_ingress.g_bank[b].u_ram``
+     - 2 x 128 x 64
+     - A request leaves the queue, but see below
+   * - Extent table
+     - ``u_dec.g_host[h].u_host.u_table``
+     - 2048 x 19
+     - A request is translated, a command runs or the sweep reads the entry
+   * - Read return buffer
+     - ``u_mem.g_port[p].u_port.u_rrb.u_ram``
+     - 128 x 523
+     - The line is sent to the host or merged into a partial write
+   * - Read response table
+     - ``u_mem.g_port[p].u_port.u_rd_meta``
+     - 128 x 40
+     - An R beat arrives on AXI port ``p``
+   * - Write response table
+     - ``u_mem.g_port[p].u_port.u_wrsp.u_meta``
+     - 128 x 40
+     - A B response arrives on AXI port ``p``
+
+The ingress queue writes entry ``n`` of a port, counted from 0 at the port's
+reset, to bank ``n mod 2`` at word ``(n mod 256) / 2``. An entry that
+arrives while the queue is empty and its output is free bypasses the banks
+and is never read from them, so a pattern waits for the next entry that
+queues behind another. The queue takes up to two requests a cycle and
+passes on one, so flits that carry several requests each will queue some
+of them. A response table word is the slot number, and the device line
+address sits in its low 33 bits.
 
 Reset
 -----

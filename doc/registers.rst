@@ -254,6 +254,11 @@ specification.
      - RW
      - 16,384
      - 15:0 cycles per training attempt
+   * - 0x068
+     - ``SILENCE_TIMEOUT``
+     - RW
+     - 1,024
+     - 15:0 cycles without an arriving flit before an ACTIVE port retrains
 
 Scrub engine
 ------------
@@ -296,8 +301,10 @@ Scrub engine
 Internal memory errors
 ----------------------
 
-Each counter adds one for every corrected single-bit error seen on a read
-of an internal memory.
+Each counter adds one for every read of one of its memories that corrects
+a single-bit error, including reads of several memories in the same cycle.
+How often each memory reads a word, and the outcome of a double-bit error,
+are given in the interface specification, under Errors and containment.
 
 .. list-table::
    :header-rows: 1
@@ -322,6 +329,16 @@ of an internal memory.
      - RO
      - 0
      - Replay and write data buffers of all four ports
+   * - 0x0AC
+     - ``SRAM_SEC_INGRESS``
+     - RO
+     - 0
+     - Ingress queues of all four ports
+   * - 0x0B0
+     - ``SRAM_SEC_RSP``
+     - RO
+     - 0
+     - Read and write response tables of the four memory managers
 
 Host ports
 ----------
@@ -357,6 +374,11 @@ offsets below are within that block.
      - 1:0 ``RESULT`` of the last request: 0 none, 1 accepted, 2 refused.
        4 ``NOT_FAILED``, 5 ``HOST_BUSY``, 6 ``RRB_HELD``: why it was
        refused
+   * - 0x0C
+     - ``TRAIN_ATTEMPTS``
+     - RO
+     - 0
+     - Training attempts started, each entry into TRAIN
    * - 0x10
      - ``CRC1_ERRORS``
      - RO
@@ -386,7 +408,7 @@ offsets below are within that block.
      - ``RETRAINS``
      - RO
      - 0
-     - Retrains started
+     - Retrains started from ACTIVE
    * - 0x28
      - ``FAIL_STOPS``
      - RO
@@ -440,10 +462,21 @@ offsets below are within that block.
    * - 10
      - 
      - session
+   * - 11
+     - 
+     - ingress queue ECC
 
 ``SKIP_LANE`` is the physical lane left out of the steering and
 ``BAD_LANES`` has one bit per physical lane. ``SESSION`` is high while the
 port holds link-layer state.
+
+``ENABLE`` is set after reset, so every port trains as soon as
+``INIT_DONE`` rises and keeps training until its partner answers. A port
+without a session never fail-stops for want of a partner, and
+``TRAIN_ATTEMPTS`` shows it trying, one attempt per ``TRAIN_TIMEOUT`` cycles
+at most while nothing answers. Clear ``ENABLE`` to stop a port, and set it
+to start again. Clearing it has no effect on a port whose ``STATE`` is
+FAILED, which only a restart leaves.
 
 A restart is accepted only when ``STATE`` is FAILED and the host holds no
 tracker and no read return buffer slot. The port is then held in reset for
@@ -495,9 +528,15 @@ the global queue) has a block at ``0x200 + 0x20q``.
 You read ``ERRQ_REC0`` first and ``ERRQ_REC1`` last. Both read zero when
 the queue is empty, and a read of ``ERRQ_REC1`` from an empty queue removes
 nothing. When several sources raise a record in one cycle, they enter the
-queue in the order port, translation, trackers for a host queue, and
-memory managers 0 to 3 then scrub for the global queue. A record that
-finds the queue full is dropped and counted.
+queue in the order port, translation, trackers, then code 15 for a host
+queue, and memory managers 0 to 3, scrub, then code 15 for the global
+queue. A record that finds the queue full is dropped and counted.
+
+A memory manager passes on one record a cycle and holds up to 8 more. The
+records it raises in one cycle leave it in the order read response, write
+response, read return buffer, write data buffer. A record that finds the
+manager's 8 places taken is dropped and counted in the global queue's
+``DROPS`` and ``OVERFLOW``, as if it had found the global queue full.
 
 The interrupt of a queue (``o_irq_host[q]`` or ``o_irq_global``) is high
 while ``IRQ_EN`` is set and the queue holds a record. It follows a change
@@ -546,16 +585,61 @@ of either with a latency of one cycle.
      - Lane marked bad
      - Bad lanes in bits 8:0
    * - 13
-     - Retrain
-     - Bad lanes in bits 8:0
+     - Retrain, or a timed-out attempt of a port that holds a session
+     - Cause in bits 3:0: 1 error bucket, 2 CRC1 run, 3 training timeout,
+       4 receive silence
    * - 14
      - Scrub write-back dropped because its queue was full
      - Device line address
    * - 15
      - Internal memory single-bit error
-     - None
+     - Memories that corrected, in the table below
+   * - 16
+     - Response table double-bit error
+     - Slot in bits 6:0, 0 read or 1 write table in bit 7, AXI port in
+       bits 9:8
+   * - 17
+     - Read return buffer double-bit error
+     - Slot in bits 6:0, AXI port in bits 9:8
 
 ``TAG`` holds the host tag where the record belongs to a request, and zero
-otherwise. A double-bit error that the background sweep of an extent table
-finds raises code 5 with tag zero and the first host line address of that
-entry.
+otherwise. Codes 10, 16 and 17 go to the global queue with tag zero,
+because the memory managers raise them and hold no host tag. A timed-out
+attempt of a port without a session raises no record. A double-bit error
+that the background sweep of an extent table finds raises code 5 with tag
+zero and the first host line address of that entry.
+
+A queue takes one code 15 in each cycle in which one or more of its
+memories correct a word. Host
+queue ``h`` takes it for the replay buffer, write data buffer and ingress
+queue of port ``h`` and for the extent table of host ``h``. The global queue
+takes it for the read return buffers and response tables of the four memory
+managers. The address has one bit per memory that corrected in that cycle.
+
+.. list-table:: Code 15 address bits
+   :header-rows: 1
+
+   * - Queue
+     - Bit
+     - Memory
+   * - Host ``h``
+     - 0
+     - Extent table of host ``h``
+   * - Host ``h``
+     - 1
+     - Replay buffer of port ``h``
+   * - Host ``h``
+     - 2
+     - Write data buffer of port ``h``
+   * - Host ``h``
+     - 3
+     - Ingress queue of port ``h``
+   * - Global
+     - ``p``, 0 to 3
+     - Read return buffer of AXI port ``p``
+   * - Global
+     - ``4 + p``
+     - Read response table of AXI port ``p``
+   * - Global
+     - ``8 + p``
+     - Write response table of AXI port ``p``

@@ -92,6 +92,9 @@ module jpm_tb_axi_mem
   line_user_t  store_user[longint];
   bit          store_poison[longint];
 
+  // Device lines that a test expects to be written poisoned once, after an internal memory error
+  bit          expect_poison[longint];
+
   request_t    read_q[NUM_IDS][$];
   request_t    write_q[NUM_IDS][$];
   request_t    aw_q[$];
@@ -191,6 +194,10 @@ module jpm_tb_axi_mem
       bit allowed = store_poison.exists(line) && store_poison[line];
       if (line_faults.exists(dline) && line_faults[dline].devices >= 2) allowed = 1;
       if (device_fault_pct > 0 && device_fault_dev2 >= 0) allowed = 1;
+      if (expect_poison.exists(dline)) begin
+        allowed = 1;
+        expect_poison.delete(dline);
+      end
       if (!poison_is_robust(beat.data, beat.user)) begin
         report($sformatf("write of line %h: WUSER does not match the data and is not a robust poison", dline));
       end else if (!allowed) begin

@@ -131,6 +131,12 @@ module jpm_tb_host
   int bucket_thresh;
   int train_timeout;
 
+  // Partner power and transmit silence
+  bit powered_off;
+  bit mute_pending;
+  bit muted;
+  longint mute_cycle;
+
   // Faults aimed at replays, acks and credits
   int replay_corrupt_skip;
   bit replay_corrupt_header;
@@ -365,6 +371,31 @@ module jpm_tb_host
     rx_credit_drops = 0;
   endfunction
 
+  // Keep the partner off the link, sending and hearing nothing, as before it is powered
+  function automatic void power_off();
+    powered_off = 1'b1;
+  endfunction
+
+  // Start as a partner that has just come up, with no session
+  function automatic void power_on();
+    powered_off = 1'b0;
+    reset_agent();
+    $display("[%0d] host %0d: powered on", cycle, HOST);
+  endfunction
+
+  // Stop sending at the next flit boundary, with valid low on every lane, and keep receiving
+  function automatic void go_silent();
+    mute_pending = 1'b1;
+  endfunction
+
+  // Send again, starting with training blocks
+  function automatic void speak_again();
+    mute_pending = 1'b0;
+    muted = 1'b0;
+    start_training();
+    $display("[%0d] host %0d: sends again, training", cycle, HOST);
+  endfunction
+
   function automatic void inject_malformed(input int kind);
     malformed_pending = kind % BAD_KINDS;
   endfunction
@@ -503,6 +534,10 @@ module jpm_tb_host
     bucket_leak = TB_BUCKET_LEAK;
     bucket_thresh = TB_BUCKET_THRESH;
     train_timeout = TB_TRAIN_TIMEOUT;
+    powered_off = 1'b0;
+    mute_pending = 1'b0;
+    muted = 1'b0;
+    mute_cycle = -1;
     if (!tb_crc_selftest(4)) $fatal(1, "table CRC-64 differs from the serial form");
     reset_agent();
     tx_lane_data = '0;
@@ -1351,10 +1386,24 @@ module jpm_tb_host
       reset_agent();
       tx_lane_data <= '0;
       tx_lane_valid <= '0;
+    end else if (powered_off) begin
+      tx_lane_data <= '0;
+      tx_lane_valid <= '0;
     end else begin
       watch_pins();
       receive_cycle();
-      if (gap_percent > 0 && $urandom_range(99) < gap_percent) begin
+
+      // Fall silent only between flits, so the last flit sent is whole
+      if (mute_pending && (tx_mode == MODE_TRAIN || tx_word == 0)) begin
+        mute_pending = 1'b0;
+        muted = 1'b1;
+        mute_cycle = cycle;
+        $display("[%0d] host %0d: silent from now on", cycle, HOST);
+      end
+      if (muted) begin
+        data = '0;
+        valid = '0;
+      end else if (gap_percent > 0 && $urandom_range(99) < gap_percent) begin
         data = '0;
         valid = '0;
       end else begin

@@ -30,6 +30,7 @@ module tb_top #(
   int                                    max_outstanding = 192;
   int                                    hot_pct = 25;
   int                                    issue_gap = 0;
+  int                                    avoid_axi_port = -1;
   bit                                    stop_traffic = 0;
   int                                    traffic_left      [HOSTS];
   int                                    traffic_sent      [HOSTS];
@@ -526,6 +527,9 @@ module tb_top #(
       int index = targets[host][$urandom_range(targets[host].size() - 1)];
       int offset = ($urandom_range(99) < hot_pct) ? $urandom_range(3) : $urandom_range(LINES_PER_EXTENT - 1);
       if (index < NUM_INDICES && model.table_entry[host][index].map_pending) continue;
+
+      // Move off an AXI port that a test keeps for itself, by device line bits 3:2
+      if (avoid_axi_port >= 0 && ((offset >> 2) & 3) == avoid_axi_port) offset ^= 4;
       found = 1;
       return model.host_line(index, offset);
     end
@@ -648,6 +652,7 @@ module tb_top #(
   `include "tests_link.svh"
   `include "tests_corner.svh"
   `include "tests_reset.svh"
+  `include "tests_spec.svh"
 
   initial begin
     string name;
@@ -663,6 +668,7 @@ module tb_top #(
     if (!handled) run_link_test(name, handled);
     if (!handled) run_corner_test(name, handled);
     if (!handled) run_reset_test(name, handled);
+    if (!handled) run_spec_test(name, handled);
     if (!handled) fail($sformatf("no test named %s", name));
     finish_test();
   end

@@ -190,6 +190,38 @@ task automatic spec_expect_records(int queue, spec_record_t expected[$], string 
   end
 endtask
 
+// A read of a poisoned line raises code 9, which the specification does not place in either queue
+task automatic spec_expect_poison_record(int host, int tag, longint device_line, string label);
+  int queues[2] = '{host, ERRQ_GLOBAL};
+  int found = 0;
+  int total = 0;
+  foreach (queues[k]) begin
+    bit [31:0] status;
+    bit [31:0] rec0;
+    bit [31:0] rec1;
+    apb_read(reg_errq_status(queues[k]), status);
+    for (int n = 0; n < int'(status[4:0]); n++) begin
+      int code;
+      int record_tag;
+      bit [39:0] addr;
+      apb_read(reg_errq_rec0(queues[k]), rec0);
+      apb_read(reg_errq_rec1(queues[k]), rec1);
+      code = int'(rec1[20:16]);
+      record_tag = int'(rec1[15:8]);
+      addr = {rec1[7:0], rec0};
+      total++;
+      progress($sformatf("%s: queue %0d record code %0d tag %0d address %h", label, queues[k], code, record_tag,
+                         addr));
+      if (code == ER_POISON && addr == 40'(device_line) &&
+          (record_tag == tag || (queues[k] == ERRQ_GLOBAL && record_tag == 0)))
+        found++;
+    end
+  end
+  if (found != 1 || total != 1)
+    fail($sformatf("%s: %0d records in host %0d's and the global queue, expected only code %0d for device line %h",
+                   label, total, host, ER_POISON, device_line));
+endtask
+
 task automatic spec_expect_no_records(int queue, string label);
   spec_record_t none[$];
   spec_expect_records(queue, none, label);
@@ -225,7 +257,6 @@ endtask
 
 // Arm a flip of the next read of one RAM; the call may wait for that read, so it runs on its own
 task automatic spec_arm(spec_ram_e ram, int unit, int bank, bit [1023:0] pattern, int address);
-`ifdef JPM_TB_RAM_FLIPS
   spec_flips_armed++;
   progress($sformatf("flip of %0d bits armed on %s %0d bank %0d address %0d", $countones(pattern), ram.name(), unit,
                      bank, address));
@@ -290,10 +321,6 @@ task automatic spec_arm(spec_ram_e ram, int unit, int bank, bit [1023:0] pattern
     end
   join_none
   @(posedge clk);
-`else
-  fail($sformatf("flip of %s requested, but the RAM flip tasks are not compiled (+define+JPM_TB_RAM_FLIPS)",
-                 ram.name()));
-`endif
 endtask
 
 // Tell the memory model that a poisoned write of this device line is expected
@@ -706,7 +733,12 @@ task automatic test_spec_flip_replay();
   `JPM_SPEC_DO(target, corrupt_next_rx())
   link_reads(target, 24);
   link_wait_stop(target, started, 20000, stop);
-  repeat (100) @(posedge clk);
+
+  // Look before the agent retrains on the silence, which clears its partial flit
+  repeat (30) @(posedge clk);
+  progress($sformatf("host %0d: %0d CRC2 failures since the flip, %0d words of a flit left over at the stop", target,
+                     `JPM_SPEC_GET(target, crc2_errors) - crc2_before, `JPM_SPEC_GET(target, rx_word)));
+  repeat (70) @(posedge clk);
   link_expect_failed(target, SPEC_REASON_REPLAY_ECC);
   spec_port_reg(target, LINK_PORT_FAIL_STOPS, stops_after);
   if (stops_after != stops_before + 1) fail($sformatf("port %0d: FAIL_STOPS moved by %0d", target,
@@ -750,13 +782,12 @@ task automatic spec_wdb_double(int target, tb_req_op_e op);
   // The poisoned line reads POISON until a full write
   spec_send(target, TB_RD, line, tag);
   spec_wait_idle(target);
-  expected.delete();
-  expected.push_back(spec_record(ER_POISON, tag, 40'(device_line)));
-  spec_expect_records(target, expected, $sformatf("%s, read back", label));
+  spec_expect_poison_record(target, tag, device_line, $sformatf("%s, read back", label));
   send_one(target, TB_WR_FULL, line);
   send_one(target, TB_RD, line);
   spec_wait_idle(target);
   spec_expect_no_records(target, $sformatf("%s, rewritten", label));
+  spec_expect_no_records(ERRQ_GLOBAL, $sformatf("%s, rewritten", label));
 endtask
 
 task automatic test_spec_flip_wdb();
@@ -985,8 +1016,7 @@ task automatic spec_mem_case(spec_ram_e ram, int target, int port, tb_req_op_e o
   spec_wait_idle(target);
   expected.delete();
   if (model.poisoned.exists(device_line) && model.poisoned[device_line]) begin
-    expected.push_back(spec_record(ER_POISON, tag, 40'(device_line)));
-    spec_expect_records(target, expected, $sformatf("%s, read back", label));
+    spec_expect_poison_record(target, tag, device_line, $sformatf("%s, read back", label));
     send_one(target, TB_WR_FULL, line);
     send_one(target, TB_RD, line);
     spec_wait_idle(target);

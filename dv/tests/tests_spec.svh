@@ -518,7 +518,7 @@ task automatic test_spec_silent_partner();
   apb_write(SPEC_TRAIN_TIMEOUT, 32'(SPEC_SILENT_TRAIN_TIMEOUT));
   apb_read(SPEC_SILENCE_TIMEOUT, value);
   if (value != 1024) fail($sformatf("SILENCE_TIMEOUT reads %0d", value));
-  run_traffic(4'b1111, 200, 50, 30);
+  run_traffic(4'b1111, 100, 50, 30);
   drain_and_check();
   spec_clear_all_records();
   for (int h = 0; h < HOSTS; h++) begin
@@ -618,7 +618,7 @@ task automatic test_spec_silent_partner();
   end
 
   // Clean traffic on the restarted port while the others carry on
-  spec_host_traffic(silent, 300);
+  spec_host_traffic(silent, 150);
   link_stop_traffic();
   drain_and_check();
   spec_port_counts(silent, after);

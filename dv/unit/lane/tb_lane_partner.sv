@@ -21,7 +21,11 @@ module tb_lane_partner
     input bit force_retrain,
     input bit forget_session,
     input bit bogus_map,
-    input bit stall_map
+    input bit stall_map,
+    input bit late_go,
+    input bit idle_flits,
+    input int train_timeout,
+    input bit hold
 );
 
   localparam int P_TRAIN = 0;
@@ -31,7 +35,6 @@ module tb_lane_partner
   localparam int P_GOING = 4;
   localparam int P_ACTIVE = 5;
   localparam int P_FAILED = 6;
-  localparam int TRAIN_TIMEOUT = 16384;
   localparam int BUCKET_LEAK = 256;
   localparam int BUCKET_THRESH = 8;
 
@@ -56,7 +59,10 @@ module tb_lane_partner
   int tx_pos;
   int tx_beat;
   bit tx_half;
+  bit tx_idle;
   logic [7:0] tx_seq;
+  int last_ctl_cycle;
+  bit locked_once;
 
   // Receive side
   bit rx_flits;
@@ -88,6 +94,10 @@ module tb_lane_partner
   int map_blocks;
   int real_map_cycle;
   int cycle;
+  int config_resume;
+  int map_retries;
+  int map_sent;
+  bit map_retry;
 
   initial begin
     for (int l = 0; l < LANES; l++) begin
@@ -125,6 +135,9 @@ module tb_lane_partner
     st = P_TRAIN;
     attempt = 0;
     train_blocks = 0;
+    map_sent = 0;
+    map_retry = 0;
+    locked_once = 0;
     active = 0;
     bucket = 0;
     crc1_fails = 0;
@@ -136,7 +149,7 @@ module tb_lane_partner
   task automatic flit_done();
     flit_words_t expect_flit;
     logic [7:0] seq;
-    if (!hdr_good) return;
+    if (!hdr_good || is_idle(rx_buf[0])) return;
     seq = rx_buf[0][9:2];
     expect_flit = make_flit(DIR_TO_HOST, seq, marker_fill);
     if (expect_flit != rx_buf) begin
@@ -145,9 +158,11 @@ module tb_lane_partner
     end else if (seq == next_seq) begin
       next_seq++;
       good_flits++;
+      session = 1;
     end else if (lenient) begin
       next_seq = seq + 1;
       good_flits++;
+      session = 1;
     end else begin
       order_errors++;
       $display("%t partner: flit %0d from the chip, expected %0d", $time, seq, next_seq);
@@ -190,6 +205,9 @@ module tb_lane_partner
         w = i_rx_data[l];
         if (!sync[l]) begin
           if (w == MARKER) begin
+            // Time the attempt again from the first lock, as the chip does
+            if (!locked_once && st == P_TRAIN) attempt = 0;
+            locked_once = 1;
             sync[l] = 1;
             pos[l] = 1;
             blk_err[l] = 0;
@@ -215,6 +233,7 @@ module tb_lane_partner
           end else if (!ctl_seen) begin
             ctl_seen = 1;
             ctl = f;
+            if (f.state == CS_CONFIG) config_resume = f.resume;
             if (f.state == CS_GO && st >= P_READY && st <= P_GOING) begin
               go_armed = 1;
               go_lane  = l;
@@ -230,6 +249,7 @@ module tb_lane_partner
         end
         pos[l] = (p + 1) % 16;
       end
+      // Receive flits after the block that carried the chip's GO
       if (start) begin
         rx_flits = 1;
         go_armed = 0;
@@ -279,7 +299,12 @@ module tb_lane_partner
       tx_pos   = 0;
     end
     if (tx_flits) begin
-      f = make_flit(DIR_TO_CHIP, tx_seq, marker_fill);
+      // Send IDLE flits until ACTIVE when asked, and take the session with the first DATA flit
+      if (tx_beat == 0 && !tx_half) begin
+        tx_idle = idle_flits && !active;
+        if (!tx_idle) session = 1;
+      end
+      f = tx_idle ? make_idle(DIR_TO_CHIP) : make_flit(DIR_TO_CHIP, tx_seq, marker_fill);
       base = upper ? 4 : 0;
       for (int p = 0; p < LANES; p++) begin
         lp = p < skip ? p : p - 1;
@@ -302,8 +327,10 @@ module tb_lane_partner
         tx_beat++;
         if (tx_beat == 4) begin
           tx_beat = 0;
-          tx_seq++;
-          sent_flits++;
+          if (!tx_idle) begin
+            tx_seq++;
+            sent_flits++;
+          end
         end
       end
       return;
@@ -311,6 +338,7 @@ module tb_lane_partner
     if (tx_pos == 0) tx_go_block = st == P_GOING;
     good_field = st == P_TRAIN ? good_mask() : good_frozen;
     code = tx_go_block ? CS_GO : ctl_state_code();
+    if (st == P_READY && late_go) code = CS_CONFIG;
     if (st == P_MAP && bogus_map && map_blocks < 4) code = 7;
     if (tx_pos == 1 && code >= CS_MAP && code <= CS_GO && real_map_cycle == 0)
       real_map_cycle = cycle;
@@ -323,8 +351,10 @@ module tb_lane_partner
     end
     tx_pos = (tx_pos + 1) % 16;
     if (tx_pos == 0) begin
-      if (st == P_TRAIN) train_blocks++;
-      if (st == P_MAP) map_blocks++;
+      if (st == P_MAP) begin
+        map_blocks++;
+        map_sent++;
+      end
       if (tx_go_block) begin
         tx_flits = 1;
         tx_go_block = 0;
@@ -338,7 +368,8 @@ module tb_lane_partner
     bit ctl_seen;
     ctl_fields_t ctl;
     int count;
-    if (!rst_n) begin
+    // Hold the partner in reset, silent on every lane, while asked
+    if (!rst_n || hold) begin
       st = P_TRAIN;
       session = 0;
       resumed = 0;
@@ -354,7 +385,10 @@ module tb_lane_partner
       tx_pos = 0;
       tx_beat = 0;
       tx_half = 0;
+      tx_idle = 0;
+      locked_once = 0;
       tx_seq = 0;
+      last_ctl_cycle = 0;
       next_seq = 0;
       rx_beat = 0;
       rx_half = 0;
@@ -373,12 +407,22 @@ module tb_lane_partner
       map_blocks = 0;
       real_map_cycle = 0;
       cycle = 0;
+      config_resume = -1;
+      map_retries = 0;
+      map_sent = 0;
+      map_retry = 0;
       realign();
       o_tx_valid <= '0;
       o_tx_data  <= '0;
     end else begin
       cycle++;
       receive(ctl_seen, ctl);
+
+      // Count TRAIN blocks as their control words arrive, once per block over the skew
+      if (st == P_TRAIN && ctl_seen && cycle - last_ctl_cycle > 4) begin
+        train_blocks++;
+        last_ctl_cycle = cycle;
+      end
       if (force_retrain) retrain_pending = 1;
       if (forget_session) begin
         session = 0;
@@ -395,9 +439,20 @@ module tb_lane_partner
           end
         end
         P_MAP: begin
-          if (ctl_seen && ctl.state >= CS_MAP && !stall_map) begin
+          if (ctl_seen && ctl.state >= CS_MAP && !stall_map && !map_retry) begin
             count = width_rule(~(good_frozen & ctl.rx_good), skip, x4, upper);
-            st = count >= 3 ? P_FAILED : P_CONFIG;
+            if (count < 3) begin
+              st = P_CONFIG;
+            end else if (session) begin
+              st = P_FAILED;
+            end else begin
+              map_retry = 1;
+            end
+          end
+          // Without a session, start again once a whole MAP block has gone out
+          if (map_retry && map_sent >= 2) begin
+            map_retries++;
+            start_training();
           end
         end
         P_CONFIG: begin
@@ -423,7 +478,6 @@ module tb_lane_partner
           if (tx_flits && rx_flits) begin
             st = P_ACTIVE;
             active = 1;
-            session = 1;
           end
         end
         P_ACTIVE: begin
@@ -440,7 +494,7 @@ module tb_lane_partner
         end
         default: ;
       endcase
-      if (st >= P_TRAIN && st <= P_GOING && attempt > TRAIN_TIMEOUT) begin
+      if (st >= P_TRAIN && st <= P_GOING && attempt > train_timeout) begin
         retrains++;
         start_training();
       end

@@ -255,6 +255,14 @@ task automatic spec_check_undisturbed(bit [HOSTS-1:0] mask, bit [31:0] counts_be
   end
 endtask
 
+task automatic spec_expect_session(int host);
+  link_port_t port;
+  link_read_port(host, port);
+  if (port.state != LINK_STATE_ACTIVE || !port.session)
+    fail($sformatf("port %0d: state %0d session %0d after traffic, expected ACTIVE with a session", host, port.state,
+                   port.session));
+endtask
+
 // Arm a flip of the next read of one RAM; the call may wait for that read, so it runs on its own
 task automatic spec_arm(spec_ram_e ram, int unit, int bank, bit [1023:0] pattern, int address);
   spec_flips_armed++;
@@ -305,10 +313,10 @@ task automatic spec_arm(spec_ram_e ram, int unit, int bank, bit [1023:0] pattern
         endcase
         SPEC_RAM_RD_META:
         case (unit)
-          0: u_dut.u_mem.g_port[0].u_port.u_rd_meta.flip_next_read(pattern[SPEC_META_W-1:0], address);
-          1: u_dut.u_mem.g_port[1].u_port.u_rd_meta.flip_next_read(pattern[SPEC_META_W-1:0], address);
-          2: u_dut.u_mem.g_port[2].u_port.u_rd_meta.flip_next_read(pattern[SPEC_META_W-1:0], address);
-          default: u_dut.u_mem.g_port[3].u_port.u_rd_meta.flip_next_read(pattern[SPEC_META_W-1:0], address);
+          0: u_dut.u_mem.g_port[0].u_port.u_rd_table.u_ram.flip_next_read(pattern[SPEC_META_W-1:0], address);
+          1: u_dut.u_mem.g_port[1].u_port.u_rd_table.u_ram.flip_next_read(pattern[SPEC_META_W-1:0], address);
+          2: u_dut.u_mem.g_port[2].u_port.u_rd_table.u_ram.flip_next_read(pattern[SPEC_META_W-1:0], address);
+          default: u_dut.u_mem.g_port[3].u_port.u_rd_table.u_ram.flip_next_read(pattern[SPEC_META_W-1:0], address);
         endcase
         default:
         case (unit)
@@ -460,12 +468,14 @@ task automatic test_spec_late_partner();
   up_cycle = cycle;
   measure("spec_late_partner_link_up", real'(up_cycle - power_cycle), "cycles", "within the attempt in progress");
 
-  // Nothing failed, nothing was recorded, and no further attempt started
+  // Nothing failed, nothing was recorded, and no further attempt started. Only IDLE flits have passed, so
+  // no port holds a session yet
   for (int h = 0; h < HOSTS; h++) begin
     link_port_t port;
     link_wait_port_active(h, port);
-    if (port.state != LINK_STATE_ACTIVE || !port.session)
-      fail($sformatf("port %0d: state %0d session %0d, expected ACTIVE with a session", h, port.state, port.session));
+    if (port.state != LINK_STATE_ACTIVE || port.session)
+      fail($sformatf("port %0d: state %0d session %0d, expected ACTIVE without a session", h, port.state,
+                     port.session));
     spec_port_counts(h, counts);
     if (counts[0] != 32'(expected_attempts[h]) || counts[1] != 0 || counts[2] != 0)
       fail($sformatf("port %0d: %0d attempts, %0d retrains, %0d fail-stops; expected %0d, 0, 0", h, counts[0],
@@ -482,7 +492,7 @@ task automatic test_spec_late_partner();
     if (counts[0] != 32'(expected_attempts[h]) || counts[1] != 0 || counts[2] != 0)
       fail($sformatf("port %0d after traffic: %0d attempts, %0d retrains, %0d fail-stops", h, counts[0], counts[1],
                      counts[2]));
-    check_port_active(h);
+    spec_expect_session(h);
   end
   for (int queue = 0; queue <= ERRQ_GLOBAL; queue++) spec_expect_no_records(queue, "late partners traffic");
 endtask
@@ -610,15 +620,9 @@ task automatic test_spec_silent_partner();
   `JPM_SPEC_DO(silent, speak_again())
   link_wait_up(silent, LINK_UP_CYCLES, waited);
   progress($sformatf("host %0d: link up %0d cycles after it spoke again", silent, waited));
-  begin
-    link_port_t port;
-    link_wait_port_active(silent, port);
-    if (port.state != LINK_STATE_ACTIVE || !port.session)
-      fail($sformatf("port %0d: state %0d session %0d after the restart", silent, port.state, port.session));
-  end
-
   // Clean traffic on the restarted port while the others carry on
   spec_host_traffic(silent, 150);
+  spec_expect_session(silent);
   link_stop_traffic();
   drain_and_check();
   spec_port_counts(silent, after);

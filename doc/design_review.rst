@@ -272,7 +272,8 @@ each case. Every test named passes except where the column says otherwise.
      - Medium
      - Each counter adds every correction, and the specification gives how
        often each memory reads a word.
-     - ``csr_regs``, ``mgr_sram``, ``mgr_tables``, ``msg_ingress_flip``
+     - ``csr_regs``, ``mgr_sram``, ``mgr_tables``, ``msg_ingress_flip``, the
+       ``spec_flip_*`` tests
    * - 31
      - One manager raises several records in a cycle that cannot stall its
        AXI ready, in no stated order.

@@ -23,10 +23,13 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Floorplan and effort
-export NUM_CORES       ?= 4
-export CORE_UTILIZATION = 50
-export PLACE_DENSITY    = 0.60
+export NUM_CORES        ?= 2
+ifeq ($(DIE_AREA),)
+export CORE_UTILIZATION ?= 50
+endif
+export PLACE_DENSITY    ?= 0.60
 
 # Hooks
 export PRE_CTS_TCL           = $(syn_dir)/time_reset.tcl
 export POST_GLOBAL_ROUTE_TCL = $(syn_dir)/report_corners.tcl
+export POST_FINAL_REPORT_TCL = $(syn_dir)/report_layout.tcl

@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+"""Check the figures of every laid-out block against the layout targets."""
+
+import argparse
+import os
+import re
+import sys
+
+RESULTS = "flow/reports/asap7/jpm/base"
+CORNERS = ("WC", "BC")
+
+
+def read_layout(folder):
+    """Return the figures of one block, or the reason they can't be read."""
+    figures = {}
+    report = os.path.join(folder, RESULTS, "6_layout.rpt")
+    if not os.path.isfile(report):
+        return None, "no layout report (the layout did not finish)"
+    with open(report) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 6 and words[0] == "corner":
+                figures[(words[1], "setup")] = float(words[3])
+                figures[(words[1], "hold")] = float(words[5])
+            elif len(words) == 4 and words[0] == "nets":
+                figures["nets"] = int(words[1])
+                figures["routed"] = int(words[3])
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, check) not in figures:
+                return None, f"no {check} slack at {corner} in {report}"
+    if "nets" not in figures:
+        return None, f"no net count in {report}"
+
+    # Count the violations that the router left
+    drc_report = os.path.join(folder, RESULTS, "5_route_drc.rpt")
+    if not os.path.isfile(drc_report):
+        return None, f"no router DRC report {drc_report}"
+    with open(drc_report) as handle:
+        figures["drc"] = sum(1 for line in handle if line.startswith("violation type"))
+
+    # Read the verdict of the equivalence checker
+    verdict = os.path.join(folder, "eq", "verdict")
+    figures["eq"] = "not run"
+    if os.path.isfile(verdict):
+        with open(verdict) as handle:
+            match = re.match(r"exit (\d+)", handle.readline())
+        figures["eq"] = "equal" if match and match.group(1) == "0" else "failed"
+    return figures, None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("blocks", nargs="+")
+    args = parser.parse_args()
+
+    failures = 0
+    header = f"{'block':<14}" + "".join(f"{c + ' ' + k:>11}" for c in CORNERS for k in ("setup", "hold"))
+    print(header + f"{'DRC':>6}{'routed':>15}  equivalence")
+    for block in args.blocks:
+        figures, problem = read_layout(os.path.join(args.build, block))
+        if problem:
+            print(f"{block:<14} FAIL {problem}")
+            failures += 1
+            continue
+        misses = []
+        row = f"{block:<14}"
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                slack = figures[(corner, check)]
+                row += f"{slack:>11.1f}"
+                if slack < 0:
+                    misses.append(f"{check} at {corner}")
+        row += f"{figures['drc']:>6}{figures['routed']:>7} of {figures['nets']:<6}  {figures['eq']}"
+        if figures["drc"] > 0:
+            misses.append("router DRC")
+        if figures["routed"] < figures["nets"]:
+            misses.append("unrouted nets")
+        if figures["eq"] != "equal":
+            misses.append("equivalence")
+        print(row + ("" if not misses else "  FAIL " + ", ".join(misses)))
+        failures += bool(misses)
+    passed = len(args.blocks) - failures
+    print(f"{passed} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

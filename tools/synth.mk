@@ -6,17 +6,7 @@ SYNTH_UNITS   ?= jpm_port jpm_dec jpm_trk jpm_mem jpm_scrub jpm_csr
 SYNTH_PARAMS  ?= EXTENT_LOG2=28 DEVICE_LOG2=39
 SYNTH_SCRIPT   = gatesyn tools/synth.tcl
 
-PNR_UNIT      ?= jpm_csr
-PNR_BUILD     ?= $(abspath $(BUILD))/pnr
-PNR_FLOW       = $(MAKE) -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
-                 DESIGN_CONFIG=$(abspath syn/config.mk) \
-                 DESIGN_NAME=$(PNR_UNIT) \
-                 OPENROAD_EXE=$(shell command -v laypnr) \
-                 PNR_TOOL=laypnr \
-                 SYNTH_NETLIST_FILES=$(abspath $(SYNTH_BUILD))/$(PNR_UNIT)/$(PNR_UNIT).v \
-                 WORK_HOME=$(PNR_BUILD)
-
-.PHONY: synth synth-units pnr-unit
+.PHONY: synth synth-units
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -36,47 +26,172 @@ synth-units:
 	  grep '^synth:\|FLOW-04' $(SYNTH_BUILD)/$$unit.log; \
 	done; exit $$status
 
-pnr-unit:
-	@test -f $(SYNTH_BUILD)/$(PNR_UNIT)/$(PNR_UNIT).v || { echo "pnr: run make synth-units first"; exit 1; }
-	@mkdir -p $(PNR_BUILD)
-	@echo "pnr: $(PNR_UNIT) to global route, log in $(PNR_BUILD)/logs"
-	$(PNR_FLOW) grt
-
-# Equivalence of one synthesized unit with its RTL
+# Layout of the design block by block
 #
-# The checker refuses inputs in its own folder, so they go one folder below.
-EQ_UNIT   ?= jpm_csr
-EQ_BUILD  ?= $(abspath $(BUILD))/eq/$(EQ_UNIT)
-EQ_LIBS    = AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-             SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123
+# Each block of syn/blocks.mk is synthesized alone, cut from its boxed
+# children, taken through the router to a routed and filled layout at both
+# corners, and proved equal to its RTL. The checker refuses inputs in its own
+# folder, so they go one folder below.
 
-.PHONY: eq-unit
+include syn/blocks.mk
 
-eq-unit:
-	@test -f $(SYNTH_BUILD)/$(EQ_UNIT)/$(EQ_UNIT).v || { echo "eq: run make synth-units first"; exit 1; }
-	@echo "eq: $(EQ_UNIT) netlist against its RTL, in $(EQ_BUILD)"
-	rm -rf $(EQ_BUILD) && mkdir -p $(EQ_BUILD)/in/lib
-	for lib in $(EQ_LIBS); do \
+LAYOUT_BUILD   ?= $(abspath $(or $(BUILD),build))/layout
+LAYOUT_THREADS ?= 2
+LAYOUT_JOBS    ?= 2
+LAYOUT_MAX_CELLS = 40000
+ROUTER          = $(shell command -v laypnr)
+CELL_LIBS       = AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+                  SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123
+MACRO_LIBS      = fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
+RTL_FILES       = $(shell cat rtl/jpm.f)
+
+# Name a block's module and files
+block_module = $(or $($(1)_MODULE),$(1))
+block_design = $(if $($(1)_CUT),$(call block_module,$(1))_part,$(call block_module,$(1)))
+block_netlist = $(LAYOUT_BUILD)/$(1)/net/$(call block_design,$(1)).v
+block_results = $(LAYOUT_BUILD)/$(1)/flow/results/asap7/jpm/base
+
+.PHONY: pnr pnr-check eq-blocks
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@echo "pnr: blocks $(LAYOUT_BLOCKS), $(LAYOUT_JOBS) at a time, in $(LAYOUT_BUILD)"
+	-$(MAKE) -k -j$(LAYOUT_JOBS) $(foreach block,$(LAYOUT_BLOCKS),eq-$(block))
+	$(MAKE) pnr-check
+
+pnr-check:
+	python3 scripts/check_layout.py --build $(LAYOUT_BUILD) $(LAYOUT_BLOCKS)
+
+# Copy the cell libraries in the form the checker reads
+$(LAYOUT_BUILD)/lib/.done:
+	mkdir -p $(LAYOUT_BUILD)/lib
+	for lib in $(CELL_LIBS); do \
 	  src=$(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$$lib.lib; \
-	  if [ -f $$src.gz ]; then zcat $$src.gz > $(EQ_BUILD)/in/lib/$$lib.lib; else cp $$src $(EQ_BUILD)/in/lib/$$lib.lib; fi; \
+	  if [ -f $$src.gz ]; then zcat $$src.gz > $(LAYOUT_BUILD)/lib/$$lib.lib; else cp $$src $(LAYOUT_BUILD)/lib/$$lib.lib; fi; \
 	done
-	gatesyn ref --top $(EQ_UNIT) -D JPM_MACROS --ignore-assertions \
-	  $(foreach lib,$(EQ_LIBS),--lib $(EQ_BUILD)/in/lib/$(lib).lib) \
-	  -o $(EQ_BUILD)/in/ref.v --findings $(EQ_BUILD)/in/ref.found -f rtl/jpm.f
-	cp $(SYNTH_BUILD)/$(EQ_UNIT)/$(EQ_UNIT).v $(EQ_BUILD)/in/net.v
-	cp -r $(SYNTH_BUILD)/$(EQ_UNIT)/stages $(EQ_BUILD)/in/stages
+	for lib in $(MACRO_LIBS); do cp $(FLOW_HOME)/platforms/asap7/lib/NLDM/$$lib.lib $(LAYOUT_BUILD)/lib/; done
+	touch $@
+
+define layout_block
+
+.PHONY: synth-$(1) pnr-$(1) eq-$(1)
+synth-$(1): $(call block_netlist,$(1))
+pnr-$(1): $(call block_results,$(1))/6_final.v
+eq-$(1): $(LAYOUT_BUILD)/$(1)/eq/verdict
+
+# Synthesize the block with its children boxed
+$(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v: $(RTL_FILES) syn/jpm_top.sdc tools/synth.tcl
+	@mkdir -p $(LAYOUT_BUILD)/$(1)/synth
+	@echo "pnr: synthesizing $(1), log in $(LAYOUT_BUILD)/$(1)/synth.log"
+	gatesyn tools/synth.tcl $(call block_module,$(1)) $(LAYOUT_BUILD)/$(1)/synth $(LAYOUT_THREADS) \
+	  $($(1)_PARAMS) $(addprefix box:,$($(1)_CUT)) > $(LAYOUT_BUILD)/$(1)/synth.log 2>&1; \
+	  status=$$$$?; grep '^synth:\|FLOW-04' $(LAYOUT_BUILD)/$(1)/synth.log; exit $$$$status
+
+# Cut the boxed children out of the netlist
+$(call block_netlist,$(1)): $(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v syn/cut_netlist.py $(LAYOUT_BUILD)/lib/.done
+	@mkdir -p $(LAYOUT_BUILD)/$(1)/net
+ifneq ($($(1)_CUT),)
+	gatesyn json $(foreach lib,$(CELL_LIBS) $(MACRO_LIBS),--lib $(LAYOUT_BUILD)/lib/$(lib).lib) \
+	  --top $(call block_module,$(1)) -o $(LAYOUT_BUILD)/$(1)/net/$(1).json $$<
+	python3 syn/cut_netlist.py $(LAYOUT_BUILD)/$(1)/net/$(1).json --top $(call block_module,$(1)) \
+	  --part $$@ --whole $(LAYOUT_BUILD)/$(1)/net/whole.v --report $(LAYOUT_BUILD)/$(1)/net/cut.rpt
+else
+	cp $$< $$@
+endif
+
+# Place, route and fill the block
+$(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk syn/jpm_top.sdc syn/time_reset.tcl syn/report_layout.tcl syn/report_corners.tcl
+	@cells=$$$$(sed -n 's/^synth: cells //p; s/^cells //p' $(LAYOUT_BUILD)/$(1)/synth.log $(LAYOUT_BUILD)/$(1)/net/cut.rpt 2>/dev/null | tail -n 1); \
+	  echo "pnr: $(1) has $$$$cells cells to lay out"; \
+	  test -n "$$$$cells" && test $$$$cells -le $(LAYOUT_MAX_CELLS) || \
+	  { echo "pnr: $(1) is over the $(LAYOUT_MAX_CELLS) cells of one layout, so it is not laid out"; exit 1; }
+	@rm -rf $(LAYOUT_BUILD)/$(1)/flow $(LAYOUT_BUILD)/$(1)/flow.log && mkdir -p $(LAYOUT_BUILD)/$(1)/flow
+	@echo "pnr: laying out $(1), log in $(LAYOUT_BUILD)/$(1)/flow.log"
+	status=0; for target in $(call block_results,$(1))/2_1_floorplan.odb $(call block_results,$(1))/5_1_grt.odb finish; do \
+	  env MAKEFLAGS= MFLAGS= make -C $(LAYOUT_BUILD)/$(1)/flow -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/config.mk) \
+	    DESIGN_NAME=$(call block_design,$(1)) \
+	    SYNTH_NETLIST_FILES=$(call block_netlist,$(1)) \
+	    OPENROAD_EXE=$(ROUTER) \
+	    WORK_HOME=$(LAYOUT_BUILD)/$(1)/flow \
+	    NUM_CORES=$(LAYOUT_THREADS) \
+	    $(if $($(1)_UTILIZATION),CORE_UTILIZATION=$($(1)_UTILIZATION)) \
+	    $(if $($(1)_DIE_AREA),DIE_AREA="$($(1)_DIE_AREA)" CORE_AREA="$($(1)_CORE_AREA)") \
+	    $$$$target >> $(LAYOUT_BUILD)/$(1)/flow.log 2>&1 || { status=1; break; }; \
+	done; \
+	grep '^corners:\|^layout:\|^reset:' $(LAYOUT_BUILD)/$(1)/flow.log; \
+	test $$$$status -eq 0 || { tail -n 20 $(LAYOUT_BUILD)/$(1)/flow.log; exit $$$$status; }
+
+# Prove the routed block equal to its RTL
+$(LAYOUT_BUILD)/$(1)/eq/verdict: $(call block_results,$(1))/6_final.v
+	@echo "pnr: proving the routed $(1) equal to its RTL, log in $(LAYOUT_BUILD)/$(1)/eq/eq.log"
+	rm -rf $(LAYOUT_BUILD)/$(1)/eq && mkdir -p $(LAYOUT_BUILD)/$(1)/eq/in/lib
+	cp $(foreach lib,$(CELL_LIBS) $(MACRO_LIBS),$(LAYOUT_BUILD)/lib/$(lib).lib) $(LAYOUT_BUILD)/$(1)/eq/in/lib/
+	gatesyn ref --top $(call block_module,$(1)) -D JPM_MACROS --ignore-assertions \
+	  $(addprefix -G ,$($(1)_PARAMS)) \
+	  $(if $($(1)_CUT),--boxes-by-parameters $(addprefix --blackbox ,$($(1)_CUT))) \
+	  $(foreach lib,$(CELL_LIBS) $(MACRO_LIBS),--lib $(LAYOUT_BUILD)/$(1)/eq/in/lib/$(lib).lib) \
+	  -o $(LAYOUT_BUILD)/$(1)/eq/in/ref.v --findings $(LAYOUT_BUILD)/$(1)/eq/in/ref.found -f rtl/jpm.f
+	cp $$< $(LAYOUT_BUILD)/$(1)/eq/in/net.v
+	$(if $($(1)_CUT),cp $(LAYOUT_BUILD)/$(1)/net/whole.v $(LAYOUT_BUILD)/$(1)/eq/in/whole.v)
+	cp -r $(LAYOUT_BUILD)/$(1)/synth/stages $(LAYOUT_BUILD)/$(1)/eq/in/stages
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(EQ_UNIT)'"; \
-	  echo "verilog_design2_top: '$(EQ_UNIT)'"; \
+	  echo "  - [$(if $($(1)_CUT),'in/whole.v', )'in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(call block_module,$(1))'"; \
+	  echo "verilog_design2_top: '$(call block_module,$(1))'"; \
 	  printf "liberty_files: ["; sep=""; \
-	  for lib in $(EQ_LIBS); do printf "%s'in/lib/%s.lib'" "$$sep" $$lib; sep=", "; done; \
+	  for lib in $(CELL_LIBS) $(MACRO_LIBS); do printf "%s'in/lib/%s.lib'" "$$$$sep" $$$$lib; sep=", "; done; \
 	  echo "]"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
 	  echo "hints: ['in/stages']"; \
-	  echo "budget_wall_s: 900"; } > $(EQ_BUILD)/job.yaml
-	cd $(EQ_BUILD) && eqcheck --config job.yaml > eq.log 2>&1; status=$$?; grep 'Verdict' $(EQ_BUILD)/eq.log; exit $$status
+	  echo "budget_wall_s: 1800"; } > $(LAYOUT_BUILD)/$(1)/eq/job.yaml
+	cd $(LAYOUT_BUILD)/$(1)/eq && eqcheck --config job.yaml > eq.log 2>&1; \
+	  status=$$$$?; echo "exit $$$$status" > verdict.tmp; grep 'Verdict' eq.log >> verdict.tmp; \
+	  mv verdict.tmp verdict; cat verdict
+
+endef
+
+$(foreach block,$(LAYOUT_BLOCKS),$(eval $(call layout_block,$(block))))
+# Simulation of the synthesized netlist
+#
+# The netlist is built at the testbench's sizes, which are smaller than the
+# full ones, and runs with the kit's cell models and the macro models of the
+# unit tests. The testbench sets the sizes by parameter, so the netlist gets
+# them declared, unused, in its header.
+
+NETSIM_BUILD   ?= $(abspath $(or $(BUILD),build))/netsim
+NETSIM_PARAMS   = EXTENT_LOG2=12 DEVICE_LOG2=23
+NETSIM_TEST    ?= mem_smoke
+NETSIM_SEED    ?= 1
+NETSIM_THREADS ?= 4
+CELL_MODELS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+NETSIM_FILES    = -nospecify $(CELL_MODELS) dv/unit/common/asap7_macro_models.sv \
+                  $(filter %_pkg.sv,$(RTL_FILES)) $(NETSIM_BUILD)/jpm_top_sim.v
+
+.PHONY: sim-netlist sim-netlist-reset
+
+$(NETSIM_BUILD)/jpm_top/jpm_top.v: $(RTL_FILES) syn/jpm_top.sdc tools/synth.tcl
+	@mkdir -p $(NETSIM_BUILD)/jpm_top
+	@echo "netsim: synthesizing jpm_top at $(NETSIM_PARAMS), log in $(NETSIM_BUILD)/synth.log"
+	gatesyn tools/synth.tcl jpm_top $(NETSIM_BUILD)/jpm_top $(NETSIM_THREADS) $(NETSIM_PARAMS) \
+	  > $(NETSIM_BUILD)/synth.log 2>&1; status=$$?; grep '^synth:\|FLOW-04' $(NETSIM_BUILD)/synth.log; exit $$status
+
+$(NETSIM_BUILD)/jpm_top_sim.v: $(NETSIM_BUILD)/jpm_top/jpm_top.v
+	sed 's/^module jpm_top(/module jpm_top #(parameter int $(word 1,$(NETSIM_PARAMS)), parameter int $(word 2,$(NETSIM_PARAMS))) (/' $< > $@
+	grep -q '^module jpm_top #(' $@
+
+sim-netlist: $(NETSIM_BUILD)/jpm_top_sim.v
+	@echo "netsim: $(NETSIM_TEST) on the netlist, log in $(NETSIM_BUILD)/$(NETSIM_TEST).log"
+	$(SIM) $(NETSIM_FILES) -f dv/tb/files.f --top tb_top --seed $(NETSIM_SEED) +test=$(NETSIM_TEST) \
+	  > $(NETSIM_BUILD)/$(NETSIM_TEST).log 2>&1; status=$$?; tail -n 5 $(NETSIM_BUILD)/$(NETSIM_TEST).log; \
+	  echo "netsim: $(NETSIM_TEST) exit $$status"; exit $$status
+
+sim-netlist-reset: $(NETSIM_BUILD)/jpm_top_sim.v
+	@echo "netsim: reset from unknown state, log in $(NETSIM_BUILD)/reset.log"
+	$(SIM) $(NETSIM_FILES) dv/gate/tb_gate_reset.sv --top tb_gate_reset --seed $(NETSIM_SEED) \
+	  > $(NETSIM_BUILD)/reset.log 2>&1; status=$$?; grep 'gate reset' $(NETSIM_BUILD)/reset.log; \
+	  echo "netsim: reset exit $$status"; exit $$status

@@ -1,14 +1,25 @@
 # Synthesis of the block or one unit
 #
 # Run from the repository root:
-#   gatesyn tools/synth.tcl TOP OUT_DIR THREADS [NAME=VALUE ...]
+#   gatesyn tools/synth.tcl TOP OUT_DIR THREADS [NAME=VALUE ...] [box:MODULE ...]
+#
+# A box:MODULE word leaves every instance of MODULE as a black box, named by
+# its parameters, so that the layout can cut it out.
 
 if {[llength $argv] < 3} {
-  puts stderr "usage: gatesyn tools/synth.tcl TOP OUT_DIR THREADS \[NAME=VALUE ...\]"
+  puts stderr "usage: gatesyn tools/synth.tcl TOP OUT_DIR THREADS \[NAME=VALUE ...\] \[box:MODULE ...\]"
   exit 2
 }
 lassign $argv top out_dir threads
-set parameters [lrange $argv 3 end]
+set parameters {}
+set boxes {}
+foreach word [lrange $argv 3 end] {
+  if {[string match box:* $word]} {
+    lappend boxes [string range $word 4 end]
+  } else {
+    lappend parameters $word
+  }
+}
 file mkdir $out_dir
 
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -20,7 +31,7 @@ set macros {fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_2048x39 fa
 #
 # The first Liberty file sets the time unit, and the macro files are in ns
 # where the cells are in ps.
-puts "synth: $top, slow corner, $threads threads"
+puts "synth: $top, slow corner, $threads threads, parameters {$parameters}, boxes {$boxes}"
 foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
                OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
                SIMPLE_RVT_SS_nldm_211120.lib.gz} {
@@ -56,10 +67,16 @@ set read_options [list -top $top -define JPM_MACROS -ignore_assertions]
 foreach parameter $parameters {
   lappend read_options -parameter $parameter
 }
+foreach box $boxes {
+  lappend read_options -blackbox $box
+}
+if {[llength $boxes] > 0} {
+  lappend read_options -boxes_by_parameters
+}
 read_rtl {*}$read_options {*}$sources
 
 # Keep the units apart for the area table
-if {$top eq "jpm_top"} {
+if {$top eq "jpm_top" && [llength $boxes] == 0} {
   set_keep_hierarchy {*}$kept_units
 }
 

@@ -26,13 +26,10 @@ ASAP7 platform gives the Liberty and LEF files.
      - Synthesizes ``jpm_port``, ``jpm_dec``, ``jpm_trk``, ``jpm_mem``,
        ``jpm_scrub`` and ``jpm_csr`` one by one, each at full size and with the
        same constraints, into ``build/synth/UNIT``
-   * - ``make pnr-unit``
-     - Places and routes one synthesized unit (``PNR_UNIT``, by default
-       ``jpm_csr``) to global route at the slow and fast corners, into
-       ``build/pnr``
-   * - ``make eq-unit``
-     - Proves one synthesized unit (``EQ_UNIT``, by default ``jpm_csr``)
-       equal to its RTL, into ``build/eq``
+   * - ``make pnr``
+     - Lays out every block and checks the figures (see `Layout`_)
+   * - ``make sim-netlist``, ``make sim-netlist-reset``
+     - Simulates the synthesized ``jpm_top`` (see `Netlist simulation`_)
 
 Each run prints its summary as ``synth:`` lines and keeps its full log beside
 the netlist. The log holds the cell usage, the RAM macros, the 20 worst
@@ -309,31 +306,197 @@ ports, where the ideal-clock figure is pessimistic.
      - Ready list pick mask
      - -379
 
-Layout of jpm_csr
------------------
+Layout
+------
 
-``jpm_csr`` was placed and routed to global route with ``make pnr-unit`` at
-50% core utilization, and timed at both corners after global routing with
-propagated clocks. The reset was timed from clock tree synthesis on.
+The block is far past 40,000 cells, so it is laid out in blocks of fewer than
+40,000 cells each, all at full size, with the stock OpenROAD-flow-scripts flow
+for ASAP7 and one configuration (``syn/config.mk``) and constraint file
+(``syn/jpm_top.sdc``). A layout block is a module at its parameters with some
+of its children cut out, and each child that is cut out is a block of its
+own. ``syn/blocks.mk`` lists the blocks. No unit can be laid out at a reduced
+size instead, because the sizes that make them large (the 2,048 extents, the
+400 trackers, the 128-slot buffers) are package constants, and
+``EXTENT_LOG2`` and ``DEVICE_LOG2`` do not change them.
 
 .. list-table::
    :header-rows: 1
 
-   * - Corner
-     - Setup slack (ps)
-     - Hold slack (ps)
-   * - Slow (WC, 0.63 V, 100 C)
-     - 302.5
-     - 52.7
-   * - Fast (BC, 0.77 V, 25 C)
-     - 745.5
-     - 8.6
+   * - Block
+     - Module
+     - Children cut out
+     - Cells laid out
+   * - ``jpm_top``
+     - ``jpm_top``, the top-level glue
+     - every unit
+     - 9
+   * - ``jpm_csr``
+     - ``jpm_csr``
+     - none
+     - 29,827
+   * - ``jpm_scrub``
+     - ``jpm_scrub``
+     - none
+     - 10,912
+   * - ``jpm_port``
+     - ``jpm_port``, with the link state machine and flit receiver
+     - ``jpm_lane``, ``jpm_ftx``, ``jpm_msg``
+     - 20,805
+   * - ``jpm_lane``
+     - ``jpm_lane``
+     - ``jpm_lane_tx``
+     - 35,601
+   * - ``jpm_lane_tx``
+     - ``jpm_lane_tx``
+     - none
+     - 6,224
+   * - ``jpm_ftx``
+     - ``jpm_ftx``
+     - none
+     - 27,234
+   * - ``jpm_msg``
+     - ``jpm_msg``
+     - none
+     - 34,502
+   * - ``jpm_mem``
+     - ``jpm_mem``
+     - ``jpm_mem_port``
+     - 8,960
+   * - ``jpm_mem_port``
+     - ``jpm_mem_port``, one layout for all four
+     - ``jpm_ecc``, ``jpm_mem_wrsp``
+     - 37,155
+   * - ``jpm_ecc``
+     - ``jpm_ecc``
+     - none
+     - 13,395
+   * - ``jpm_mem_wrsp``
+     - ``jpm_mem_wrsp``
+     - none
+     - 12,157
+   * - ``jpm_dec_host0`` to ``jpm_dec_host3``
+     - ``jpm_dec_host`` with ``HOST`` = 0 to 3
+     - none
+     - 18,359 to 18,481
+   * - ``jpm_dec``
+     - ``jpm_dec``
+     - ``jpm_dec_host``
+     - 173,990, not laid out
+   * - ``jpm_trk``
+     - ``jpm_trk``
+     - its five children
+     - about 530,000, not laid out
 
-The layout holds 39,517 instances (381 of them hold buffers) on a die of
-8,470 um\ :sup:`2`. Global routing left 6 tracks of overflow on 6 gcell
-edges. The worst setup path runs from ``i_host_err_valid`` to an error queue
-``drops_r`` counter. From ``i_rst_n`` the worst setup slack is 320 ps and the
-worst hold slack 25.7 ps.
+The ``jpm_dec`` and ``jpm_trk`` rows are estimates from a synthesis with every
+module kept. Their own logic (the 2,048-entry owner table of the decoder and
+the tracker state of 400 trackers) is past 40,000 cells in one module, so the
+layout rules stop there with an error, and neither unit is laid out whole.
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+You need ``FLOW_HOME`` set as for synthesis. Each block is built in
+``build/layout/BLOCK``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make pnr``
+     - Builds every block as below, ``LAYOUT_JOBS`` (2) at a time with
+       ``LAYOUT_THREADS`` (2) threads each, then runs ``make pnr-check``
+   * - ``make synth-BLOCK``
+     - Synthesizes the block with its cut children as black boxes and cuts
+       them out of the netlist
+   * - ``make pnr-BLOCK``
+     - Places, routes and fills the block at both corners, to GDS
+   * - ``make eq-BLOCK``
+     - Proves the routed block equal to its RTL
+   * - ``make pnr-check``
+     - Reads the reports of every block, prints the table of figures and
+       fails if any figure misses or is missing
+
+A block passes when detailed routing has routed every signal net of two pins
+or more, the router reports no DRC violation, the worst setup and hold slack
+are zero or more at the slow (WC, 0.63 V, 100 C) and fast (BC, 0.77 V, 25 C)
+corners with extracted parasitics, and the routed netlist is proved equal to
+its RTL. ``scripts/check_layout.py`` makes these checks. A block whose report
+or verdict is missing fails.
+
+Cutting a block
+~~~~~~~~~~~~~~~
+
+Synthesis leaves the children to be cut as black boxes, named by their
+parameters, and ``syn/cut_netlist.py`` removes them from the netlist. A net
+between the remaining cells and a box or a port of the block becomes a port
+of the part that is laid out (``MODULE_part``). Where the net is a port of the
+block, the part's port keeps that name with the bit appended
+(``i_axi_rdata_17``), so the port budgets still find it. The other ports are
+named after the box pin (``u_ecc_o_data_3``). Nets that run only between
+boxes, or from a port straight into a box, have no cell in the part and are
+left to the level above. The clock is a port of every part. The script also
+writes ``whole.v``, the module rebuilt from the part and the boxes, which the
+equivalence check reads.
+
+Constraints of a block
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every block is timed with ``syn/jpm_top.sdc`` as it stands. A port of the
+block that is a port of ``jpm_top`` keeps its PHY, AXI or APB budget, and
+every other port, a unit port or the pin of a cut child, faces another block
+and gets the unit budget (625 ps maximum, 35 ps minimum in and -10 ps out).
+The reset is excluded before clock tree synthesis and timed after it, as
+described in `Reset`_.
+
+The pin placer needs about 0.1 um of die edge for each pin, so the blocks
+with many pins for their area are placed at a lower core utilization than the
+50% of the others (``jpm_mem`` 6%, ``jpm_mem_port`` 12%, ``jpm_port`` and
+``jpm_msg`` 30%, ``jpm_ecc`` 35%). The top-level glue has a fixed die of
+40 um by 40 um.
+
+Equivalence
+-----------
+
+Each routed block is proved equal to its RTL by the equivalence checker, as
+part of ``make eq-BLOCK``. The reference is built from the RTL at the block's
+parameters, with the same children left as black boxes. The netlist side is
+the routed netlist of the part, read together with ``whole.v`` for a block
+that was cut. Black boxes and RAM macros are compared at their pins.
+Registers are free to differ between the two sides, and the RTL may power up
+in any state. Only a proof passes: a difference, a refused job or no answer
+within the time budget of 30 minutes fails the block.
+
+A cut block is proved with its children as boxes, and each child is proved in
+its own block, so together the proofs cover every module that was laid out.
+On ``jpm_top`` the check was seen to fail when one AND gate of the routed
+part was changed into an OR gate.
+
+Netlist simulation
+------------------
+
+The synthesized ``jpm_top`` is simulated at the testbench's reduced size
+(``EXTENT_LOG2 = 12``, ``DEVICE_LOG2 = 23``), because the top-level
+testbench and its model are built for that size. The netlist runs with the
+ASAP7 cell models without timing and the behavioral RAM macro models of the
+unit tests, and every register starts unknown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make sim-netlist``
+     - Runs one top-level test (``NETSIM_TEST``, by default ``mem_smoke``)
+       of ``dv/tb/tb_top.sv`` on the netlist
+   * - ``make sim-netlist-reset``
+     - Runs ``dv/gate/tb_gate_reset.sv``, which holds every input idle,
+       asserts the reset for 16 cycles from unknown state and then fails on
+       any cycle of the next 200 in which a valid, ready, last, APB response
+       or interrupt output is unknown
+
+Both targets synthesize the netlist first if it is missing, into
+``build/netsim``.
 
 What was not run
 ----------------

@@ -7,7 +7,24 @@ import re
 import sys
 
 RESULTS = "flow/reports/asap7/jpm/base"
+LOGS = "flow/logs/asap7/jpm/base"
 CORNERS = ("WC", "BC")
+
+
+def read_synthesis(folder):
+    """Return the estimated and the ideal-clock setup slack of synthesis."""
+    estimate = ideal = None
+    summary = os.path.join(folder, "synth.rpt")
+    if os.path.isfile(summary):
+        with open(summary) as handle:
+            text = handle.read()
+        found = re.search(r"^synth: setup slack, estimate, (-?\d+) ps", text, re.M)
+        if found:
+            estimate = int(found.group(1))
+        found = re.search(r"^synth: worst setup slack, ideal clock, (-?\d+) ps", text, re.M)
+        if found:
+            ideal = int(found.group(1))
+    return estimate, ideal
 
 
 def read_layout(folder):
@@ -39,6 +56,16 @@ def read_layout(folder):
     with open(drc_report) as handle:
         figures["drc"] = sum(1 for line in handle if line.startswith("violation type"))
 
+    # Take the router's own last count too, in case the report was cut short
+    route_log = os.path.join(folder, LOGS, "5_2_route.log")
+    counts = []
+    if os.path.isfile(route_log):
+        with open(route_log) as handle:
+            counts = re.findall(r"Number of violations = (\d+)", handle.read())
+    if not counts:
+        return None, f"no violation count in {route_log}"
+    figures["drc"] = max(figures["drc"], int(counts[-1]))
+
     # Read the verdict of the equivalence checker
     verdict = os.path.join(folder, "eq", "verdict")
     figures["eq"] = "not run"
@@ -57,15 +84,18 @@ def main():
 
     failures = 0
     header = f"{'block':<14}" + "".join(f"{c + ' ' + k:>11}" for c in CORNERS for k in ("setup", "hold"))
-    print(header + f"{'DRC':>6}{'routed':>15}  equivalence")
+    print(f"{'block':<17}{'synthesis':>10}" + header[14:] + f"{'DRC':>6}{'routed':>15}  equivalence")
     for block in args.blocks:
-        figures, problem = read_layout(os.path.join(args.build, block))
+        folder = os.path.join(args.build, block)
+        estimate, _ = read_synthesis(folder)
+        synthesis = f"{estimate:>10}" if estimate is not None else f"{'-':>10}"
+        figures, problem = read_layout(folder)
         if problem:
-            print(f"{block:<14} FAIL {problem}")
+            print(f"{block:<17}{synthesis} FAIL {problem}")
             failures += 1
             continue
         misses = []
-        row = f"{block:<14}"
+        row = f"{block:<17}{synthesis}"
         for corner in CORNERS:
             for check in ("setup", "hold"):
                 slack = figures[(corner, check)]

@@ -1,10 +1,10 @@
 # Layout blocks of the design
 #
 # Each block is laid out alone and must stay under 40,000 cells. A block is a
-# module at its own parameters, less the children named in BLOCK_CUT, which
-# are cut out with their pins turned into ports and laid out as blocks of
-# their own. Every module that appears in BLOCK_CUT must therefore be a block
-# too, or be listed below as not laid out.
+# module (BLOCK_MODULE, by default the block's name) at its parameters, less
+# the children named in BLOCK_CUT, which are cut out with their pins turned
+# into ports and laid out as blocks of their own. jpm_dec and jpm_trk hold
+# more than 40,000 cells in their own logic, so the layout rules stop at them.
 
 LAYOUT_BLOCKS ?= jpm_csr jpm_scrub jpm_top jpm_port jpm_lane jpm_lane_tx \
                  jpm_ftx jpm_msg jpm_mem jpm_mem_port jpm_ecc jpm_mem_wrsp \
@@ -41,9 +41,14 @@ jpm_top_DIE_AREA  = 0 0 40 40
 jpm_top_CORE_AREA = 2 2 38 38
 
 # Leave room for the pins of the blocks with wide borders
+#
+# The pin placer needs about 0.1 um of die edge for each pin, so a block with
+# many pins for its area gets a lower utilization.
 jpm_port_UTILIZATION     = 30
-jpm_mem_UTILIZATION      = 20
-jpm_mem_port_UTILIZATION = 40
+jpm_msg_UTILIZATION      = 30
+jpm_ecc_UTILIZATION      = 35
+jpm_mem_UTILIZATION      = 6
+jpm_mem_port_UTILIZATION = 12
 
 # Lay out the tracker's return pick at its size in the tracker
 jpm_trk_pick_ret_MODULE = jpm_trk_pick

@@ -6,10 +6,20 @@ set_units -time ps -capacitance fF
 set clock_period 2083
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
+# Time the ports against the registers of the neighbouring blocks
+#
+# The neighbours sit on the same balanced clock tree as this block, so their
+# registers see the clock as late as ours do. Port delays are therefore given
+# against a virtual clock, which the layout aligns with the arrival of the
+# clock at this block's registers once the tree is built. Without it an input
+# register would meet its neighbour's edge early by the whole insertion delay
+# and fail hold, and an output would lose that delay in setup.
+create_clock -name port_clock -period $clock_period
+
 # Leave 50 ps of every cycle for the jitter of the clock source. Hold needs
 # only the skew that the clock tree leaves, which it reports once propagated.
-set_clock_uncertainty -setup 50 [get_clocks core_clock]
-set_clock_uncertainty -hold 10 [get_clocks core_clock]
+set_clock_uncertainty -setup 50 [get_clocks {core_clock port_clock}]
+set_clock_uncertainty -hold 10 [get_clocks {core_clock port_clock}]
 
 # Apply one port delay budget
 proc jpm_port_delay {direction patterns max min} {
@@ -18,11 +28,11 @@ proc jpm_port_delay {direction patterns max min} {
     return
   }
   if {$direction eq "input"} {
-    set_input_delay -clock core_clock -max $max $ports
-    set_input_delay -clock core_clock -min $min $ports
+    set_input_delay -clock port_clock -max $max $ports
+    set_input_delay -clock port_clock -min $min $ports
   } else {
-    set_output_delay -clock core_clock -max $max $ports
-    set_output_delay -clock core_clock -min $min $ports
+    set_output_delay -clock port_clock -max $max $ports
+    set_output_delay -clock port_clock -min $min $ports
   }
 }
 

@@ -5,7 +5,7 @@ module tb_gate_reset;
   import jpm_pkg::*;
 
   localparam int RESET_CYCLES = 16;
-  localparam int WATCH_CYCLES = 200;
+  localparam int WATCH_CYCLES = 3000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;

@@ -32,6 +32,15 @@ synth-units:
 # children, taken through the router to a routed and filled layout at both
 # corners, and proved equal to its RTL. The checker refuses inputs in its own
 # folder, so they go one folder below.
+#
+# The router aligns the virtual clock of the port delays with the arrival of
+# the clock at the block's registers (align_ports.tcl after the floorplan), so
+# that the ports are timed against neighbours on the same tree.
+#
+# The flow is called three times, because two of its constraint files have no
+# rule of their own and must exist before the final target is asked for. From
+# the second call on the synthesized netlist is marked old, or the flow would
+# copy it again and redo every stage.
 
 include syn/blocks.mk
 
@@ -44,6 +53,7 @@ CELL_LIBS       = AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm
                   SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123
 MACRO_LIBS      = fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
 RTL_FILES       = $(shell cat rtl/jpm.f)
+comma          := ,
 
 # Name a block's module and files
 block_module = $(or $($(1)_MODULE),$(1))
@@ -85,7 +95,12 @@ $(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v: $(RTL_FILES) syn/jpm_top
 	@echo "pnr: synthesizing $(1), log in $(LAYOUT_BUILD)/$(1)/synth.log"
 	gatesyn tools/synth.tcl $(call block_module,$(1)) $(LAYOUT_BUILD)/$(1)/synth $(LAYOUT_THREADS) \
 	  $($(1)_PARAMS) $(addprefix box:,$($(1)_CUT)) > $(LAYOUT_BUILD)/$(1)/synth.log 2>&1; \
-	  status=$$$$?; grep '^synth:\|FLOW-04' $(LAYOUT_BUILD)/$(1)/synth.log; exit $$$$status
+	  status=$$$$?; grep '^synth:\|FLOW-04' $(LAYOUT_BUILD)/$(1)/synth.log; \
+	  sed -n -e '/FLOW-040/s/.* met with \([0-9]*\) ps to spare.*/synth: setup slack, estimate, \1 ps/p' \
+	    -e '/FLOW-040/s/.* missed by \([0-9]*\) ps.*/synth: setup slack, estimate, -\1 ps/p' \
+	    $(LAYOUT_BUILD)/$(1)/synth.log > $(LAYOUT_BUILD)/$(1)/synth.rpt; \
+	  grep '^synth: cells\|ideal clock' $(LAYOUT_BUILD)/$(1)/synth.log >> $(LAYOUT_BUILD)/$(1)/synth.rpt; \
+	  exit $$$$status
 
 # Cut the boxed children out of the netlist
 $(call block_netlist,$(1)): $(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v syn/cut_netlist.py $(LAYOUT_BUILD)/lib/.done
@@ -100,24 +115,26 @@ else
 endif
 
 # Place, route and fill the block
-$(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk syn/jpm_top.sdc syn/time_reset.tcl syn/report_layout.tcl syn/report_corners.tcl
-	@cells=$$$$(sed -n 's/^synth: cells //p; s/^cells //p' $(LAYOUT_BUILD)/$(1)/synth.log $(LAYOUT_BUILD)/$(1)/net/cut.rpt 2>/dev/null | tail -n 1); \
+$(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk syn/jpm_top.sdc syn/time_reset.tcl syn/report_layout.tcl syn/report_corners.tcl tools/align_ports.tcl
+	@cells=$$$$(sed -n 's/^synth: cells //p; s/^cells //p' $(LAYOUT_BUILD)/$(1)/synth.rpt $(LAYOUT_BUILD)/$(1)/net/cut.rpt 2>/dev/null | tail -n 1); \
 	  echo "pnr: $(1) has $$$$cells cells to lay out"; \
 	  test -n "$$$$cells" && test $$$$cells -le $(LAYOUT_MAX_CELLS) || \
 	  { echo "pnr: $(1) is over the $(LAYOUT_MAX_CELLS) cells of one layout, so it is not laid out"; exit 1; }
 	@rm -rf $(LAYOUT_BUILD)/$(1)/flow $(LAYOUT_BUILD)/$(1)/flow.log && mkdir -p $(LAYOUT_BUILD)/$(1)/flow
 	@echo "pnr: laying out $(1), log in $(LAYOUT_BUILD)/$(1)/flow.log"
-	status=0; for target in $(call block_results,$(1))/2_1_floorplan.odb $(call block_results,$(1))/5_1_grt.odb finish; do \
-	  env MAKEFLAGS= MFLAGS= make -C $(LAYOUT_BUILD)/$(1)/flow -f $(FLOW_HOME)/Makefile \
+	status=0; keep=""; for target in $(call block_results,$(1))/2_1_floorplan.odb $(call block_results,$(1))/5_1_grt.odb finish; do \
+	  env MAKEFLAGS= MFLAGS= make -C $(LAYOUT_BUILD)/$(1)/flow -f $(FLOW_HOME)/Makefile $$$$keep \
 	    DESIGN_CONFIG=$(abspath syn/config.mk) \
 	    DESIGN_NAME=$(call block_design,$(1)) \
 	    SYNTH_NETLIST_FILES=$(call block_netlist,$(1)) \
 	    OPENROAD_EXE=$(ROUTER) \
 	    WORK_HOME=$(LAYOUT_BUILD)/$(1)/flow \
 	    NUM_CORES=$(LAYOUT_THREADS) \
+	    POST_FLOORPLAN_TCL=$(abspath tools/align_ports.tcl) \
 	    $(if $($(1)_UTILIZATION),CORE_UTILIZATION=$($(1)_UTILIZATION)) \
 	    $(if $($(1)_DIE_AREA),DIE_AREA="$($(1)_DIE_AREA)" CORE_AREA="$($(1)_CORE_AREA)") \
 	    $$$$target >> $(LAYOUT_BUILD)/$(1)/flow.log 2>&1 || { status=1; break; }; \
+	  keep="-o $(call block_results,$(1))/1_2_yosys.v -o $(call block_results,$(1))/1_2_yosys.sdc"; \
 	done; \
 	grep '^corners:\|^layout:\|^reset:' $(LAYOUT_BUILD)/$(1)/flow.log; \
 	test $$$$status -eq 0 || { tail -n 20 $(LAYOUT_BUILD)/$(1)/flow.log; exit $$$$status; }
@@ -137,7 +154,7 @@ $(LAYOUT_BUILD)/$(1)/eq/verdict: $(call block_results,$(1))/6_final.v
 	cp -r $(LAYOUT_BUILD)/$(1)/synth/stages $(LAYOUT_BUILD)/$(1)/eq/in/stages
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - [$(if $($(1)_CUT),'in/whole.v', )'in/net.v', 'in/ref.v.boxes']"; \
+	  echo "  - [$(if $($(1)_CUT),'in/whole.v'$(comma) )'in/net.v', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(call block_module,$(1))'"; \
 	  echo "verilog_design2_top: '$(call block_module,$(1))'"; \
 	  printf "liberty_files: ["; sep=""; \

@@ -325,72 +325,55 @@ size instead, because the sizes that make them large (the 2,048 extents, the
    * - Block
      - Module
      - Children cut out
-     - Cells laid out
    * - ``jpm_top``
      - ``jpm_top``, the top-level glue
      - every unit
-     - 9
-   * - ``jpm_csr``
-     - ``jpm_csr``
+   * - ``jpm_csr``, ``jpm_scrub``
+     - the unit
      - none
-     - 29,827
-   * - ``jpm_scrub``
-     - ``jpm_scrub``
-     - none
-     - 10,912
    * - ``jpm_port``
      - ``jpm_port``, with the link state machine and flit receiver
      - ``jpm_lane``, ``jpm_ftx``, ``jpm_msg``
-     - 20,805
    * - ``jpm_lane``
      - ``jpm_lane``
      - ``jpm_lane_tx``
-     - 35,601
-   * - ``jpm_lane_tx``
-     - ``jpm_lane_tx``
+   * - ``jpm_lane_tx``, ``jpm_ftx``, ``jpm_msg``
+     - the module
      - none
-     - 6,224
-   * - ``jpm_ftx``
-     - ``jpm_ftx``
-     - none
-     - 27,234
-   * - ``jpm_msg``
-     - ``jpm_msg``
-     - none
-     - 34,502
    * - ``jpm_mem``
      - ``jpm_mem``
      - ``jpm_mem_port``
-     - 8,960
    * - ``jpm_mem_port``
      - ``jpm_mem_port``, one layout for all four
      - ``jpm_ecc``, ``jpm_mem_wrsp``
-     - 37,155
-   * - ``jpm_ecc``
-     - ``jpm_ecc``
+   * - ``jpm_ecc``, ``jpm_mem_wrsp``
+     - the module
      - none
-     - 13,395
-   * - ``jpm_mem_wrsp``
-     - ``jpm_mem_wrsp``
-     - none
-     - 12,157
-   * - ``jpm_dec_host0`` to ``jpm_dec_host3``
-     - ``jpm_dec_host`` with ``HOST`` = 0 to 3
-     - none
-     - 18,359 to 18,481
    * - ``jpm_dec``
      - ``jpm_dec``
      - ``jpm_dec_host``
-     - 173,990, not laid out
+   * - ``jpm_dec_host0`` to ``jpm_dec_host3``
+     - ``jpm_dec_host`` with ``HOST`` = 0 to 3
+     - none
    * - ``jpm_trk``
      - ``jpm_trk``
-     - its five children
-     - about 530,000, not laid out
+     - ``jpm_trk_alloc``, ``jpm_trk_check``, ``jpm_trk_ready``,
+       ``jpm_trk_rsp``, ``jpm_trk_pick``
+   * - ``jpm_trk_alloc``, ``jpm_trk_check``, ``jpm_trk_ready``,
+       ``jpm_trk_rsp``
+     - the module, one layout for each of the repeated ones
+     - none
+   * - ``jpm_trk_pick_ret``
+     - ``jpm_trk_pick`` with ``N`` = 400, the return pick
+     - none
 
-The ``jpm_dec`` and ``jpm_trk`` rows are estimates from a synthesis with every
-module kept. Their own logic (the 2,048-entry owner table of the decoder and
-the tracker state of 400 trackers) is past 40,000 cells in one module, so the
-layout rules stop there with an error, and neither unit is laid out whole.
+Three blocks are past 40,000 cells in a single module, so the layout rules
+stop at them with an error and neither ``jpm_dec`` nor ``jpm_trk`` is laid
+out whole. The own logic of ``jpm_dec`` (the 2,048-entry owner table) is
+about 174,000 cells, by a synthesis with every module kept. That of
+``jpm_trk`` (the state of 400 trackers) is about 435,000, the unit's 741,111
+cells less its children synthesized alone, and ``jpm_trk_check`` alone is
+108,489 cells. None of them takes a size parameter.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
@@ -449,11 +432,35 @@ and gets the unit budget (625 ps maximum, 35 ps minimum in and -10 ps out).
 The reset is excluded before clock tree synthesis and timed after it, as
 described in `Reset`_.
 
+The port delays are given against a virtual clock, ``port_clock``, of the
+same period and uncertainty as ``core_clock``. The neighbouring blocks sit on
+the same balanced clock tree, so their registers see the edge as late as the
+registers of the block do. After the floorplan the router keeps the latency
+of ``port_clock`` at the arrival of ``core_clock`` at the block's registers
+(the earliest arrival for hold, the latest early one for setup). Synthesis
+and the steps before the clock tree time both clocks as ideal. Without this,
+an input register of ``jpm_msg`` met its neighbour's edge early by the
+440 ps insertion delay, and thousands of inputs failed hold that hold repair
+could not mend.
+
 The pin placer needs about 0.1 um of die edge for each pin, so the blocks
 with many pins for their area are placed at a lower core utilization than the
 50% of the others (``jpm_mem`` 6%, ``jpm_mem_port`` 12%, ``jpm_port`` and
 ``jpm_msg`` 30%, ``jpm_ecc`` 35%). The top-level glue has a fixed die of
 40 um by 40 um.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The figures below were measured by ``make pnr`` with the blocks run one
+thread each, and read back by ``make pnr-check``. The synthesis column is the
+estimate of synthesis for the block with its children boxed. The layout
+columns are the worst slack of each check at each corner after detailed
+routing and fill, with parasitics extracted from the routed wires. The DRC
+column is the router's count of violations, and a net counts as routed when
+it has wires.
+
+RESULTS_TABLE
 
 Equivalence
 -----------
@@ -496,7 +503,33 @@ unit tests, and every register starts unknown.
        or interrupt output is unknown
 
 Both targets synthesize the netlist first if it is missing, into
-``build/netsim``.
+``build/netsim``. The netlist simulated has 1,646,337 cells and 253,905 flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make sim-netlist-reset``
+     - Passes: no control output is unknown in any of the 3,000 cycles after
+       the reset, which cover the extent table initialization
+   * - ``make sim-netlist``
+     - Fails: the host links never train
+
+In ``mem_smoke`` on the netlist, every port starts to transmit when the
+extent tables are initialized (cycle 2,068) and its transmit valid outputs
+turn unknown two cycles later, so training attempts time out over and over.
+The unknown value starts in the lane receivers. One cycle after the first
+input word is loaded, the lane controller asks for an alignment search, and
+``match_r`` captures a comparison against a window whose older word
+(``prev_r``, which has no reset) was never loaded. The RTL simulation shows
+the same unknown ``match_r`` at cycle 60 of ``mem_smoke``, but there
+``locked_r`` comes out known a cycle later. In the netlist the unknown value
+reaches ``locked_r``, the alignment offset and the link state machine, and it
+never clears. The same result was seen with every flop of the netlist
+started from a random value rather than unknown. The fault is in the RTL
+(``rtl/link/jpm_lane_rx.sv``), where control state must not depend on a
+register without reset.
 
 What was not run
 ----------------

@@ -9,6 +9,7 @@ import sys
 RESULTS = "flow/reports/asap7/jpm/base"
 LOGS = "flow/logs/asap7/jpm/base"
 CORNERS = ("WC", "BC")
+MAX_CELLS = 40000
 
 
 def read_synthesis(folder):
@@ -27,11 +28,27 @@ def read_synthesis(folder):
     return estimate, ideal
 
 
+def count_cells(folder):
+    """Return the cells that the block would lay out, if synthesis has run."""
+    cells = None
+    for name, pattern in (("synth.rpt", r"^synth: cells (\d+)"), ("net/cut.rpt", r"^cells (\d+)")):
+        path = os.path.join(folder, name)
+        if os.path.isfile(path):
+            with open(path) as handle:
+                found = re.search(pattern, handle.read(), re.M)
+            if found:
+                cells = int(found.group(1))
+    return cells
+
+
 def read_layout(folder):
     """Return the figures of one block, or the reason they can't be read."""
     figures = {}
     report = os.path.join(folder, RESULTS, "6_layout.rpt")
     if not os.path.isfile(report):
+        cells = count_cells(folder)
+        if cells is not None and cells > MAX_CELLS:
+            return None, f"{cells} cells, over the {MAX_CELLS} of one layout, so not laid out"
         return None, "no layout report (the layout did not finish)"
     with open(report) as handle:
         for line in handle:

@@ -132,6 +132,7 @@ $(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk s
 	    NUM_CORES=$(LAYOUT_THREADS) \
 	    POST_FLOORPLAN_TCL=$(abspath tools/align_ports.tcl) \
 	    $(if $($(1)_UTILIZATION),CORE_UTILIZATION=$($(1)_UTILIZATION)) \
+	    $(if $($(1)_HOLD_MARGIN),HOLD_SLACK_MARGIN=$($(1)_HOLD_MARGIN)) \
 	    $(if $($(1)_DIE_AREA),DIE_AREA="$($(1)_DIE_AREA)" CORE_AREA="$($(1)_CORE_AREA)") \
 	    $$$$target >> $(LAYOUT_BUILD)/$(1)/flow.log 2>&1 || { status=1; break; }; \
 	  keep="-o $(call block_results,$(1))/1_2_yosys.v -o $(call block_results,$(1))/1_2_yosys.sdc"; \
@@ -167,7 +168,13 @@ $(LAYOUT_BUILD)/$(1)/eq/verdict: $(call block_results,$(1))/6_final.v
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: 1800"; } > $(LAYOUT_BUILD)/$(1)/eq/job.yaml
 	cd $(LAYOUT_BUILD)/$(1)/eq && eqcheck --config job.yaml > eq.log 2>&1; \
-	  status=$$$$?; echo "exit $$$$status" > verdict.tmp; grep 'Verdict' eq.log >> verdict.tmp; \
+	  status=$$$$?; \
+	  if [ $$$$status -eq 2 ]; then \
+	    echo "pnr: no answer from every start state, so again from reset"; \
+	    { cat job.yaml; echo "reset: {i_rst_n: 0}"; echo "reset_cycles: 2"; } > job_reset.yaml; \
+	    eqcheck --config job_reset.yaml > eq_reset.log 2>&1; status=$$$$?; cp eq_reset.log eq.log; \
+	  fi; \
+	  echo "exit $$$$status" > verdict.tmp; grep 'Verdict' eq.log >> verdict.tmp; \
 	  mv verdict.tmp verdict; cat verdict
 
 endef

@@ -452,15 +452,298 @@ with many pins for their area are placed at a lower core utilization than the
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below were measured by ``make pnr`` with the blocks run one
-thread each, and read back by ``make pnr-check``. The synthesis column is the
+The figures below were measured by ``make eq-BLOCK`` for each block, the
+rules of ``make pnr``, one thread each, and read back by ``make pnr-check``.
+The synthesis column is the
 estimate of synthesis for the block with its children boxed. The layout
 columns are the worst slack of each check at each corner after detailed
 routing and fill, with parasitics extracted from the routed wires. The DRC
 column is the router's count of violations, and a net counts as routed when
 it has wires.
 
-RESULTS_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Synthesis (ps)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Routed nets
+     - Equivalence
+   * - ``jpm_top``
+     - 9
+     - 122
+     - 647.5
+     - 105.5
+     - 720.9
+     - 58.9
+     - 0
+     - 46 of 46
+     - equal
+   * - ``jpm_csr``
+     - 29,892
+     - 11
+     - 314.6
+     - 10.3
+     - 633.7
+     - 14.0
+     - 0
+     - 36,871 of 36,871
+     - equal
+   * - ``jpm_scrub``
+     - 10,792
+     - 12
+     - 200.3
+     - 21.4
+     - 767.8
+     - 13.9
+     - 0
+     - 13,991 of 13,991
+     - equal
+   * - ``jpm_port``
+     - 20,868
+     - 8
+     - 280.5
+     - 17.6
+     - 589.4
+     - 14.1
+     - 0
+     - 36,098 of 36,098
+     - no answer
+   * - ``jpm_lane``
+     - 35,693
+     - 4
+     - 211.4
+     - 29.1
+     - 452.5
+     - 13.0
+     - 0
+     - 42,635 of 42,635
+     - no answer
+   * - ``jpm_lane_tx``
+     - 6,051
+     - 62
+     - 486.9
+     - 3.3
+     - 608.2
+     - 14.1
+     - 0
+     - 9,596 of 9,596
+     - equal
+   * - ``jpm_ftx``
+     - 26,338
+     - -2
+     - 263.9
+     - 20.0
+     - 519.1
+     - 8.4
+     - 0
+     - 42,373 of 42,373
+     - equal
+   * - ``jpm_msg``
+     - 34,747
+     - 46
+     - -
+     - -
+     - -
+     - -
+     - 1,126
+     - -
+     - routing stopped
+   * - ``jpm_mem``
+     - 8,960
+     - 9
+     - 60.6
+     - -68.8
+     - 379.1
+     - -57.6
+     - 0
+     - 23,325 of 23,325
+     - equal
+   * - ``jpm_mem_port``
+     - 36,077
+     - 2
+     - -
+     - -
+     - -
+     - -
+     - 1,748
+     - -
+     - equal
+   * - ``jpm_ecc``
+     - 13,368
+     - 38
+     - 648.2
+     - 37.3
+     - 973.6
+     - 11.9
+     - 0
+     - 25,664 of 25,664
+     - equal
+   * - ``jpm_mem_wrsp``
+     - 12,287
+     - 151
+     - 401.1
+     - 28.7
+     - 893.9
+     - 17.1
+     - 0
+     - 13,340 of 13,340
+     - equal
+   * - ``jpm_dec``
+     - about 174,000
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not laid out
+   * - ``jpm_dec_host0``
+     - 18,428
+     - 14
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``jpm_dec_host1``
+     - 18,437
+     - 50
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``jpm_dec_host2``
+     - 18,449
+     - 28
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``jpm_dec_host3``
+     - 18,466
+     - 7
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``jpm_trk``
+     - about 435,000
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not laid out
+   * - ``jpm_trk_alloc``
+     - 19,594
+     - 41
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``jpm_trk_check``
+     - 108,489
+     - 12
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not laid out
+   * - ``jpm_trk_ready``
+     - 34,372
+     - 4
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``jpm_trk_rsp``
+     - 7,855
+     - 6
+     - 32.5
+     - 17.3
+     - 387.2
+     - 13.5
+     - 0
+     - 9,538 of 9,538
+     - equal
+   * - ``jpm_trk_pick_ret``
+     - 7,666
+     - 4
+     - -6.4
+     - 13.2
+     - 362.2
+     - 13.0
+     - 0
+     - 9,337 of 9,337
+     - equal
+
+The blocks that miss are listed below with the best figure of each check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Miss
+     - Best figure and attempts
+   * - ``jpm_mem_port``
+     - The router left violations (shorts between nets), so no parasitics
+       were extracted and the block was not timed after routing
+     - 1,748 violations, one attempt. At global route the worst setup slack
+       was 18.5 ps (WC) and 333.4 ps (BC), and hold -33.6 ps (WC) and
+       -84.2 ps (BC).
+   * - ``jpm_msg``
+     - Detailed routing stayed at about 1,100 violations and was stopped
+       after 14 iterations
+     - 1,126 violations, one attempt. At global route the worst setup slack
+       was 36.9 ps (WC) and 348.8 ps (BC), and hold -54.8 ps (WC) and
+       -75.0 ps (BC).
+   * - ``jpm_trk_pick_ret``
+     - Setup at WC, from ``i_req[121]`` through the 400-way pick to
+       ``o_index[6]``, a path from port to port that has only the period
+       less both unit budgets
+     - -6.4 ps, one attempt. The fix belongs in the RTL (a register on one
+       side of the pick).
+   * - ``jpm_mem``
+     - Hold, from input ports such as ``i_egr_port_1`` to ``egr_from_r`` and
+       into ``o_egr_data`` registers. The die is sparse for its 4,653 pins,
+       and the tree reaches some registers 100 ps after the earliest one,
+       which the port clock follows.
+     - WC -9.6 ps, BC -57.3 ps with the hold repair at zero margin. A second
+       attempt with an 80 ps hold margin gave WC -68.8 ps and BC -57.6 ps, and
+       the table shows it.
+
+``jpm_mem_wrsp`` first left 283 router violations at 50% utilization, and
+the second attempt at 30% routed clean. That setting is kept in
+``syn/blocks.mk``, and the 80 ps hold margin of ``jpm_mem`` is not, because
+it made hold worse.
 
 Equivalence
 -----------
@@ -471,8 +754,11 @@ parameters, with the same children left as black boxes. The netlist side is
 the routed netlist of the part, read together with ``whole.v`` for a block
 that was cut. Black boxes and RAM macros are compared at their pins.
 Registers are free to differ between the two sides, and the RTL may power up
-in any state. Only a proof passes: a difference, a refused job or no answer
-within the time budget of 30 minutes fails the block.
+in any state. Where the checker finds no answer that way, it is run again
+with the reset held for two cycles, which proves the two sides equal from
+reset on rather than from every start state. Only a proof passes: a
+difference, a refused job or no answer within the time budget of 30 minutes
+fails the block.
 
 A cut block is proved with its children as boxes, and each child is proved in
 its own block, so together the proofs cover every module that was laid out.
@@ -534,9 +820,24 @@ register without reset.
 What was not run
 ----------------
 
-* The full ``jpm_top`` was synthesized but not laid out.
-* Only ``jpm_csr`` was laid out, and only to global route. Detailed routing,
-  DRC and the GDS merge were not run.
-* Only the synthesized ``jpm_csr`` netlist was checked against its RTL. The
-  other units and the layout netlist were not.
-* The synthesized netlists were not simulated.
+* ``jpm_dec``, ``jpm_trk`` and ``jpm_trk_check`` were not laid out, because
+  each holds more than 40,000 cells in one module and takes no size
+  parameter. ``make pnr`` fails on them.
+* ``jpm_dec_host0`` to ``jpm_dec_host3``, ``jpm_trk_alloc`` and
+  ``jpm_trk_ready`` were synthesized but not laid out in the time
+  available, so the decoder and most of the tracker have no layout at all.
+* The equivalence of ``jpm_port`` and ``jpm_lane`` is open. Both had no
+  answer from every start state. ``jpm_lane`` also had none from reset
+  within the budget, nor with unset registers chosen after the reset, and the
+  run of ``jpm_port`` from reset was stopped unfinished.
+* ``jpm_msg`` and ``jpm_mem_port`` had one layout attempt each, and
+  ``jpm_msg`` was stopped in detailed routing.
+* The layouts were not run through KLayout's DRC or an LVS. The DRC figures
+  are the router's own.
+* The top-level assembly of the blocks was not laid out, so the wires between
+  blocks and the nets that only pass through a level are not in any layout.
+* ``make sim-netlist`` ran ``mem_smoke`` only, which fails as described
+  above. No other top-level test was run on the netlist.
+* The synthesized ``jpm_top`` that was simulated was built before the port
+  delays moved to ``port_clock``, and was not rebuilt after. The constraints
+  change the timing of synthesis, not the function of its netlist.

@@ -49,6 +49,13 @@ def read_layout(folder):
         cells = count_cells(folder)
         if cells is not None and cells > MAX_CELLS:
             return None, f"{cells} cells, over the {MAX_CELLS} of one layout, so not laid out"
+        counts = []
+        route_log = os.path.join(folder, LOGS, "5_2_route.log")
+        if os.path.isfile(route_log):
+            with open(route_log) as handle:
+                counts = re.findall(r"Number of violations = (\d+)", handle.read())
+        if counts:
+            return None, f"no layout report, the router left {counts[-1]} DRC violations"
         return None, "no layout report (the layout did not finish)"
     with open(report) as handle:
         for line in handle:
@@ -89,7 +96,8 @@ def read_layout(folder):
     if os.path.isfile(verdict):
         with open(verdict) as handle:
             match = re.match(r"exit (\d+)", handle.readline())
-        figures["eq"] = "equal" if match and match.group(1) == "0" else "failed"
+        code = match.group(1) if match else None
+        figures["eq"] = {"0": "equal", "1": "different", "2": "no answer"}.get(code, f"failed (exit {code})")
     return figures, None
 
 

@@ -54,10 +54,3 @@ jpm_mem_port_UTILIZATION = 12
 # Lay out the tracker's return pick at its size in the tracker
 jpm_trk_pick_ret_MODULE = jpm_trk_pick
 jpm_trk_pick_ret_PARAMS = N=400
-
-# Pad hold beyond the check where routing took back the margin of repair
-#
-# The tree of the sparse jpm_mem part is long, and its routed wires left
-# registers 10 ps short of hold at the slow corner and 57 ps at the fast one
-# after a repair to zero margin.
-jpm_mem_HOLD_MARGIN = 80

@@ -452,14 +452,13 @@ with many pins for their area are placed at a lower core utilization than the
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below were measured by ``make eq-BLOCK`` for each block, the
-rules of ``make pnr``, one thread each, and read back by ``make pnr-check``.
-The synthesis column is the
-estimate of synthesis for the block with its children boxed. The layout
-columns are the worst slack of each check at each corner after detailed
-routing and fill, with parasitics extracted from the routed wires. The DRC
-column is the router's count of violations, and a net counts as routed when
-it has wires.
+The figures below were measured by ``make eq-BLOCK`` for each block, the rules
+of ``make pnr``, one thread each, and read back by ``make pnr-check``. The
+synthesis column is the estimate of synthesis for the block with its children
+boxed. The layout columns are the worst slack of each check at each corner
+after detailed routing and fill, with parasitics extracted from the routed
+wires. The DRC column is the router's count of violations, and a net counts as
+routed when it has wires.
 
 .. list-table::
    :header-rows: 1

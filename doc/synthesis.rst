@@ -26,13 +26,10 @@ ASAP7 platform gives the Liberty and LEF files.
      - Synthesizes ``jpm_port``, ``jpm_dec``, ``jpm_trk``, ``jpm_mem``,
        ``jpm_scrub`` and ``jpm_csr`` one by one, each at full size and with the
        same constraints, into ``build/synth/UNIT``
-   * - ``make pnr-unit``
-     - Places and routes one synthesized unit (``PNR_UNIT``, by default
-       ``jpm_csr``) to global route at the slow and fast corners, into
-       ``build/pnr``
-   * - ``make eq-unit``
-     - Proves one synthesized unit (``EQ_UNIT``, by default ``jpm_csr``)
-       equal to its RTL, into ``build/eq``
+   * - ``make pnr``
+     - Lays out every block and checks the figures (see `Layout`_)
+   * - ``make sim-netlist``, ``make sim-netlist-reset``
+     - Simulates the synthesized ``jpm_top`` (see `Netlist simulation`_)
 
 Each run prints its summary as ``synth:`` lines and keeps its full log beside
 the netlist. The log holds the cell usage, the RAM macros, the 20 worst
@@ -360,38 +357,537 @@ ports, where the ideal-clock figure is pessimistic.
      - Tracker state update on a read completion
      - -195
 
-Layout of jpm_csr
------------------
+Layout
+------
 
-``jpm_csr`` was placed and routed to global route with ``make pnr-unit`` at
-50% core utilization, and timed at both corners after global routing with
-propagated clocks. The reset was timed from clock tree synthesis on.
+The block is far past 40,000 cells, so it is laid out in blocks of fewer than
+40,000 cells each, all at full size, with the stock OpenROAD-flow-scripts flow
+for ASAP7 and one configuration (``syn/config.mk``) and constraint file
+(``syn/jpm_top.sdc``). A layout block is a module at its parameters with some
+of its children cut out, and each child that is cut out is a block of its
+own. ``syn/blocks.mk`` lists the blocks. No unit can be laid out at a reduced
+size instead, because the sizes that make them large (the 2,048 extents, the
+400 trackers, the 128-slot buffers) are package constants, and
+``EXTENT_LOG2`` and ``DEVICE_LOG2`` do not change them.
 
 .. list-table::
    :header-rows: 1
 
-   * - Corner
-     - Setup slack (ps)
-     - Hold slack (ps)
-   * - Slow (WC, 0.63 V, 100 C)
-     - 302.5
-     - 52.7
-   * - Fast (BC, 0.77 V, 25 C)
-     - 745.5
-     - 8.6
+   * - Block
+     - Module
+     - Children cut out
+   * - ``jpm_top``
+     - ``jpm_top``, the top-level glue
+     - every unit
+   * - ``jpm_csr``, ``jpm_scrub``
+     - the unit
+     - none
+   * - ``jpm_port``
+     - ``jpm_port``, with the link state machine and flit receiver
+     - ``jpm_lane``, ``jpm_ftx``, ``jpm_msg``
+   * - ``jpm_lane``
+     - ``jpm_lane``
+     - ``jpm_lane_tx``
+   * - ``jpm_lane_tx``, ``jpm_ftx``, ``jpm_msg``
+     - the module
+     - none
+   * - ``jpm_mem``
+     - ``jpm_mem``
+     - ``jpm_mem_port``
+   * - ``jpm_mem_port``
+     - ``jpm_mem_port``, one layout for all four
+     - ``jpm_ecc``, ``jpm_mem_wrsp``
+   * - ``jpm_ecc``, ``jpm_mem_wrsp``
+     - the module
+     - none
+   * - ``jpm_dec``
+     - ``jpm_dec``
+     - ``jpm_dec_host``
+   * - ``jpm_dec_host0`` to ``jpm_dec_host3``
+     - ``jpm_dec_host`` with ``HOST`` = 0 to 3
+     - none
+   * - ``jpm_trk``
+     - ``jpm_trk``
+     - ``jpm_trk_alloc``, ``jpm_trk_check``, ``jpm_trk_ready``,
+       ``jpm_trk_rsp``, ``jpm_trk_pick``
+   * - ``jpm_trk_alloc``, ``jpm_trk_check``, ``jpm_trk_ready``,
+       ``jpm_trk_rsp``
+     - the module, one layout for each of the repeated ones
+     - none
+   * - ``jpm_trk_pick_ret``
+     - ``jpm_trk_pick`` with ``N`` = 400, the return pick
+     - none
 
-The layout holds 39,517 instances (381 of them hold buffers) on a die of
-8,470 um\ :sup:`2`. Global routing left 6 tracks of overflow on 6 gcell
-edges. The worst setup path runs from ``i_host_err_valid`` to an error queue
-``drops_r`` counter. From ``i_rst_n`` the worst setup slack is 320 ps and the
-worst hold slack 25.7 ps.
+Three blocks are past 40,000 cells in a single module, so the layout rules
+stop at them with an error and neither ``jpm_dec`` nor ``jpm_trk`` is laid
+out whole. The own logic of ``jpm_dec`` (the 2,048-entry owner table) is
+about 174,000 cells, by a synthesis with every module kept. That of
+``jpm_trk`` (the state of 400 trackers) is about 435,000, the unit's 741,111
+cells less its children synthesized alone, and ``jpm_trk_check`` alone is
+108,489 cells. None of them takes a size parameter.
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+You need ``FLOW_HOME`` set as for synthesis. Each block is built in
+``build/layout/BLOCK``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make pnr``
+     - Builds every block as below, ``LAYOUT_JOBS`` (2) at a time with
+       ``LAYOUT_THREADS`` (2) threads each, then runs ``make pnr-check``
+   * - ``make synth-BLOCK``
+     - Synthesizes the block with its cut children as black boxes and cuts
+       them out of the netlist
+   * - ``make pnr-BLOCK``
+     - Places, routes and fills the block at both corners, to GDS
+   * - ``make eq-BLOCK``
+     - Proves the routed block equal to its RTL
+   * - ``make pnr-check``
+     - Reads the reports of every block, prints the table of figures and
+       fails if any figure misses or is missing
+
+A block passes when detailed routing has routed every signal net of two pins
+or more, the router reports no DRC violation, the worst setup and hold slack
+are zero or more at the slow (WC, 0.63 V, 100 C) and fast (BC, 0.77 V, 25 C)
+corners with extracted parasitics, and the routed netlist is proved equal to
+its RTL. ``scripts/check_layout.py`` makes these checks. A block whose report
+or verdict is missing fails.
+
+Cutting a block
+~~~~~~~~~~~~~~~
+
+Synthesis leaves the children to be cut as black boxes, named by their
+parameters, and ``syn/cut_netlist.py`` removes them from the netlist. A net
+between the remaining cells and a box or a port of the block becomes a port
+of the part that is laid out (``MODULE_part``). Where the net is a port of the
+block, the part's port keeps that name with the bit appended
+(``i_axi_rdata_17``), so the port budgets still find it. The other ports are
+named after the box pin (``u_ecc_o_data_3``). Nets that run only between
+boxes, or from a port straight into a box, have no cell in the part and are
+left to the level above. The clock is a port of every part. The script also
+writes ``whole.v``, the module rebuilt from the part and the boxes, which the
+equivalence check reads.
+
+Constraints of a block
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every block is timed with ``syn/jpm_top.sdc`` as it stands. A port of the
+block that is a port of ``jpm_top`` keeps its PHY, AXI or APB budget, and
+every other port, a unit port or the pin of a cut child, faces another block
+and gets the unit budget (625 ps maximum, 35 ps minimum in and -10 ps out).
+The reset is excluded before clock tree synthesis and timed after it, as
+described in `Reset`_.
+
+The port delays are given against a virtual clock, ``port_clock``, of the
+same period and uncertainty as ``core_clock``. The neighbouring blocks sit on
+the same balanced clock tree, so their registers see the edge as late as the
+registers of the block do. After the floorplan the router keeps the latency
+of ``port_clock`` at the arrival of ``core_clock`` at the block's registers
+(the earliest arrival for hold, the latest early one for setup). Synthesis
+and the steps before the clock tree time both clocks as ideal. Without this,
+an input register of ``jpm_msg`` met its neighbour's edge early by the
+440 ps insertion delay, and thousands of inputs failed hold that hold repair
+could not mend.
+
+The pin placer needs about 0.1 um of die edge for each pin, so the blocks
+with many pins for their area are placed at a lower core utilization than the
+50% of the others (``jpm_mem`` 6%, ``jpm_mem_port`` 12%, ``jpm_port`` and
+``jpm_msg`` 30%, ``jpm_ecc`` 35%). The top-level glue has a fixed die of
+40 um by 40 um.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The figures below were measured by ``make eq-BLOCK`` for each block, the rules
+of ``make pnr``, one thread each, and read back by ``make pnr-check``. The
+synthesis column is the estimate of synthesis for the block with its children
+boxed. The layout columns are the worst slack of each check at each corner
+after detailed routing and fill, with parasitics extracted from the routed
+wires. The DRC column is the router's count of violations, and a net counts as
+routed when it has wires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Synthesis (ps)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Routed nets
+     - Equivalence
+   * - ``jpm_top``
+     - 9
+     - 122
+     - 647.5
+     - 105.5
+     - 720.9
+     - 58.9
+     - 0
+     - 46 of 46
+     - equal
+   * - ``jpm_csr``
+     - 29,892
+     - 11
+     - 314.6
+     - 10.3
+     - 633.7
+     - 14.0
+     - 0
+     - 36,871 of 36,871
+     - equal
+   * - ``jpm_scrub``
+     - 10,792
+     - 12
+     - 200.3
+     - 21.4
+     - 767.8
+     - 13.9
+     - 0
+     - 13,991 of 13,991
+     - equal
+   * - ``jpm_port``
+     - 20,868
+     - 8
+     - 280.5
+     - 17.6
+     - 589.4
+     - 14.1
+     - 0
+     - 36,098 of 36,098
+     - no answer
+   * - ``jpm_lane``
+     - 35,693
+     - 4
+     - 211.4
+     - 29.1
+     - 452.5
+     - 13.0
+     - 0
+     - 42,635 of 42,635
+     - no answer
+   * - ``jpm_lane_tx``
+     - 6,051
+     - 62
+     - 486.9
+     - 3.3
+     - 608.2
+     - 14.1
+     - 0
+     - 9,596 of 9,596
+     - equal
+   * - ``jpm_ftx``
+     - 26,338
+     - -2
+     - 263.9
+     - 20.0
+     - 519.1
+     - 8.4
+     - 0
+     - 42,373 of 42,373
+     - equal
+   * - ``jpm_msg``
+     - 34,747
+     - 46
+     - -
+     - -
+     - -
+     - -
+     - 1,126
+     - -
+     - routing stopped
+   * - ``jpm_mem``
+     - 8,960
+     - 9
+     - 60.6
+     - -68.8
+     - 379.1
+     - -57.6
+     - 0
+     - 23,325 of 23,325
+     - equal
+   * - ``jpm_mem_port``
+     - 36,077
+     - 2
+     - -
+     - -
+     - -
+     - -
+     - 1,748
+     - -
+     - equal
+   * - ``jpm_ecc``
+     - 13,368
+     - 38
+     - 648.2
+     - 37.3
+     - 973.6
+     - 11.9
+     - 0
+     - 25,664 of 25,664
+     - equal
+   * - ``jpm_mem_wrsp``
+     - 12,287
+     - 151
+     - 401.1
+     - 28.7
+     - 893.9
+     - 17.1
+     - 0
+     - 13,340 of 13,340
+     - equal
+   * - ``jpm_dec``
+     - about 174,000
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not laid out
+   * - ``jpm_dec_host0``
+     - 18,428
+     - 14
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``jpm_dec_host1``
+     - 18,437
+     - 50
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``jpm_dec_host2``
+     - 18,449
+     - 28
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``jpm_dec_host3``
+     - 18,466
+     - 7
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``jpm_trk``
+     - about 435,000
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not laid out
+   * - ``jpm_trk_alloc``
+     - 19,594
+     - 41
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``jpm_trk_check``
+     - 108,489
+     - 12
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not laid out
+   * - ``jpm_trk_ready``
+     - 34,372
+     - 4
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``jpm_trk_rsp``
+     - 7,855
+     - 6
+     - 32.5
+     - 17.3
+     - 387.2
+     - 13.5
+     - 0
+     - 9,538 of 9,538
+     - equal
+   * - ``jpm_trk_pick_ret``
+     - 7,666
+     - 4
+     - -6.4
+     - 13.2
+     - 362.2
+     - 13.0
+     - 0
+     - 9,337 of 9,337
+     - equal
+
+The blocks that miss are listed below with the best figure of each check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Miss
+     - Best figure and attempts
+   * - ``jpm_mem_port``
+     - The router left violations (shorts between nets), so no parasitics
+       were extracted and the block was not timed after routing
+     - 1,748 violations, one attempt. At global route the worst setup slack
+       was 18.5 ps (WC) and 333.4 ps (BC), and hold -33.6 ps (WC) and
+       -84.2 ps (BC).
+   * - ``jpm_msg``
+     - Detailed routing stayed at about 1,100 violations and was stopped
+       after 14 iterations
+     - 1,126 violations, one attempt. At global route the worst setup slack
+       was 36.9 ps (WC) and 348.8 ps (BC), and hold -54.8 ps (WC) and
+       -75.0 ps (BC).
+   * - ``jpm_trk_pick_ret``
+     - Setup at WC, from ``i_req[121]`` through the 400-way pick to
+       ``o_index[6]``, a path from port to port that has only the period
+       less both unit budgets
+     - -6.4 ps, one attempt. The fix belongs in the RTL (a register on one
+       side of the pick).
+   * - ``jpm_mem``
+     - Hold, from input ports such as ``i_egr_port_1`` to ``egr_from_r`` and
+       into ``o_egr_data`` registers. The die is sparse for its 4,653 pins,
+       and the tree reaches some registers 100 ps after the earliest one,
+       which the port clock follows.
+     - WC -9.6 ps, BC -57.3 ps with the hold repair at zero margin. A second
+       attempt with an 80 ps hold margin gave WC -68.8 ps and BC -57.6 ps, and
+       the table shows it.
+
+``jpm_mem_wrsp`` first left 283 router violations at 50% utilization, and
+the second attempt at 30% routed clean. That setting is kept in
+``syn/blocks.mk``, and the 80 ps hold margin of ``jpm_mem`` is not, because
+it made hold worse.
+
+Equivalence
+-----------
+
+Each routed block is proved equal to its RTL by the equivalence checker, as
+part of ``make eq-BLOCK``. The reference is built from the RTL at the block's
+parameters, with the same children left as black boxes. The netlist side is
+the routed netlist of the part, read together with ``whole.v`` for a block
+that was cut. Black boxes and RAM macros are compared at their pins.
+Registers are free to differ between the two sides, and the RTL may power up
+in any state. Where the checker finds no answer that way, it is run again
+with the reset held for two cycles, which proves the two sides equal from
+reset on rather than from every start state. Only a proof passes: a
+difference, a refused job or no answer within the time budget of 30 minutes
+fails the block.
+
+A cut block is proved with its children as boxes, and each child is proved in
+its own block, so together the proofs cover every module that was laid out.
+On ``jpm_top`` the check was seen to fail when one AND gate of the routed
+part was changed into an OR gate.
+
+Netlist simulation
+------------------
+
+The synthesized ``jpm_top`` is simulated at the testbench's reduced size
+(``EXTENT_LOG2 = 12``, ``DEVICE_LOG2 = 23``), because the top-level
+testbench and its model are built for that size. The netlist runs with the
+ASAP7 cell models without timing and the behavioral RAM macro models of the
+unit tests, and every register starts unknown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make sim-netlist``
+     - Runs one top-level test (``NETSIM_TEST``, by default ``mem_smoke``)
+       of ``dv/tb/tb_top.sv`` on the netlist
+   * - ``make sim-netlist-reset``
+     - Runs ``dv/gate/tb_gate_reset.sv``, which holds every input idle,
+       asserts the reset for 16 cycles from unknown state and then fails on
+       any cycle of the next 200 in which a valid, ready, last, APB response
+       or interrupt output is unknown
+
+Both targets synthesize the netlist first if it is missing, into
+``build/netsim``. The netlist simulated has 1,646,337 cells and 253,905 flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make sim-netlist-reset``
+     - Passes: no control output is unknown in any of the 3,000 cycles after
+       the reset, which cover the extent table initialization
+   * - ``make sim-netlist``
+     - Fails: the host links never train
+
+In ``mem_smoke`` on the netlist, every port starts to transmit when the
+extent tables are initialized (cycle 2,068) and its transmit valid outputs
+turn unknown two cycles later, so training attempts time out over and over.
+The unknown value starts in the lane receivers. One cycle after the first
+input word is loaded, the lane controller asks for an alignment search, and
+``match_r`` captures a comparison against a window whose older word
+(``prev_r``, which has no reset) was never loaded. The RTL simulation shows
+the same unknown ``match_r`` at cycle 60 of ``mem_smoke``, but there
+``locked_r`` comes out known a cycle later. In the netlist the unknown value
+reaches ``locked_r``, the alignment offset and the link state machine, and it
+never clears. The same result was seen with every flop of the netlist
+started from a random value rather than unknown. The fault is in the RTL
+(``rtl/link/jpm_lane_rx.sv``), where control state must not depend on a
+register without reset.
 
 What was not run
 ----------------
 
-* The full ``jpm_top`` was synthesized but not laid out.
-* Only ``jpm_csr`` was laid out, and only to global route. Detailed routing,
-  DRC and the GDS merge were not run.
-* Only the synthesized ``jpm_csr`` netlist was checked against its RTL. The
-  other units and the layout netlist were not.
-* The synthesized netlists were not simulated.
+* ``jpm_dec``, ``jpm_trk`` and ``jpm_trk_check`` were not laid out, because
+  each holds more than 40,000 cells in one module and takes no size
+  parameter. ``make pnr`` fails on them.
+* ``jpm_dec_host0`` to ``jpm_dec_host3``, ``jpm_trk_alloc`` and
+  ``jpm_trk_ready`` were synthesized but not laid out in the time
+  available, so the decoder and most of the tracker have no layout at all.
+* The equivalence of ``jpm_port`` and ``jpm_lane`` is open. Both had no
+  answer from every start state. ``jpm_lane`` also had none from reset
+  within the budget, nor with unset registers chosen after the reset, and the
+  run of ``jpm_port`` from reset was stopped unfinished.
+* ``jpm_msg`` and ``jpm_mem_port`` had one layout attempt each, and
+  ``jpm_msg`` was stopped in detailed routing.
+* The layouts were not run through KLayout's DRC or an LVS. The DRC figures
+  are the router's own.
+* The top-level assembly of the blocks was not laid out, so the wires between
+  blocks and the nets that only pass through a level are not in any layout.
+* ``make sim-netlist`` ran ``mem_smoke`` only, which fails as described
+  above. No other top-level test was run on the netlist.
+* The synthesized ``jpm_top`` that was simulated was built before the port
+  delays moved to ``port_clock``, and was not rebuilt after. The constraints
+  change the timing of synthesis, not the function of its netlist.

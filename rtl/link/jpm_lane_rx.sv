@@ -69,12 +69,22 @@ module jpm_lane_rx
   logic [CLEAN_W-1:0] clean_r;
   logic [CLEAN_W-1:0] clean_nxt;
   logic prbs_error_r;
+  logic [1:0] filled_r;
 
   // Register the input word
   always_ff @(posedge i_clk) begin
     if (i_load_in) begin
       in_r   <= i_data;
       prev_r <= in_r;
+    end
+  end
+
+  // Note when both window words hold received data, because the words have no reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filled_r <= '0;
+    end else if (i_load_in && filled_r != 2'd2) begin
+      filled_r <= filled_r + 1'b1;
     end
   end
 
@@ -103,7 +113,7 @@ module jpm_lane_rx
     end else begin
       match_fresh_r <= i_load_align && !locked_r && !i_hold && !i_clear;
       if (i_load_align) begin
-        match_r <= match;
+        match_r <= filled_r == 2'd2 ? match : '0;
       end
     end
   end

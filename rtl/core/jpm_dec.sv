@@ -4,7 +4,8 @@ module jpm_dec
   import jpm_pkg::*;
 #(
     parameter int EXTENT_LOG2 = 28,
-    parameter int DEVICE_LOG2 = 39
+    parameter int DEVICE_LOG2 = 39,
+    parameter int EXTENTS = EXT_NUM
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -46,8 +47,9 @@ module jpm_dec
     output logic     [NUM_HOSTS-1:0] o_host_sec
 );
 
-  localparam int GROUP_W = 6;
-  localparam int GROUPS = EXT_NUM >> GROUP_W;
+  localparam int INDEX_W = $clog2(EXTENTS);
+  localparam int GROUP_W = ext_group_w(EXTENTS);
+  localparam int GROUPS = EXTENTS >> GROUP_W;
   localparam int ZERO_SLOTS = NUM_HOSTS + 1;
   localparam int ZERO_CMD = NUM_HOSTS;
 
@@ -60,7 +62,7 @@ module jpm_dec
     CS_DONE       = 3'd5
   } cmd_state_e;
 
-  owner_t [EXT_NUM-1:0] owner_r;
+  owner_t [EXTENTS-1:0] owner_r;
 
   // Owner table writes
   logic cmd_owner_we;
@@ -91,7 +93,7 @@ module jpm_dec
 
   // Register query
   owner_t [GROUPS-1:0] query_cand_r;
-  logic [EXT_IDX_W-GROUP_W-1:0] query_group_r;
+  logic [INDEX_W-GROUP_W-1:0] query_group_r;
   owner_t state_r;
   owner_t own_r;
 
@@ -106,6 +108,7 @@ module jpm_dec
     jpm_dec_host #(
         .EXTENT_LOG2(EXTENT_LOG2),
         .DEVICE_LOG2(DEVICE_LOG2),
+        .EXTENTS    (EXTENTS),
         .HOST       (h)
     ) u_host (
         .i_clk      (i_clk),
@@ -214,7 +217,7 @@ module jpm_dec
     if (!i_rst_n) begin
       cmd_dirty_r <= 1'b0;
     end else begin
-      cmd_dirty_r <= owner_r[i_cmd.dev].state == XS_DIRTY;
+      cmd_dirty_r <= owner_r[i_cmd.dev[INDEX_W-1:0]].state == XS_DIRTY;
     end
   end
 
@@ -250,20 +253,20 @@ module jpm_dec
   // moves an extent out of a state that only it can leave.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int entry = 0; entry < EXT_NUM; entry++) begin
+      for (int entry = 0; entry < EXTENTS; entry++) begin
         owner_r[entry] <= '0;
       end
     end else begin
       if (i_zero_done_valid) begin
-        owner_r[i_zero_done_ext] <= '{state: XS_CLEAN, default: '0};
+        owner_r[i_zero_done_ext[INDEX_W-1:0]] <= '{state: XS_CLEAN, default: '0};
       end
       for (int host = 0; host < NUM_HOSTS; host++) begin
         if (i_drain_done[host]) begin
-          owner_r[drain_ext_r[host]] <= '{state: XS_ZEROING, default: '0};
+          owner_r[drain_ext_r[host][INDEX_W-1:0]] <= '{state: XS_ZEROING, default: '0};
         end
       end
       if (cmd_owner_we) begin
-        owner_r[i_cmd.dev] <= cmd_owner_value;
+        owner_r[i_cmd.dev[INDEX_W-1:0]] <= cmd_owner_value;
       end
     end
   end
@@ -345,11 +348,11 @@ module jpm_dec
       query_cand_r  <= '0;
       query_group_r <= '0;
     end else begin
-      own_r <= owner_r[i_own_ext];
+      own_r <= owner_r[i_own_ext[INDEX_W-1:0]];
       for (int group = 0; group < GROUPS; group++) begin
-        query_cand_r[group] <= owner_r[{group[EXT_IDX_W-GROUP_W-1:0], i_state_sel[GROUP_W-1:0]}];
+        query_cand_r[group] <= owner_r[{group[INDEX_W-GROUP_W-1:0], i_state_sel[GROUP_W-1:0]}];
       end
-      query_group_r <= i_state_sel[EXT_IDX_W-1:GROUP_W];
+      query_group_r <= i_state_sel[INDEX_W-1:GROUP_W];
       state_r       <= query_cand_r[query_group_r];
     end
   end
@@ -368,7 +371,7 @@ module jpm_dec
       |i_drain_done |-> (i_drain_done & ~(drain_busy_r & ~zero_pend_r[NUM_HOSTS-1:0])) == '0);
   a_zero_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_zero_done_valid |-> owner_r[i_zero_done_ext].state == XS_ZEROING);
+      i_zero_done_valid |-> owner_r[i_zero_done_ext[INDEX_W-1:0]].state == XS_ZEROING);
   a_zero_offer_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_zero_valid && !i_zero_ready |=> o_zero_valid && $stable(
@@ -377,9 +380,10 @@ module jpm_dec
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_drain_assert
     a_drain_owner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_drain_done[h] |-> owner_r[drain_ext_r[h]].state == XS_DRAINING);
+        i_drain_done[h] |-> owner_r[drain_ext_r[h][INDEX_W-1:0]].state == XS_DRAINING);
   end
   a_one_ack :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(host_cmd_ack));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (host_cmd_ack & (host_cmd_ack - 1'b1)) == '0);
 
 endmodule

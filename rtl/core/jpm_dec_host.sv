@@ -5,6 +5,7 @@ module jpm_dec_host
 #(
     parameter int EXTENT_LOG2 = 28,
     parameter int DEVICE_LOG2 = 39,
+    parameter int EXTENTS = EXT_NUM,
     parameter int HOST = 0
 ) (
     input logic i_clk,
@@ -20,7 +21,7 @@ module jpm_dec_host
     output trk_req_t o_trk_req,
     input  logic     i_trk_ready,
 
-    input owner_t [EXT_NUM-1:0] i_owner,
+    input owner_t [EXTENTS-1:0] i_owner,
 
     // MAP or UNMAP of this host
     input  logic     i_cmd_req,
@@ -42,12 +43,13 @@ module jpm_dec_host
   localparam int WORD_W = ENTRY_W + CHECK_W;
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int GROUP_W = 6;
-  localparam int GROUPS = EXT_NUM >> GROUP_W;
+  localparam int INDEX_W = $clog2(EXTENTS);
+  localparam int GROUP_W = ext_group_w(EXTENTS);
+  localparam int GROUPS = EXTENTS >> GROUP_W;
   localparam int SWEEP_TIMER_W = 6;
   localparam int SWEEP_WAIT_W = 10;
   localparam ext_idx_t DEV_HIGH = ext_idx_t'(~((32'd1 << DEV_EXT_W) - 1));
-  localparam ext_idx_t LAST_INDEX = ext_idx_t'(EXT_NUM - 1);
+  localparam ext_idx_t LAST_INDEX = ext_idx_t'(EXTENTS - 1);
 
   typedef struct packed {
     logic     valid;
@@ -137,7 +139,7 @@ module jpm_dec_host
   logic sweep_force_r;
   logic [SWEEP_WAIT_W-1:0] sweep_wait_r;
   logic sweep_go;
-  ext_idx_t sweep_index_r;
+  logic [INDEX_W-1:0] sweep_index_r;
 
   // Commands
   host_cmd_state_e cmd_state_r;
@@ -154,13 +156,20 @@ module jpm_dec_host
   owner_key_t cmd_owner;
   logic cmd_rw_r;
 
+  logic [2:0] port_users;
+
   logic err_valid_r;
   err_rec_t err_r;
   logic sram_sec_r;
 
+  // The owner table must hold every device extent
+  if ((1 << DEV_EXT_W) > EXTENTS) begin : g_extents_check
+    $error("jpm_dec_host: %0d extents cannot hold a device of %0d", EXTENTS, 1 << DEV_EXT_W);
+  end
+
   // Split the host line address
   assign req_index = i_req.addr[LINE_OFF_W+:EXT_IDX_W];
-  assign req_range = |i_req.addr[HADDR_W-1:LINE_OFF_W+EXT_IDX_W];
+  assign req_range = |i_req.addr[HADDR_W-1:LINE_OFF_W+INDEX_W];
 
   // Accept a request when its result is sure of a place in the output queue
   assign in_flight = (OUT_CNT_W + 1)'(s1_valid_r) + (OUT_CNT_W + 1)'(s2_valid_r) +
@@ -202,7 +211,7 @@ module jpm_dec_host
       ram_addr = req_index;
     end else if (sweep_go) begin
       ram_en   = 1'b1;
-      ram_addr = sweep_index_r;
+      ram_addr = ext_idx_t'(sweep_index_r);
     end
   end
 
@@ -214,13 +223,13 @@ module jpm_dec_host
   );
 
   jpm_ram_1rw #(
-      .DEPTH(EXT_NUM),
+      .DEPTH(EXTENTS),
       .WIDTH(WORD_W)
   ) u_table (
       .i_clk  (i_clk),
       .i_en   (ram_en),
       .i_we   (ram_we),
-      .i_addr (ram_addr),
+      .i_addr (ram_addr[INDEX_W-1:0]),
       .i_wdata({ram_check, ram_entry}),
       .o_rdata(ram_rdata)
   );
@@ -266,7 +275,7 @@ module jpm_dec_host
       s1_range_r <= req_range;
     end else if (sweep_go) begin
       s1_req_r   <= '0;
-      s1_index_r <= sweep_index_r;
+      s1_index_r <= ext_idx_t'(sweep_index_r);
       s1_range_r <= 1'b0;
     end
   end
@@ -299,13 +308,13 @@ module jpm_dec_host
   always_ff @(posedge i_clk) begin
     if (s1_valid_r || cmd_state_r == HC_READ) begin
       for (int group = 0; group < GROUPS; group++) begin
-        s2_cand_r[group] <= owner_key(i_owner[{group[EXT_IDX_W-GROUP_W-1:0], cand_dev}]);
+        s2_cand_r[group] <= owner_key(i_owner[{group[INDEX_W-GROUP_W-1:0], cand_dev}]);
       end
     end
   end
 
   // Check the entry and its owner
-  assign s2_owner = s2_cand_r[s2_entry_r.dev[EXT_IDX_W-1:GROUP_W]];
+  assign s2_owner = s2_cand_r[s2_entry_r.dev[INDEX_W-1:GROUP_W]];
   assign s2_is_write = s2_req_r.op != REQ_RD;
 
   always_comb begin
@@ -448,7 +457,7 @@ module jpm_dec_host
   assign is_unmap = i_cmd.op == XC_UNMAP;
   // The states a command accepts are left only by commands, so the owner read in
   // the cycle before cannot have moved under it
-  assign cmd_owner = s2_cand_r[i_cmd.dev[EXT_IDX_W-1:GROUP_W]];
+  assign cmd_owner = s2_cand_r[i_cmd.dev[INDEX_W-1:GROUP_W]];
   assign map_ok = is_map && cmd_owner.state == XS_CLEAN && (!read_entry.valid || read_ded);
   assign unmap_ok = is_unmap && owner_match;
   assign owner_match = cmd_owner.state == XS_OWNED && cmd_owner.host == i_cmd.host &&
@@ -516,6 +525,11 @@ module jpm_dec_host
   assign o_cmd_rw  = cmd_rw_r;
 
   // Assertions
+  // The proof front end has no $onehot0, so the port check clears the lowest set bit
+  assign port_users = {
+    lookup_go, sweep_go, fix_go && cmd_state_r != HC_READ && cmd_state_r != HC_APPLY
+  };
+
   a_trk_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_trk_valid && !i_trk_ready |=> o_trk_valid && $stable(
@@ -527,9 +541,8 @@ module jpm_dec_host
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_flight <= (OUT_CNT_W + 1)'(OUT_DEPTH));
   a_port_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {lookup_go, sweep_go, fix_go && cmd_state_r != HC_READ && cmd_state_r != HC_APPLY}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (port_users & (port_users - 1'b1)) == '0);
   a_command_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_state_r inside {HC_READ, HC_CHECK, HC_APPLY} |-> !lookup_go && !sweep_go);

@@ -418,4 +418,11 @@ package jpm_pkg;
     return extent_log2 - 6;
   endfunction
 
+  // Low extent bits that pick an owner within a group, at least two groups
+  function automatic int ext_group_w(input int extents);
+    int index_w;
+    index_w = $clog2(extents);
+    return index_w > 6 ? 6 : index_w - 1;
+  endfunction
+
 endpackage

@@ -6,3 +6,6 @@ rtl/common/jpm_fifo.sv
 rtl/core/jpm_dec_host.sv
 rtl/core/jpm_dec.sv
 dv/unit/dec/tb_dec.sv
+formal/check/jpm_dec_owner_check.sv
+formal/check/jpm_dec_host_check.sv
+formal/check/jpm_dec_bind.sv

@@ -7,6 +7,7 @@ ext4: mode bmc
 ext4: depth 24
 cover: mode cover
 cover: depth 24
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

@@ -2,11 +2,12 @@ Formal proofs
 =============
 
 The proofs cover the queues, lists and the replay buffer, where simulation
-finds loss, duplication and reordering least easily. Each proof binds a
-reference checker to the unit, so the RTL is read as it is, and compares the
-unit with a model that keeps its contents in the plainest form: a shift
-register, a table of live entries, or one watched flit with the pointers kept
-by the rules of the specification. The same checkers are bound into the unit
+finds loss, duplication and reordering least easily, and the extent
+ownership of the translation unit. Each proof binds a reference checker to
+the unit, so the RTL is read as it is, and compares the unit with a model
+that keeps its contents in the plainest form: a shift register, a table of
+live entries, or one watched flit with the pointers kept by the rules of the
+specification. The same checkers are bound into the unit
 tests (see `Checkers in simulation`_).
 
 You run every proof with ``make formal``. It runs each SymbiYosys job under
@@ -77,6 +78,16 @@ for every input sequence up to the stated number of cycles after reset.
      - Induction (equivalence)
      - The mutant has the same outputs and the same other registers as the
        unit from reset, for every input sequence.
+   * - ``owner`` (``ext4``)
+     - ``jpm_dec`` with its four ``jpm_dec_host`` pipelines, 4 extents
+       (``EXTENTS = 4``, ``EXTENT_LOG2 = 8``, ``DEVICE_LOG2 = 10``)
+     - Bounded, 24 cycles
+     - See `Extent ownership`_.
+   * - ``owner`` (``cover``)
+     - The same
+     - Cover to 24 cycles
+     - A MAP takes an extent to OWNED, and host 0 translates a good
+       request.
 
 The proofs also take in the unit's own assertions. Before the unit is read,
 each single-cycle implication (``A |-> B``) in its copy is rewritten to
@@ -132,6 +143,59 @@ with a sequence number of the new session. A fresh start begins a new
 session, so it ends the watch. Payload checks stop at a fail-stop, because
 the flit that read an uncorrectable word is sent on purpose with a broken
 CRC2.
+
+Extent ownership
+^^^^^^^^^^^^^^^^
+
+Two checkers are bound into the translation unit. ``jpm_dec_host_check``
+watches each host pipeline where a translated request is pushed into its
+output queue. ``jpm_dec_owner_check`` keeps the owner table of the last cycle
+and the command, zero-fill and drain inputs of the last cycle, and checks
+every extent whose state changed. Each property is one clocked
+``assert property`` over all extents. The input rules sit in
+``jpm_dec_owner_check`` (see `Assumptions`_), and ``jpm_dec_host_check`` has
+none of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_translate_owned``
+     - A good request (no error, not a drain marker) has an in-range index, a
+       device extent below ``EXTENTS`` that is OWNED by this host at the
+       request's index, read-write rights in the owner table if it writes,
+       and the line offset of the host address.
+   * - ``a_reset_dirty``, ``a_dirty_at_reset``
+     - Every extent is DIRTY after reset, and no extent enters DIRTY
+       otherwise.
+   * - ``a_zeroing_entry``
+     - An extent enters ZEROING only from DIRTY under a ZERO command for it,
+       or from DRAINING when its host's drain ends.
+   * - ``a_clean_entry``
+     - An extent enters CLEAN only from ZEROING when its zero-fill is done.
+   * - ``a_owned_entry``
+     - An extent becomes OWNED, or changes while OWNED, only from CLEAN under
+       a MAP for it, with the host, index and rights of the command, and the
+       command is done with OK in that cycle.
+   * - ``a_draining_entry``
+     - An extent becomes DRAINING, or changes while DRAINING, only from
+       OWNED under an UNMAP for it by the owning host at the owned index,
+       and the command is done with OK in that cycle.
+   * - ``a_state_known``
+     - The state field never holds a value above DRAINING.
+
+Together the entry rules fix every state change of the owner table, because
+a change into a state is checked against the state it left. The unit's own
+assertions (that a zero-fill or a drain ends only on an extent in ZEROING or
+DRAINING, one command acknowledge, the output queue credit and the table port
+sharing) are proved in the same run.
+
+The unit is checked at the point of translation, not at the output of its
+queue. A MAP or UNMAP waits only until the pipeline is empty, so requests
+translated under the old mapping may still wait in the queue while the
+owner table already shows the new one, as the specification intends. The
+queue itself is covered by the ``fifo`` proof.
 
 Results
 -------
@@ -194,6 +258,14 @@ replay window, a replay and both fail-stops of the transmitter.
      - Yosys ``equiv_simple`` and ``equiv_induct``
      - Proved
      - 3, 8
+   * - ``owner`` ``ext4``
+     - smtbmc bitwuzla
+     - Passed to 24 cycles
+     - 164
+   * - ``owner`` ``cover`` (to 24 cycles)
+     - smtbmc bitwuzla
+     - Reached
+     - 155
 
 Each proof was also run once against a copy of its unit with a one-line fault
 (the FIFO count held on a pop, the queue's merge with held lines removed, the
@@ -202,6 +274,14 @@ double-error flag cut to one syndrome bit). Each fault stopped its task short
 of a pass. The delivery checker was run in the ``flit_noisy_s1`` test against
 a copy of ``jpm_ftx`` that replays from the neighbouring slot, and
 ``a_watched_payload`` failed there.
+
+The ``owner`` job was added after that run, and its times come from a run
+of that job alone on the same machine. Its ``ext4`` task was run against two
+copies of ``jpm_dec_host``. In the first, MAP also accepts a DIRTY extent,
+and ``a_owned_entry`` failed at cycle 10 of the bounded run. In the second,
+the read-only check is removed from translation, and ``a_translate_owned``
+failed at cycle 21. The first copy was also run in the ``dec_commands``
+test, where the testbench and ``a_owned_entry`` both failed.
 
 Assumptions
 -----------
@@ -227,6 +307,14 @@ also checks the units around it.
      - A resume or a fresh start only in the cycle in which the link comes
        up, and no ack in that cycle. After the link drops, it comes back only
        with a resume or a fresh start.
+   * - ``jpm_dec``
+     - The command is held, valid and unchanged, from the cycle after it is
+       first presented until it is done. Its device extent and index are
+       below ``EXTENTS``. A zero-fill is done only for an extent that the
+       unit offered and the scrub engine took and has not yet finished. A
+       host's drain ends only while an UNMAP of that host is outstanding and
+       its end has not yet been reported. Requests, ready signals and the
+       command fields are otherwise free.
 
 The induction proofs of the FIFO, the write-back queue and the ID list also
 state lemmas that tie the unit's registers to the reference (pointers, counts,
@@ -281,9 +369,19 @@ What is not proved
   flip stored bits, and the ``pointers`` task covers the corrupted words. It
   does not show that a replay is ever sent (only that one starts in time once
   due), and it does not check CRC1 and CRC2 of a sent flit.
-- Ownership in ``jpm_dec`` and ``jpm_dec_host`` is not proved. Their owner
-  table and extent tables are sized by the package's extent count (2048), and
-  without a parameter to shrink it the units are far too large for a proof.
+- Ownership in ``jpm_dec`` is checked to 24 cycles at 4 extents, not for
+  every reachable state, and not at the built 2048 extents. The first
+  extent becomes OWNED at cycle 18 and the first request is translated at
+  cycle 21, so the bound reaches one mapping and requests under it,
+  but not a drain and zero-fill back to CLEAN followed by a second MAP.
+  Each cycle past 20 took 10 to 20 seconds. Induction was tried at depth 4
+  and failed first on ``a_zero_done_expected`` from an unreachable state in
+  which the checker's record of a taken zero-fill names an extent that is
+  not ZEROING. Closing it needs lemmas that tie the zero-fill slots, the
+  drain registers and every word of the four host tables (decoded through
+  SECDED) to the owner table, and these were not written. The host tables
+  are never given a bit error in the proof, so translation after a
+  corrected or uncorrectable entry is left to the ``dec_ecc`` tests.
 - The SECDED pair is proved for any data only at 8 and 13 bits, and for the
   error patterns at 64 bits. The 512-bit and 576-bit words of the replay
   buffer, the read return buffer and the write data buffer did not finish
@@ -311,6 +409,9 @@ them and leave out the lemmas and the free choice of the watched flit.
    * - ``jpm_ftx_check``
      - ``dv/unit/link/files.f``
      - Every ``flit_`` test
+   * - ``jpm_dec_owner_check``, ``jpm_dec_host_check``
+     - ``dv/unit/dec/files.f``
+     - Every ``dec_`` test
 
 ``formal/check/files.f`` attaches its checkers to every ``jpm_fifo``,
 ``jpm_scrub_wbq`` and ``jpm_mem_idlist`` instance at its own size. You add it

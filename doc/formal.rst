@@ -261,7 +261,7 @@ replay window, a replay and both fail-stops of the transmitter.
    * - ``owner`` ``ext4``
      - smtbmc bitwuzla
      - Passed to 24 cycles
-     - 164
+     - 160
    * - ``owner`` ``cover`` (to 24 cycles)
      - smtbmc bitwuzla
      - Reached
@@ -276,7 +276,7 @@ a copy of ``jpm_ftx`` that replays from the neighbouring slot, and
 ``a_watched_payload`` failed there.
 
 The ``owner`` job was added after that run, and its times come from a run
-of that job alone on the same machine. Its ``ext4`` task was run against two
+of that job alone on the same machine, 317 seconds for both tasks. Its ``ext4`` task was run against two
 copies of ``jpm_dec_host``. In the first, MAP also accepts a DIRTY extent,
 and ``a_owned_entry`` failed at cycle 10 of the bounded run. In the second,
 the read-only check is removed from translation, and ``a_translate_owned``

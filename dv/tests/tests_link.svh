@@ -592,7 +592,9 @@ task automatic test_link_starve();
       longint out;
       out = `JPM_LINK_GET(h, credit_out_pin);
       measure($sformatf("link_starve_host%0d", h), real'(stop[h] - out), "cycles", $sformatf("about %0d", limit));
-      if (out < 0 || stop[h] - out < limit - 256 || stop[h] - out > limit + 1024)
+      // The block ran out of credits when it sent that flit, a PHY latency and the transmit
+      // lanes before the host saw it, and the timer counts in ticks of 256 cycles
+      if (out < 0 || stop[h] - out < limit - 256 - TB_PHY_LATENCY - 16 || stop[h] - out > limit + 1024)
         fail($sformatf("host %0d: fail-stop %0d cycles after its credits ran out, limit %0d", h, stop[h] - out,
                        limit));
     end

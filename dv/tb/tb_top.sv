@@ -36,6 +36,7 @@ module tb_top #(
   int                                    traffic_sent      [HOSTS];
   int                                    traffic_read_pct  [HOSTS];
   int                                    traffic_part_pct  [HOSTS];
+  int                                    traffic_seed      [HOSTS];
   tb_req_t                               send_q            [HOSTS][$];
 
   // PHY
@@ -181,6 +182,12 @@ module tb_top #(
       forever begin
         @(posedge clk);
         if (stop_traffic) traffic_left[h] = 0;
+
+        // Restart the generator's random sequence, so two runs can send the same traffic
+        if (traffic_seed[h] != 0) begin
+          void'($urandom(traffic_seed[h]));
+          traffic_seed[h] = 0;
+        end
         if (traffic_left[h] > 0) begin
           traffic_step(h);
           traffic_left[h]--;

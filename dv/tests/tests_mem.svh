@@ -146,7 +146,10 @@ task automatic test_noisy();
   run_traffic(4'b1111, count / 2, 60, 30);
   drain_and_check();
 
+  // Send the same requests in both measured runs, so only the errors differ
   progress("reference run at zero BER");
+  for (int h = 0; h < HOSTS; h++) traffic_seed[h] = 7001 + h;
+  repeat (2) @(posedge clk);
   start = cycle;
   run_traffic(4'b1111, count, 60, 30);
   drain_and_check();
@@ -154,6 +157,8 @@ task automatic test_noisy();
 
   progress("run at BER 1e-6 with bursts up to 16 bits");
   for (int h = 0; h < HOSTS; h++) host_set_ber(h, 1.0e-6, 16);
+  for (int h = 0; h < HOSTS; h++) traffic_seed[h] = 7001 + h;
+  repeat (2) @(posedge clk);
   start = cycle;
   run_traffic(4'b1111, count, 60, 30);
   drain_and_check();

@@ -1,6 +1,9 @@
 # Tool commands of the flow. Everything that names a tool lives here.
 
 SIM          ?= poppy sim
+# Mutant runs end at the 50th error, because a mutant can fail an assertion on
+# every cycle and write a log of a gigabyte before the cycle watchdog
+SIM_MUTANT_OPTS = --stop-after-errors 50
 # Random initial state of a module; the runner fills in seed and module and
 # repeats the second option for each further module
 SIM_RANDOM_FMT = --two-state=random:{seed} --two-state-module {module}

@@ -73,7 +73,7 @@ for every input sequence up to the stated number of cycles after reset.
      - The transmitter's own assertions with corrupted RAM words included,
        and reachability of its cover points (a full window, a replay, a sent
        ERROR and the fail-stops among them).
-   * - ``equiv`` (``M18``, ``M29``)
+   * - ``equiv`` (``M18``, ``M20``, ``M21``, ``M29``)
      - ``jpm_lane_rx`` and ``jpm_lane`` as built, each against its mutant
      - Induction (equivalence)
      - The mutant has the same outputs and the same other registers as the
@@ -254,7 +254,7 @@ replay window, a replay and both fail-stops of the transmitter.
      - smtbmc bitwuzla
      - Reached
      - 2
-   * - ``equiv`` ``M18``, ``M29``
+   * - ``equiv`` ``M18``, ``M20``, ``M21``, ``M29``
      - Yosys ``equiv_simple`` and ``equiv_induct``
      - Proved
      - 3, 8

@@ -160,7 +160,7 @@ def run_mutant(row, args):
     """Apply one mutant to a copy of the tree and run its test there."""
     work = tempfile.mkdtemp(prefix=f"mutant_{row['id']}_", dir=args.build)
     try:
-        for folder in ("rtl", "dv", "scripts", "tools"):
+        for folder in ("rtl", "dv", "scripts", "tools", "formal"):
             shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
         target = os.path.join(work, row["file"])
         lines = open(target).read().splitlines(keepends=True)
@@ -185,6 +185,12 @@ def run_mutant(row, args):
             return row, "survived", ""
         if "TIMEOUT after" in log:
             return row, "error", "wall-clock time-out, not a kill"
+        # Count a kill only where the test ran and failed, so a build that fails with a
+        # message the runner does not know is an error, not a kill
+        sim_log = os.path.join(work, "build", row["test"], "sim.log")
+        text = open(sim_log, errors="replace").read() if os.path.exists(sim_log) else ""
+        if "TEST FAILED" not in text and "Scope:" not in text:
+            return row, "error", "the test did not run"
         return row, "killed", ""
     finally:
         if not args.keep:

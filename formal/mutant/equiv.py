@@ -4,6 +4,7 @@
 import argparse
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -26,6 +27,10 @@ ROWS = {
     "M29": ("jpm_lane", ["rtl/pkg/jpm_pkg.sv", "rtl/link/jpm_lane_pkg.sv", "rtl/link/jpm_lane_rx.sv",
                          "rtl/link/jpm_lane_tx.sv", "rtl/link/jpm_lane.sv"],
             ["go_armed_r", "go_armed_nxt"], ["jpm_lane_rx", "jpm_lane_tx"]),
+    "M20": ("jpm_mem_arb", ["rtl/pkg/jpm_pkg.sv", "rtl/core/jpm_mem_pkg.sv", "rtl/core/jpm_mem_arb.sv"],
+            [], []),
+    "M21": ("jpm_scrub_wbq", ["rtl/pkg/jpm_pkg.sv", "rtl/core/jpm_mem_pkg.sv",
+                              "rtl/core/jpm_scrub_wbq.sv"], [], []),
 }
 
 SCRIPT = """\
@@ -52,6 +57,11 @@ equiv_simple
 equiv_induct -seq 2 equiv/*{unboxed}
 equiv_status -assert
 """
+
+
+def onehot(text):
+    """Spell out $onehot0 of a plain name, which the proof front end does not take."""
+    return re.sub(r"\$onehot0\(([A-Za-z_][\w.\[\]]*)\)", r"(((\1) & ((\1) - 1'b1)) == '0)", text)
 
 
 def load_row(row_id):
@@ -91,7 +101,7 @@ def prepare(row_id, folder):
         for kind, body, names in (("gold", text, gold), ("gate", mutant, gate)):
             path = os.path.join(folder, f"{kind}_{name}")
             with open(path, "w", encoding="utf-8") as handle:
-                handle.write(rewrite(body, f"{kind}_{name}"))
+                handle.write(onehot(rewrite(body, f"{kind}_{name}")))
             names.append(os.path.basename(path))
     blacklist_option = ""
     if blacklist:

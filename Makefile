@@ -42,7 +42,7 @@ model:
 	$(MAKE) -C model
 
 mutants:
-	python3 scripts/mutants.py run --units $(MUTANT_UNITS) --sim "$(SIM)" --build $(abspath $(BUILD))/mutants --jobs $(JOBS)
+	python3 scripts/mutants.py run --units $(MUTANT_UNITS) --sim "$(SIM) $(SIM_MUTANT_OPTS)" --build $(abspath $(BUILD))/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

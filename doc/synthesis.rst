@@ -147,36 +147,53 @@ both layout corners use.
 Results
 -------
 
-The full ``jpm_top`` was synthesized at full size with ``make synth`` in
-22 minutes of CPU time on 4 threads, with a peak of 8.4 GB. It includes the
-``jpm_mem`` slot allocator and ``jpm_trk`` changes described under Worst
-paths. It misses the clock by 42 ps by the estimate, which times the whole
-block again with the estimate's wires because the units keep their own
-hierarchy. The latest path runs inside the ``jpm_mem`` read return buffer
-allocator of port 0 (``u_rrb.u_alloc.o_slot`` to itself). An earlier run,
-before those changes, missed by 346 ps.
+The full ``jpm_top`` was synthesized at full size with ``make synth`` on 4
+threads. The latest run includes the registered owner lookup of the read
+return buffer, SECDED on the ingress queues and response tables, and the new
+training registers. It misses the clock by 103 ps by the estimate, which
+times the whole block again with the estimate's wires because the units
+keep their own hierarchy. Its latest path by the estimate runs from the APB
+address (``i_paddr``) through the register read multiplexer of ``jpm_csr``
+into ``rdata_r``, which grew with the new counters. The run before it, with
+the owner lookup unregistered and fewer registers, missed by 42 ps in the
+read return buffer allocator, and the first run missed by 346 ps.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - ``jpm_top``
+     - ``jpm_top``, latest run
+     - Previous run
    * - Cells
+     - 1,849,571
      - 1,771,666
    * - Flops
+     - 274,494
      - 260,930
    * - Area (um\ :sup:`2`, with macros)
+     - 322,515
      - 312,212
    * - Setup slack, estimate (ps)
+     - -103
      - -42
    * - Setup slack, ideal clock (ps)
+     - -401
      - -595
    * - Latches
      - 0
+     - 0
    * - Macros
      - 12 fakeram7_256x256, 4 fakeram7_2048x39, 92 fakeregfile_128x64
+     - the same
 
-The five worst endpoints of that run with ideal clocks all cross from the
+With ideal clocks the latest run's five worst endpoints are the read ID-list
+heads of ``jpm_mem`` (``u_rd_list.head_r``), reached from the AXI read ID
+(``i_axi_rid``), at -401 ps to -392 ps. Next come tracker state and
+read-buffer hold flags of ``jpm_trk`` from the ready-list read pointers
+(-254 ps) and the read return buffer's free map from the packer's completion
+count (-231 ps). The owner lookup that led the previous run no longer shows.
+
+Before that change, the five worst endpoints with ideal clocks all cross from the
 flit transmitter of a port (``u_msg.u_tx``) into the read return buffer of
 ``jpm_mem``, and end at the registers that hold the owner of a freed slot.
 
@@ -272,7 +289,7 @@ clock tree latency.
 
 No unit holds a latch or a combinational loop, and every RAM array over
 4,096 bits is a macro. The ``jpm_csr`` netlist was proved equal to its RTL by
-``make eq-unit``, with registers free to differ and the RTL allowed any
+``make eq-jpm_csr``, with registers free to differ and the RTL allowed any
 power-up state.
 
 Worst paths

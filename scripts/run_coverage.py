@@ -535,7 +535,7 @@ def main():
     parser.add_argument("--skip-top", action="append", default=[],
                         help="leave out every test of this testbench top")
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--details", action="store_true", help="list every missed line and branch")
     options = parser.parse_args()
 

@@ -534,6 +534,8 @@ def main():
     parser.add_argument("--filter", default="", help="run only tests whose name contains this")
     parser.add_argument("--skip-top", action="append", default=[],
                         help="leave out every test of this testbench top")
+    parser.add_argument("--skip-test", action="append", default=[],
+                        help="leave out this test, which the report then names")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--details", action="store_true", help="list every missed line and branch")
@@ -560,6 +562,12 @@ def main():
     if skipped:
         print(f"coverage: leaving out {len(skipped)} tests of " + " ".join(options.skip_top))
         tests = [t for t in tests if t.top not in options.skip_top]
+    unknown = set(options.skip_test) - {t.name for t in tests}
+    if unknown:
+        sys.exit("skip names unknown tests: " + " ".join(sorted(unknown)))
+    if options.skip_test:
+        print("coverage: leaving out " + " ".join(sorted(options.skip_test)), flush=True)
+        tests = [t for t in tests if t.name not in options.skip_test]
     if not tests:
         sys.exit("no test selected")
 

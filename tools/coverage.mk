@@ -24,9 +24,14 @@ COVERAGE_DATA_FMT   = +verilator+coverage+file+{file}
 
 .PHONY: coverage
 
+# Two tests run the top-level testbench at smaller extents, and each size needs a
+# Verilator build of its own, about twenty minutes of processor. They run in the
+# simulator under make test and are left out of the coverage figures.
+COVERAGE_SKIP = --skip-test mem_reassign --skip-test mem_smoke_extent_1k
+
 coverage: cases
 	@command -v $(VERILATOR_COVERAGE) >/dev/null || { echo "coverage: $(VERILATOR_COVERAGE) not found"; exit 1; }
 	python3 scripts/run_coverage.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \
 		--compile "$(COVERAGE_COMPILE)" --merge "$(VERILATOR_COVERAGE)" \
 		--seed-fmt "$(COVERAGE_SEED_FMT)" --random-fmt "$(COVERAGE_RANDOM_FMT)" \
-		--data-fmt "$(COVERAGE_DATA_FMT)" --details $(COVERAGE_OPTS)
+		--data-fmt "$(COVERAGE_DATA_FMT)" --details $(COVERAGE_SKIP) $(COVERAGE_OPTS)

@@ -87,6 +87,13 @@ is under the target. A test listed in ``dv/known_issues.list`` that fails is
 left out of the merge and named in the report, and does not fail the
 command. Cover point holes are listed and fail nothing.
 
+Two top-level tests are left out of the run: ``mem_reassign`` and
+``mem_smoke_extent_1k``. They run the testbench at smaller extents, and each
+extent size needs a Verilator build of its own, about twenty minutes of
+processor time, which put the coverage step past an hour in CI. Both run in
+the simulator under ``make test``, and the lines and branches they reach are
+not counted here.
+
 Builds and scheduling
 ---------------------
 

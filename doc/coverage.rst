@@ -21,7 +21,8 @@ You run the whole measurement from the repository root with::
 
     make coverage
 
-CI runs it as its last step. The rule calls ``scripts/run_coverage.py`` with
+CI does not run it yet (see the last paragraph of Builds and scheduling).
+The rule calls ``scripts/run_coverage.py`` with
 the Verilator options held in ``tools/coverage.mk``. It builds into
 ``build/coverage/obj``, keeps one folder per test with its log and data under
 ``build/coverage/run``, and writes:
@@ -555,6 +556,13 @@ A full run takes about 3,500 s of processor time. On 8 idle cores the
 files) and its tests form the longest path, so the step is estimated at 7 to
 8 minutes there, which keeps CI near 17 minutes. That figure is an estimate
 from the processor times and was not measured on an idle machine.
+
+That estimate no longer holds. Since the corner, reset and specification
+tests were added, Verilator writes the test code of ``tb_top`` into one
+21 MB file, and its compile at ``-O1`` ran for more than 19 minutes on one
+core without finishing in the last attempt. With the steps before it, that
+put the run too near the CI time limit, so ``make coverage`` is run by hand
+until the file is split or compiled at a lower level.
 
 What was not run
 ----------------

@@ -106,6 +106,9 @@ module jpm_tb_host
   longint bad_flit_pins[$];
   bit mark_next_flit;
   bit tag_reused;
+  bit bad_seq_pending;
+  int resume_acked;
+  bit [7:0] bad_seq_offset;
   bit corrupt_pending;
   longint corrupt_cycle;
   longint nak_cycle;
@@ -173,8 +176,8 @@ module jpm_tb_host
   bit [2:0] block_state;
   bit [8:0] block_good;
   int tx_block_word;
-  int tx_blocks;
-  bit train_counting;
+  int rx_blocks;
+  bit ctrl_heard;
   bit go_pending;
   bit go_seen;
   bit [8:0] rx_good;
@@ -400,6 +403,12 @@ module jpm_tb_host
     malformed_pending = kind % BAD_KINDS;
   endfunction
 
+  // Send the next new DATA flit with its sequence number moved on by offset, CRCs good
+  function automatic void inject_bad_seq(input bit [7:0] offset);
+    bad_seq_pending = 1'b1;
+    bad_seq_offset = offset;
+  endfunction
+
   // Send write requests past the write-request limit, or return more
   // read-data credits than were received
   function automatic void overrun_credits(input int kind = 0, input int extra = 4);
@@ -489,6 +498,7 @@ module jpm_tb_host
     naks_sent = 0;
     naks_received = 0;
     replay_timeouts = 0;
+    resume_acked = 0;
     flits_sent = 0;
     flits_replayed = 0;
     idle_sent = 0;
@@ -512,6 +522,7 @@ module jpm_tb_host
     dut_tx_active = 1'b0;
     quiet_cycles = 0;
     malformed_pending = -1;
+    bad_seq_pending = 1'b0;
     overrun_active = 1'b0;
     bucket = 0;
     bucket_timer = 0;
@@ -551,8 +562,7 @@ module jpm_tb_host
     tx_mode = MODE_TRAIN;
     train_state = TB_TS_TRAIN;
     tx_block_word = 0;
-    tx_blocks = 0;
-    train_counting = 1'b0;
+    rx_blocks = 0;
     go_pending = 1'b0;
     go_seen = 1'b0;
     rx_good = '0;
@@ -618,7 +628,6 @@ module jpm_tb_host
           lane_block_ok[lane] = 1'b0;
           lane_clean[lane] = 0;
           lane_misses[lane] = 0;
-          train_counting = 1'b1;
           return;
         end
       end
@@ -641,6 +650,7 @@ module jpm_tb_host
           tb_ctrl_t control = tb_ctrl_t'(word);
           peer_ctrl = control;
           peer_ctrl_valid = 1'b1;
+          ctrl_heard = 1'b1;
           if (control.state == TB_TS_GO) go_seen = 1'b1;
         end else begin
           lane_block_ok[lane] = 1'b0;
@@ -676,11 +686,15 @@ module jpm_tb_host
 
     if (rx_mode == MODE_TRAIN) begin
       bit any_locked = 1'b0;
+      ctrl_heard = 1'b0;
       for (int lane = 0; lane < TB_LANES; lane++) begin
         train_lane(lane);
         rx_good[lane] = lane_locked[lane] && lane_clean[lane] >= TB_CLEAN_BLOCKS;
         any_locked |= lane_locked[lane];
       end
+
+      // Count a block when its control word arrives valid on a locked lane, as the specification asks
+      if (ctrl_heard) rx_blocks++;
 
       // Forget the block phase once every lane has lost its marker
       if (!any_locked) reference_valid = 1'b0;
@@ -1135,6 +1149,13 @@ module jpm_tb_host
         fresh = 1'b1;
         header.kind = TB_FLIT_DATA;
         header.seq = tail_seq;
+        if (bad_seq_pending) begin
+          bad_seq_pending = 1'b0;
+          header.seq = tail_seq + bad_seq_offset;
+          bad_flit_pin = last_beat_pin();
+          $display("[%0d] host %0d: DATA flit %0d sent as %0d, last beat at the pins in cycle %0d", cycle, HOST,
+                   tail_seq, header.seq, bad_flit_pin);
+        end
         replay_body[tail_seq] = body;
         replay_bad[tail_seq] = bad;
         replay_tags[tail_seq].delete();
@@ -1224,7 +1245,7 @@ module jpm_tb_host
   // Training transmit state, checked at each block boundary
   function automatic void advance_training();
     if (train_state == TB_TS_TRAIN) begin
-      if (rx_good == 9'h1FF || (train_counting && tx_blocks >= TB_TRAIN_BLOCKS)) begin
+      if (rx_good == 9'h1FF || rx_blocks >= TB_TRAIN_BLOCKS) begin
         rx_good_frozen = rx_good;
         train_state = TB_TS_MAP;
       end
@@ -1264,6 +1285,7 @@ module jpm_tb_host
       int span = tb_seq_diff(tail_seq, ack_ptr);
       if (tb_seq_diff(control.next_seq, ack_ptr) > span)
         fail($sformatf("resume at %0d outside %0d to %0d", control.next_seq, ack_ptr, tail_seq));
+      resume_acked += tb_seq_diff(control.next_seq, ack_ptr);
       ack_ptr = control.next_seq;
       tx_ptr = control.next_seq;
       ignored_rewound = 1'b0;
@@ -1306,7 +1328,6 @@ module jpm_tb_host
       tx_block_word++;
       if (tx_block_word == TB_BLOCK_WORDS) begin
         tx_block_word = 0;
-        if (train_counting) tx_blocks++;
         if (train_state == TB_TS_GO) begin
           tx_mode = MODE_FLITS;
           tx_word = 0;

@@ -235,6 +235,17 @@ package jpm_tb_model_pkg;
       return free_tags[host].pop_front();
     endfunction
 
+    // Take one chosen tag, so a test can reuse a tag as soon as its response is in
+    function bit take_chosen_tag(int host, int tag);
+      for (int k = 0; k < free_tags[host].size(); k++) begin
+        if (free_tags[host][k] == tag) begin
+          free_tags[host].delete(k);
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
     function int tags_free(int host);
       return free_tags[host].size();
     endfunction

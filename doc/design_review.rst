@@ -191,8 +191,9 @@ each case. Every test named passes except where the column says otherwise.
        reliably.
      - Low
      - The bucket comes first, then the CRC1 run, then silence.
-     - ``lane_bucket``, ``lane_silent_partner``. A same-cycle meeting is not
-       tested
+     - ``lane_bucket``, ``lane_silent_partner``. ``gap_retrain_meet`` meets
+       the bucket and the CRC1 run in one flit and fails: the record names
+       the CRC1 run (a known issue). A meeting with silence is not tested
    * - 20
      - The timeout sentences disagreed, a restart written with ``ENABLE``
        clear was unstated, and no minimum ``TRAIN_TIMEOUT`` was given.
@@ -229,8 +230,9 @@ each case. Every test named passes except where the column says otherwise.
      - Medium
      - The messages of every accepted flit are delivered, and their responses
        wait until the port is ACTIVE again. The RTL already did this.
-     - ``flit_disable_cut`` (flit receiver only; delivery to the ingress
-       queue after a disable is not tested at the top level)
+     - ``flit_disable_cut`` (flit receiver), ``gap_disable_delivery`` (eight
+       disables while a host's requests arrive, 14 accepted flits that no
+       ack had covered, each answered after the resume)
    * - 25
      - The lane status carried after MAP was unstated, so the two sides could
        choose different steering.
@@ -258,7 +260,8 @@ each case. Every test named passes except where the column says otherwise.
      - Medium
      - The tracker number is held in flops, a timed-out tracker ignores the
        response, and only record 16 is raised.
-     - Not tested
+     - ``gap_late_dbe`` (a clean late beat, then one with a double-bit
+       error, each while its reused tag waits on another AXI port)
    * - 29
      - Inverting bits of a RAM array from the testbench gives it two drivers
        and races a write in the same cycle.

@@ -677,6 +677,7 @@ module tb_top #(
   `include "tests_corner.svh"
   `include "tests_reset.svh"
   `include "tests_spec.svh"
+  `include "tests_gap.svh"
 
   initial begin
     string name;
@@ -693,6 +694,7 @@ module tb_top #(
     if (!handled) run_corner_test(name, handled);
     if (!handled) run_reset_test(name, handled);
     if (!handled) run_spec_test(name, handled);
+    if (!handled) run_gap_test(name, handled);
     if (!handled) fail($sformatf("no test named %s", name));
     finish_test();
   end

@@ -1,0 +1,752 @@
+// Late responses, retrain causes, disable and record tests
+
+// Registers
+localparam bit [11:0] GAP_BUCKET_LEAK = 12'h054;
+localparam bit [11:0] GAP_BUCKET_THRESH = 12'h058;
+localparam bit [11:0] GAP_RETRAIN_LEAK = 12'h05C;
+localparam bit [11:0] GAP_PORT_ATTEMPTS = 12'h00C;
+localparam bit [11:0] GAP_PORT_CRC1 = 12'h010;
+localparam bit [11:0] GAP_PORT_CRC2 = 12'h014;
+localparam bit [11:0] GAP_PORT_NAKS = 12'h01C;
+
+// Register defaults
+localparam int GAP_DEFAULT_TRK_TIMEOUT = 64;
+localparam int GAP_DEFAULT_BUCKET_LEAK = 256;
+localparam int GAP_DEFAULT_BUCKET_THRESH = 8;
+localparam int GAP_DEFAULT_RETRAIN_LEAK = 1048576;
+localparam int GAP_DEFAULT_RETRAIN_THRESH = 4;
+
+// Port states, reasons, record codes and retrain causes
+localparam int GAP_STATE_DISABLED = 9;
+localparam int GAP_REASON_RETRAIN_BUCKET = 2;
+localparam int GAP_REASON_SEQUENCE = 9;
+localparam int GAP_CODE_TIMEOUT = 6;
+localparam int GAP_CODE_LANES = 12;
+localparam int GAP_CAUSE_BUCKET = 1;
+localparam int GAP_CAUSE_CRC1_RUN = 2;
+
+// Test settings
+localparam int GAP_TRK_TICKS = 8;
+localparam int GAP_TICK = 256;
+localparam int GAP_DISABLE_ROUNDS = 8;
+localparam int GAP_DISABLE_SLACK = 2;
+localparam int GAP_DISABLED_CYCLES = 1500;
+localparam int GAP_HOST_REPLAY_TIMEOUT = 48;
+localparam bit [7:0] GAP_SEQ_JUMP = 8'd128;
+localparam int GAP_X4_LOW_LANE = 5;
+localparam int GAP_X4_HIGH_LANE = 6;
+localparam int GAP_X4_THIRD_LANE = 2;
+localparam int GAP_UNMAP_INDEX = 3;
+localparam int GAP_UNMAP_EXTENT = 30;
+
+`define JPM_GAP_DO(h, call) \
+  case (h) \
+    0: g_host[0].u_host.call; \
+    1: g_host[1].u_host.call; \
+    2: g_host[2].u_host.call; \
+    default: g_host[3].u_host.call; \
+  endcase
+
+`define JPM_GAP_GET(h, field) \
+  ((h) == 0 ? g_host[0].u_host.field : (h) == 1 ? g_host[1].u_host.field : \
+   (h) == 2 ? g_host[2].u_host.field : g_host[3].u_host.field)
+
+`define JPM_GAP_MEM_SET(p, field, value) \
+  case (p) \
+    0: g_mem[0].u_mem.field = value; \
+    1: g_mem[1].u_mem.field = value; \
+    2: g_mem[2].u_mem.field = value; \
+    default: g_mem[3].u_mem.field = value; \
+  endcase
+
+`define JPM_GAP_MEM_GET(p, field) \
+  ((p) == 0 ? g_mem[0].u_mem.field : (p) == 1 ? g_mem[1].u_mem.field : \
+   (p) == 2 ? g_mem[2].u_mem.field : g_mem[3].u_mem.field)
+
+// Wait until the memory model of an AXI port has taken more reads than before
+task automatic gap_wait_reads(int port, longint reads_before, string what);
+  longint start = cycle;
+  while (`JPM_GAP_MEM_GET(port, reads) <= reads_before) begin
+    if (cycle - start > 5000) begin
+      fail($sformatf("%s: no AR on AXI port %0d", what, port));
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Send one request with a chosen tag, which must be free in the model
+task automatic gap_send_tag(int host, tb_req_op_e op, bit [39:0] line, int tag);
+  tb_req_t request;
+  if (!model.take_chosen_tag(host, tag)) begin
+    fail($sformatf("host %0d: tag %0d is not free for reuse", host, tag));
+    return;
+  end
+  request = make_request(host, op, line, tag);
+  model.expect_request(host, request, cycle);
+  host_send(host, request);
+endtask
+
+// Pop every record of a queue and print it
+task automatic gap_pop_all(int queue, string label, output int count);
+  bit [31:0] status;
+  bit [31:0] rec0;
+  bit [31:0] rec1;
+  apb_read(reg_errq_status(queue), status);
+  count = int'(status[4:0]);
+  for (int n = 0; n < count; n++) begin
+    apb_read(reg_errq_rec0(queue), rec0);
+    apb_read(reg_errq_rec1(queue), rec1);
+    progress($sformatf("%s: queue %0d record code %0d tag %0d address %h", label, queue, rec1[20:16], rec1[15:8],
+                       {rec1[7:0], rec0}));
+  end
+  apb_write(reg_errq_status(queue), 32'h1 << ERRQ_OVERFLOW_BIT);
+endtask
+
+// The memory timeout record, which the specification places in neither queue by name
+task automatic gap_expect_timeout_record(int host, int tag, longint device_line, string label);
+  int queues[2] = '{host, ERRQ_GLOBAL};
+  int found = 0;
+  int total = 0;
+  foreach (queues[k]) begin
+    bit [31:0] status;
+    bit [31:0] rec0;
+    bit [31:0] rec1;
+    apb_read(reg_errq_status(queues[k]), status);
+    for (int n = 0; n < int'(status[4:0]); n++) begin
+      int code;
+      int record_tag;
+      bit [39:0] addr;
+      apb_read(reg_errq_rec0(queues[k]), rec0);
+      apb_read(reg_errq_rec1(queues[k]), rec1);
+      code = int'(rec1[20:16]);
+      record_tag = int'(rec1[15:8]);
+      addr = {rec1[7:0], rec0};
+      total++;
+      progress($sformatf("%s: queue %0d record code %0d tag %0d address %h", label, queues[k], code, record_tag,
+                         addr));
+      if (code == GAP_CODE_TIMEOUT && addr == 40'(device_line) &&
+          (record_tag == tag || (queues[k] == ERRQ_GLOBAL && record_tag == 0)))
+        found++;
+    end
+  end
+  if (found != 1 || total != 1)
+    fail($sformatf("%s: %0d records in host %0d's and the global queue, expected only code %0d for device line %h",
+                   label, total, host, GAP_CODE_TIMEOUT, device_line));
+endtask
+
+// Wait for a port to read FAILED
+task automatic gap_wait_failed(int host, longint max_cycles, output longint seen);
+  link_port_t port;
+  longint start = cycle;
+  seen = -1;
+  do begin
+    link_read_port(host, port);
+    if (port.state == LINK_STATE_FAILED) begin
+      seen = cycle;
+      return;
+    end
+    repeat (32) @(posedge clk);
+  end while (cycle - start < max_cycles);
+  fail($sformatf("port %0d not FAILED after %0d cycles (state %0d)", host, max_cycles, port.state));
+endtask
+
+// Bring every link up, give each host two extents and run traffic until every port holds a session
+task automatic gap_start(bit [HOSTS-1:0] mask);
+  bring_up(4'b1111);
+  map_host_extents(mask, 2);
+  run_traffic(mask, 100, 50, 30);
+  drain_and_check();
+  spec_clear_all_records();
+endtask
+
+// ---------------------------------------------------------------------------
+// Late read response after a memory timeout, its tag reused
+
+task automatic gap_late_case(int target, int port, int other, bit double_bit);
+  bit [39:0] late_line = spec_line_on_port(target, 0, port, $urandom_range(63));
+  bit [39:0] new_line = spec_line_on_port(target, 0, other, $urandom_range(63));
+  longint late_device = spec_device_line(target, late_line);
+  bit [31:0] sec_before[SPEC_SEC_COUNT];
+  spec_record_t expected[$];
+  string label = $sformatf("late response, %s", double_bit ? "double-bit error in its table entry" : "clean");
+  longint reads_before;
+  longint sent;
+  longint answered;
+  longint issued;
+  int tag;
+  int count;
+
+  progress($sformatf("%s: host %0d reads line %h on AXI port %0d, reuses the tag on port %0d", label, target,
+                     late_line, port, other));
+  `JPM_GAP_MEM_SET(port, hold_responses, 1)
+  `JPM_GAP_MEM_SET(other, hold_responses, 1)
+
+  // The read times out and is answered with ERROR
+  reads_before = `JPM_GAP_MEM_GET(port, reads);
+  spec_send(target, TB_RD, late_line, tag);
+  model.inflight[target][tag].status = TB_ST_ERROR;
+  model.inflight[target][tag].data = '0;
+  sent = cycle;
+  gap_wait_reads(port, reads_before, label);
+  issued = cycle;
+  wait_host_idle(target, (GAP_TRK_TICKS + 4) * GAP_TICK);
+  answered = model.last_response_cycle[target];
+  measure("gap_memory_timeout", real'(answered - issued), "cycles", $sformatf("%0d ticks of %0d", GAP_TRK_TICKS,
+                                                                             GAP_TICK));
+  if (answered - sent < (GAP_TRK_TICKS - 1) * GAP_TICK)
+    fail($sformatf("%s: ERROR after %0d cycles, before the timeout", label, answered - sent));
+  if (answered - issued > (GAP_TRK_TICKS + 1) * GAP_TICK + 4 * TB_PHY_LATENCY)
+    fail($sformatf("%s: ERROR %0d cycles after the AR, past the timeout", label, answered - issued));
+  gap_expect_timeout_record(target, tag, late_device, label);
+  spec_expect_no_records(ERRQ_GLOBAL, $sformatf("%s, global after the timeout", label));
+
+  // The host has its answer and reuses the tag for a read held on the other port
+  reads_before = `JPM_GAP_MEM_GET(other, reads);
+  gap_send_tag(target, TB_RD, new_line, tag);
+  gap_wait_reads(other, reads_before, label);
+
+  // Let the late R beat in, with both bits flipped in its table word if asked
+  spec_read_sec(sec_before);
+  if (double_bit) spec_arm(SPEC_RAM_RD_META, port, 0, spec_pattern(SPEC_META_W, 2), -1);
+  `JPM_GAP_MEM_SET(port, hold_responses, 0)
+  begin
+    longint start = cycle;
+    while (`JPM_GAP_MEM_GET(port, reads_open) != 0 && cycle - start < 2000) @(posedge clk);
+    if (`JPM_GAP_MEM_GET(port, reads_open) != 0) fail($sformatf("%s: the late R beat was not taken", label));
+  end
+  repeat (4 * TB_PHY_LATENCY) @(posedge clk);
+
+  // Nobody was answered: the new read is still in flight and holds its tag
+  if (model.outstanding[target] != 1 || !model.live[target][tag])
+    fail($sformatf("%s: %0d requests outstanding after the late beat, expected only the new read", label,
+                   model.outstanding[target]));
+  spec_check_sec(sec_before, SPEC_SEC_RSP, 0, label);
+  spec_expect_no_records(target, $sformatf("%s, host after the late beat", label));
+  if (double_bit) begin
+    expected.push_back(spec_record(SPEC_CODE_RSP_DED, 0, 40'(port) << 8, ~40'h7F));
+    spec_expect_records(ERRQ_GLOBAL, expected, label);
+  end else begin
+    // The specification names no record for a clean late response, so the queue is only shown
+    gap_pop_all(ERRQ_GLOBAL, $sformatf("%s, global", label), count);
+  end
+
+  // The new read gets its own data
+  `JPM_GAP_MEM_SET(other, hold_responses, 0)
+  wait_host_idle(target, 5000);
+  if (model.last_response[target].tag != 8'(tag) || model.last_response[target].status != TB_ST_OK)
+    fail($sformatf("%s: the new read with tag %0d ended with tag %0d status %0d", label, tag,
+                   model.last_response[target].tag, model.last_response[target].status));
+  repeat (300) @(posedge clk);
+  spec_expect_no_records(target, $sformatf("%s, host at the end", label));
+  spec_expect_no_records(ERRQ_GLOBAL, $sformatf("%s, global at the end", label));
+
+  // The timed-out line is free again, in order
+  send_one(target, TB_RD, late_line);
+  send_one(target, TB_WR_FULL, late_line);
+  send_one(target, TB_RD, late_line);
+  wait_host_idle(target, 5000);
+endtask
+
+task automatic test_gap_late_dbe();
+  int target = $urandom_range(HOSTS - 1);
+  int port = $urandom_range(3);
+  int other = (port + 1 + $urandom_range(2)) % 4;
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 2);
+  for (int offset = 0; offset < LINES_PER_EXTENT; offset++) send_one(target, TB_WR_FULL, model.host_line(0, offset));
+  drain_and_check();
+  spec_clear_all_records();
+  apb_write(REG_TRK_TIMEOUT, 32'(GAP_TRK_TICKS));
+  gap_late_case(target, port, other, 0);
+  gap_late_case(target, port, other, 1);
+  apb_write(REG_TRK_TIMEOUT, 32'(GAP_DEFAULT_TRK_TIMEOUT));
+
+  // Traffic of every host runs clean afterwards
+  run_traffic(4'b1111, 200, 50, 30);
+  drain_and_check();
+  for (int queue = 0; queue <= ERRQ_GLOBAL; queue++) spec_expect_no_records(queue, "late response, traffic");
+  for (int h = 0; h < HOSTS; h++) check_port_active(h);
+endtask
+
+// ---------------------------------------------------------------------------
+// Retrain causes that meet in one flit
+
+// The host retrains, and the block sees four training headers fail CRC1 in a row
+task automatic gap_host_retrain(int host, string why);
+  longint waited;
+  link_port_t port;
+  `JPM_GAP_DO(host, retrain(why))
+  link_wait_down(host, 2000);
+  link_wait_up(host, LINK_UP_CYCLES, waited);
+  link_wait_port_active(host, port);
+  progress($sformatf("host %0d: link up %0d cycles after its retrain", host, waited));
+endtask
+
+task automatic test_gap_retrain_meet();
+  int host = $urandom_range(HOSTS - 1);
+  int thresholds[3] = '{2, 3, 4};
+  int causes[3] = '{GAP_CAUSE_BUCKET, GAP_CAUSE_BUCKET, GAP_CAUSE_CRC1_RUN};
+  bit [31:0] retrains_before;
+  bit [31:0] after;
+  bit [31:0] crc1_before;
+  bit [31:0] crc1_after;
+  gap_start(4'b0001 << host);
+
+  // No leak, so the bucket holds exactly the failed headers
+  apb_write(GAP_BUCKET_LEAK, 32'd0);
+  foreach (thresholds[k]) begin
+    spec_record_t expected[$];
+    string label = $sformatf("BUCKET_THRESH %0d", thresholds[k]);
+    apb_write(GAP_BUCKET_THRESH, 32'(thresholds[k]));
+    spec_port_reg(host, LINK_PORT_RETRAINS, retrains_before);
+    spec_port_reg(host, GAP_PORT_CRC1, crc1_before);
+    progress($sformatf("%s: the fourth failed header %s", label, thresholds[k] == 3 ?
+                       "passes the bucket threshold and ends the CRC1 run in one flit" :
+                       thresholds[k] < 3 ? "comes after the bucket has passed its threshold" :
+                       "ends the CRC1 run with the bucket at its threshold"));
+    gap_host_retrain(host, label);
+    spec_port_reg(host, LINK_PORT_RETRAINS, after);
+    spec_port_reg(host, GAP_PORT_CRC1, crc1_after);
+    progress($sformatf("%s: CRC1_ERRORS moved by %0d", label, crc1_after - crc1_before));
+    if (crc1_after - crc1_before < 4)
+      fail($sformatf("%s: only %0d headers failed CRC1 at the block", label, crc1_after - crc1_before));
+    if (after != retrains_before + 1)
+      fail($sformatf("%s: RETRAINS moved by %0d, expected 1", label, after - retrains_before));
+    expected.push_back(spec_record(SPEC_CODE_RETRAIN, 0, 40'(causes[k])));
+    spec_expect_records(host, expected, label);
+    spec_host_traffic(host, 60);
+  end
+  apb_write(GAP_BUCKET_THRESH, 32'(GAP_DEFAULT_BUCKET_THRESH));
+  apb_write(GAP_BUCKET_LEAK, 32'(GAP_DEFAULT_BUCKET_LEAK));
+  drain_and_check();
+  spec_expect_session(host);
+  spec_expect_no_records(host, "retrain causes, at the end");
+  spec_expect_no_records(ERRQ_GLOBAL, "retrain causes, global");
+endtask
+
+// ---------------------------------------------------------------------------
+// ENABLE cleared while flits arrive: accepted messages are still delivered
+
+bit gap_watching = 0;
+int gap_violations = 0;
+
+// The block must send nothing from just after the write until ENABLE is set again
+task automatic gap_watch_silence(int host, longint from);
+  gap_watching = 1;
+  gap_violations = 0;
+  fork
+    begin
+      while (gap_watching) begin
+        if (cycle >= from && tx_valid[host] != '0) gap_violations++;
+        @(posedge clk);
+      end
+    end
+  join_none
+endtask
+
+task automatic test_gap_disable_delivery();
+  int host = $urandom_range(HOSTS - 1);
+  bit [31:0] attempts_before;
+  bit [31:0] attempts_after;
+  bit [31:0] counts_before[3];
+  bit [31:0] counts_after[3];
+  int acked_before;
+  int acked_total = 0;
+  gap_start(4'b0001 << host);
+
+  for (int round = 0; round < GAP_DISABLE_ROUNDS; round++) begin
+    link_port_t port;
+    longint flits = `JPM_GAP_GET(host, flits_sent);
+    longint stopped;
+    longint waited;
+    int delay = TB_PHY_LATENCY + 3 * round + $urandom_range(3);
+
+    // A burst that streams out in back-to-back flits
+    spec_port_counts(host, counts_before);
+    acked_before = `JPM_GAP_GET(host, resume_acked);
+    for (int n = 0; n < 96; n++) begin
+      int pick = $urandom_range(99);
+      tb_req_op_e op = pick < 50 ? TB_RD : (pick < 75 ? TB_WR_FULL : TB_WR_PART);
+      send_one(host, op, model.host_line($urandom_range(1), $urandom_range(LINES_PER_EXTENT - 1)));
+    end
+
+    // Stop the port while the burst arrives at its pins, the cable's latency after it leaves the host
+    while (`JPM_GAP_GET(host, flits_sent) == flits) @(posedge clk);
+    repeat (delay) @(posedge clk);
+    apb_write(link_reg(host, LINK_PORT_CTRL), 32'd0);
+    stopped = cycle;
+    gap_watch_silence(host, stopped + GAP_DISABLE_SLACK);
+    link_read_port(host, port);
+    if (port.state != GAP_STATE_DISABLED || !port.session)
+      fail($sformatf("round %0d: port %0d state %0d session %0d after ENABLE was cleared, expected DISABLED with a session",
+                     round, host, port.state, port.session));
+    repeat (GAP_DISABLED_CYCLES) @(posedge clk);
+    spec_port_counts(host, counts_after);
+    if (counts_after[0] != counts_before[0] || counts_after[1] != counts_before[1] ||
+        counts_after[2] != counts_before[2])
+      fail($sformatf("round %0d: attempts, retrains and fail-stops moved by %0d %0d %0d while disabled", round,
+                     counts_after[0] - counts_before[0], counts_after[1] - counts_before[1],
+                     counts_after[2] - counts_before[2]));
+
+    // Enable again: one new attempt, no event, every request answered once
+    apb_write(link_reg(host, LINK_PORT_CTRL), LINK_CTRL_ENABLE);
+    gap_watching = 0;
+    @(posedge clk);
+    if (gap_violations != 0)
+      fail($sformatf("round %0d: the block sent lane words in %0d cycles while disabled", round, gap_violations));
+    link_wait_up(host, LINK_UP_CYCLES, waited);
+    link_wait_port_active(host, port);
+    wait_host_idle(host, 40000);
+    spec_port_counts(host, counts_after);
+    if (counts_after[0] != counts_before[0] + 1 || counts_after[1] != counts_before[1] ||
+        counts_after[2] != counts_before[2])
+      fail($sformatf("round %0d: attempts, retrains and fail-stops moved by %0d %0d %0d, expected 1 0 0", round,
+                     counts_after[0] - counts_before[0], counts_after[1] - counts_before[1],
+                     counts_after[2] - counts_before[2]));
+    progress($sformatf("round %0d: disabled %0d cycles after the first flit left the host, up again after %0d cycles, %0d flits acked by the resume",
+                       round, delay, waited, `JPM_GAP_GET(host, resume_acked) - acked_before));
+    acked_total += `JPM_GAP_GET(host, resume_acked) - acked_before;
+    spec_expect_no_records(host, $sformatf("disable round %0d", round));
+  end
+  drain_and_check();
+
+  // At least one flit must have been accepted and not acked before the stop, or the case was not reached
+  measure("gap_flits_acked_by_resume", real'(acked_total), "flits", "at least 1");
+  if (acked_total == 0) fail("no flit was accepted in the cycles before a disable, so delivery after it was not tested");
+  spec_expect_session(host);
+  spec_expect_no_records(ERRQ_GLOBAL, "disable, global");
+endtask
+
+// ---------------------------------------------------------------------------
+// Retrain bucket: the fifth event fail-stops
+
+task automatic test_gap_retrain_bucket();
+  int host = $urandom_range(HOSTS - 1);
+  bit [31:0] counts_before[3];
+  bit [31:0] counts_after[3];
+  spec_record_t expected[$];
+  longint failed;
+  gap_start(4'b0001 << host);
+  apb_write(GAP_RETRAIN_LEAK, 32'd0);
+  spec_port_counts(host, counts_before);
+
+  for (int event_number = 1; event_number <= GAP_DEFAULT_RETRAIN_THRESH; event_number++) begin
+    gap_host_retrain(host, $sformatf("event %0d", event_number));
+    spec_host_traffic(host, 20);
+    expected.push_back(spec_record(SPEC_CODE_RETRAIN, 0, 40'(GAP_CAUSE_CRC1_RUN)));
+  end
+  progress($sformatf("host %0d: retrain %0d, with the bucket at its threshold", host,
+                     GAP_DEFAULT_RETRAIN_THRESH + 1));
+  `JPM_GAP_DO(host, retrain("past the retrain threshold"))
+  gap_wait_failed(host, 4000, failed);
+  link_expect_failed(host, GAP_REASON_RETRAIN_BUCKET);
+  expected.push_back(spec_record(SPEC_CODE_FAIL_STOP, 0, 40'(GAP_REASON_RETRAIN_BUCKET)));
+  spec_expect_records(host, expected, "retrain bucket");
+  spec_port_counts(host, counts_after);
+  if (counts_after[0] - counts_before[0] != GAP_DEFAULT_RETRAIN_THRESH ||
+      counts_after[1] - counts_before[1] != GAP_DEFAULT_RETRAIN_THRESH || counts_after[2] - counts_before[2] != 1)
+    fail($sformatf("port %0d: attempts, retrains and fail-stops moved by %0d %0d %0d, expected %0d %0d 1", host,
+                   counts_after[0] - counts_before[0], counts_after[1] - counts_before[1],
+                   counts_after[2] - counts_before[2], GAP_DEFAULT_RETRAIN_THRESH, GAP_DEFAULT_RETRAIN_THRESH));
+
+  // Restart and run clean
+  apb_write(GAP_RETRAIN_LEAK, 32'(GAP_DEFAULT_RETRAIN_LEAK));
+  spec_recover_port(host);
+  spec_host_traffic(host, 150);
+  drain_and_check();
+  spec_expect_no_records(host, "retrain bucket, after the restart");
+  spec_expect_no_records(ERRQ_GLOBAL, "retrain bucket, global");
+endtask
+
+// ---------------------------------------------------------------------------
+// A DATA flit with a sequence number far ahead fail-stops the port
+
+task automatic test_gap_bad_seq();
+  int host = $urandom_range(HOSTS - 1);
+  bit [31:0] stops_before;
+  bit [31:0] stops_after;
+  spec_record_t expected[$];
+  longint started;
+  longint stop;
+  longint offending;
+  gap_start(4'b0001 << host);
+  spec_port_reg(host, LINK_PORT_FAIL_STOPS, stops_before);
+
+  started = cycle;
+  progress($sformatf("host %0d: the next DATA flit carries its sequence number plus %0d", host, GAP_SEQ_JUMP));
+  `JPM_GAP_DO(host, inject_bad_seq(GAP_SEQ_JUMP))
+  link_reads(host, 4);
+  link_wait_stop(host, started, 20000, stop);
+  offending = `JPM_GAP_GET(host, bad_flit_pin);
+  if (stop >= 0) begin
+    if (offending < started) fail("the block stopped ahead of the offending flit");
+    measure("gap_bad_seq_fail_stop", real'(stop - offending), "cycles", $sformatf("<= %0d", TB_FAIL_STOP_LIMIT));
+    if (stop - offending > TB_FAIL_STOP_LIMIT)
+      fail($sformatf("fail-stop %0d cycles after the offending flit", stop - offending));
+  end
+  repeat (100) @(posedge clk);
+  link_expect_failed(host, GAP_REASON_SEQUENCE);
+  spec_port_reg(host, LINK_PORT_FAIL_STOPS, stops_after);
+  if (stops_after != stops_before + 1) fail($sformatf("FAIL_STOPS moved by %0d", stops_after - stops_before));
+  expected.push_back(spec_record(SPEC_CODE_FAIL_STOP, 0, 40'(GAP_REASON_SEQUENCE)));
+  spec_expect_records(host, expected, "sequence number");
+  spec_expect_no_records(ERRQ_GLOBAL, "sequence number, global");
+
+  spec_recover_port(host);
+  spec_host_traffic(host, 150);
+  drain_and_check();
+  spec_expect_no_records(host, "sequence number, after the restart");
+endtask
+
+// ---------------------------------------------------------------------------
+// The host's replay timer is shorter than the round trip, so the block sees duplicates
+
+task automatic test_gap_host_replay_timeout();
+  int host = $urandom_range(HOSTS - 1);
+  bit [31:0] regs_before[4];
+  bit [31:0] after[4];
+  bit [11:0] offsets[4] = '{GAP_PORT_CRC1, GAP_PORT_CRC2, GAP_PORT_NAKS, LINK_PORT_RETRAINS};
+  int timeouts_before;
+  int naks_before;
+  gap_start(4'b0001 << host);
+  foreach (offsets[k]) spec_port_reg(host, offsets[k], regs_before[k]);
+  timeouts_before = `JPM_GAP_GET(host, replay_timeouts);
+  naks_before = `JPM_GAP_GET(host, naks_received);
+
+  progress($sformatf("host %0d: replay timeout of %0d cycles, under the round trip", host, GAP_HOST_REPLAY_TIMEOUT));
+  `JPM_GAP_DO(host, replay_timeout = GAP_HOST_REPLAY_TIMEOUT)
+  run_traffic(4'b0001 << host, 600, 50, 30);
+  drain_and_check();
+  `JPM_GAP_DO(host, replay_timeout = TB_REPLAY_TIMEOUT)
+
+  progress($sformatf("host %0d: %0d replay timeouts, %0d flits replayed", host,
+                     `JPM_GAP_GET(host, replay_timeouts) - timeouts_before, `JPM_GAP_GET(host, flits_replayed)));
+  if (`JPM_GAP_GET(host, replay_timeouts) == timeouts_before) fail("the host's replay timer never fired");
+  if (`JPM_GAP_GET(host, naks_received) != naks_before)
+    fail($sformatf("the block sent %0d ERROR acks for duplicates", `JPM_GAP_GET(host, naks_received) - naks_before));
+  foreach (offsets[k]) begin
+    spec_port_reg(host, offsets[k], after[k]);
+    if (after[k] != regs_before[k])
+      fail($sformatf("port register %h moved by %0d for duplicate flits", offsets[k], after[k] - regs_before[k]));
+  end
+  check_port_active(host);
+  spec_expect_no_records(host, "host replay timeout");
+  spec_expect_no_records(ERRQ_GLOBAL, "host replay timeout, global");
+endtask
+
+// ---------------------------------------------------------------------------
+// Two dead lanes leave the lower half at x4, and a third lane in use fail-stops
+
+task automatic test_gap_x4_lower();
+  int host = $urandom_range(HOSTS - 1);
+  bit [8:0] dead = (9'h1 << GAP_X4_LOW_LANE) | (9'h1 << GAP_X4_HIGH_LANE);
+  bit [8:0] three = dead | (9'h1 << GAP_X4_THIRD_LANE);
+  spec_record_t expected[$];
+  longint failed;
+
+  progress($sformatf("host %0d: lanes %0d and %0d dead before training", host, GAP_X4_LOW_LANE, GAP_X4_HIGH_LANE));
+  `JPM_GAP_DO(host, set_stuck(GAP_X4_LOW_LANE, 1))
+  `JPM_GAP_DO(host, set_stuck(GAP_X4_HIGH_LANE, 1))
+  bring_up(4'b1111);
+  link_check_port(host, 4, GAP_X4_HIGH_LANE);
+  if (`JPM_GAP_GET(host, half) != 0) fail("the link uses the upper half");
+  expected.push_back(spec_record(GAP_CODE_LANES, 0, 40'(dead)));
+  spec_expect_records(host, expected, "two dead lanes");
+  map_host_extents(4'b1111, 2);
+  run_traffic(4'b1111, 200, 50, 30);
+  drain_and_check();
+  spec_expect_session(host);
+
+  // A third lane of the four in use sticks at 1: the error bucket retrains, MAP finds three lanes bad
+  progress($sformatf("host %0d: lane %0d sticks at 1", host, GAP_X4_THIRD_LANE));
+  `JPM_GAP_DO(host, set_stuck(GAP_X4_THIRD_LANE, 2))
+  gap_wait_failed(host, 4 * LINK_RETRAIN_LIMIT, failed);
+  link_expect_failed(host, LINK_REASON_BAD_LANES);
+  expected.delete();
+  expected.push_back(spec_record(SPEC_CODE_RETRAIN, 0, 40'(GAP_CAUSE_BUCKET)));
+  expected.push_back(spec_record(GAP_CODE_LANES, 0, 40'(three)));
+  expected.push_back(spec_record(SPEC_CODE_FAIL_STOP, 0, 40'(LINK_REASON_BAD_LANES)));
+  spec_expect_records(host, expected, "third lane");
+
+  // Mend the lane and restart: the first lane set after the restart is recorded again
+  `JPM_GAP_DO(host, set_stuck(GAP_X4_THIRD_LANE, 0))
+  spec_recover_port(host);
+  link_check_port(host, 4, GAP_X4_HIGH_LANE);
+  expected.delete();
+  expected.push_back(spec_record(GAP_CODE_LANES, 0, 40'(dead)));
+  spec_expect_records(host, expected, "after the restart");
+  spec_host_traffic(host, 150);
+  drain_and_check();
+  spec_expect_no_records(host, "x4, at the end");
+  spec_expect_no_records(ERRQ_GLOBAL, "x4, global");
+endtask
+
+// ---------------------------------------------------------------------------
+// UNMAP with only reads and full writes in flight
+
+task automatic test_gap_unmap_reads();
+  int matched;
+  int total;
+  bit [31:0] status;
+  longint errors_before;
+  longint received_before;
+  bring_up(4'b0011);
+  map_extent(0, GAP_UNMAP_INDEX, GAP_UNMAP_EXTENT, 1);
+  for (int offset = 0; offset < 16; offset++) send_one(0, TB_WR_FULL, model.host_line(GAP_UNMAP_INDEX, offset));
+  wait_host_idle(0, 20000);
+  clear_records(0);
+
+  progress("UNMAP with reads and full writes in flight");
+  errors_before = model.error_responses;
+  received_before = model.received[0];
+  for (int n = 0; n < 120; n++)
+    send_one(0, $urandom_range(1) ? TB_RD : TB_WR_FULL, model.host_line(GAP_UNMAP_INDEX, $urandom_range(15)));
+
+  // Unmap once the first answers are back, with the rest still in flight
+  while (model.received[0] < received_before + 10) @(posedge clk);
+  unmap_extent(0, GAP_UNMAP_INDEX);
+  for (int n = 0; n < 4; n++) send_one(0, TB_RD, model.host_line(GAP_UNMAP_INDEX, n));
+  drain_and_check();
+  progress($sformatf("%0d requests got ERROR", model.error_responses - errors_before));
+
+  // Every record is an unmapped access, one per ERROR while the queue had room
+  apb_read(reg_errq_status(0), status);
+  count_records(0, ER_UNMAPPED, matched, total);
+  if (matched != total) fail($sformatf("%0d of %0d host records are not code %0d", total - matched, total, ER_UNMAPPED));
+  if (!status[ERRQ_OVERFLOW_BIT] && longint'(total) != model.error_responses - errors_before)
+    fail($sformatf("%0d records for %0d ERROR responses", total, model.error_responses - errors_before));
+  clear_records(0);
+
+  // The extent drains, is zero-filled and reads zeros for its next owner
+  map_extent(1, 0, GAP_UNMAP_EXTENT, 1);
+  for (int offset = 0; offset < 16; offset++) send_one(1, TB_RD, model.host_line(0, offset));
+  drain_and_check();
+  spec_expect_no_records(1, "unmap, host 1");
+  spec_expect_no_records(ERRQ_GLOBAL, "unmap, global");
+endtask
+
+// ---------------------------------------------------------------------------
+// Scrub write-backs dropped when their queue is full
+
+localparam int GAP_SCRUB_EXTENTS = 8;
+localparam int GAP_SCRUB_PROBES = 6;
+localparam int GAP_SCRUB_DEVICE = 3;
+
+// Collect the records of the host's and the global queue that name one device line
+task automatic gap_probe_records(int host, longint device_line, output int corrected, output int dropped,
+                                 output int others);
+  int queues[2] = '{host, ERRQ_GLOBAL};
+  corrected = 0;
+  dropped = 0;
+  others = 0;
+  foreach (queues[k]) begin
+    bit [31:0] status;
+    bit [31:0] rec0;
+    bit [31:0] rec1;
+    apb_read(reg_errq_status(queues[k]), status);
+    for (int n = 0; n < int'(status[4:0]); n++) begin
+      int code;
+      bit [39:0] addr;
+      apb_read(reg_errq_rec0(queues[k]), rec0);
+      apb_read(reg_errq_rec1(queues[k]), rec1);
+      code = int'(rec1[20:16]);
+      addr = {rec1[7:0], rec0};
+      progress($sformatf("probe of device line %h: queue %0d record code %0d tag %0d address %h", device_line,
+                         queues[k], code, rec1[15:8], addr));
+      if (code == ER_CORRECTED && addr == 40'(device_line)) corrected++;
+      else if (code == ER_SCRUB_DROP && addr == 40'(device_line) && queues[k] == ERRQ_GLOBAL && rec1[15:8] == 0)
+        dropped++;
+      else others++;
+    end
+  end
+endtask
+
+task automatic test_gap_scrub_drop();
+  bit [31:0] drops_before;
+  bit [31:0] drops_after;
+  bit [31:0] writebacks;
+  int corrected;
+  int dropped;
+  int others;
+  bring_up(4'b0001);
+  map_host_extents(4'b0001, GAP_SCRUB_EXTENTS);
+  for (int index = 0; index < GAP_SCRUB_EXTENTS; index++)
+    for (int offset = 0; offset < LINES_PER_EXTENT; offset++) send_one(0, TB_WR_FULL, model.host_line(index, offset));
+  drain_and_check();
+  spec_clear_all_records();
+  apb_write(REG_TRK_TIMEOUT, 32'd0);
+  set_device_fault(100, GAP_SCRUB_DEVICE, FAULT_RANDOM, -1);
+
+  // Jam the write-backs: every line of AXI port 0 reads corrected, then port 0 holds its responses
+  progress("corrected reads of every line on AXI port 0, then port 0 holds its responses");
+  for (int index = 0; index < GAP_SCRUB_EXTENTS; index++)
+    for (int pick = 0; pick < LINES_PER_EXTENT / 4; pick++) send_one(0, TB_RD, spec_line_on_port(0, index, 0, pick));
+  wait_host_idle(0, 40000);
+  `JPM_GAP_MEM_SET(0, hold_responses, 1)
+
+  // Fill the queue with the other ports' lines, keeping the last extent for the probes
+  progress("corrected reads on AXI ports 1 to 3");
+  for (int index = 0; index < GAP_SCRUB_EXTENTS - 1; index++)
+    for (int port = 1; port < 4; port++)
+      for (int pick = 0; pick < LINES_PER_EXTENT / 4; pick++)
+        send_one(0, TB_RD, spec_line_on_port(0, index, port, pick));
+  wait_host_idle(0, 40000);
+  repeat (200) @(posedge clk);
+  spec_clear_all_records();
+
+  // Each probe reads a line never read before: corrected, and its write-back dropped with code 14
+  for (int probe = 0; probe < GAP_SCRUB_PROBES; probe++) begin
+    bit [39:0] line = spec_line_on_port(0, GAP_SCRUB_EXTENTS - 1, 1 + probe % 3, probe / 3);
+    longint device_line = spec_device_line(0, line);
+    apb_read(REG_SCRUB_DROPS, drops_before);
+    send_one(0, TB_RD, line);
+    wait_host_idle(0, 5000);
+    repeat (50) @(posedge clk);
+    apb_read(REG_SCRUB_DROPS, drops_after);
+    gap_probe_records(0, device_line, corrected, dropped, others);
+    if (drops_after != drops_before + 1 || corrected != 1 || dropped != 1 || others != 0)
+      fail($sformatf("probe %0d of device line %h: SCRUB_DROPS moved by %0d, %0d code %0d, %0d code %0d, %0d others; expected 1, 1, 1, 0",
+                     probe, device_line, drops_after - drops_before, corrected, ER_CORRECTED, dropped, ER_SCRUB_DROP,
+                     others));
+  end
+
+  // Release port 0: every corrected line is written back or counted as dropped
+  set_device_fault(0, 0, FAULT_RANDOM, -1);
+  `JPM_GAP_MEM_SET(0, hold_responses, 0)
+  repeat (5000) @(posedge clk);
+  apb_write(REG_TRK_TIMEOUT, 32'(GAP_DEFAULT_TRK_TIMEOUT));
+  apb_read(REG_SCRUB_DROPS, drops_after);
+  apb_read(REG_SCRUB_WRITEBACKS, writebacks);
+  progress($sformatf("%0d corrected reads, %0d write-backs, %0d lines written back, %0d not written back, %0d drops",
+                     memory_corrected(), writebacks, memory_writebacks(), memory_unwritten_corrections(), drops_after));
+  measure("gap_scrub_drops", real'(drops_after), "write-backs", ">= 1");
+  if (memory_unwritten_corrections() > drops_after)
+    fail($sformatf("%0d corrected lines were neither written back nor counted as drops",
+                   memory_unwritten_corrections() - drops_after));
+  for (int offset = 0; offset < LINES_PER_EXTENT; offset++) send_one(0, TB_RD, model.host_line(0, offset));
+  drain_and_check();
+  spec_clear_all_records();
+  check_port_active(0);
+endtask
+
+task automatic run_gap_test(string name, output bit handled);
+  handled = 1;
+  case (name)
+    "gap_late_dbe": test_gap_late_dbe();
+    "gap_retrain_meet": test_gap_retrain_meet();
+    "gap_disable_delivery": test_gap_disable_delivery();
+    "gap_retrain_bucket": test_gap_retrain_bucket();
+    "gap_bad_seq": test_gap_bad_seq();
+    "gap_host_replay_timeout": test_gap_host_replay_timeout();
+    "gap_x4_lower": test_gap_x4_lower();
+    "gap_unmap_reads": test_gap_unmap_reads();
+    "gap_scrub_drop": test_gap_scrub_drop();
+    default: handled = 0;
+  endcase
+endtask
+
+`undef JPM_GAP_DO
+`undef JPM_GAP_GET
+`undef JPM_GAP_MEM_SET
+`undef JPM_GAP_MEM_GET

@@ -131,9 +131,35 @@ task automatic test_four_hosts();
   drain_and_check();
 endtask
 
-// Goodput at a per-lane BER of 1e-6 against the same run without errors
+// One measured run of the goodput test: the same requests each time, and the cycles from the 10% to the 90%
+// response of the run, while every host still has requests in flight
+task automatic noisy_run(int count, output longint window);
+  longint got_before = model.received[0] + model.received[1] + model.received[2] + model.received[3];
+  longint total = 4 * longint'(count);
+  longint first = -1;
+  longint last = -1;
+  for (int h = 0; h < HOSTS; h++) traffic_seed[h] = 7001 + h;
+  repeat (2) @(posedge clk);
+  fork
+    run_traffic(4'b1111, count, 60, 30);
+    begin
+      longint got;
+      do begin
+        @(posedge clk);
+        got = model.received[0] + model.received[1] + model.received[2] + model.received[3] - got_before;
+        if (first < 0 && got >= total / 10) first = cycle;
+        if (last < 0 && got >= total * 9 / 10) last = cycle;
+      end while (last < 0 && !finishing);
+    end
+  join
+  drain_and_check();
+  window = (first >= 0 && last > first) ? last - first : -1;
+endtask
+
+// Goodput at a per-lane BER of 1e-6 against the same run without errors. The measured runs send no share to
+// the first lines of each extent, because those all sit on AXI port 0, and their same-line chains there, not
+// the links, would set the pace.
 task automatic test_noisy();
-  longint start;
   longint clean_cycles;
   longint noisy_cycles;
   int count = 1500;
@@ -145,29 +171,21 @@ task automatic test_noisy();
   progress("warm-up run");
   run_traffic(4'b1111, count / 2, 60, 30);
   drain_and_check();
+  hot_pct = 0;
 
   // Send the same requests in both measured runs, so only the errors differ
   progress("reference run at zero BER");
-  for (int h = 0; h < HOSTS; h++) traffic_seed[h] = 7001 + h;
-  repeat (2) @(posedge clk);
-  start = cycle;
-  run_traffic(4'b1111, count, 60, 30);
-  drain_and_check();
-  clean_cycles = last_response_cycle() - start;
+  noisy_run(count, clean_cycles);
 
   progress("run at BER 1e-6 with bursts up to 16 bits");
   for (int h = 0; h < HOSTS; h++) host_set_ber(h, 1.0e-6, 16);
-  for (int h = 0; h < HOSTS; h++) traffic_seed[h] = 7001 + h;
-  repeat (2) @(posedge clk);
-  start = cycle;
-  run_traffic(4'b1111, count, 60, 30);
-  drain_and_check();
-  noisy_cycles = last_response_cycle() - start;
+  noisy_run(count, noisy_cycles);
   for (int h = 0; h < HOSTS; h++) host_set_ber(h, 0.0, 1);
 
-  progress($sformatf("%0d cycles at zero BER, %0d cycles at 1e-6", clean_cycles, noisy_cycles));
+  progress($sformatf("10%% to 90%% of the responses in %0d cycles at zero BER, %0d cycles at 1e-6", clean_cycles,
+                     noisy_cycles));
   if (clean_cycles <= 0 || noisy_cycles <= 0) begin
-    fail("goodput not measured: a run had no responses");
+    fail("goodput not measured: a run did not reach 90% of its responses");
     return;
   end
   measure("noisy_goodput", 100.0 * real'(clean_cycles) / real'(noisy_cycles), "%", ">= 92");

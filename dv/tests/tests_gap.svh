@@ -730,6 +730,58 @@ task automatic test_gap_scrub_drop();
   check_port_active(0);
 endtask
 
+// ---------------------------------------------------------------------------
+// The drop count of a full host queue saturates
+
+localparam int GAP_ERRQ_DEPTH = 16;
+localparam int GAP_DROPS_MAX = 65535;
+localparam int GAP_UNMAPPED_INDEX = 7;
+
+task automatic gap_unmapped_requests(int host, int count);
+  for (int n = 0; n < count; n++) begin
+    send_one(host, n % 2 ? TB_RD : TB_WR_FULL, model.host_line(GAP_UNMAPPED_INDEX, n % LINES_PER_EXTENT));
+    if ((n + 1) % 10000 == 0) progress($sformatf("host %0d: %0d unmapped requests sent", host, n + 1));
+  end
+  wait_host_idle(host, 40000);
+endtask
+
+task automatic gap_expect_drops(int host, int drops, string label);
+  bit [31:0] status;
+  apb_read(reg_errq_status(host), status);
+  progress($sformatf("%s: ERRQ_STATUS %h", label, status));
+  if (int'(status[4:0]) != GAP_ERRQ_DEPTH || !status[ERRQ_OVERFLOW_BIT] || int'(status[31:16]) != drops)
+    fail($sformatf("%s: COUNT %0d OVERFLOW %0d DROPS %0d, expected %0d 1 %0d", label, status[4:0],
+                   status[ERRQ_OVERFLOW_BIT], status[31:16], GAP_ERRQ_DEPTH, drops));
+endtask
+
+task automatic test_gap_errq_saturate();
+  int host = $urandom_range(HOSTS - 1);
+  int first = 1000;
+  bit [31:0] status;
+  int matched;
+  int total;
+  bring_up(4'b0001 << host);
+  spec_clear_all_records();
+
+  // Every unmapped request raises one record, so all but the first 16 are dropped
+  progress($sformatf("host %0d: %0d requests to an unmapped index", host, first));
+  gap_unmapped_requests(host, first);
+  gap_expect_drops(host, first - GAP_ERRQ_DEPTH, "before saturation");
+  gap_unmapped_requests(host, GAP_DROPS_MAX + 2 * GAP_ERRQ_DEPTH - first);
+  gap_expect_drops(host, GAP_DROPS_MAX, "past saturation");
+
+  // Clearing OVERFLOW clears DROPS and keeps the records
+  apb_write(reg_errq_status(host), 32'h1 << ERRQ_OVERFLOW_BIT);
+  apb_read(reg_errq_status(host), status);
+  if (int'(status[4:0]) != GAP_ERRQ_DEPTH || status[ERRQ_OVERFLOW_BIT] || status[31:16] != 0)
+    fail($sformatf("after the clear: ERRQ_STATUS %h, expected %0d records and no drops", status, GAP_ERRQ_DEPTH));
+  count_records(host, ER_UNMAPPED, matched, total);
+  if (matched != GAP_ERRQ_DEPTH || total != GAP_ERRQ_DEPTH)
+    fail($sformatf("%0d records, %0d of them code %0d, expected %0d", total, matched, ER_UNMAPPED, GAP_ERRQ_DEPTH));
+  drain_and_check();
+  check_port_active(host);
+endtask
+
 task automatic run_gap_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -742,6 +794,7 @@ task automatic run_gap_test(string name, output bit handled);
     "gap_x4_lower": test_gap_x4_lower();
     "gap_unmap_reads": test_gap_unmap_reads();
     "gap_scrub_drop": test_gap_scrub_drop();
+    "gap_errq_saturate": test_gap_errq_saturate();
     default: handled = 0;
   endcase
 endtask

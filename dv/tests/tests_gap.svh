@@ -782,6 +782,51 @@ task automatic test_gap_errq_saturate();
   check_port_active(host);
 endtask
 
+// ---------------------------------------------------------------------------
+// A lane dies while the host replays, and the link moves onto the spare
+
+localparam int GAP_REPLAY_LANE = 3;
+
+task automatic test_gap_lane_host_replay();
+  int host = $urandom_range(HOSTS - 1);
+  spec_record_t expected[$];
+  longint start;
+  longint waited;
+  bit replaying = 0;
+  int timeouts_before;
+  gap_start(4'b0001 << host);
+
+  // A replay timer under the round trip keeps the host replaying most of the time
+  `JPM_GAP_DO(host, replay_timeout = GAP_HOST_REPLAY_TIMEOUT)
+  link_start_traffic(4'b0001 << host, 1000000, 50, 30);
+  start = cycle;
+  timeouts_before = `JPM_GAP_GET(host, replay_timeouts);
+  while (!replaying && cycle - start < 20000) begin
+    @(posedge clk);
+    replaying = `JPM_GAP_GET(host, replay_timeouts) > timeouts_before &&
+        `JPM_GAP_GET(host, tx_ptr) != `JPM_GAP_GET(host, tail_seq) && `JPM_GAP_GET(host, link_up);
+  end
+  if (!replaying) fail("the host never replayed");
+  progress($sformatf("host %0d: lane %0d sticks at 1 while the host replays flits %0d to %0d after its timer fired",
+                     host, GAP_REPLAY_LANE, `JPM_GAP_GET(host, tx_ptr), `JPM_GAP_GET(host, tail_seq)));
+  `JPM_GAP_DO(host, set_stuck(GAP_REPLAY_LANE, 2))
+  link_wait_down(host, LINK_RETRAIN_LIMIT);
+  link_wait_up(host, LINK_RETRAIN_LIMIT, waited);
+  progress($sformatf("host %0d: link up on the spare %0d cycles after the lane stuck", host, cycle - start));
+  link_check_port(host, 8, GAP_REPLAY_LANE);
+  repeat (2000) @(posedge clk);
+  link_stop_traffic();
+  drain_and_check();
+  `JPM_GAP_DO(host, replay_timeout = TB_REPLAY_TIMEOUT)
+
+  // One retrain on the error bucket, then the lane recorded bad in MAP
+  expected.push_back(spec_record(SPEC_CODE_RETRAIN, 0, 40'(GAP_CAUSE_BUCKET)));
+  expected.push_back(spec_record(GAP_CODE_LANES, 0, 40'(1) << GAP_REPLAY_LANE));
+  spec_expect_records(host, expected, "lane dies in the host's replay");
+  spec_expect_no_records(ERRQ_GLOBAL, "lane dies in the host's replay, global");
+  spec_expect_session(host);
+endtask
+
 task automatic run_gap_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -795,6 +840,7 @@ task automatic run_gap_test(string name, output bit handled);
     "gap_unmap_reads": test_gap_unmap_reads();
     "gap_scrub_drop": test_gap_scrub_drop();
     "gap_errq_saturate": test_gap_errq_saturate();
+    "gap_lane_host_replay": test_gap_lane_host_replay();
     default: handled = 0;
   endcase
 endtask

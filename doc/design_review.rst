@@ -191,9 +191,9 @@ each case. Every test named passes except where the column says otherwise.
        reliably.
      - Low
      - The bucket comes first, then the CRC1 run, then silence.
-     - ``lane_bucket``, ``lane_silent_partner``. ``gap_retrain_meet`` meets
-       the bucket and the CRC1 run in one flit and fails: the record names
-       the CRC1 run (a known issue). A meeting with silence is not tested
+     - ``lane_bucket``, ``lane_silent_partner``, and ``gap_retrain_meet``,
+       which meets the bucket and the CRC1 run in one flit. A meeting with
+       silence is not tested
    * - 20
      - The timeout sentences disagreed, a restart written with ``ENABLE``
        clear was unstated, and no minimum ``TRAIN_TIMEOUT`` was given.

@@ -127,6 +127,7 @@ module jpm_ltsm
   logic stall_note;
   logic silence;
   logic err_over;
+  logic err_over_now;
   logic retrain_go;
   logic retrain_event;
   logic lanes_bad;
@@ -208,6 +209,11 @@ module jpm_ltsm
   // Count flit errors with a leak
   assign err_leak = i_cfg.bucket_leak != '0 && err_leak_r >= i_cfg.bucket_leak - 1'b1;
   assign err_over = err_bucket_r > i_cfg.bucket_thresh;
+
+  // Name the bucket when the flit error that fills it also ends a CRC1 run. The run is seen
+  // in the cycle of that error and the bucket only a cycle later, so its cause looks ahead.
+  assign err_over_now = err_over || (i_flit_error && err_bucket_r == i_cfg.bucket_thresh
+      && !(err_leak && err_bucket_r != '0) && err_bucket_r != '1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || state_r != LS_ACTIVE) begin
@@ -510,7 +516,7 @@ module jpm_ltsm
         pend_retrain_r <= 1'b1;
         if (timeout) begin
           retrain_cause_r <= CAUSE_TIMEOUT;
-        end else if (err_over) begin
+        end else if (err_over_now) begin
           retrain_cause_r <= CAUSE_BUCKET;
         end else if (i_crc1_run) begin
           retrain_cause_r <= CAUSE_CRC1;

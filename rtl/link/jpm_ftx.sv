@@ -121,6 +121,12 @@ module jpm_ftx
   logic d_ded_r;
   logic flit_ded_r;
 
+  // Stop after a replayed flit that read an uncorrectable word
+  logic replay_bad_r;
+  logic out_bad_r;
+  logic bad_sent_r;
+  logic bad_done;
+
   logic advance;
   logic take;
   logic flush;
@@ -163,9 +169,11 @@ module jpm_ftx
   // Nothing is offered in the cycle reset rises
   assign active = i_link_active && alive_r;
 
-  // Pipeline moves together, and fills while the lane takes nothing
-  assign advance = !out_valid_r || (active && i_tx_beat_ready);
-  assign take = active && out_valid_r && i_tx_beat_ready;
+  // Pipeline moves together, and fills while the lane takes nothing. Nothing is offered
+  // once the flit with the broken CRC2 has been taken.
+  assign o_tx_beat_valid = active && out_valid_r && !bad_sent_r;
+  assign take = o_tx_beat_valid && i_tx_beat_ready;
+  assign advance = !out_valid_r || take;
   assign flush = link_active_r && !active;
 
   // Choose the next flit at beat 0
@@ -173,7 +181,7 @@ module jpm_ftx
   assign window_open = ptr_t'(tail_r - ack_r) < ptr_t'(REPLAY_FLITS);
 
   // Pointers are loaded afresh on a fresh link or a resume, so no flit starts then
-  assign ready = active && !fail_r && !i_link_fresh && !i_resume_valid;
+  assign ready = active && !fail_r && !replay_bad_r && !i_link_fresh && !i_resume_valid;
   assign replay_go = ready && tx_r != tail_r;
   assign new_go = ready && !replay_go && window_open && i_flit_valid;
   assign o_flit_ready = advance && start && ready && !replay_go && window_open;
@@ -336,6 +344,31 @@ module jpm_ftx
     end
   end
 
+  // Mark the last beat of that flit and hold the stream once the lane has it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_bad_r <= 1'b0;
+      out_bad_r    <= 1'b0;
+      bad_sent_r   <= 1'b0;
+    end else begin
+      if (c_ded_r) begin
+        replay_bad_r <= 1'b1;
+      end
+      if (flush) begin
+        out_bad_r <= 1'b0;
+      end else if (advance) begin
+        out_bad_r <= d_valid_r && d_index_r == 2'(LAST_BEAT) && (flit_ded_r || d_ded_r);
+      end
+      if (take && out_bad_r) begin
+        bad_sent_r <= 1'b1;
+      end
+    end
+  end
+
+  // Fail-stop once the lane asks for the next beat, so that an x4 lane has sent both halves
+  // of the last beat before the lanes are turned off. A link that drops first stops at once.
+  assign bad_done = replay_bad_r && (!active || (bad_sent_r && i_tx_beat_ready));
+
   jpm_crc64 u_crc (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -403,7 +436,6 @@ module jpm_ftx
   end
 
   assign o_tx_beat = out_data_r;
-  assign o_tx_beat_valid = active && out_valid_r;
   assign o_tx_beat_sof = out_index_r == '0;
   assign o_ack_sent = take && out_index_r == '0 && hdr_r[19:18] == ACK_ERROR;
 
@@ -484,7 +516,7 @@ module jpm_ftx
     end else begin
       link_active_r <= active;
       alive_r       <= 1'b1;
-      if (!fail_r && advance && b_valid_r && b_kind_r == BK_REPLAY && replay_ded) begin
+      if (!fail_r && bad_done) begin
         fail_r   <= 1'b1;
         reason_r <= FS_REPLAY_ECC;
       end else if (!fail_r && i_resume_valid && resume_bad) begin
@@ -529,6 +561,12 @@ module jpm_ftx
       !(advance && d_valid_r && d_index_r == 2'(LAST_BEAT)) || crc_last);
   a_fail_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_r == (reason_r != FS_NONE));
+  a_bad_beat_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !out_bad_r || (out_valid_r && out_index_r == 2'(LAST_BEAT) && replay_bad_r));
+  a_no_flit_after_bad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(replay_bad_r && advance && start) || build_kind == BK_IDLE);
 
 `ifndef SYNTHESIS
   a_stream_unbroken :
@@ -537,6 +575,12 @@ module jpm_ftx
   a_fail_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fail |=> o_fail && $stable(
       o_fail_reason
+  ));
+  a_ecc_fail_after_flit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      fail_r
+  ) && reason_r == FS_REPLAY_ECC |-> $past(
+      bad_sent_r || !active
   ));
   a_beats_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> !take || out_index_r == $past(

@@ -226,6 +226,12 @@ module tb_link;
   logic retraining;
   int resume_offset;
 
+  // Replayed flit that reads the double-bit word
+  logic chip_flit_bad;
+  int chip_flit_beat;
+  logic bad_flit_sent;
+  int bad_flits_at_partner;
+
   // Count link stops that follow the last beat of a flit, and flits released while stopped
   int cuts;
   int cut_after_last = 0;
@@ -387,6 +393,7 @@ module tb_link;
       p_expect  = p_expect + 8'd1;
       p_discard = 1'b0;
     end else if (distance == 0) begin
+      if (int'(seq) == ram_flip_seq && ram_flip_bits < -1 && sent_count[seq] > 1) bad_flits_at_partner++;
       p_pending = 1'b1;
       p_discard = 1'b1;
     end else if (seq_t'(p_expect - seq) >= 1 && seq_t'(p_expect - seq) <= WINDOW) begin
@@ -472,9 +479,12 @@ module tb_link;
     out.beat = tx_beat;
     if (!out.valid) return;
     if (!stream_started) stream_started = 1'b1;
+    if (bad_flit_sent) fail("chip offered a beat after the flit with the broken CRC2");
+    chip_flit_beat = tx_sof ? 0 : chip_flit_beat + 1;
     if (tx_sof) begin
       fwd_kill_flit   = 1'b0;
       fwd_kill_header = 1'b0;
+      chip_flit_bad   = 1'b0;
       seq = tx_beat[9:2];
       if (tx_beat[19:18] == ACK_ERROR) chip_errors_seen++;
       if ((tx_beat[27:20] != seen_by_partner_a || tx_beat[35:28] != seen_by_partner_b)
@@ -493,6 +503,7 @@ module tb_link;
           replay_last = cycle;
           replay_flits++;
         end
+        chip_flit_bad = ram_flip_bits < -1 && int'(seq) == ram_flip_seq && sent_count[seq] > 1;
         for (int k = 0; k < target_seq.size(); k++) begin
           if (target_seq[k] == int'(seq) && target_nth[k] == sent_count[seq]) begin
             if (target_hdr[k] == 1) fwd_kill_header = 1'b1;
@@ -517,6 +528,7 @@ module tb_link;
       out.beat[100] = !out.beat[100];
       fwd_kill_flit = 1'b0;
     end
+    if (chip_flit_bad && chip_flit_beat == BEATS_PER_FLIT - 1) bad_flit_sent = 1'b1;
     if (chance_ppm(fwd_burst_ppm)) out.beat = burst(out.beat);
   endtask
 
@@ -595,7 +607,7 @@ module tb_link;
     if (seq_t'(u_ftx.tail_r - u_ftx.ack_r) > WINDOW) fail("more than 64 flits unacknowledged");
 
     // Unbroken transmit stream
-    if (stream_started && link_active && !tx_valid) fail("transmit stream has a bubble");
+    if (stream_started && link_active && !tx_valid && !bad_flit_sent) fail("transmit stream has a bubble");
 
     // Channels
     chip_beat(fwd_out);
@@ -825,6 +837,10 @@ module tb_link;
     inject_seq_jump = 0;
     ram_flip_seq = -1;
     ram_flip_bits = 1;
+    chip_flit_bad = 1'b0;
+    chip_flit_beat = 0;
+    bad_flit_sent = 1'b0;
+    bad_flits_at_partner = 0;
     resume_offset = 0;
     blackout_start = 0;
     blackout_end = 0;
@@ -887,11 +903,12 @@ module tb_link;
         num_msgs = 300;
         ram_flip_seq = 60;
       end
-      "sram_double": begin
+      "sram_double", "sram_double_x4": begin
         num_msgs = 300;
         ram_flip_seq = 60;
         ram_flip_bits = 2;
         expect_ftx_fail = FS_REPLAY_ECC;
+        x4 = test_name == "sram_double_x4";
       end
       "malformed": begin
         num_msgs = 300;
@@ -990,6 +1007,22 @@ module tb_link;
       end
       if (expect_frx_fail != 0 && frx_fail) break;
       if (expect_ftx_fail != 0 && ftx_fail) break;
+    end
+
+    // Let the flit with the broken CRC2 reach the partner, and watch that nothing follows it
+    if (expect_ftx_fail == FS_REPLAY_ECC) begin
+      if (ftx_fail && !bad_flit_sent) fail("fail-stop before the flit with the broken CRC2 left");
+      repeat (2 * LATENCY) begin
+        @(posedge clk);
+        tick();
+      end
+      if (!bad_flit_sent) fail("the replayed flit that read the double-bit word never left whole");
+      if (bad_flits_at_partner != 1) begin
+        fail($sformatf("partner saw %0d flits %0d with CRC2 broken, expected 1", bad_flits_at_partner,
+                       ram_flip_seq));
+      end else begin
+        $display("partner received flit %0d whole with CRC2 broken", ram_flip_seq);
+      end
     end
     repeat (4) @(posedge clk);
 

@@ -115,74 +115,39 @@ module jpm_ram_1rw #(
   logic [WIDTH-1:0] rdata_r;
   logic read_r;
   logic [WIDTH-1:0] read_mask;
+  logic model_read;
+  logic model_write;
+  logic [ADDR_W-1:0] model_read_address;
+  logic [ADDR_W-1:0] model_write_address;
+
+  assign model_read = i_en && !i_we;
+  assign model_write = i_en && i_we;
+  assign model_read_address = i_addr;
+  assign model_write_address = i_addr;
 
 `ifndef SYNTHESIS
-  logic [WIDTH-1:0] read_flip_pattern;
-  int read_flip_address;
-  logic [WIDTH-1:0] word_flip_pattern;
-  /* verilator lint_off UNUSEDSIGNAL */
-  int word_flip_address;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic read_flip;
-  logic word_flip;
-
-  // Start the request and service counts equal, so no flip waits at time zero. Only
-  // the model has them, and a reset would drop a flip asked for during reset.
-  /* verilator lint_off PROCASSINIT */
-  int read_flip_asked = 0;
-  int read_flip_served_r = 0;
-  int word_flip_asked = 0;
-  int word_flip_served_r = 0;
-  /* verilator lint_on PROCASSINIT */
-
-  // Invert pattern in the word taken by the next read, of address only if it is 0 or more
-  task automatic flip_next_read(input logic [WIDTH-1:0] pattern, input int address = -1);
-    read_flip_pattern = pattern;
-    read_flip_address = address;
-    read_flip_asked   = read_flip_asked + 1;
-  endtask
-
-  // Invert pattern in the word at address at the next clock edge
-  task automatic flip_word(input int address, input logic [WIDTH-1:0] pattern);
-    word_flip_pattern = pattern;
-    word_flip_address = address;
-    word_flip_asked   = word_flip_asked + 1;
-  endtask
-
-  assign read_flip = i_en && !i_we && read_flip_asked != read_flip_served_r &&
-      (read_flip_address < 0 || read_flip_address == int'(i_addr));
-  assign word_flip = word_flip_asked != word_flip_served_r;
-  assign read_mask = read_flip ? read_flip_pattern : '0;
-
-  // Apply flips ahead of the port write, so a write in the same cycle replaces the word
-  always_ff @(posedge i_clk) begin
-    if (word_flip) begin
-      mem_r[word_flip_address] <= mem_r[word_flip_address] ^ word_flip_pattern;
-      word_flip_served_r <= word_flip_asked;
-    end
-    if (read_flip) begin
-      mem_r[i_addr] <= mem_r[i_addr] ^ read_flip_pattern;
-      read_flip_served_r <= read_flip_asked;
-    end
-    if (i_en && i_we) begin
-      mem_r[i_addr] <= i_wdata;
-    end
-  end
+  // Name the include from the repository root under Verilator, which searches the
+  // working folder and not the folder of this file as the other tools do
+`ifdef VERILATOR
+  `include "rtl/common/jpm_ram_flip.svh"
+`else
+  `include "jpm_ram_flip.svh"
+`endif
 `else
   assign read_mask = '0;
 
   always_ff @(posedge i_clk) begin
-    if (i_en && i_we) begin
-      mem_r[i_addr] <= i_wdata;
+    if (model_write) begin
+      mem_r[model_write_address] <= i_wdata;
     end
   end
 `endif
 
-  // Write or read, one per cycle
+  // Read when the port does not write
   always_ff @(posedge i_clk) begin
-    read_r <= i_en && !i_we;
-    if (i_en && !i_we) begin
-      rdata_r <= 32'(i_addr) < DEPTH ? mem_r[i_addr] ^ read_mask : '0;
+    read_r <= model_read;
+    if (model_read) begin
+      rdata_r <= 32'(model_read_address) < DEPTH ? mem_r[model_read_address] ^ read_mask : '0;
     end
   end
 

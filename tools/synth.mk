@@ -195,8 +195,20 @@ NETSIM_THREADS ?= 4
 CELL_MODELS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
 NETSIM_FILES    = -nospecify $(CELL_MODELS) dv/unit/common/asap7_macro_models.sv \
                   $(filter %_pkg.sv,$(RTL_FILES)) $(NETSIM_BUILD)/jpm_top_sim.v
+NETSIM_TB_LIST  = $(NETSIM_BUILD)/tb_files.f
 
 .PHONY: sim-netlist sim-netlist-reset
+
+# List the top-level testbench for the netlist
+#
+# The occupancy probe and the specification tests reach into the RTL hierarchy,
+# which the netlist does not keep, so dv/gate stands in for both. Its include
+# folder comes first, so that its tests_spec.svh is found before the one in
+# dv/tests.
+$(NETSIM_TB_LIST): dv/tb/files.f
+	@mkdir -p $(NETSIM_BUILD)
+	{ echo "+incdir+dv/gate/include"; sed 's#^dv/tb/jpm_tb_probe.sv$$#dv/gate/jpm_tb_probe.sv#' dv/tb/files.f; } > $@
+	grep -qx 'dv/gate/jpm_tb_probe.sv' $@
 
 $(NETSIM_BUILD)/jpm_top/jpm_top.v: $(RTL_FILES) syn/jpm_top.sdc tools/synth.tcl
 	@mkdir -p $(NETSIM_BUILD)/jpm_top
@@ -208,9 +220,9 @@ $(NETSIM_BUILD)/jpm_top_sim.v: $(NETSIM_BUILD)/jpm_top/jpm_top.v
 	sed 's/^module jpm_top(/module jpm_top #(parameter int $(word 1,$(NETSIM_PARAMS)), parameter int $(word 2,$(NETSIM_PARAMS))) (/' $< > $@
 	grep -q '^module jpm_top #(' $@
 
-sim-netlist: $(NETSIM_BUILD)/jpm_top_sim.v
+sim-netlist: $(NETSIM_BUILD)/jpm_top_sim.v $(NETSIM_TB_LIST)
 	@echo "netsim: $(NETSIM_TEST) on the netlist, log in $(NETSIM_BUILD)/$(NETSIM_TEST).log"
-	$(SIM) $(NETSIM_FILES) -f dv/tb/files.f --top tb_top --seed $(NETSIM_SEED) +test=$(NETSIM_TEST) \
+	$(SIM) $(NETSIM_FILES) -f $(NETSIM_TB_LIST) --top tb_top --seed $(NETSIM_SEED) +test=$(NETSIM_TEST) \
 	  > $(NETSIM_BUILD)/$(NETSIM_TEST).log 2>&1; status=$$?; tail -n 5 $(NETSIM_BUILD)/$(NETSIM_TEST).log; \
 	  echo "netsim: $(NETSIM_TEST) exit $$status"; exit $$status
 

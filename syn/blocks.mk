@@ -3,8 +3,8 @@
 # Each block is laid out alone and must stay under 40,000 cells. A block is a
 # module (BLOCK_MODULE, by default the block's name) at its parameters, less
 # the children named in BLOCK_CUT, which are cut out with their pins turned
-# into ports and laid out as blocks of their own. jpm_dec and jpm_trk hold
-# more than 40,000 cells in their own logic, so the layout rules stop at them.
+# into ports and laid out as blocks of their own. jpm_trk holds more than
+# 40,000 cells in its own logic, so the layout rules stop at it.
 
 LAYOUT_BLOCKS ?= jpm_csr jpm_scrub jpm_top jpm_port jpm_lane jpm_lane_tx \
                  jpm_ftx jpm_msg jpm_mem jpm_mem_port jpm_ecc jpm_mem_wrsp \
@@ -22,19 +22,28 @@ jpm_dec_CUT      = jpm_dec_host
 jpm_trk_CUT      = jpm_trk_alloc jpm_trk_check jpm_trk_ready jpm_trk_rsp jpm_trk_pick
 
 # Lay out each host's decoder, which differ by the HOST parameter
+#
+# The decoders take the whole owner table as ports, 34,816 of them at full size,
+# which would need a die of about 880 um a side for the pins alone. They are
+# laid out at the reduced size of jpm_dec instead, which gives 4,352 owner
+# ports, so the four layouts are the boxes cut from the jpm_dec layout. Those
+# ports take a low utilization, as in jpm_dec.
 jpm_dec_host0_MODULE = jpm_dec_host
 jpm_dec_host1_MODULE = jpm_dec_host
 jpm_dec_host2_MODULE = jpm_dec_host
 jpm_dec_host3_MODULE = jpm_dec_host
-jpm_dec_host0_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=39 HOST=0
-jpm_dec_host1_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=39 HOST=1
-jpm_dec_host2_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=39 HOST=2
-jpm_dec_host3_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=39 HOST=3
+jpm_dec_host0_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=36 EXTENTS=256 HOST=0
+jpm_dec_host1_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=36 EXTENTS=256 HOST=1
+jpm_dec_host2_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=36 EXTENTS=256 HOST=2
+jpm_dec_host3_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=36 EXTENTS=256 HOST=3
+jpm_dec_host0_UTILIZATION = 20
+jpm_dec_host1_UTILIZATION = 20
+jpm_dec_host2_UTILIZATION = 20
+jpm_dec_host3_UTILIZATION = 20
 
 # Build the units that take sizes at full size
 jpm_top_PARAMS   = EXTENT_LOG2=28 DEVICE_LOG2=39
 jpm_scrub_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=39
-jpm_dec_PARAMS   = EXTENT_LOG2=28 DEVICE_LOG2=39
 
 # Give the top-level glue, a handful of gates, a die of its own size
 jpm_top_DIE_AREA  = 0 0 40 40
@@ -50,6 +59,16 @@ jpm_ecc_UTILIZATION      = 35
 jpm_mem_UTILIZATION      = 6
 jpm_mem_wrsp_UTILIZATION = 30
 jpm_mem_port_UTILIZATION = 12
+
+# Lay out the decoder at a reduced size
+#
+# The 2,048-entry owner table alone is about 174,000 cells, so jpm_dec is laid
+# out with 256 extents, which keeps it under the cell limit of one layout. A
+# device then holds 256 extents, so DEVICE_LOG2 shrinks with EXTENTS. The owner
+# table leaves the block to the four host decoders, 4,352 pins in all, so the
+# block gets a low utilization for the room they need at the die edge.
+jpm_dec_PARAMS      = EXTENT_LOG2=28 DEVICE_LOG2=36 EXTENTS=256
+jpm_dec_UTILIZATION = 20
 
 # Lay out the tracker's return pick at its size in the tracker
 jpm_trk_pick_ret_MODULE = jpm_trk_pick

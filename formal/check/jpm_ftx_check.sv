@@ -36,7 +36,33 @@ module jpm_ftx_check
 
     // The transmitter's pointers, compared with the reference
     input logic [SEQ_W-1:0] ack_r,
-    input logic [SEQ_W-1:0] tail_r
+    input logic [SEQ_W-1:0] tail_r,
+    input logic [SEQ_W-1:0] tx_r,
+
+    // The transmitter's pipeline, tied to the beats seen at the lane
+    input logic [FLIT_BODY_W-1:BEAT_W-64] body_r,
+    input logic                           link_active_r,
+    input logic                           build_emit_r,
+    input logic [                    1:0] build_index_r,
+    input logic [                    1:0] build_kind_r,
+    input logic [              SEQ_W-1:0] build_seq_r,
+    input logic                           b_valid_r,
+    input logic [                    1:0] b_index_r,
+    input logic [                    1:0] b_kind_r,
+    input logic [              SEQ_W-1:0] b_seq_r,
+    input logic                           c_valid_r,
+    input logic [                    1:0] c_index_r,
+    input logic [                    1:0] c_kind_r,
+    input logic [              SEQ_W-1:0] c_seq_r,
+    input logic                           d_valid_r,
+    input logic [                    1:0] d_index_r,
+    input logic [                    1:0] d_kind_r,
+    input logic [              SEQ_W-1:0] d_seq_r,
+    input logic                           out_valid_r,
+    input logic [                    1:0] out_index_r,
+    input logic [                    1:0] out_kind_r,
+    input logic [              SEQ_W-1:0] out_seq_r,
+    input logic [                    1:0] crc_index
 );
 
   localparam int FLIT_W = BEATS_PER_FLIT * BEAT_W;
@@ -96,6 +122,9 @@ module jpm_ftx_check
       watch_r      <= 1'b1;
       watch_seq_r  <= ref_tail_r;
       watch_body_r <= i_flit;
+    end else if (!held) begin
+      // Drop an acknowledged watch, or a later flit with its sequence number would be held
+      watch_r <= 1'b0;
     end
   end
 
@@ -250,6 +279,191 @@ module jpm_ftx_check
   a_replay_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !replay_due_r || 32'(replay_wait_r) <= REPLAY_BOUND);
+
+  // Lemmas on the transmitter's pipeline, which make the delivery proof inductive.
+  // Positions run from the output stage (0) to the build stage (4).
+  localparam logic [1:0] KIND_IDLE = 2'd0;
+  localparam logic [1:0] KIND_NEW = 2'd1;
+  localparam logic [1:0] KIND_REPLAY = 2'd2;
+  localparam int POSITIONS = 5;
+  localparam int STAGES = 4;
+
+  logic [POSITIONS-1:0] stage_valid;
+  logic [1:0] stage_index[POSITIONS];
+  logic [1:0] stage_kind[POSITIONS];
+  ptr_t stage_seq[POSITIONS];
+
+  assign stage_valid = {build_emit_r, b_valid_r, c_valid_r, d_valid_r, out_valid_r};
+  assign stage_index = '{out_index_r, d_index_r, c_index_r, b_index_r, build_index_r};
+  assign stage_kind  = '{out_kind_r, d_kind_r, c_kind_r, b_kind_r, build_kind_r};
+  assign stage_seq   = '{out_seq_r, d_seq_r, c_seq_r, b_seq_r, build_seq_r};
+
+  // Keep each flit whole and in index order from the build stage to the output, and
+  // let only IDLE flits in between a flush and the return of the link
+  logic [POSITIONS-1:0] kind_ok;
+  logic [POSITIONS-1:0] down_idle;
+  logic [STAGES-1:0] index_ok;
+  logic [POSITIONS-1:0] ahead_ok;
+  logic [STAGES-1:0] behind_ok;
+
+  always_comb begin
+    for (int position = 0; position < POSITIONS; position++) begin
+      kind_ok[position] = stage_kind[position] != 2'd3;
+      down_idle[position] = link_active_r || !stage_valid[position] ||
+          stage_kind[position] == KIND_IDLE;
+      ahead_ok[position] = position == 0 || !stage_valid[position] ||
+          stage_index[position] == '0 || (stage_valid[position-1] &&
+          stage_index[position-1] == stage_index[position] - 1'b1 &&
+          stage_kind[position-1] == stage_kind[position] &&
+          stage_seq[position-1] == stage_seq[position]);
+    end
+    for (int position = 0; position < STAGES; position++) begin
+      index_ok[position] = !stage_valid[position] ||
+          stage_index[position] == build_index_r - 2'(STAGES - position);
+      behind_ok[position] = !stage_valid[position] || stage_index[position] == 2'd3 ||
+          (stage_valid[position+1] && stage_index[position+1] == stage_index[position] + 1'b1 &&
+           stage_kind[position+1] == stage_kind[position] &&
+           stage_seq[position+1] == stage_seq[position]);
+    end
+  end
+
+  // Tie the output stage to the beats that the lane took and to its header
+  logic out_ok;
+  logic header_ok;
+
+  assign out_ok = !out_valid_r || out_index_r == '0 ||
+      (next_beat_r == out_index_r && flit_data_r == (out_kind_r != KIND_IDLE) &&
+       (out_kind_r == KIND_IDLE || flit_seq_r == seq_t'(out_seq_r)));
+  assign header_ok = !out_valid_r || out_index_r != '0 ||
+      ((o_tx_beat[1:0] == FT_DATA) == (out_kind_r != KIND_IDLE) &&
+       (out_kind_r == KIND_IDLE || o_tx_beat[9:2] == seq_t'(out_seq_r)));
+
+  // Place each DATA flit against the tail. A new one is one of the last two accepted,
+  // the later nearer the build stage, and a replayed one was in the window as it started.
+  logic [POSITIONS-1:0] new_ok;
+  logic [POSITIONS-1:0] replay_ok;
+  logic new_behind;
+  logic build_slot_ok;
+
+  always_comb begin
+    new_behind = 1'b0;
+    for (int position = POSITIONS - 1; position >= 0; position--) begin
+      new_ok[position] = !stage_valid[position] || stage_kind[position] != KIND_NEW ||
+          stage_seq[position] == ptr_t'(tail_r - 1'b1 - ptr_t'(new_behind));
+      replay_ok[position] = !stage_valid[position] || stage_kind[position] != KIND_REPLAY ||
+          (ptr_t'(tail_r - stage_seq[position]) != '0 &&
+           32'(ptr_t'(tail_r - stage_seq[position])) <= REPLAY_FLITS + 32'(new_behind));
+      if (position < STAGES && stage_valid[position] && stage_kind[position] == KIND_NEW &&
+          stage_index[position] == '0) begin
+        new_behind = 1'b1;
+      end
+    end
+  end
+
+  // A new flit that is still written keeps clear of the slots of flits still held. The
+  // build stage goes on writing after a flush, so this holds whether or not it emits.
+  assign build_slot_ok = build_kind_r != KIND_NEW || build_index_r == '0 ||
+      ptr_t'(build_seq_r - ack_r) < ptr_t'(REPLAY_FLITS) ||
+      ptr_t'(build_seq_r - ack_r - ptr_t'(REPLAY_FLITS)) >= ptr_t'(tail_r - ack_r);
+
+  // Tie the watched flit to the body being built and to the flit sent after it
+  logic body_ok;
+  logic partial_order_ok;
+
+  assign body_ok = !held || build_kind_r != KIND_NEW || build_index_r == '0 ||
+      build_seq_r != watch_seq_r || ((body_r ^ watch_body_r[FLIT_BODY_W-1:BEAT_W-64]) &
+      COMPARE_MASK[FLIT_BODY_W-1:BEAT_W-64]) == '0;
+  assign partial_order_ok = !held || !out_valid_r || out_index_r == '0 ||
+      out_kind_r == KIND_IDLE || out_seq_r != ptr_t'(watch_seq_r + 1'b1) ||
+      (last_valid_r && last_seq_r == seq_t'(watch_seq_r));
+
+  // Count the beats still to leave ahead of the first beat of the flit at A, which ends
+  // a due replay. Where no stage holds that beat, the rest of the flit being built
+  // comes first.
+  logic [3:0] beats_ahead;
+  logic replay_found;
+
+  always_comb begin
+    beats_ahead  = '0;
+    replay_found = 1'b0;
+    for (int position = 0; position < STAGES; position++) begin
+      if (!replay_found && stage_valid[position]) begin
+        if (stage_index[position] == '0 && stage_kind[position] != KIND_IDLE &&
+            stage_seq[position] == ref_ack_r) begin
+          replay_found = 1'b1;
+        end else begin
+          beats_ahead = beats_ahead + 1'b1;
+        end
+      end
+    end
+    if (!replay_found && build_index_r != '0) begin
+      beats_ahead = beats_ahead + 4'(3'd4 - 3'(build_index_r));
+    end
+  end
+
+  // While a replay is due, the flits from A up to the next to start have all started
+  // since the ERROR, in order, and still have their first beat in the pipeline. So an
+  // ack that moves A finds the new A in the pipeline or next in line.
+  logic [2:0] start_count;
+  ptr_t youngest_seq;
+  ptr_t second_seq;
+  ptr_t started;
+  logic started_ok;
+  logic replay_wait_ok;
+
+  always_comb begin
+    start_count  = '0;
+    youngest_seq = '0;
+    second_seq   = '0;
+    for (int position = 0; position < STAGES; position++) begin
+      if (stage_valid[position] && stage_index[position] == '0 &&
+          stage_kind[position] != KIND_IDLE) begin
+        start_count  = start_count + 1'b1;
+        second_seq   = youngest_seq;
+        youngest_seq = stage_seq[position];
+      end
+    end
+  end
+
+  assign started = ptr_t'(tx_r - ref_ack_r);
+  assign started_ok = started == '0 ||
+      (start_count >= 3'd1 && youngest_seq == ptr_t'(tx_r - 1'b1) &&
+       (started == ptr_t'(1) || (started == ptr_t'(2) && start_count >= 3'd2 &&
+                                  second_seq == ptr_t'(tx_r - ptr_t'(2)))));
+  assign replay_wait_ok = !replay_due_r || ref_ack_r == ref_tail_r ||
+      (5'(beats_ahead) + replay_wait_r <= 5'(REPLAY_BOUND) && started_ok);
+
+  l_kind_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &kind_ok);
+  l_down_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &down_idle);
+  l_stage_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &index_ok);
+  l_stage_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &ahead_ok);
+  l_stage_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &behind_ok);
+  l_crc_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !d_valid_r || crc_index == d_index_r);
+  l_out_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_ok);
+  l_out_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) header_ok);
+  l_seq_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (last_seq_r >> SEQ_W) == '0 && (flit_seq_r >> SEQ_W) == '0);
+  l_new_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &new_ok);
+  l_replay_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &replay_ok);
+  l_build_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) build_slot_ok);
+  l_body_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) body_ok);
+  l_partial_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) partial_order_ok);
+  l_replay_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_wait_ok);
 
   // Reach a watched flit sent twice, and a replay after an ERROR
   c_watched_done :

@@ -187,8 +187,8 @@ module jpm_ftx_formal
       position_seq[4] = u_ftx.build_seq_r;
 
       // Nearest DATA flit ahead of each position, the partly sent flit and the last
-      // completed one included
-      if (u_ftx.u_check.next_beat_r != '0 && u_ftx.u_check.flit_data_r) begin
+      // completed one included. A flit cut short by a flush is not ahead of anything.
+      if (u_ftx.out_valid_r && u_ftx.out_index_r != '0 && u_ftx.u_check.flit_data_r) begin
         ahead_valid[0] = 1'b1;
         ahead_seq[0]   = u_ftx.u_check.flit_seq_r[3:0];
       end else begin

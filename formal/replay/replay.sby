@@ -5,14 +5,14 @@ cover
 
 [options]
 pointers: mode prove
-deliver: mode bmc
-deliver: depth 16
+deliver: mode prove
+deliver: depth 3
 cover: mode cover
 cover: depth 40
 
 [engines]
 pointers: abc pdr
-deliver: abc bmc3
+deliver: smtbmc yices
 cover: smtbmc boolector
 
 [script]

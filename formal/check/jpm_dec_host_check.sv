@@ -6,8 +6,14 @@ module jpm_dec_host_check
     parameter  int EXTENT_LOG2 = 28,
     parameter  int EXTENTS     = EXT_NUM,
     parameter  int HOST        = 0,
+    parameter  bit FORMAL      = 0,
     localparam int LINE_OFF_W  = EXTENT_LOG2 - 6,
-    localparam int INDEX_W     = $clog2(EXTENTS)
+    localparam int INDEX_W     = $clog2(EXTENTS),
+    localparam int GROUP_W     = ext_group_w(EXTENTS),
+    localparam int GROUPS      = EXTENTS >> GROUP_W,
+    localparam int OWNER_KEY_W = 3 + HOST_W + EXT_IDX_W,
+    localparam int ENTRY_W     = EXT_IDX_W + 2,
+    localparam int WORD_W      = ENTRY_W + secded_check_w(ENTRY_W)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,8 +23,43 @@ module jpm_dec_host_check
     // Only the address, the operation, the line and the error flags are read
     /* verilator lint_off UNUSEDSIGNAL */
     input trk_req_t               out_data,
-    input ing_req_t               s2_req_r
+    input ing_req_t               s2_req_r,
+    input ext_cmd_t               i_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // The command port and the pipeline, tied to the owner table
+    input logic                          i_cmd_req,
+    input logic                          init_done_r,
+    input logic [                   2:0] cmd_state_r,
+    input logic                          cmd_ok_r,
+    input logic                          cmd_write_r,
+    input logic                          s1_valid_r,
+    input logic                          s2_valid_r,
+    input logic                          fix_pending_r,
+    input logic [                   2:0] out_count,
+    input logic [GROUPS*OWNER_KEY_W-1:0] s2_cand,
+
+    // The table, its port and the entries read, tied to the owner table
+    input logic     [ WORD_W-1:0] table_word  [EXTENTS],
+    input logic                   ram_en,
+    input logic                   ram_we,
+    input ext_idx_t               ram_addr,
+    input logic     [ WORD_W-1:0] ram_rdata,
+    input logic     [ WORD_W-1:0] ram_wword,
+    input ext_idx_t               init_index_r,
+    input logic                   s1_lookup_r,
+    // Only the address of a request is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ing_req_t               s1_req_r,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input ext_idx_t               s1_index_r,
+    input logic                   s1_range_r,
+    input logic                   s2_lookup_r,
+    input ext_idx_t               s2_index_r,
+    input logic                   s2_range_r,
+    input logic     [ENTRY_W-1:0] s2_entry,
+    input logic                   s2_ded_r,
+    input logic     [ENTRY_W-1:0] cmd_entry
 );
 
   logic good;
@@ -45,6 +86,171 @@ module jpm_dec_host_check
 
   a_translate_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) translate_ok);
+
+  // Lemmas that tie a MAP or UNMAP in flight to the owner table. The owner stage is read
+  // in HC_READ, and the states a command accepts are left only by commands.
+  localparam logic [2:0] HC_IDLE = 3'd0;
+  localparam logic [2:0] HC_DRAIN = 3'd1;
+  localparam logic [2:0] HC_READ = 3'd2;
+  localparam logic [2:0] HC_CHECK = 3'd3;
+  localparam logic [2:0] HC_APPLY = 3'd4;
+  localparam logic [2:0] HC_DONE = 3'd5;
+  localparam int OUT_DEPTH = 4;
+
+  logic [OWNER_KEY_W-1:0] cand;
+  logic [OWNER_KEY_W-1:0] cmd_owner_key;
+  // The rights bit of the owner is not compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  owner_t cmd_owner;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic command_ok;
+  logic drained_ok;
+  logic check_ok;
+  logic apply_ok;
+
+  assign cand = s2_cand[OWNER_KEY_W*i_cmd.dev[INDEX_W-1:GROUP_W]+:OWNER_KEY_W];
+  assign cmd_owner = i_owner[i_cmd.dev[INDEX_W-1:0]];
+  assign cmd_owner_key = {cmd_owner.state, cmd_owner.host, cmd_owner.index};
+
+  assign command_ok = cmd_state_r <= HC_DONE &&
+      (!(cmd_state_r inside {HC_DRAIN, HC_READ, HC_CHECK, HC_APPLY}) || i_cmd_req) &&
+      (cmd_state_r != HC_DONE || !i_cmd_req);
+  assign drained_ok = !(cmd_state_r inside {HC_READ, HC_CHECK, HC_APPLY, HC_DONE}) ||
+      (!s1_valid_r && !s2_valid_r && !fix_pending_r &&
+       (cmd_state_r == HC_DONE || 32'(out_count) < OUT_DEPTH));
+  assign check_ok = cmd_state_r != HC_CHECK ||
+      !(cand[OWNER_KEY_W-1-:3] inside {XS_CLEAN, XS_OWNED}) || cand == cmd_owner_key;
+  assign apply_ok = cmd_state_r != HC_APPLY || ((!cmd_write_r || cmd_ok_r) &&
+      (!cmd_ok_r || i_cmd.op != XC_MAP || cmd_owner.state == XS_CLEAN) &&
+      (!cmd_ok_r || i_cmd.op != XC_UNMAP || (cmd_owner.state == XS_OWNED &&
+       cmd_owner.host == i_cmd.host && cmd_owner.index == i_cmd.index)));
+
+  // Tie every table word to the owner table. A valid entry maps a device extent that this
+  // host owns at the entry's index with the same rights, and every word holds its check
+  // bits. The testbench writes table words itself to inject errors, so in simulation
+  // these lemmas stop at the first word that the unit did not write.
+  logic [EXTENTS-1:0] word_ok;
+  logic table_forced;
+  logic lemmas_on;
+
+  for (genvar entry = 0; entry < EXTENTS; entry++) begin : g_word
+    logic [ENTRY_W-1:0] data;
+    logic [WORD_W-ENTRY_W-1:0] check;
+    owner_t owner_of;
+
+    assign data = table_word[entry][ENTRY_W-1:0];
+    assign owner_of = i_owner[data[INDEX_W-1:0]];
+
+    jpm_secded_enc #(
+        .DATA_W(ENTRY_W)
+    ) u_enc (
+        .i_data (data),
+        .o_check(check)
+    );
+
+    assign word_ok[entry] = (!init_done_r && 32'(entry) >= 32'(init_index_r)) ||
+        (table_word[entry][WORD_W-1:ENTRY_W] == check && (!data[ENTRY_W-1] ||
+        (32'(data[EXT_IDX_W-1:0]) < EXTENTS && owner_of.state == XS_OWNED &&
+         owner_of.host == HOST_W'(HOST) && 32'(owner_of.index) == entry &&
+         owner_of.rw == data[ENTRY_W-2])));
+  end
+
+  if (FORMAL) begin : g_no_force
+    assign table_forced = 1'b0;
+  end else begin : g_shadow
+    logic [WORD_W-1:0] shadow_r[EXTENTS];
+    logic forced_r;
+    logic differs;
+
+    always_ff @(posedge i_clk) begin
+      if (ram_en && ram_we) shadow_r[ram_addr[INDEX_W-1:0]] <= ram_wword;
+    end
+
+    always_comb begin
+      differs = 1'b0;
+      for (int entry = 0; entry < EXTENTS; entry++) begin
+        if ((init_done_r || entry < 32'(init_index_r)) && table_word[entry] !== shadow_r[entry]) begin
+          differs = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) forced_r <= 1'b0;
+      else if (differs) forced_r <= 1'b1;
+    end
+
+    assign table_forced = forced_r || differs;
+  end
+
+  assign lemmas_on = !table_forced;
+
+  // Tie the entries read and the requests in flight to the table
+  logic [ENTRY_W-1:0] s2_word_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  owner_t s2_owner_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [OWNER_KEY_W-1:0] s2_cand_key;
+  logic read_ok;
+  logic stage_ok;
+  logic entry_ok;
+  logic cmd_word_ok;
+
+  assign s2_word_data = table_word[s2_index_r[INDEX_W-1:0]][ENTRY_W-1:0];
+  assign s2_owner_now = i_owner[s2_entry[INDEX_W-1:0]];
+  assign s2_cand_key = s2_cand[OWNER_KEY_W*s2_entry[INDEX_W-1:GROUP_W]+:OWNER_KEY_W];
+
+  assign read_ok = (!s1_valid_r || ram_rdata == table_word[s1_index_r[INDEX_W-1:0]]) &&
+      (cmd_state_r != HC_CHECK || ram_rdata == table_word[i_cmd.index[INDEX_W-1:0]]);
+  assign stage_ok = (!s1_lookup_r || (s1_valid_r &&
+      s1_index_r == s1_req_r.addr[LINE_OFF_W+:EXT_IDX_W] &&
+      s1_range_r == |s1_req_r.addr[HADDR_W-1:LINE_OFF_W+INDEX_W])) &&
+      (!s2_lookup_r || (s2_valid_r && s2_index_r == s2_req_r.addr[LINE_OFF_W+:EXT_IDX_W] &&
+      s2_range_r == |s2_req_r.addr[HADDR_W-1:LINE_OFF_W+INDEX_W]));
+  assign entry_ok = !s2_valid_r || (!s2_ded_r && s2_entry == s2_word_data &&
+      (!s2_entry[ENTRY_W-1] ||
+       s2_cand_key == {s2_owner_now.state, s2_owner_now.host, s2_owner_now.index}));
+  assign cmd_word_ok = cmd_state_r != HC_APPLY || !cmd_write_r ||
+      (i_cmd.op == XC_MAP && cmd_entry == {1'b1, i_cmd.rw, i_cmd.dev}) ||
+      (i_cmd.op == XC_UNMAP && cmd_entry == '0);
+
+  // An UNMAP that is done removes the entry that maps its extent
+  logic unmap_word_ok;
+  logic [ENTRY_W-1:0] cmd_word_data;
+
+  assign cmd_word_data = table_word[i_cmd.index[INDEX_W-1:0]][ENTRY_W-1:0];
+  assign unmap_word_ok = cmd_state_r != HC_APPLY || !cmd_ok_r || i_cmd.op != XC_UNMAP ||
+      !cmd_word_data[ENTRY_W-1] || cmd_word_data[EXT_IDX_W-1:0] != i_cmd.dev || cmd_write_r;
+
+  l_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lemmas_on || &word_ok);
+  l_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lemmas_on || read_ok);
+  l_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_ok);
+  l_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lemmas_on || entry_ok);
+  l_cmd_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_word_ok);
+  l_unmap_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lemmas_on || unmap_word_ok);
+
+  // Keep the pipeline and the command port idle until the table is invalidated
+  logic init_ok;
+
+  assign init_ok = init_done_r || (!i_cmd_req && cmd_state_r == HC_IDLE && !s1_valid_r &&
+      !s2_valid_r && !fix_pending_r && out_count == '0);
+
+  l_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_ok);
+  l_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) command_ok);
+  l_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drained_ok);
+  l_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_ok);
+  l_apply :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply_ok);
 
   // Show that a good request is reached. Commands run one at a time, so only the
   // first host is covered, because a bounded cover cannot map all four.

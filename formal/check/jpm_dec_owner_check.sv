@@ -23,10 +23,12 @@ module jpm_dec_owner_check
     input owner_t   [  EXTENTS-1:0] owner_r,
     input logic     [NUM_HOSTS-1:0] drain_busy_r,
     input ext_idx_t [NUM_HOSTS-1:0] drain_ext_r,
-    // Only the drain slots of the zero-fill queue are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic     [  NUM_HOSTS:0] zero_pend_r
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [  NUM_HOSTS:0] zero_pend_r,
+    input ext_idx_t [  NUM_HOSTS:0] zero_ext_r,
+    input logic     [  NUM_HOSTS:0] offer_slot_r,
+    input logic     [          2:0] cmd_state_r,
+    input logic                     cmd_dirty_r,
+    input logic     [NUM_HOSTS-1:0] host_init_done
 );
 
   // Values one cycle old
@@ -173,6 +175,104 @@ module jpm_dec_owner_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &draining_ok);
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &state_ok);
+
+  // Lemmas that tie the command sequencer, the zero-fill slots and the drains to the owner
+  // table, which make the rules inductive
+  localparam logic [2:0] CS_IDLE = 3'd0;
+  localparam logic [2:0] CS_ZERO_CHECK = 3'd1;
+  localparam logic [2:0] CS_ZERO_HAND = 3'd2;
+  localparam logic [2:0] CS_DRAIN_WAIT = 3'd3;
+  localparam logic [2:0] CS_HOST = 3'd4;
+  localparam logic [2:0] CS_DONE = 3'd5;
+  localparam int ZERO_SLOTS = NUM_HOSTS + 1;
+  localparam int ZERO_CMD = NUM_HOSTS;
+  localparam int INDEX_W = $clog2(EXTENTS);
+
+  logic sequencer_ok;
+  logic zero_check_ok;
+  logic unmap_free_ok;
+  logic [ZERO_SLOTS-1:0] slot_ok;
+  logic [EXTENTS-1:0] zero_out_ok;
+  logic [NUM_HOSTS-1:0] drain_ok;
+  logic offer_ok;
+
+  // Keep a command in flight tied to the command held at the inputs
+  assign sequencer_ok = cmd_state_r <= CS_DONE && (cmd_state_r == CS_IDLE ||
+      (cmd_busy_r && rst_n_prev_r && cmd_valid_prev_r && 32'(cmd_prev_r.dev) < EXTENTS &&
+       32'(cmd_prev_r.index) < EXTENTS &&
+       (cmd_state_r != CS_ZERO_CHECK || cmd_prev_r.op == XC_ZERO) &&
+       (cmd_state_r != CS_ZERO_HAND || cmd_prev_r.op == XC_ZERO) &&
+       (cmd_state_r != CS_DRAIN_WAIT || cmd_prev_r.op == XC_UNMAP) &&
+       (cmd_state_r != CS_HOST || cmd_prev_r.op == XC_MAP || cmd_prev_r.op == XC_UNMAP)));
+  assign zero_check_ok = cmd_state_r != CS_ZERO_CHECK ||
+      cmd_dirty_r == (owner_r[cmd_prev_r.dev[INDEX_W-1:0]].state == XS_DIRTY);
+  assign unmap_free_ok = cmd_state_r != CS_HOST || cmd_prev_r.op != XC_UNMAP ||
+      !drain_busy_r[cmd_prev_r.host];
+
+  // Give every extent in ZEROING exactly one holder, a pending slot or the scrub engine
+  always_comb begin
+    for (int slot = 0; slot < ZERO_SLOTS; slot++) begin
+      slot_ok[slot] = !zero_pend_r[slot] || (32'(zero_ext_r[slot]) < EXTENTS &&
+          owner_r[zero_ext_r[slot][INDEX_W-1:0]].state == XS_ZEROING && !zero_out_r[zero_ext_r[slot][INDEX_W-1:0]]);
+      for (int other = 0; other < ZERO_SLOTS; other++) begin
+        if (other != slot && zero_pend_r[slot] && zero_pend_r[other] &&
+            zero_ext_r[slot] == zero_ext_r[other]) begin
+          slot_ok[slot] = 1'b0;
+        end
+      end
+    end
+    slot_ok[ZERO_CMD] &= !zero_pend_r[ZERO_CMD] || cmd_state_r == CS_ZERO_HAND;
+    for (int extent = 0; extent < EXTENTS; extent++) begin
+      zero_out_ok[extent] = !zero_out_r[extent] || owner_r[extent].state == XS_ZEROING;
+    end
+  end
+
+  // Tie each drain to its extent, DRAINING until it ends and then in its host's slot
+  always_comb begin
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      drain_ok[host] = !drain_busy_r[host] || (32'(drain_ext_r[host]) < EXTENTS &&
+          (zero_pend_r[host] || owner_r[drain_ext_r[host][INDEX_W-1:0]].state == XS_DRAINING));
+      drain_ok[host] &= !zero_pend_r[host] ||
+          (drain_busy_r[host] && zero_ext_r[host] == drain_ext_r[host]);
+      for (int other = 0; other < NUM_HOSTS; other++) begin
+        if (other != host && drain_busy_r[host] && drain_busy_r[other] &&
+            drain_ext_r[host] == drain_ext_r[other]) begin
+          drain_ok[host] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Leave everything at rest until every table is invalidated
+  logic init_ok;
+
+  always_comb begin
+    init_ok = &host_init_done || (cmd_state_r == CS_IDLE && zero_pend_r == '0 &&
+        drain_busy_r == '0 && zero_out_r == '0 && offer_slot_r == '0);
+    for (int extent = 0; extent < EXTENTS; extent++) begin
+      init_ok &= &host_init_done || owner_r[extent].state == XS_DIRTY;
+    end
+  end
+
+  assign offer_ok = (offer_slot_r & ~zero_pend_r) == '0 &&
+      (offer_slot_r & (offer_slot_r - 1'b1)) == '0;
+
+  l_sequencer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sequencer_ok);
+  l_zero_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) zero_check_ok);
+  l_unmap_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unmap_free_ok);
+  l_zero_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &slot_ok);
+  l_zero_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &zero_out_ok);
+  l_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &drain_ok);
+  l_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_ok);
+  l_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offer_ok);
 
   // Show that an extent is mapped
   c_owned :

@@ -3,8 +3,8 @@ ext4
 cover
 
 [options]
-ext4: mode bmc
-ext4: depth 24
+ext4: mode prove
+ext4: depth 3
 cover: mode cover
 cover: depth 24
 cover: vcd off

@@ -127,53 +127,86 @@ module jpm_dec_host_check
 
   // Tie every table word to the owner table. A valid entry maps a device extent that this
   // host owns at the entry's index with the same rights, and every word holds its check
-  // bits. The testbench writes table words itself to inject errors, so in simulation
-  // these lemmas stop at the first word that the unit did not write.
-  logic [EXTENTS-1:0] word_ok;
+  // bits. The proof checks every word in every cycle. Simulation checks one word a cycle
+  // in turn, because all 2048 at once slowed the dec tests twentyfold. The testbench
+  // writes table words itself to inject errors, so in simulation these lemmas stop at the
+  // first word that the unit did not write.
+  logic table_ok;
   logic table_forced;
   logic lemmas_on;
 
-  for (genvar entry = 0; entry < EXTENTS; entry++) begin : g_word
-    logic [ENTRY_W-1:0] data;
-    logic [WORD_W-ENTRY_W-1:0] check;
-    owner_t owner_of;
+  function automatic logic word_fits(input logic [INDEX_W-1:0] entry, input logic [WORD_W-1:0] word,
+                                     input logic [WORD_W-ENTRY_W-1:0] check,
+                                     input owner_t owner_of);
+    return (!init_done_r && ext_idx_t'(entry) >= init_index_r) ||
+        (word[WORD_W-1:ENTRY_W] == check && (!word[ENTRY_W-1] ||
+        (32'(word[EXT_IDX_W-1:0]) < EXTENTS && owner_of.state == XS_OWNED &&
+         owner_of.host == HOST_W'(HOST) && owner_of.index == ext_idx_t'(entry) &&
+         owner_of.rw == word[ENTRY_W-2])));
+  endfunction
 
-    assign data = table_word[entry][ENTRY_W-1:0];
-    assign owner_of = i_owner[data[INDEX_W-1:0]];
+  if (FORMAL) begin : g_every_word
+    logic [EXTENTS-1:0] word_ok;
 
-    jpm_secded_enc #(
-        .DATA_W(ENTRY_W)
-    ) u_enc (
-        .i_data (data),
-        .o_check(check)
-    );
+    for (genvar entry = 0; entry < EXTENTS; entry++) begin : g_word
+      logic [WORD_W-ENTRY_W-1:0] check;
 
-    assign word_ok[entry] = (!init_done_r && 32'(entry) >= 32'(init_index_r)) ||
-        (table_word[entry][WORD_W-1:ENTRY_W] == check && (!data[ENTRY_W-1] ||
-        (32'(data[EXT_IDX_W-1:0]) < EXTENTS && owner_of.state == XS_OWNED &&
-         owner_of.host == HOST_W'(HOST) && 32'(owner_of.index) == entry &&
-         owner_of.rw == data[ENTRY_W-2])));
-  end
+      jpm_secded_enc #(
+          .DATA_W(ENTRY_W)
+      ) u_enc (
+          .i_data (table_word[entry][ENTRY_W-1:0]),
+          .o_check(check)
+      );
 
-  if (FORMAL) begin : g_no_force
+      assign word_ok[entry] = word_fits(
+          INDEX_W'(entry), table_word[entry], check, i_owner[table_word[entry][INDEX_W-1:0]]
+      );
+    end
+
+    assign table_ok = &word_ok;
     assign table_forced = 1'b0;
-  end else begin : g_shadow
+  end else begin : g_scan
+    logic [INDEX_W-1:0] scan_r;
+    logic [WORD_W-ENTRY_W-1:0] check;
     logic [WORD_W-1:0] shadow_r[EXTENTS];
     logic forced_r;
     logic differs;
 
     always_ff @(posedge i_clk) begin
+      if (!i_rst_n) scan_r <= '0;
+      else scan_r <= scan_r + 1'b1;
+    end
+
+    jpm_secded_enc #(
+        .DATA_W(ENTRY_W)
+    ) u_enc (
+        .i_data (table_word[scan_r][ENTRY_W-1:0]),
+        .o_check(check)
+    );
+
+    assign table_ok = word_fits(
+        scan_r, table_word[scan_r], check, i_owner[table_word[scan_r][INDEX_W-1:0]]
+    );
+
+    // Keep what the unit wrote, and compare the words scanned and read with it
+    always_ff @(posedge i_clk) begin
       if (ram_en && ram_we) shadow_r[ram_addr[INDEX_W-1:0]] <= ram_wword;
     end
 
-    always_comb begin
-      differs = 1'b0;
-      for (int entry = 0; entry < EXTENTS; entry++) begin
-        if ((init_done_r || entry < 32'(init_index_r)) && table_word[entry] !== shadow_r[entry]) begin
-          differs = 1'b1;
-        end
-      end
-    end
+    function automatic logic word_differs(input logic [INDEX_W-1:0] entry);
+      return (init_done_r || ext_idx_t'(entry) < init_index_r) &&
+          table_word[entry] !== shadow_r[entry];
+    endfunction
+
+    assign differs = word_differs(
+        scan_r
+    ) || word_differs(
+        s1_index_r[INDEX_W-1:0]
+    ) || word_differs(
+        s2_index_r[INDEX_W-1:0]
+    ) || word_differs(
+        i_cmd.index[INDEX_W-1:0]
+    );
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) forced_r <= 1'b0;
@@ -223,7 +256,7 @@ module jpm_dec_host_check
       !cmd_word_data[ENTRY_W-1] || cmd_word_data[EXT_IDX_W-1:0] != i_cmd.dev || cmd_write_r;
 
   l_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lemmas_on || &word_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lemmas_on || table_ok);
   l_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !lemmas_on || read_ok);
   l_stage :

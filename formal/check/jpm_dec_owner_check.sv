@@ -209,11 +209,12 @@ module jpm_dec_owner_check
   assign unmap_free_ok = cmd_state_r != CS_HOST || cmd_prev_r.op != XC_UNMAP ||
       !drain_busy_r[cmd_prev_r.host];
 
-  // Give every extent in ZEROING exactly one holder, a pending slot or the scrub engine
+  // Give every extent in ZEROING at most one holder, a pending slot or the scrub engine
   always_comb begin
     for (int slot = 0; slot < ZERO_SLOTS; slot++) begin
       slot_ok[slot] = !zero_pend_r[slot] || (32'(zero_ext_r[slot]) < EXTENTS &&
-          owner_r[zero_ext_r[slot][INDEX_W-1:0]].state == XS_ZEROING && !zero_out_r[zero_ext_r[slot][INDEX_W-1:0]]);
+          owner_r[zero_ext_r[slot][INDEX_W-1:0]].state == XS_ZEROING &&
+          !zero_out_r[zero_ext_r[slot][INDEX_W-1:0]]);
       for (int other = 0; other < ZERO_SLOTS; other++) begin
         if (other != slot && zero_pend_r[slot] && zero_pend_r[other] &&
             zero_ext_r[slot] == zero_ext_r[other]) begin

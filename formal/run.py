@@ -86,7 +86,10 @@ def collect(jobs, build, sby, yosys, with_equiv):
         tasks = [line.split()[0] for line in parts.get("tasks", [])] or [None]
         for task in tasks:
             name = f"{job}_{task}" if task else job
-            command = [sby, "-f", "--prefix", os.path.join(build, job), os.path.basename(path)]
+            # Tasks of one job get folders of their own, because sby's status database
+            # in a shared folder is not safe for tasks started at the same moment
+            command = [sby, "-f", "--prefix", os.path.join(build, name, job),
+                       os.path.basename(path)]
             if task:
                 command.append(task)
             items.append({"name": name, "job": job, "command": command,

@@ -10,18 +10,22 @@ live entries, or one watched flit with the pointers kept by the rules of the
 specification. The same checkers are bound into the unit
 tests (see `Checkers in simulation`_).
 
-You run every proof with ``make formal``. It runs each SymbiYosys job under
-``formal/`` with all its tasks, one after the other on one solver thread, and
-then the equivalence proofs of the mutant rows held to be equivalent. It
-writes the logs to ``build/formal/`` and fails if any task fails, is
-undecided or runs past the time limit (``FORMAL_TIMEOUT``, 900 seconds a
-job).
+You run every proof with ``make formal``. It runs every task of every
+SymbiYosys job under ``formal/`` and the equivalence proof of every mutant row
+held to be equivalent, each as a process of its own and as many at once as the
+machine has cores (``FORMAL_PARALLEL``, ``nproc`` by default). The runner,
+``formal/run.py``, starts the tasks that took longest in the last run first,
+prints each result and time as a task ends and again in a summary, and writes
+the logs to ``build/formal/``. It fails if any task fails, is undecided or runs
+past its time limit (``FORMAL_TIMEOUT``, 900 seconds a task).
 
 What is proved
 --------------
 
-A proof by induction holds for every reachable state. A bounded proof holds
-for every input sequence up to the stated number of cycles after reset.
+A proof by induction holds for every reachable state. It is either a
+k-induction with the stated depth, or PDR, which finds its own invariant. A
+bounded proof holds for every input sequence up to the stated number of cycles
+after reset. A complete proof covers every input of a combinational block.
 
 .. list-table::
    :header-rows: 1
@@ -32,18 +36,18 @@ for every input sequence up to the stated number of cycles after reset.
      - Properties
    * - ``fifo`` (``depth1``, ``depth3``, ``depth4``, ``depth6``)
      - ``jpm_fifo``, 4-bit entries, depth 1, 3, 4 and 6
-     - Induction
+     - k-induction, depth 20
      - Data leaves in order, none lost or repeated. Count, empty and full
        match the reference.
    * - ``wbq`` (``depth4``)
      - ``jpm_scrub_wbq``, five sources as built, depth 4
-     - Induction
+     - k-induction, depth 2
      - No line is held twice. The front line, the valid flag, the drop count
        and the first dropped line match a reference that merges a request with
        a queued, held or earlier same-cycle line and drops what finds no room.
    * - ``idlist`` (``ids4``)
      - ``jpm_mem_idlist``, 4 AXI IDs (``ID_W = 2``), 4 entries
-     - Induction
+     - k-induction, depth 2
      - Every pop returns the oldest live entry of that ID, and an ID's list
        is valid exactly while it holds a live entry.
    * - ``idlist`` (``full``)
@@ -52,42 +56,47 @@ for every input sequence up to the stated number of cycles after reset.
      - As above, at the built ID count.
    * - ``secded`` (``w8``, ``w13``)
      - ``jpm_secded_enc`` and ``jpm_secded_dec``, 8 and 13 data bits
-     - Complete (combinational)
+     - Complete (combinational, PDR)
      - With no flipped bit the word passes unflagged. Every single flipped
        bit, check bits included, is corrected and flagged correctable. Every
        pair of flipped bits is flagged uncorrectable and never corrected.
    * - ``secded`` (``w64``)
      - The same pair at 64 data bits, data held at zero
-     - Complete for the error patterns
+     - Complete for the error patterns (PDR)
      - As above. The code is linear, so the outcome depends only on the
        flipped bits, and the data is held at zero to keep the solver off the
        parity trees.
    * - ``replay`` (``deliver``)
      - ``jpm_ftx`` at 8 replay entries and 4-bit sequence numbers, replay RAM
        storing 2 payload bits a beat and the check bits
-     - Bounded, 16 cycles
+     - k-induction, depth 3
      - See `Replay delivery`_.
    * - ``replay`` (``pointers``, ``cover``)
      - ``jpm_ftx`` at the same size, with any replay RAM read data
-     - Induction, and cover to 40 cycles
+     - PDR, and cover to 40 cycles
      - The transmitter's own assertions with corrupted RAM words included,
        and reachability of its cover points (a full window, a replay, a sent
        ERROR and the fail-stops among them).
    * - ``equiv`` (``M18``, ``M20``, ``M21``, ``M29``)
-     - ``jpm_lane_rx`` and ``jpm_lane`` as built, each against its mutant
-     - Induction (equivalence)
+     - ``jpm_lane_rx`` (M18), ``jpm_mem_arb`` (M20), ``jpm_scrub_wbq`` (M21)
+       and ``jpm_lane`` (M29) as built, each against its mutant
+     - Induction over two cycles (equivalence)
      - The mutant has the same outputs and the same other registers as the
        unit from reset, for every input sequence.
    * - ``owner`` (``ext4``)
      - ``jpm_dec`` with its four ``jpm_dec_host`` pipelines, 4 extents
        (``EXTENTS = 4``, ``EXTENT_LOG2 = 8``, ``DEVICE_LOG2 = 10``)
-     - Bounded, 24 cycles
+     - k-induction, depth 3
      - See `Extent ownership`_.
    * - ``owner`` (``cover``)
      - The same
      - Cover to 24 cycles
      - A MAP takes an extent to OWNED, and host 0 translates a good
        request.
+   * - ``fifo``, ``idlist``, ``wbq`` (``cover``)
+     - As their proofs (``idlist`` at 4 IDs)
+     - Cover to 8, 6 and 6 cycles
+     - The cases that the input rules must leave open (see `Results`_).
 
 The proofs also take in the unit's own assertions. Before the unit is read,
 each single-cycle implication (``A |-> B``) in its copy is rewritten to
@@ -142,7 +151,50 @@ pipeline on a fresh start, so beats of a flit accepted before it would leave
 with a sequence number of the new session. A fresh start begins a new
 session, so it ends the watch. Payload checks stop at a fail-stop, because
 the flit that read an uncorrectable word is sent on purpose with a broken
-CRC2.
+CRC2. A watch ends once its flit is acknowledged, so that a later flit that
+reuses the sequence number is not taken for it.
+
+The task closes by k-induction because the checker also states lemmas on the
+transmitter's pipeline. Each is a concurrent assertion named ``l_...`` in the
+checker, so the simulation runs them as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lemma
+     - Meaning
+   * - ``l_kind_known``, ``l_stage_index``, ``l_stage_ahead``,
+       ``l_stage_behind``, ``l_crc_index``
+     - Each flit stays whole and in beat order from the build stage to the
+       output stage, every valid stage is as many beats behind the build
+       stage as it is stages ahead of it, and the CRC unit counts the beats
+       of stage D.
+   * - ``l_down_idle``
+     - Between a flush and the return of the link only IDLE flits enter the
+       pipeline.
+   * - ``l_out_beat``, ``l_out_header``, ``l_seq_width``
+     - A partly sent flit in the output stage is the one whose beats the lane
+       took, and the header of a first beat carries the stage's type and
+       sequence number.
+   * - ``l_new_order``, ``l_replay_window``, ``l_build_slot``
+     - A new flit in the pipeline is one of the last two accepted, the later
+       nearer the build stage. A replayed flit was in the window when it
+       started. A new flit still being written keeps clear of the slots of
+       the flits held.
+   * - ``l_body_held``, ``l_partial_order``
+     - The body being built for the watched flit is its payload, and a
+       partly sent flit after the watched one follows it straight.
+   * - ``l_replay_wait``
+     - While a replay is due, the beats taken plus the beats still ahead of
+       the first beat of the flit at ``A`` are at most 8, and the flits from
+       ``A`` up to the next one to start have all started since the ERROR,
+       in order.
+
+The proof wrapper ``formal/replay/jpm_ftx_formal.sv`` adds four lemmas that
+name its reduced RAM (``l_stored``, ``l_stages``, ``l_order``, ``l_body``):
+the stored words and the pipeline stages of the watched flit hold its
+payload, and the flits in flight are in order around it. These read the
+proof's own RAM model, so they are not part of the simulation.
 
 Extent ownership
 ^^^^^^^^^^^^^^^^
@@ -191,6 +243,49 @@ assertions (that a zero-fill or a drain ends only on an extent in ZEROING or
 DRAINING, one command acknowledge, the output queue credit and the table port
 sharing) are proved in the same run.
 
+The task closes by k-induction because the checkers also state lemmas that
+tie the unit's registers to the owner table. Each is a concurrent assertion,
+so the ``dec_`` tests run them as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lemma
+     - Meaning
+   * - ``l_sequencer``, ``l_zero_check``, ``l_unmap_free``, ``l_init``
+       (owner checker)
+     - A command in flight is the command held at the inputs, with a state
+       that fits its operation and an extent and index below ``EXTENTS``.
+       ZERO's DIRTY flag matches the owner table, an UNMAP reaches its host
+       only once that host's last drain has ended, and nothing moves until
+       every table is invalidated.
+   * - ``l_zero_slots``, ``l_zero_out``, ``l_drains``, ``l_offer``
+       (owner checker)
+     - Every extent in ZEROING has at most one holder, a pending slot or the
+       scrub engine, and every drain in progress names a DRAINING extent of its
+       own until it ends and then sits in its host's slot.
+   * - ``l_init``, ``l_command``, ``l_drained``, ``l_check``, ``l_apply``
+       (host checker)
+     - A host's command states follow the sequencer, its pipeline is empty
+       while a command reads and writes, and the owner read for a MAP or
+       UNMAP, and the decision made from it, match the owner table.
+   * - ``l_table``, ``l_read``, ``l_entry``, ``l_stage``, ``l_cmd_word``,
+       ``l_unmap_word`` (host checker)
+     - Every table word holds its check bits, and a valid entry maps a device
+       extent that this host owns at the entry's index with the same rights.
+       The word read and the entry and owner in stage 2 are those of the
+       table, the stage indices come from the request addresses, and an
+       UNMAP that is done removes the entry of its extent.
+
+The proof checks every table word in every cycle. In simulation
+``l_table`` checks one word a cycle in turn, because all 2048 words in every
+cycle made the ``dec_`` tests about twenty times slower. The testbench of the
+``dec_`` tests also writes table words itself to inject errors. So in
+simulation the host checker keeps a copy of every word the unit writes and
+compares it with the word scanned and the words being read, and ``l_table``,
+``l_read``, ``l_entry`` and ``l_unmap_word`` stop at the first difference.
+They stay off for the rest of that test.
+
 The unit is checked at the point of translation, not at the output of its
 queue. A MAP or UNMAP waits only until the pipeline is empty, so requests
 translated under the old mapping may still wait in the queue while the
@@ -200,12 +295,20 @@ queue itself is covered by the ``fifo`` proof.
 Results
 -------
 
-One run of ``make formal`` on a shared eight-core machine, at a load average
-near 50, took 206 seconds in all. Every task passed. The cover tasks reach the cases that the
-assumptions must leave open: a push and a pop while the FIFO is full, a full
-write-back queue, a drop and a merge with a held line, a pop from a
-three-deep ID list, a push and last pop of one ID in the same cycle, a full
-replay window, a replay and both fail-stops of the transmitter.
+One run of ``make formal FORMAL_PARALLEL=3`` took 150 seconds in all on the
+shared eight-core machine, at a load average of 51 to 55 from other work, and
+every task passed. Three parallel tasks were used because the machine is
+shared, and a run on all eight cores of an idle machine was not measured. The
+longest task, ``owner`` ``cover``, took 97 seconds, so no run can be shorter
+than that. Before the runner, the jobs ran one after the other on one solver
+thread, and one such run, with the replay and ownership tasks still bounded,
+took 1,375 seconds at a load average of 50 to 70.
+
+The cover tasks reach the cases that the assumptions must leave open: a push
+and a pop while the FIFO is full, a full write-back queue, a drop and a merge
+with a held line, a pop from a three-deep ID list, a push and last pop of one
+ID in the same cycle, a full replay window, a replay and both fail-stops of
+the transmitter, an extent mapped and a request translated under it.
 
 .. list-table::
    :header-rows: 1
@@ -217,7 +320,7 @@ replay window, a replay and both fail-stops of the transmitter.
    * - ``fifo`` ``depth1``, ``depth3``, ``depth4``, ``depth6``
      - smtbmc yices
      - Proved
-     - 1, 1, 1, 3
+     - 2, 2, 3, 4
    * - ``fifo`` ``cover`` (depth 3, to 8 cycles)
      - smtbmc yices
      - Reached
@@ -225,47 +328,51 @@ replay window, a replay and both fail-stops of the transmitter.
    * - ``idlist`` ``ids4``
      - smtbmc bitwuzla
      - Proved
-     - 5
+     - 6
    * - ``idlist`` ``full``
      - smtbmc bitwuzla
      - Passed to 6 cycles
-     - 20
+     - 28
    * - ``idlist`` ``cover`` (4 IDs, to 6 cycles)
      - smtbmc bitwuzla
      - Reached
-     - 1
+     - 3
    * - ``replay`` ``deliver``
-     - abc bmc3
-     - Passed to 16 cycles
-     - 75
-   * - ``replay`` ``pointers``, ``cover``
-     - abc pdr, smtbmc boolector
-     - Proved, every cover point reached
-     - 9, 19
+     - smtbmc yices
+     - Proved
+     - 80
+   * - ``replay`` ``pointers``
+     - abc pdr
+     - Proved
+     - 16
+   * - ``replay`` ``cover`` (to 40 cycles)
+     - smtbmc boolector
+     - Every cover point reached
+     - 26
    * - ``secded`` ``w8``, ``w13``, ``w64``
      - abc pdr
      - Proved
-     - 1, 4, 4
+     - 3, 8, 5
    * - ``wbq`` ``depth4``
      - smtbmc bitwuzla
      - Proved
-     - 37
+     - 54
    * - ``wbq`` ``cover`` (to 6 cycles)
      - smtbmc bitwuzla
      - Reached
-     - 2
-   * - ``equiv`` ``M18``, ``M20``, ``M21``, ``M29``
-     - Yosys ``equiv_simple`` and ``equiv_induct``
-     - Proved
-     - 3, 8
+     - 4
    * - ``owner`` ``ext4``
      - smtbmc bitwuzla
-     - Passed to 24 cycles
-     - 160
+     - Proved
+     - 47
    * - ``owner`` ``cover`` (to 24 cycles)
      - smtbmc bitwuzla
      - Reached
-     - 155
+     - 97
+   * - ``equiv`` ``M18``, ``M20``, ``M21``, ``M29``
+     - Yosys ``equiv_simple`` and ``equiv_induct``
+     - Proved
+     - 4, 1, 44, 10
 
 Each proof was also run once against a copy of its unit with a one-line fault
 (the FIFO count held on a pop, the queue's merge with held lines removed, the
@@ -273,15 +380,24 @@ ID list linking behind a tail that leaves in the same cycle, and the SECDED
 double-error flag cut to one syndrome bit). Each fault stopped its task short
 of a pass. The delivery checker was run in the ``flit_noisy_s1`` test against
 a copy of ``jpm_ftx`` that replays from the neighbouring slot, and
-``a_watched_payload`` failed there.
+``a_watched_payload`` failed there. A copy of ``jpm_ftx`` that sends
+``out_seq_r`` from stage C instead of stage D failed ``l_out_beat``,
+``l_new_order`` and ``l_partial_order`` in the ``flit_clean`` test.
 
-The ``owner`` job was added after that run, and its times come from a run
-of that job alone on the same machine, 317 seconds for both tasks. Its ``ext4`` task was run against two
-copies of ``jpm_dec_host``. In the first, MAP also accepts a DIRTY extent,
-and ``a_owned_entry`` failed at cycle 10 of the bounded run. In the second,
-the read-only check is removed from translation, and ``a_translate_owned``
-failed at cycle 21. The first copy was also run in the ``dec_commands``
-test, where the testbench and ``a_owned_entry`` both failed.
+While the ``owner`` ``ext4`` task was bounded to 24 cycles, it was run against
+two copies of ``jpm_dec_host``. In the first, MAP also accepts a DIRTY extent,
+and ``a_owned_entry`` failed at cycle 10. In the second, the read-only check
+is removed from translation, and ``a_translate_owned`` failed at cycle 21.
+The first copy was also run in the ``dec_commands`` test, where the testbench
+and ``a_owned_entry`` failed, and with the lemmas now in the checkers
+``l_apply`` failed as well.
+
+The induction proofs were run against a copy with a fault as well: the
+``deliver`` task against the replay from the neighbouring slot and the
+``ext4`` task against MAP of a DIRTY extent. Both faults lie deeper than the
+three cycles of the base case, so each task failed in its induction step, on
+``l_stages`` and on ``l_apply``, and left no trace from reset. The bounded
+runs and the tests above show the same faults from reset.
 
 Assumptions
 -----------
@@ -354,34 +470,19 @@ What is not proved
   did not finish within a few minutes. The held lines are free inputs, so the
   proof does not show that a queued line is never also held. That follows
   from the scrub pipeline, which the proof leaves out.
-- The replay delivery proof is bounded. A full window needs 32 cycles, so
-  the bound does not reach a wrap of the sequence numbers or eight flits
-  outstanding. Induction was tried with ``abc pdr`` and lemmas that tie the
-  stored words, the pipeline stages and the order of the flits in flight to
-  the watched flit (``formal/replay/jpm_ftx_formal.sv``). In about ten
-  minutes it proved the pointer assertions of the checker and most of the
-  transmitter's own, but closed neither the lemmas nor the payload, order and
-  replay-bound assertions, so the task runs as a bounded check. After the
-  solver's own reductions the model holds about 2,200 registers. Each cycle
-  past 16 adds more than the last, and 19 cycles took 14 minutes on the
-  loaded machine.
-- The delivery proof compares two payload bits of each beat and does not
-  flip stored bits, and the ``pointers`` task covers the corrupted words. It
-  does not show that a replay is ever sent (only that one starts in time once
-  due), and it does not check CRC1 and CRC2 of a sent flit.
-- Ownership in ``jpm_dec`` is checked to 24 cycles at 4 extents, not for
-  every reachable state, and not at the built 2048 extents. The first
-  extent becomes OWNED at cycle 18 and the first request is translated at
-  cycle 21, so the bound reaches one mapping and requests under it,
-  but not a drain and zero-fill back to CLEAN followed by a second MAP.
-  Each cycle past 20 took 10 to 20 seconds. Induction was tried at depth 4
-  and failed first on ``a_zero_done_expected`` from an unreachable state in
-  which the checker's record of a taken zero-fill names an extent that is
-  not ZEROING. Closing it needs lemmas that tie the zero-fill slots, the
-  drain registers and every word of the four host tables (decoded through
-  SECDED) to the owner table, and these were not written. The host tables
-  are never given a bit error in the proof, so translation after a
-  corrected or uncorrectable entry is left to the ``dec_ecc`` tests.
+- The replay delivery proof holds for every reachable state, but only at 8
+  replay entries and 4-bit sequence numbers, and it compares two payload bits
+  of each beat. It does not flip stored bits, and the ``pointers`` task covers
+  the corrupted words. It does not show that a replay is ever sent (only that
+  one starts in time once due), and it does not check CRC1 and CRC2 of a sent
+  flit.
+- Ownership in ``jpm_dec`` is proved for every reachable state at 4 extents,
+  not at the built 2048 extents. The host tables are never given a bit error
+  in the proof, so translation after a corrected or uncorrectable entry is
+  left to the ``dec_ecc`` tests.
+- ``abc pdr`` proved the ``owner`` job of the earlier checkers, without the
+  lemmas, in 34 minutes on the loaded machine. That is too long for a
+  routine run, and the k-induction with the lemmas replaces it.
 - The SECDED pair is proved for any data only at 8 and 13 bits, and for the
   error patterns at 64 bits. The 512-bit and 576-bit words of the replay
   buffer, the read return buffer and the write data buffer did not finish
@@ -395,7 +496,11 @@ Checkers in simulation
 Every checker is written as concurrent assertions, so the simulator and
 Verilator (with ``--assert``) run the same properties that the proofs read.
 With ``FORMAL`` clear the checkers assert the input rules instead of assuming
-them and leave out the lemmas and the free choice of the watched flit.
+them and leave out the free choice of the watched flit. The lemmas of
+``jpm_ftx_check``, ``jpm_dec_owner_check`` and ``jpm_dec_host_check`` run in
+simulation (see `Extent ownership`_ for the table lemmas), while those of the
+FIFO, the write-back queue, the ID list and the replay proof wrapper are left
+out of it.
 
 .. list-table::
    :header-rows: 1

@@ -70,6 +70,15 @@ jpm_mem_port_UTILIZATION = 12
 jpm_dec_PARAMS      = EXTENT_LOG2=28 DEVICE_LOG2=36 EXTENTS=256
 jpm_dec_UTILIZATION = 20
 
+# Give the decoder's hold repair a larger buffer budget
+#
+# Its 4,412 outputs (the owner table and the command feedthroughs) are short
+# paths that hold repair must pad at the fast corner, and the default cap of 20%
+# of the cells stopped the repair with about 4,400 of them still failing. The
+# budget is a percentage of the cells, applied by syn/hold_repair.tcl at the
+# clock tree and global routing repairs.
+jpm_dec_HOLD_BUFFERS = 100
+
 # Lay out the tracker's return pick at its size in the tracker
 jpm_trk_pick_ret_MODULE = jpm_trk_pick
 jpm_trk_pick_ret_PARAMS = N=400

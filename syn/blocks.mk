@@ -73,10 +73,11 @@ jpm_dec_UTILIZATION = 20
 # Give the decoder's hold repair a larger buffer budget
 #
 # Its 4,412 outputs (the owner table and the command feedthroughs) are short
-# paths that hold repair must pad at the fast corner, and the default cap of 20%
-# of the cells stopped the repair with about 4,400 of them still failing. The
-# budget is a percentage of the cells, applied by syn/hold_repair.tcl at the
-# clock tree and global routing repairs.
+# paths that hold repair must pad at the fast corner. After the clock tree,
+# 4,472 ends missed hold, and the default cap of 20% of the cells stopped the
+# repair with 2,854 of them still failing. The budget is a percentage of the
+# cells, applied by syn/hold_repair.tcl at the clock tree and global routing
+# repairs.
 jpm_dec_HOLD_BUFFERS = 100
 
 # Lay out the tracker's return pick at its size in the tracker

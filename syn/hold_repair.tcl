@@ -3,10 +3,12 @@
 # Let the flow's timing repairs add hold buffers up to the block's budget
 #
 # The flow calls repair_timing with its default cap, which stops hold repair
-# once the buffers it added reach 20% of the cells. A block with thousands of
-# ports that are short paths from registers needs more than that, because the
-# port clock keeps one latency for both corners and at the fast corner it is
-# the slow corner's tree arrival.
+# once the buffers it added reach 20% of the cells. The port clock has one
+# latency pair for both corners, the fast corner's earliest tree arrival and
+# the slow corner's latest early one. At the fast corner an output is then
+# captured about 95 ps after its register launches, and a feedthrough needs
+# that much delay at either corner, so a block with thousands of such ports
+# needs more buffers than the cap allows.
 set hold_buffer_percent $::env(HOLD_BUFFER_PERCENT)
 if {[info procs flow_repair_timing_helper] eq ""} {
   rename repair_timing_helper flow_repair_timing_helper

@@ -148,15 +148,19 @@ Results
 -------
 
 The full ``jpm_top`` was synthesized at full size with ``make synth`` on 4
-threads. The latest run includes the registered owner lookup of the read
-return buffer, SECDED on the ingress queues and response tables, and the new
-training registers. It misses the clock by 103 ps by the estimate, which
-times the whole block again with the estimate's wires because the units
-keep their own hierarchy. Its latest path by the estimate runs from the APB
-address (``i_paddr``) through the register read multiplexer of ``jpm_csr``
-into ``rdata_r``, which grew with the new counters. The run before it, with
-the owner lookup unregistered and fewer registers, missed by 42 ps in the
-read return buffer allocator, and the first run missed by 346 ps.
+threads, four times in all. The latest run includes the registered APB
+address of ``jpm_csr``, the registered R channel ahead of the read ID lists,
+the registered frees of the read return buffer, the registered ready-list
+pop of ``jpm_trk`` and the tracker size parameters at their full defaults.
+It misses the clock by 8 ps by the estimate (0.4% of the period, within the
+3% by which the tool says layouts part from its estimate). The estimate
+times the whole block again with its own wires, because the units keep their
+hierarchy. Its latest path runs inside ``jpm_msg``, from the read-request
+count of the flit unpacker (``u_msg.u_rx.reads_received_r``) through the
+credit check, which selects the line to write, and the SECDED encoder into
+the write data buffer macro. The three runs before it missed by 346 ps,
+42 ps and 103 ps, each on a different path, and each of those paths was
+changed in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -165,20 +169,20 @@ read return buffer allocator, and the first run missed by 346 ps.
      - ``jpm_top``, latest run
      - Previous run
    * - Cells
+     - 1,877,913
      - 1,849,571
-     - 1,771,666
    * - Flops
+     - 274,455
      - 274,494
-     - 260,930
    * - Area (um\ :sup:`2`, with macros)
+     - 325,790
      - 322,515
-     - 312,212
    * - Setup slack, estimate (ps)
+     - -8
      - -103
-     - -42
    * - Setup slack, ideal clock (ps)
+     - -273
      - -401
-     - -595
    * - Latches
      - 0
      - 0
@@ -186,16 +190,9 @@ read return buffer allocator, and the first run missed by 346 ps.
      - 12 fakeram7_256x256, 4 fakeram7_2048x39, 92 fakeregfile_128x64
      - the same
 
-With ideal clocks the latest run's five worst endpoints are the read ID-list
-heads of ``jpm_mem`` (``u_rd_list.head_r``), reached from the AXI read ID
-(``i_axi_rid``), at -401 ps to -392 ps. Next come tracker state and
-read-buffer hold flags of ``jpm_trk`` from the ready-list read pointers
-(-254 ps) and the read return buffer's free map from the packer's completion
-count (-231 ps). The owner lookup that led the previous run no longer shows.
-
-Before that change, the five worst endpoints with ideal clocks all cross from the
-flit transmitter of a port (``u_msg.u_tx``) into the read return buffer of
-``jpm_mem``, and end at the registers that hold the owner of a freed slot.
+With ideal clocks the latest run's worst endpoints are all in ``jpm_trk``,
+where the ideal-clock figure does not let a path gain the clock tree of a
+unit input. The estimate, which does, finds none of them late.
 
 .. list-table::
    :header-rows: 1
@@ -203,26 +200,28 @@ flit transmitter of a port (``u_msg.u_tx``) into the read return buffer of
    * - Start
      - End
      - Slack, ideal clock (ps)
-   * - ``g_port[3].u_port/u_msg.u_tx.fill_r``
-     - ``u_mem/g_port[2].u_port.u_rrb.free_owner_r[2]``
-     - -595
-   * - ``g_port[3].u_port/u_msg.u_tx.fill_r``
-     - ``u_mem/g_port[2].u_port.u_rrb.free_owner_r[1]``
-     - -554
-   * - ``g_port[3].u_port/u_msg.u_tx.fill_r``
-     - ``u_mem/g_port[2].u_port.u_rrb.free_owner_r[0]``
-     - -538
-   * - ``g_port[2].u_port/u_msg.u_tx.fill_r``
-     - ``u_mem/g_port[1].u_port.u_rrb.free_owner_r[2]``
-     - -461
-   * - ``g_port[2].u_port/u_msg.u_tx.fill_r``
-     - ``u_mem/g_port[1].u_port.u_rrb.free_owner_r[1]``
-     - -455
+   * - ``u_trk/rd_done_r`` (registered read completion)
+     - ``u_trk/mstate_r`` (tracker state)
+     - -273
+   * - ``u_trk/g_port[2].u_ready.pick_valid_r`` (registered ready-list pop)
+     - ``u_trk/mstate_r``
+     - -271
+   * - ``u_trk/g_port[2].u_ready.pick_valid_r``
+     - ``u_trk/g_port[2].u_ready.pick_src_r``
+     - -254
+   * - ``u_trk/g_port[2].u_ready.pick_valid_r``
+     - ``u_trk/lpick_id_r``
+     - -234
+   * - ``u_trk/u_alloc.rotate_r``
+     - ``u_trk/u_alloc.cand_id_r``
+     - -226
 
-These paths were not changed. Each unit alone meets the clock on them by the
-estimate, because a unit port is timed against its 625 ps budget, and the
-whole-block run shows that the packer and the buffer together take more than
-the period.
+The run before, at -103 ps by the estimate, had its latest path from the APB
+address through the register read multiplexer of ``jpm_csr``, and with ideal
+clocks its worst endpoints were the read ID-list heads of ``jpm_mem`` from
+the AXI read ID (-401 ps), tracker state from the ready-list read pointers
+(-254 ps) and the read return buffer's free map from the packer's completion
+count (-231 ps). Each of them is registered now.
 
 Each unit was also synthesized alone with ``make synth-units``, at full size
 and from the same constraints, to show which unit holds which paths. There,

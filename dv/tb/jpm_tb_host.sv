@@ -34,6 +34,7 @@ module jpm_tb_host
   localparam bit [7:0] BAD_TAG = 8'hF8;
 
   localparam int DESKEW_SLACK = 2;
+  localparam int DRAIN_QUIET = 4;
   localparam int QUIET_STOP = 16;
   localparam int SILENT_RETRAIN = 64;
   localparam int HISTORY_W = 512;
@@ -201,6 +202,8 @@ module jpm_tb_host
   // Flit receive
   tb_flit_t rx_flit;
   int rx_word;
+  int rx_drained;
+  longint rx_last_word_cycle;
   int silent_cycles;
   int crc1_run;
   bit [7:0] expected_seq;
@@ -571,6 +574,8 @@ module jpm_tb_host
     attempt_start = cycle;
     reference_valid = 1'b0;
     rx_word = 0;
+    rx_drained = 0;
+    rx_last_word_cycle = cycle;
     silent_cycles = 0;
     tx_word = 0;
     tx_stop_pending = 1'b0;
@@ -669,16 +674,26 @@ module jpm_tb_host
 
   // Receive one cycle of lane words
   function automatic void receive_cycle();
-    int logical_lanes = width == 8 ? 8 : 4;
     bit gap = 1'b1;
+    int silent_cycles_before;
     for (int lane = 0; lane < TB_LANES; lane++) if (rx_lane_valid[lane] === 1'b1) gap = 1'b0;
 
     // A partner that stops sending while ACTIVE has stopped for good
     if (gap) begin
-      if (rx_mode == MODE_FLITS && ++silent_cycles == SILENT_RETRAIN) retrain("the block went silent");
+      if (rx_mode != MODE_FLITS) return;
+      silent_cycles++;
+      if (silent_cycles == DRAIN_QUIET) drain_lanes();
+      if (silent_cycles == SILENT_RETRAIN) begin
+        if (rx_word != 0)
+          $display("[%0d] host %0d: partial flit of %0d words per lane dropped at the silence", cycle, HOST,
+                   rx_word);
+        retrain("the block went silent");
+      end
       return;
     end
+    silent_cycles_before = silent_cycles;
     silent_cycles = 0;
+    rx_last_word_cycle = cycle;
     for (int lane = 0; lane < TB_LANES; lane++) begin
       bit [63:0] word = rx_lane_valid[lane] === 1'b1 ? rx_lane_data[lane] : '0;
       lane_history[lane] = {word, lane_history[lane][HISTORY_W-1:TB_LANE_W]};
@@ -720,18 +735,53 @@ module jpm_tb_host
       return;
     end
 
-    // Gather a beat or half a beat from the lanes in use
+    // Skip the words that a drain already read
+    if (rx_drained > 0) begin
+      if (silent_cycles_before >= DRAIN_QUIET)
+        $display("[%0d] host %0d: words again after a drain, %0d read ones to skip", cycle, HOST, rx_drained);
+      rx_drained--;
+      return;
+    end
+    gather_beat(0, cycle - rx_pin_delay);
+  endfunction
+
+  // Gather a beat or half a beat from the lanes in use, reading ahead words past each read position
+  function automatic void gather_beat(input int ahead, input longint pin_cycle);
+    int logical_lanes = width == 8 ? 8 : 4;
     for (int logical = 0; logical < logical_lanes; logical++) begin
       int lane = tb_phys_lane(width == 8 ? logical : half * 4 + logical, skip_lane);
-      bit [63:0] word = lane_history[lane][lane_pos[lane]+:TB_LANE_W];
+      bit [63:0] word = lane_history[lane][lane_pos[lane]+TB_LANE_W*ahead+:TB_LANE_W];
       if (width == 8) rx_flit[512*rx_word+64*logical+:64] = word;
       else rx_flit[256*rx_word+64*logical+:64] = word;
     end
     rx_word++;
     if (rx_word == (width == 8 ? 4 : 8)) begin
       rx_word = 0;
-      receive_flit(rx_flit, cycle - rx_pin_delay);
+      receive_flit(rx_flit, pin_cycle);
     end
+  endfunction
+
+  // Read the whole words that every lane in use already holds past its read
+  // position. The reads stay counted in rx_drained, so that the same words
+  // are skipped if the lanes come back, and a flit they leave incomplete
+  // waits for more words or is dropped by the retrain on the silence.
+  function automatic void drain_lanes();
+    int logical_lanes = width == 8 ? 8 : 4;
+    int held = HISTORY_W / TB_LANE_W;
+    int start = rx_drained;
+    for (int logical = 0; logical < logical_lanes; logical++) begin
+      int lane = tb_phys_lane(width == 8 ? logical : half * 4 + logical, skip_lane);
+      int words = (HISTORY_W - TB_LANE_W - lane_pos[lane]) / TB_LANE_W;
+      if (words < held) held = words;
+    end
+    while (rx_drained < held) begin
+      rx_drained++;
+      gather_beat(rx_drained, rx_last_word_cycle + rx_drained - rx_pin_delay);
+      if (rx_mode != MODE_FLITS) return;
+    end
+    if (rx_drained > start)
+      $display("[%0d] host %0d: %0d words per lane read after %0d silent cycles, %0d of a flit left", cycle, HOST,
+               rx_drained - start, DRAIN_QUIET, rx_word);
   endfunction
 
   // Handle an error outside and inside discard mode

@@ -140,6 +140,7 @@ module jpm_tb_host
   bit mute_pending;
   bit muted;
   longint mute_cycle;
+  int pause_left;
 
   // Faults aimed at replays, acks and credits
   int replay_corrupt_skip;
@@ -394,6 +395,11 @@ module jpm_tb_host
     mute_pending = 1'b1;
   endfunction
 
+  // Send gaps for a number of cycles from now on, inside a flit too
+  function automatic void pause(input int cycles);
+    pause_left = cycles;
+  endfunction
+
   // Send again, starting with training blocks
   function automatic void speak_again();
     mute_pending = 1'b0;
@@ -552,6 +558,7 @@ module jpm_tb_host
     mute_pending = 1'b0;
     muted = 1'b0;
     mute_cycle = -1;
+    pause_left = 0;
     if (!tb_crc_selftest(4)) $fatal(1, "table CRC-64 differs from the serial form");
     reset_agent();
     tx_lane_data = '0;
@@ -1474,6 +1481,10 @@ module jpm_tb_host
         $display("[%0d] host %0d: silent from now on", cycle, HOST);
       end
       if (muted) begin
+        data = '0;
+        valid = '0;
+      end else if (pause_left > 0) begin
+        pause_left--;
         data = '0;
         valid = '0;
       end else if (gap_percent > 0 && $urandom_range(99) < gap_percent) begin

@@ -21,6 +21,9 @@ module jpm_tb_host_loop;
   int checked;
   int mismatches;
   string test;
+  bit pausing;
+  bit [7:0] last_rsp_tag;
+  longint last_rsp_pin;
 
   always #1 clk = ~clk;
 
@@ -70,7 +73,10 @@ module jpm_tb_host_loop;
         if (response.data !== expected) fail($sformatf("tag %0d read of %h returned wrong data", response.tag, request.addr));
       end
       if (response.t_rsp_pin <= response.t_req_pin) fail("response before its request");
-      if (test != "loop_gaps" && u_host.send_count[response.tag] == 1 && u_chip.send_count[response.tag] == 1 &&
+      last_rsp_tag = response.tag;
+      last_rsp_pin = response.t_rsp_pin;
+      if (test != "loop_gaps" && test != "loop_silence" && u_host.send_count[response.tag] == 1 &&
+          u_chip.send_count[response.tag] == 1 &&
           (u_chip.chip_req_pin[response.tag] != response.t_req_pin + (u_host.width == 8 ? 3 : 7) ||
           u_chip.chip_rsp_pin[response.tag] != response.t_rsp_pin))
         fail($sformatf("tag %0d pin cycles %0d and %0d, the chip side saw %0d and %0d", response.tag,
@@ -138,6 +144,48 @@ module jpm_tb_host_loop;
     $display("[%0d] link up after %0d cycles", u_host.cycle, waited);
   endtask
 
+  // Pause one side or the other now and then, for 2 to 12 cycles
+  task automatic random_pauses();
+    pausing = 1'b1;
+    fork
+      while (pausing) begin
+        int cycles = $urandom_range(12, 2);
+        repeat ($urandom_range(400, 100)) @(posedge clk);
+        if (!pausing) break;
+        if ($urandom_range(1, 0) == 0) u_chip.pause(cycles);
+        else u_host.pause(cycles);
+      end
+    join_none
+  endtask
+
+  // The chip side falls silent right after the flit with a read response,
+  // which the host must still receive whole, at the pin cycle the chip side gave
+  task automatic final_silence();
+    longint built = u_chip.flits_sent;
+    longint sent_total;
+    int tag;
+    issue(100);
+    tag = 0;
+    for (int t = 0; t < 256; t++) if (busy[t]) tag = t;
+    while (u_chip.flits_sent == built) @(posedge clk);
+    u_chip.go_silent();
+    while (!u_chip.muted) @(posedge clk);
+    sent_total = u_chip.flits_sent + u_chip.flits_replayed + u_chip.idle_sent;
+    $display("[%0d] chip side silent after %0d flits, its last one answers tag %0d", u_host.cycle, sent_total, tag);
+
+    // Two cable models in each direction of the loop, then the drain, and well before the retrain on the silence
+    repeat (2 * TB_PHY_LATENCY + 20) @(posedge clk);
+    if (outstanding != 0) fail("the read response in the last flit before the silence was not received");
+    else if (last_rsp_tag != 8'(tag) || last_rsp_pin != u_chip.chip_rsp_pin[tag])
+      fail($sformatf("last response tag %0d at pin cycle %0d, the chip side sent tag %0d at %0d", last_rsp_tag,
+                     last_rsp_pin, tag, u_chip.chip_rsp_pin[tag]));
+    if (u_host.flits_received != sent_total)
+      fail($sformatf("host received %0d flits of the %0d sent before the silence", u_host.flits_received,
+                     sent_total));
+    $display("[%0d] host received %0d flits, %0d words of a flit pending", u_host.cycle, u_host.flits_received,
+             u_host.rx_word);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "loop_basic";
     $display("loopback test %s", test);
@@ -149,6 +197,10 @@ module jpm_tb_host_loop;
       u_host.u_phy_from_dut.set_skew(lane, $urandom_range(TB_MAX_SKEW, 0));
       u_chip.u_phy_from_dut.set_skew(lane, $urandom_range(TB_MAX_SKEW, 0));
     end
+
+    // A skewed lane keeps the tail of its last word in the PHY over a silence, so the host's side has none
+    if (test == "loop_silence")
+      for (int lane = 0; lane < TB_LANES; lane++) u_host.u_phy_from_dut.set_skew(lane, 0);
     if (test == "loop_gaps") begin
       u_host.set_gaps(5);
       u_chip.set_gaps(5);
@@ -171,8 +223,16 @@ module jpm_tb_host_loop;
         end
       join_none
     end
+    if (test == "loop_silence") random_pauses();
     traffic(test == "loop_basic" ? 400 : test == "loop_noise" ? 20000 : 1500, 64);
     drain(30000);
+    pausing = 1'b0;
+    if (test == "loop_silence") begin
+      if (u_host.retrains != 0 || u_chip.retrains != 0 || u_host.crc_errors != 0 || u_chip.crc_errors != 0)
+        fail($sformatf("pauses gave %0d and %0d retrains, %0d and %0d CRC errors", u_host.retrains,
+                       u_chip.retrains, u_host.crc_errors, u_chip.crc_errors));
+      final_silence();
+    end
     if (test == "loop_lane_fail" && (u_host.width != 8 || u_host.skip_lane != 3))
       fail($sformatf("link at x%0d with lane %0d skipped", u_host.width, u_host.skip_lane));
     if (test == "loop_x4" && u_host.width != 4) fail("link not at x4");

@@ -178,6 +178,7 @@ module jpm_trk
   trk_vec_t bulk_free;
   trk_vec_t free_now;
   trk_vec_t waiting;
+  trk_vec_t listed;
 
   // Allocation
   logic [NUM_ALLOC-1:0] lane_take;
@@ -227,6 +228,7 @@ module jpm_trk
   logic [NUM_TRK-1:0][SRC_W-1:0] src_vec;
   logic [NUM_AXI-1:0][NUM_CLASSES-1:0] pop_any;
   trk_id_t [NUM_AXI-1:0][NUM_CLASSES-1:0] pop_id;
+  logic [STAMP_W-1:0] pop_tick_r;
 
   // Responses
   logic [NUM_HOSTS-1:0][HOST_TRK-1:0] rpick_req;
@@ -266,6 +268,9 @@ module jpm_trk
   dline_t sweep_dline_r;
   logic [NUM_HOSTS-1:0] fail_stop_r;
   logic [STAMP_W-1:0] sweep_age;
+  logic sweep_popped;
+  logic sweep_live;
+  logic [STAMP_W-1:0] sweep_stamp;
 
   logic [NUM_HOSTS-1:0] req_drain;
 
@@ -283,6 +288,7 @@ module jpm_trk
       src_of[i]  = is_host[i] ? ALLOC_W'(host_r[i]) : ALLOC_W'(SRC_INTERNAL);
       cancel[i]  = valid_r[i] && is_host[i] && fail_stop_r[host_r[i]];
       waiting[i] = valid_r[i] && mstate_r[i] == M_WAIT;
+      listed[i]  = valid_r[i] && mstate_r[i] == M_LISTED;
     end
   end
 
@@ -523,7 +529,11 @@ module jpm_trk
     wr_done_r <= i_wr_done;
   end
 
-  // Decode pops, completions and engine steps
+  // Decode pops, completions and engine steps. A pop is taken from the ready
+  // lists a cycle after memory took it, so the tracker reads as listed for
+  // that cycle. The tracker cannot complete, time out or be cancelled in it:
+  // memory answers two cycles after a pop at the earliest, the sweep reads
+  // the pop below, and a list is hidden in the cycle its host fail-stops.
   always_comb begin
     pop_hit = '0;
     list_pick_hit = '0;
@@ -617,11 +627,20 @@ module jpm_trk
 
   // Sweep issued host trackers for timeouts, one per cycle. The age is found
   // in the first cycle and the tracker is checked again in the second, so a
-  // completion in between wins over the timeout.
+  // completion in between wins over the timeout. A tracker whose pop is
+  // still on its way to the table counts as issued at the tick of its pop.
   always_comb begin
+    sweep_popped = 1'b0;
+    for (int p = 0; p < NUM_AXI; p++) begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        if (pop_any[p][k] && pop_id[p][k] == sweep_r) sweep_popped = 1'b1;
+      end
+    end
     sweep_sel = sweep_view[sweep_r];
-    sweep_age = tick_r - sweep_sel.stamp;
-    sweep_expired = sweep_sel.live && i_cfg.trk_timeout != '0 && sweep_age >= i_cfg.trk_timeout;
+    sweep_live = sweep_sel.live || sweep_popped;
+    sweep_stamp = sweep_popped ? pop_tick_r : sweep_sel.stamp;
+    sweep_age = tick_r - sweep_stamp;
+    sweep_expired = sweep_live && i_cfg.trk_timeout != '0 && sweep_age >= i_cfg.trk_timeout;
     tmo_hit = '0;
     for (int i = 0; i < HOST_TRK; i++) begin
       tmo_hit[i] = sweep_expired_r && sweep_hold_r == TRK_ID_W'(i) && valid_r[i] &&
@@ -649,6 +668,7 @@ module jpm_trk
       end
     end
     sweep_hold_r  <= sweep_r;
+    pop_tick_r    <= tick_r;
     sweep_host_r  <= sweep_sel.host;
     sweep_tag_r   <= sweep_sel.tag;
     sweep_dline_r <= sweep_sel.dline;
@@ -771,7 +791,7 @@ module jpm_trk
       if (list_pick_hit[i]) mstate_nxt[i] = M_LISTED;
       if (pop_hit[i]) begin
         mstate_nxt[i] = M_ISSUED;
-        stamp_nxt[i]  = tick_r;
+        stamp_nxt[i]  = pop_tick_r;
         if (kind_r[i] == IK_PWRITE) rrb_held_nxt[i] = 1'b0;
       end
 
@@ -934,6 +954,12 @@ module jpm_trk
         pred_vec[l]
     ));
   end
+
+  a_pop_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop_hit & ~listed) == '0);
+  a_pop_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pop_hit & (rd_hit | wr_hit | cancel | tmo_hit | ret_exec_hit)) == '0);
 
   a_one_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (link_hit & next_valid_r) == '0);

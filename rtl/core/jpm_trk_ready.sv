@@ -32,7 +32,7 @@ module jpm_trk_ready
     output issue_t [NUM_SRC-1:0] o_wr_head,
     input  logic   [NUM_SRC-1:0] i_wr_pop,
 
-    // Trackers taken by memory
+    // Trackers taken by memory in the last cycle
     output logic    [NUM_CLASSES-1:0] o_pop_valid,
     output trk_id_t [NUM_CLASSES-1:0] o_pop_id
 );
@@ -54,6 +54,8 @@ module jpm_trk_ready
   logic [NUM_CLASSES-1:0][SRC_W-1:0] pick_src;
   logic [NUM_CLASSES-1:0][SRC_W-1:0] pick_src_r;
   trk_id_t [NUM_CLASSES-1:0] pick_index;
+  logic [NUM_CLASSES-1:0] pop_valid;
+  trk_id_t [NUM_CLASSES-1:0] pop_id;
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
     for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_class
@@ -136,14 +138,26 @@ module jpm_trk_ready
 
     // Find the tracker that memory takes
     always_comb begin
-      o_pop_valid[k] = 1'b0;
-      o_pop_id[k] = '0;
+      pop_valid[k] = 1'b0;
+      pop_id[k] = '0;
       for (int s = 0; s < NUM_SRC; s++) begin
         if (pop[s][k]) begin
-          o_pop_valid[k] = 1'b1;
-          o_pop_id[k] = head[s][k].trk;
+          pop_valid[k] = 1'b1;
+          pop_id[k] = head[s][k].trk;
         end
       end
+    end
+
+    // Register it before it reaches the tracker table. The pop arrives late
+    // from the memory arbiter and the table decode of 400 trackers does not
+    // fit behind it.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        o_pop_valid[k] <= 1'b0;
+      end else begin
+        o_pop_valid[k] <= pop_valid[k];
+      end
+      o_pop_id[k] <= pop_id[k];
     end
   end
 

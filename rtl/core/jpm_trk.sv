@@ -2,7 +2,14 @@
 
 module jpm_trk
   import jpm_pkg::*;
-(
+#(
+    parameter  int HOST_TRACKERS = HOST_TRK,
+    parameter  int INT_TRACKERS  = INT_TRK,
+    parameter  int HOST_RESERVED = TRK_RESERVED,
+    parameter  int HOST_CAP      = TRK_HOST_MAX,
+    localparam int TRACKERS      = HOST_TRACKERS + INT_TRACKERS,
+    localparam int ID_W          = $clog2(TRACKERS)
+) (
     input logic i_clk,
     input logic i_rst_n,
     // Only the tracker timeout is read from the configuration
@@ -21,11 +28,11 @@ module jpm_trk
     output logic [NUM_HOSTS-1:0] o_host_busy,
 
     // Write-backs from jpm_scrub on internal trackers
-    input  logic                 i_wb_valid,
-    input  dline_t               i_wb_dline,
-    output logic                 o_wb_ready,
-    output logic   [INT_TRK-1:0] o_int_busy,
-    output dline_t [INT_TRK-1:0] o_int_dline,
+    input  logic                      i_wb_valid,
+    input  dline_t                    i_wb_dline,
+    output logic                      o_wb_ready,
+    output logic   [INT_TRACKERS-1:0] o_int_busy,
+    output dline_t [INT_TRACKERS-1:0] o_int_dline,
 
     // Ready lists per AXI port and source
     output logic   [NUM_AXI-1:0][NUM_SRC-1:0] o_rd_valid,
@@ -81,10 +88,11 @@ module jpm_trk
     R_SENT   = 2'd3   // sent, dropped or never owed
   } rstate_e;
 
-  typedef logic [NUM_TRK-1:0] trk_vec_t;
+  typedef logic [TRACKERS-1:0] trk_vec_t;
+  typedef logic [ID_W-1:0] trk_idx_t;
 
   // Fields read by tracker number, padded to a power of two
-  localparam int TRK_SLOTS = 1 << TRK_ID_W;
+  localparam int TRK_SLOTS = 1 << ID_W;
 
   typedef struct packed {
     issue_kind_e kind;
@@ -108,7 +116,7 @@ module jpm_trk
     logic     active;
     logic     read_final;
     logic     next_valid;
-    trk_id_t  next;
+    trk_idx_t next;
     logic     rrb_held;
     rrb_idx_t rrb;
   } chain_view_t;
@@ -133,23 +141,23 @@ module jpm_trk
   trk_vec_t has_line_r, has_line_nxt;
   trk_vec_t writeback_r, writeback_nxt;
   trk_vec_t retire_q_r, retire_q_nxt;
-  mstate_e [NUM_TRK-1:0] mstate_r, mstate_nxt;
-  rstate_e [NUM_TRK-1:0] rstate_r, rstate_nxt;
-  logic [NUM_TRK-1:0][HOST_W-1:0] host_r, host_nxt;
-  tag_t [NUM_TRK-1:0] tag_r, tag_nxt;
-  dline_t [NUM_TRK-1:0] dline_r, dline_nxt;
-  wdb_idx_t [NUM_TRK-1:0] wdb_r, wdb_nxt;
-  rrb_idx_t [NUM_TRK-1:0] rrb_r, rrb_nxt;
-  issue_kind_e [NUM_TRK-1:0] kind_r, kind_nxt;
-  logic [NUM_TRK-1:0][1:0] status_r, status_nxt;
-  trk_id_t [NUM_TRK-1:0] next_r, next_nxt;
-  logic [NUM_TRK-1:0][STAMP_W-1:0] stamp_r, stamp_nxt;
+  mstate_e [TRACKERS-1:0] mstate_r, mstate_nxt;
+  rstate_e [TRACKERS-1:0] rstate_r, rstate_nxt;
+  logic [TRACKERS-1:0][HOST_W-1:0] host_r, host_nxt;
+  tag_t [TRACKERS-1:0] tag_r, tag_nxt;
+  dline_t [TRACKERS-1:0] dline_r, dline_nxt;
+  wdb_idx_t [TRACKERS-1:0] wdb_r, wdb_nxt;
+  rrb_idx_t [TRACKERS-1:0] rrb_r, rrb_nxt;
+  issue_kind_e [TRACKERS-1:0] kind_r, kind_nxt;
+  logic [TRACKERS-1:0][1:0] status_r, status_nxt;
+  trk_idx_t [TRACKERS-1:0] next_r, next_nxt;
+  logic [TRACKERS-1:0][STAMP_W-1:0] stamp_r, stamp_nxt;
 
   // Per-tracker views
   trk_vec_t is_host;
   trk_vec_t cancel;
-  logic [NUM_TRK-1:0][1:0] port_of;
-  logic [NUM_TRK-1:0][ALLOC_W-1:0] src_of;
+  logic [TRACKERS-1:0][1:0] port_of;
+  logic [TRACKERS-1:0][ALLOC_W-1:0] src_of;
 
   issue_view_t [TRK_SLOTS-1:0] issue_view;
   rsp_view_t [TRK_SLOTS-1:0] rsp_view;
@@ -183,7 +191,7 @@ module jpm_trk
   // Allocation
   logic [NUM_ALLOC-1:0] lane_take;
   logic [NUM_ALLOC-1:0] lane_err;
-  trk_id_t [NUM_ALLOC-1:0] lane_id;
+  trk_idx_t [NUM_ALLOC-1:0] lane_id;
   dline_t [NUM_ALLOC-1:0] lane_dline;
   issue_kind_e [NUM_ALLOC-1:0] lane_kind;
   logic [NUM_ALLOC-1:0][1:0] lane_op;
@@ -194,7 +202,7 @@ module jpm_trk
   logic [NUM_ALLOC-1:0] s1_take_r;
   logic [NUM_ALLOC-1:0] s1_err_r;
   logic [NUM_ALLOC-1:0] s1_line;
-  trk_id_t [NUM_ALLOC-1:0] s1_id_r;
+  trk_idx_t [NUM_ALLOC-1:0] s1_id_r;
   dline_t [NUM_ALLOC-1:0] s1_dline_r;
   issue_kind_e [NUM_ALLOC-1:0] s1_kind_r;
   logic [NUM_ALLOC-1:0] s1_read_r;
@@ -203,7 +211,7 @@ module jpm_trk
 
   // Line check results in stage 2
   logic [NUM_ALLOC-1:0] s2_valid;
-  trk_id_t [NUM_ALLOC-1:0] s2_id;
+  trk_idx_t [NUM_ALLOC-1:0] s2_id;
   dline_t [NUM_ALLOC-1:0] s2_dline;
   issue_kind_e [NUM_ALLOC-1:0] s2_kind;
   wdb_idx_t [NUM_ALLOC-1:0] s2_wdb;
@@ -214,7 +222,7 @@ module jpm_trk
   logic [NUM_ALLOC-1:0] res_write;
   trk_vec_t matchable;
   trk_vec_t link_hit;
-  trk_id_t [NUM_TRK-1:0] link_succ;
+  trk_idx_t [TRACKERS-1:0] link_succ;
 
   // Ready lists
   logic [NUM_ALLOC-1:0] lane_flush;
@@ -223,26 +231,27 @@ module jpm_trk
   logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_room;
   trk_vec_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_req;
   trk_vec_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_grant;
-  trk_id_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_id_r;
+  trk_idx_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_id_r;
   issue_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_data;
-  logic [NUM_TRK-1:0][SRC_W-1:0] src_vec;
+  logic [TRACKERS-1:0][SRC_W-1:0] src_vec;
   logic [NUM_AXI-1:0][NUM_CLASSES-1:0] pop_any;
-  trk_id_t [NUM_AXI-1:0][NUM_CLASSES-1:0] pop_id;
+  trk_idx_t [NUM_AXI-1:0][NUM_CLASSES-1:0] pop_id;
   logic [STAMP_W-1:0] pop_tick_r;
 
   // Responses
-  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] rpick_req;
-  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] rpick_grant;
-  trk_id_t [NUM_HOSTS-1:0] rpick_id_r;
+  logic [NUM_HOSTS-1:0][HOST_TRACKERS-1:0] rpick_req;
+  logic [NUM_HOSTS-1:0][HOST_TRACKERS-1:0] rpick_grant;
+  trk_idx_t [NUM_HOSTS-1:0] rpick_id_r;
   rsp_t [NUM_HOSTS-1:0] rsp_push_data;
   logic [NUM_HOSTS-1:0] rsp_fire;
+  trk_idx_t [NUM_HOSTS-1:0] rsp_sent_id;
 
   // Retirement of cancelled trackers and RRB releases
   logic [NUM_AXI-1:0] ret_valid_r;
-  trk_id_t [NUM_AXI-1:0] ret_id_r;
+  trk_idx_t [NUM_AXI-1:0] ret_id_r;
   trk_vec_t [NUM_AXI-1:0] ret_req;
   logic [NUM_AXI-1:0] ret_valid;
-  trk_id_t [NUM_AXI-1:0] ret_id;
+  trk_idx_t [NUM_AXI-1:0] ret_id;
   trk_vec_t [NUM_AXI-1:0] ret_grant;
 
   // Memory completions, one cycle after they arrive
@@ -250,19 +259,21 @@ module jpm_trk
   rd_done_t [NUM_AXI-1:0] rd_done_r;
   logic [NUM_AXI-1:0] wr_done_valid_r;
   wr_done_t [NUM_AXI-1:0] wr_done_r;
+  trk_idx_t [NUM_AXI-1:0] rd_done_id;
+  trk_idx_t [NUM_AXI-1:0] wr_done_id;
 
   // Successor wake-ups
   logic [NUM_WAKES-1:0] wake_valid;
-  trk_id_t [NUM_WAKES-1:0] wake_id;
+  trk_idx_t [NUM_WAKES-1:0] wake_id;
 
   // Timeouts
   logic [TICK_W-1:0] tick_div_r;
   logic [STAMP_W-1:0] tick_r;
-  trk_id_t sweep_r;
+  trk_idx_t sweep_r;
   logic sweep_fire;
   logic sweep_expired;
   logic sweep_expired_r;
-  trk_id_t sweep_hold_r;
+  trk_idx_t sweep_hold_r;
   logic [HOST_W-1:0] sweep_host_r;
   tag_t sweep_tag_r;
   dline_t sweep_dline_r;
@@ -282,8 +293,8 @@ module jpm_trk
 
   // Derive tracker views
   always_comb begin
-    for (int i = 0; i < NUM_TRK; i++) begin
-      is_host[i] = i < HOST_TRK;
+    for (int i = 0; i < TRACKERS; i++) begin
+      is_host[i] = i < HOST_TRACKERS;
       port_of[i] = dline_r[i][PORT_LSB+:2];
       src_of[i]  = is_host[i] ? ALLOC_W'(host_r[i]) : ALLOC_W'(SRC_INTERNAL);
       cancel[i]  = valid_r[i] && is_host[i] && fail_stop_r[host_r[i]];
@@ -294,13 +305,13 @@ module jpm_trk
 
   // Collect the fields that are read by tracker number
   always_comb begin
-    for (int i = NUM_TRK; i < TRK_SLOTS; i++) begin
+    for (int i = TRACKERS; i < TRK_SLOTS; i++) begin
       issue_view[i] = '0;
       rsp_view[i]   = '0;
       chain_view[i] = '0;
       sweep_view[i] = '0;
     end
-    for (int i = 0; i < NUM_TRK; i++) begin
+    for (int i = 0; i < TRACKERS; i++) begin
       issue_view[i].kind = kind_r[i];
       issue_view[i].dline = dline_r[i];
       issue_view[i].wdb = wdb_r[i];
@@ -333,7 +344,12 @@ module jpm_trk
     for (int h = 0; h < NUM_HOSTS; h++) req_drain[h] = i_req[h].drain;
   end
 
-  jpm_trk_alloc u_alloc (
+  jpm_trk_alloc #(
+      .HOST_TRACKERS(HOST_TRACKERS),
+      .INT_TRACKERS (INT_TRACKERS),
+      .HOST_RESERVED(HOST_RESERVED),
+      .HOST_CAP     (HOST_CAP)
+  ) u_alloc (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_req_valid (i_req_valid),
@@ -345,7 +361,7 @@ module jpm_trk
       .o_id        (lane_id),
       .i_valid     (valid_r),
       .i_free      (free_now),
-      .i_host      (host_r[HOST_TRK-1:0]),
+      .i_host      (host_r[HOST_TRACKERS-1:0]),
       .o_drain_done(o_drain_done),
       .o_host_busy (o_host_busy)
   );
@@ -375,7 +391,9 @@ module jpm_trk
   // Check the line of every new tracker
   assign matchable = active_r & tail_r;
 
-  jpm_trk_check u_check (
+  jpm_trk_check #(
+      .TRACKERS(TRACKERS)
+  ) u_check (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_lane_valid(s1_line),
@@ -412,13 +430,13 @@ module jpm_trk
           list_room[res_port[l]][l][res_write[l]];
       direct_push[res_port[l]][l] = res_direct[l];
       direct_data[l] = '0;
-      direct_data[l].trk = s2_id[l];
+      direct_data[l].trk = TRK_ID_W'(s2_id[l]);
       direct_data[l].kind = s2_kind[l];
       direct_data[l].dline = s2_dline[l];
       direct_data[l].wdb_slot = s2_wdb[l];
       direct_data[l].writeback = l == SRC_INTERNAL;
       if (res_link[l]) begin
-        for (int i = 0; i < NUM_TRK; i++) begin
+        for (int i = 0; i < TRACKERS; i++) begin
           if (pred_vec[l][i]) begin
             link_hit[i]  = 1'b1;
             link_succ[i] = s2_id[l];
@@ -430,7 +448,7 @@ module jpm_trk
 
   // Offer ready trackers to the lists of their port and class
   always_comb begin
-    for (int i = 0; i < NUM_TRK; i++) begin
+    for (int i = 0; i < TRACKERS; i++) begin
       src_vec[i] = SRC_W'(src_of[i]);
       for (int p = 0; p < NUM_AXI; p++) begin
         for (int k = 0; k < NUM_CLASSES; k++) begin
@@ -448,7 +466,7 @@ module jpm_trk
       always_comb begin
         lpick_view[p][k] = issue_view[lpick_id_r[p][k]];
         lpick_data[p][k] = '0;
-        lpick_data[p][k].trk = lpick_id_r[p][k];
+        lpick_data[p][k].trk = TRK_ID_W'(lpick_id_r[p][k]);
         lpick_data[p][k].kind = lpick_view[p][k].kind;
         lpick_data[p][k].dline = lpick_view[p][k].dline;
         lpick_data[p][k].wdb_slot = lpick_view[p][k].wdb;
@@ -458,7 +476,9 @@ module jpm_trk
       end
     end
 
-    jpm_trk_ready u_ready (
+    jpm_trk_ready #(
+        .TRACKERS(TRACKERS)
+    ) u_ready (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_flush       (lane_flush),
@@ -483,7 +503,7 @@ module jpm_trk
 
     // Retire cancelled trackers and release RRB slots, one per port
     always_comb begin
-      for (int i = 0; i < NUM_TRK; i++) begin
+      for (int i = 0; i < TRACKERS; i++) begin
         ret_req[p][i] = valid_r[i] && !retire_q_r[i] && port_of[i] == 2'(p) &&
             ((cancel[i] && (mstate_r[i] == M_READY || mstate_r[i] == M_LISTED)) ||
              (mstate_r[i] == M_DONE && rstate_r[i] == R_SENT && rrb_held_r[i]));
@@ -491,7 +511,7 @@ module jpm_trk
     end
 
     jpm_trk_pick #(
-        .N(NUM_TRK)
+        .N(TRACKERS)
     ) u_ret_pick (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
@@ -529,6 +549,14 @@ module jpm_trk
     wr_done_r <= i_wr_done;
   end
 
+  // Narrow the completed tracker numbers to the table
+  always_comb begin
+    for (int p = 0; p < NUM_AXI; p++) begin
+      rd_done_id[p] = ID_W'(rd_done_r[p].trk);
+      wr_done_id[p] = ID_W'(wr_done_r[p].trk);
+    end
+  end
+
   // Decode pops, completions and engine steps. A pop is taken from the ready
   // lists a cycle after memory took it, so the tracker reads as listed for
   // that cycle. The tracker cannot complete, time out or be cancelled in it:
@@ -548,14 +576,14 @@ module jpm_trk
       end
       ret_pick_hit |= ret_grant[p];
       if (ret_valid_r[p]) ret_exec_hit[ret_id_r[p]] = 1'b1;
-      if (rd_done_valid_r[p]) rd_hit[rd_done_r[p].trk] = 1'b1;
-      if (wr_done_valid_r[p]) wr_hit[wr_done_r[p].trk] = 1'b1;
+      if (rd_done_valid_r[p]) rd_hit[rd_done_id[p]] = 1'b1;
+      if (wr_done_valid_r[p]) wr_hit[wr_done_id[p]] = 1'b1;
     end
   end
 
   // Mark the line work that ends in this cycle
   always_comb begin
-    for (int i = 0; i < NUM_TRK; i++) begin
+    for (int i = 0; i < TRACKERS; i++) begin
       logic [1:0] status;
       status = rd_done_r[port_of[i]].status;
       rd_final[i] = kind_r[i] == IK_READ || cancel[i] || timed_out_r[i] || status == 2'(RSP_ERROR);
@@ -568,8 +596,8 @@ module jpm_trk
   // from the port that delivered it rather than through the tracker's port.
   always_comb begin
     for (int p = 0; p < NUM_AXI; p++) begin
-      rd_view[p] = chain_view[rd_done_r[p].trk];
-      wr_view[p] = chain_view[wr_done_r[p].trk];
+      rd_view[p] = chain_view[rd_done_id[p]];
+      wr_view[p] = chain_view[wr_done_id[p]];
       wake_valid[3*p] = rd_done_valid_r[p] && rd_view[p].next_valid &&
           (rd_view[p].read_final || rd_done_r[p].status == 2'(RSP_ERROR));
       wake_id[3*p] = rd_view[p].next;
@@ -587,7 +615,7 @@ module jpm_trk
   // Responses, picked per host into a short queue
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_rsp
     always_comb begin
-      for (int i = 0; i < HOST_TRK; i++) begin
+      for (int i = 0; i < HOST_TRACKERS; i++) begin
         rpick_req[h][i] = valid_r[i] && host_r[i] == HOST_W'(h) && rstate_r[i] == R_PEND &&
             !cancel[i];
       end
@@ -595,13 +623,16 @@ module jpm_trk
       rsp_push_data[h].is_data = rpick_view[h].is_read;
       rsp_push_data[h].tag = rpick_view[h].tag;
       rsp_push_data[h].status = rpick_view[h].status;
-      rsp_push_data[h].trk = rpick_id_r[h];
+      rsp_push_data[h].trk = TRK_ID_W'(rpick_id_r[h]);
       rsp_push_data[h].has_line = rpick_view[h].has_line;
       rsp_push_data[h].axi_port = rpick_view[h].port;
       rsp_push_data[h].rrb_slot = rpick_view[h].rrb;
     end
 
-    jpm_trk_rsp u_rsp (
+    jpm_trk_rsp #(
+        .HOST_TRACKERS(HOST_TRACKERS),
+        .TRACKERS     (TRACKERS)
+    ) u_rsp (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
         .i_flush   (lane_flush[h]),
@@ -620,8 +651,9 @@ module jpm_trk
     rsp_pick_hit = '0;
     rsp_sent_hit = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      rsp_pick_hit[HOST_TRK-1:0] |= rpick_grant[h];
-      if (rsp_fire[h]) rsp_sent_hit[o_rsp[h].trk] = 1'b1;
+      rsp_pick_hit[HOST_TRACKERS-1:0] |= rpick_grant[h];
+      rsp_sent_id[h] = ID_W'(o_rsp[h].trk);
+      if (rsp_fire[h]) rsp_sent_hit[rsp_sent_id[h]] = 1'b1;
     end
   end
 
@@ -642,8 +674,8 @@ module jpm_trk
     sweep_age = tick_r - sweep_stamp;
     sweep_expired = sweep_live && i_cfg.trk_timeout != '0 && sweep_age >= i_cfg.trk_timeout;
     tmo_hit = '0;
-    for (int i = 0; i < HOST_TRK; i++) begin
-      tmo_hit[i] = sweep_expired_r && sweep_hold_r == TRK_ID_W'(i) && valid_r[i] &&
+    for (int i = 0; i < HOST_TRACKERS; i++) begin
+      tmo_hit[i] = sweep_expired_r && sweep_hold_r == ID_W'(i) && valid_r[i] &&
           mstate_r[i] == M_ISSUED && !timed_out_r[i] && !cancel[i] && !rd_hit[i] && !wr_hit[i];
     end
     sweep_fire = |tmo_hit;
@@ -660,7 +692,7 @@ module jpm_trk
     end else begin
       tick_div_r <= tick_div_r + 1'b1;
       if (tick_div_r == TICK_W'(TIMEOUT_TICK - 1)) tick_r <= tick_r + 1'b1;
-      sweep_r <= (sweep_r == TRK_ID_W'(HOST_TRK - 1)) ? '0 : sweep_r + 1'b1;
+      sweep_r <= (sweep_r == ID_W'(HOST_TRACKERS - 1)) ? '0 : sweep_r + 1'b1;
       sweep_expired_r <= sweep_expired;
       fail_stop_r <= i_fail_stop;
       for (int h = 0; h < NUM_HOSTS; h++) begin
@@ -684,7 +716,7 @@ module jpm_trk
 
   // Free trackers whose work and response are finished
   always_comb begin
-    for (int i = 0; i < NUM_TRK; i++) begin
+    for (int i = 0; i < TRACKERS; i++) begin
       bulk_free[i] = valid_r[i] && mstate_r[i] == M_DONE && rstate_r[i] == R_SENT &&
           !rrb_held_r[i] && !retire_q_r[i];
     end
@@ -779,7 +811,7 @@ module jpm_trk
       end
     end
 
-    for (int i = 0; i < NUM_TRK; i++) begin
+    for (int i = 0; i < TRACKERS; i++) begin
       // Link a successor
       if (link_hit[i]) begin
         next_valid_nxt[i] = 1'b1;
@@ -873,7 +905,7 @@ module jpm_trk
       rrb_held_r <= '0;
       timed_out_r <= '0;
       retire_q_r <= '0;
-      for (int i = 0; i < NUM_TRK; i++) begin
+      for (int i = 0; i < TRACKERS; i++) begin
         mstate_r[i] <= M_DONE;
         rstate_r[i] <= R_SENT;
       end
@@ -922,9 +954,9 @@ module jpm_trk
 
   // Show the internal trackers to the scrub engine
   always_comb begin
-    for (int k = 0; k < INT_TRK; k++) begin
-      o_int_busy[k]  = valid_r[HOST_TRK+k];
-      o_int_dline[k] = dline_r[HOST_TRK+k];
+    for (int k = 0; k < INT_TRACKERS; k++) begin
+      o_int_busy[k]  = valid_r[HOST_TRACKERS+k];
+      o_int_dline[k] = dline_r[HOST_TRACKERS+k];
     end
   end
 
@@ -932,18 +964,22 @@ module jpm_trk
   for (genvar p = 0; p < NUM_AXI; p++) begin : g_assert_port
     a_read_done_issued :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_done_valid_r[p] |-> valid_r[rd_done_r[p].trk] && mstate_r[rd_done_r[p].trk] == M_ISSUED &&
-          (kind_r[rd_done_r[p].trk] == IK_READ || kind_r[rd_done_r[p].trk] == IK_PREAD));
+      rd_done_valid_r[p] |-> valid_r[rd_done_id[p]] && mstate_r[rd_done_id[p]] == M_ISSUED &&
+          (kind_r[rd_done_id[p]] == IK_READ || kind_r[rd_done_id[p]] == IK_PREAD));
     a_write_done_issued :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_done_valid_r[p] |-> valid_r[wr_done_r[p].trk] && mstate_r[wr_done_r[p].trk] == M_ISSUED &&
-          (kind_r[wr_done_r[p].trk] == IK_WRITE || kind_r[wr_done_r[p].trk] == IK_PWRITE));
+      wr_done_valid_r[p] |-> valid_r[wr_done_id[p]] && mstate_r[wr_done_id[p]] == M_ISSUED &&
+          (kind_r[wr_done_id[p]] == IK_WRITE || kind_r[wr_done_id[p]] == IK_PWRITE));
     a_read_done_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_done_valid_r[p] |-> port_of[rd_done_r[p].trk] == 2'(p));
+      rd_done_valid_r[p] |-> port_of[rd_done_id[p]] == 2'(p));
     a_write_done_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_done_valid_r[p] |-> port_of[wr_done_r[p].trk] == 2'(p));
+      wr_done_valid_r[p] |-> port_of[wr_done_id[p]] == 2'(p));
+    a_done_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!rd_done_valid_r[p] || 32'(rd_done_r[p].trk) < TRACKERS) &&
+          (!wr_done_valid_r[p] || 32'(wr_done_r[p].trk) < TRACKERS));
   end
 
 

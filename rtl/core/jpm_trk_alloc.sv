@@ -2,7 +2,14 @@
 
 module jpm_trk_alloc
   import jpm_pkg::*;
-(
+#(
+    parameter  int HOST_TRACKERS = HOST_TRK,
+    parameter  int INT_TRACKERS  = INT_TRK,
+    parameter  int HOST_RESERVED = TRK_RESERVED,
+    parameter  int HOST_CAP      = TRK_HOST_MAX,
+    localparam int TRACKERS      = HOST_TRACKERS + INT_TRACKERS,
+    localparam int ID_W          = $clog2(TRACKERS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -15,57 +22,59 @@ module jpm_trk_alloc
 
     // Trackers taken, one lane per source
     output logic    [NUM_SRC-1:0] o_take,
-    output trk_id_t [NUM_SRC-1:0] o_id,
+    output logic [NUM_SRC-1:0][ID_W-1:0] o_id,
 
     // Tracker table
-    input logic [ NUM_TRK-1:0]             i_valid,
-    input logic [ NUM_TRK-1:0]             i_free,
-    input logic [HOST_TRK-1:0][HOST_W-1:0] i_host,
+    input logic [     TRACKERS-1:0]             i_valid,
+    input logic [     TRACKERS-1:0]             i_free,
+    input logic [HOST_TRACKERS-1:0][HOST_W-1:0] i_host,
 
     output logic [NUM_HOSTS-1:0] o_drain_done,
     output logic [NUM_HOSTS-1:0] o_host_busy
 );
 
-  localparam int BANK_TRK = HOST_TRK / NUM_HOSTS;
-  localparam int USED_W = $clog2(TRK_HOST_MAX + 1);
-  localparam int SHARED_TRK = HOST_TRK - NUM_HOSTS * TRK_RESERVED;
+  typedef logic [ID_W-1:0] trk_idx_t;
+
+  localparam int BANK_TRK = HOST_TRACKERS / NUM_HOSTS;
+  localparam int USED_W = $clog2(HOST_CAP + 1);
+  localparam int SHARED_TRK = HOST_TRACKERS - NUM_HOSTS * HOST_RESERVED;
   localparam int SHARED_W = $clog2(SHARED_TRK + 1);
 
-  logic [NUM_TRK-1:0] alloc;
+  logic [TRACKERS-1:0] alloc;
   logic [NUM_HOSTS-1:0] cand_ok;
   logic int_cand_ok;
-  logic [INT_TRK-1:0] int_fresh;
-  logic [NUM_TRK-1:0] offered;
+  logic [INT_TRACKERS-1:0] int_fresh;
+  logic [TRACKERS-1:0] offered;
   logic [NUM_SRC-1:0] last_take_r;
-  trk_id_t [NUM_SRC-1:0] last_id_r;
+  trk_idx_t [NUM_SRC-1:0] last_id_r;
   logic [NUM_HOSTS-1:0] cand_valid_r;
-  trk_id_t [NUM_HOSTS-1:0] cand_id_r;
+  trk_idx_t [NUM_HOSTS-1:0] cand_id_r;
   logic [NUM_HOSTS-1:0][1:0] cand_bank_r;
   logic [NUM_HOSTS-1:0][BANK_TRK-1:0] cand_grant_r;
   logic int_cand_valid_r;
-  trk_id_t int_cand_id_r;
-  logic [INT_TRK-1:0] int_cand_grant_r;
+  trk_idx_t int_cand_id_r;
+  logic [INT_TRACKERS-1:0] int_cand_grant_r;
   logic [1:0] rotate_r;
   logic running_r;
-  logic [INT_TRK-1:0] int_free;
-  logic [INT_TRK-1:0] int_fresh_grant;
-  logic [INT_TRK-1:0] int_free_grant;
-  logic [NUM_TRK-1:0] take_mask;
-  logic [NUM_TRK-1:0] take_mask_r;
-  logic [NUM_TRK-1:0] free_r;
+  logic [INT_TRACKERS-1:0] int_free;
+  logic [INT_TRACKERS-1:0] int_fresh_grant;
+  logic [INT_TRACKERS-1:0] int_free_grant;
+  logic [TRACKERS-1:0] take_mask;
+  logic [TRACKERS-1:0] take_mask_r;
+  logic [TRACKERS-1:0] free_r;
   logic [USED_W-1:0] used_r[NUM_HOSTS];
   logic [USED_W-1:0] freed[NUM_HOSTS];
   logic [USED_W-1:0] freed_r[NUM_HOSTS];
 
   // Count the set bits of a host's tracker vector with a balanced adder tree
-  function automatic logic [USED_W-1:0] count_ones(input logic [HOST_TRK-1:0] bits);
-    logic [HOST_TRK-1:0][USED_W-1:0] level;
+  function automatic logic [USED_W-1:0] count_ones(input logic [HOST_TRACKERS-1:0] bits);
+    logic [HOST_TRACKERS-1:0][USED_W-1:0] level;
     int width;
-    for (int i = 0; i < HOST_TRK; i++) level[i] = USED_W'(bits[i]);
-    width = HOST_TRK;
+    for (int i = 0; i < HOST_TRACKERS; i++) level[i] = USED_W'(bits[i]);
+    width = HOST_TRACKERS;
     for (int step = 0; step < USED_W + 1; step++) begin
       if (width > 1) begin
-        for (int i = 0; i < (HOST_TRK >> 1); i++) begin
+        for (int i = 0; i < (HOST_TRACKERS >> 1); i++) begin
           if (2 * i + 1 < width) level[i] = level[2*i] + level[2*i+1];
           else if (2 * i < width) level[i] = level[2*i];
         end
@@ -82,18 +91,18 @@ module jpm_trk_alloc
   logic [NUM_HOSTS-1:0] drain_pend_r;
   logic [NUM_HOSTS-1:0] drain_done_r;
   logic [NUM_HOSTS-1:0] host_busy_r;
-  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] drain_snap_r;
-  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] owned;
-  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] left;
-  logic [NUM_HOSTS-1:0][HOST_TRK-1:0] pending;
-  logic [NUM_TRK-1:0] busy;
+  logic [NUM_HOSTS-1:0][HOST_TRACKERS-1:0] drain_snap_r;
+  logic [NUM_HOSTS-1:0][HOST_TRACKERS-1:0] owned;
+  logic [NUM_HOSTS-1:0][HOST_TRACKERS-1:0] left;
+  logic [NUM_HOSTS-1:0][HOST_TRACKERS-1:0] pending;
+  logic [TRACKERS-1:0] busy;
 
   // Count host trackers against the reservation
   always_comb begin
     shared_used = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (used_r[h] > USED_W'(TRK_RESERVED)) begin
-        shared_used += SHARED_W'(used_r[h] - USED_W'(TRK_RESERVED));
+      if (used_r[h] > USED_W'(HOST_RESERVED)) begin
+        shared_used += SHARED_W'(used_r[h] - USED_W'(HOST_RESERVED));
       end
     end
     shared_free = SHARED_W'(SHARED_TRK) - shared_used;
@@ -104,9 +113,9 @@ module jpm_trk_alloc
     logic [2:0] taken;
     taken = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      from_shared[h] = used_r[h] >= USED_W'(TRK_RESERVED);
+      from_shared[h] = used_r[h] >= USED_W'(HOST_RESERVED);
       limit_ok[h] = !from_shared[h] ||
-          (used_r[h] < USED_W'(TRK_HOST_MAX) && SHARED_W'(taken) < shared_free);
+          (used_r[h] < USED_W'(HOST_CAP) && SHARED_W'(taken) < shared_free);
       o_req_ready[h] = i_rst_n && running_r && (i_req_drain[h] ? !drain_pend_r[h] : (cand_ok[h] && limit_ok[h]));
       if (i_req_valid[h] && !i_req_drain[h] && cand_ok[h] && limit_ok[h] && from_shared[h]) begin
         taken += 3'd1;
@@ -166,7 +175,7 @@ module jpm_trk_alloc
         end
       end
     end
-    if (o_take[SRC_INTERNAL]) take_mask[HOST_TRK+:INT_TRK] = int_cand_grant_r;
+    if (o_take[SRC_INTERNAL]) take_mask[HOST_TRACKERS+:INT_TRACKERS] = int_cand_grant_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -195,29 +204,29 @@ module jpm_trk_alloc
     return bits & ~(filled << 1);
   endfunction
 
-  function automatic logic [INT_TRK-1:0] lowest_int(input logic [INT_TRK-1:0] bits);
-    logic [INT_TRK-1:0] filled;
+  function automatic logic [INT_TRACKERS-1:0] lowest_int(input logic [INT_TRACKERS-1:0] bits);
+    logic [INT_TRACKERS-1:0] filled;
     filled = bits;
-    for (int step = 1; step < INT_TRK; step = step * 2) filled = filled | (filled << step);
+    for (int step = 1; step < INT_TRACKERS; step = step * 2) filled = filled | (filled << step);
     return bits & ~(filled << 1);
   endfunction
 
   // Encode a one-hot bank grant as a tracker number, with the bank offset
   // folded into the encoder so that no adder follows it
-  function automatic trk_id_t bank_id(input logic [1:0] bank, input logic [BANK_TRK-1:0] grant);
-    trk_id_t id;
+  function automatic trk_idx_t bank_id(input logic [1:0] bank, input logic [BANK_TRK-1:0] grant);
+    trk_idx_t id;
     id = '0;
     for (int i = 0; i < BANK_TRK; i++) begin
-      if (grant[i]) id |= TRK_ID_W'(32'(bank) * BANK_TRK + i);
+      if (grant[i]) id |= ID_W'(32'(bank) * BANK_TRK + i);
     end
     return id;
   endfunction
 
-  function automatic trk_id_t int_id(input logic [INT_TRK-1:0] grant);
-    trk_id_t id;
+  function automatic trk_idx_t int_id(input logic [INT_TRACKERS-1:0] grant);
+    trk_idx_t id;
     id = '0;
-    for (int i = 0; i < INT_TRK; i++) begin
-      if (grant[i]) id |= TRK_ID_W'(HOST_TRK + i);
+    for (int i = 0; i < INT_TRACKERS; i++) begin
+      if (grant[i]) id |= ID_W'(HOST_TRACKERS + i);
     end
     return id;
   endfunction
@@ -233,7 +242,7 @@ module jpm_trk_alloc
         end
       end
     end
-    if (int_cand_valid_r) offered[HOST_TRK+:INT_TRK] = int_cand_grant_r;
+    if (int_cand_valid_r) offered[HOST_TRACKERS+:INT_TRACKERS] = int_cand_grant_r;
   end
 
   // Pick the next free tracker of each host from a rotating bank. The picks
@@ -274,8 +283,8 @@ module jpm_trk_alloc
 
   // Pick the next free internal tracker
   always_comb begin
-    int_free = ~busy[HOST_TRK+:INT_TRK];
-    int_fresh = int_free & ~offered[HOST_TRK+:INT_TRK];
+    int_free = ~busy[HOST_TRACKERS+:INT_TRACKERS];
+    int_fresh = int_free & ~offered[HOST_TRACKERS+:INT_TRACKERS];
     int_fresh_grant = lowest_int(int_fresh);
     int_free_grant = lowest_int(int_free);
   end
@@ -301,8 +310,8 @@ module jpm_trk_alloc
   // registered adder tree, which only delays the release of a tracker count.
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      logic [HOST_TRK-1:0] mine;
-      for (int i = 0; i < HOST_TRK; i++) mine[i] = free_r[i] && i_host[i] == HOST_W'(h);
+      logic [HOST_TRACKERS-1:0] mine;
+      for (int i = 0; i < HOST_TRACKERS; i++) mine[i] = free_r[i] && i_host[i] == HOST_W'(h);
       freed[h] = count_ones(mine);
     end
   end
@@ -322,10 +331,10 @@ module jpm_trk_alloc
   // Snapshot a host at its drain marker and report when those trackers are gone
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      for (int i = 0; i < HOST_TRK; i++) begin
+      for (int i = 0; i < HOST_TRACKERS; i++) begin
         owned[h][i] = (i_valid[i] && i_host[i] == HOST_W'(h)) || pending[h][i];
       end
-      left[h] = drain_snap_r[h] & busy[HOST_TRK-1:0];
+      left[h] = drain_snap_r[h] & busy[HOST_TRACKERS-1:0];
     end
   end
 
@@ -356,7 +365,7 @@ module jpm_trk_alloc
   // Assertions
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_assert
     a_host_limit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[h] <= USED_W'(TRK_HOST_MAX));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[h] <= USED_W'(HOST_CAP));
   end
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & busy) == '0);

@@ -2,50 +2,55 @@
 
 module jpm_trk_check
   import jpm_pkg::*;
-(
+#(
+    parameter  int TRACKERS = NUM_TRK,
+    localparam int ID_W     = $clog2(TRACKERS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Requests in stage 1, taken in the last cycle, in lane order
-    input logic        [NUM_SRC-1:0] i_lane_valid,
-    input trk_id_t     [NUM_SRC-1:0] i_lane_id,
-    input dline_t      [NUM_SRC-1:0] i_lane_dline,
-    input issue_kind_e [NUM_SRC-1:0] i_lane_kind,
-    input wdb_idx_t    [NUM_SRC-1:0] i_lane_wdb,
+    input logic        [NUM_SRC-1:0]           i_lane_valid,
+    input logic        [NUM_SRC-1:0][ID_W-1:0] i_lane_id,
+    input dline_t      [NUM_SRC-1:0]           i_lane_dline,
+    input issue_kind_e [NUM_SRC-1:0]           i_lane_kind,
+    input wdb_idx_t    [NUM_SRC-1:0]           i_lane_wdb,
 
     // Tracker table
-    input logic   [NUM_TRK-1:0] i_tail,
-    input logic   [NUM_TRK-1:0] i_active,
-    input logic   [NUM_TRK-1:0] i_done,
-    input dline_t [NUM_TRK-1:0] i_dline,
+    input logic   [TRACKERS-1:0] i_tail,
+    input logic   [TRACKERS-1:0] i_active,
+    input logic   [TRACKERS-1:0] i_done,
+    input dline_t [TRACKERS-1:0] i_dline,
 
     // Requests resolving in stage 2
-    output logic        [NUM_SRC-1:0]              o_valid,
-    output trk_id_t     [NUM_SRC-1:0]              o_id,
-    output dline_t      [NUM_SRC-1:0]              o_dline,
-    output issue_kind_e [NUM_SRC-1:0]              o_kind,
-    output wdb_idx_t    [NUM_SRC-1:0]              o_wdb,
-    output logic        [NUM_SRC-1:0]              o_link,
-    output logic        [NUM_SRC-1:0][NUM_TRK-1:0] o_pred
+    output logic        [NUM_SRC-1:0]               o_valid,
+    output logic        [NUM_SRC-1:0][    ID_W-1:0] o_id,
+    output dline_t      [NUM_SRC-1:0]               o_dline,
+    output issue_kind_e [NUM_SRC-1:0]               o_kind,
+    output wdb_idx_t    [NUM_SRC-1:0]               o_wdb,
+    output logic        [NUM_SRC-1:0]               o_link,
+    output logic        [NUM_SRC-1:0][TRACKERS-1:0] o_pred
 );
+
+  typedef logic [ID_W-1:0] trk_idx_t;
 
   // Stage 2 holds the requests and the results of the compare
   logic [NUM_SRC-1:0] s2_valid_r;
-  trk_id_t [NUM_SRC-1:0] s2_id_r;
+  trk_idx_t [NUM_SRC-1:0] s2_id_r;
   dline_t [NUM_SRC-1:0] s2_dline_r;
   issue_kind_e [NUM_SRC-1:0] s2_kind_r;
   wdb_idx_t [NUM_SRC-1:0] s2_wdb_r;
   logic [NUM_SRC-1:0] peer_any_r;
-  trk_id_t [NUM_SRC-1:0] peer_id_r;
+  trk_idx_t [NUM_SRC-1:0] peer_id_r;
   logic [NUM_SRC-1:0] older_any_r;
-  trk_id_t [NUM_SRC-1:0] older_id_r;
-  logic [NUM_SRC-1:0][NUM_TRK-1:0] match_r;
+  trk_idx_t [NUM_SRC-1:0] older_id_r;
+  logic [NUM_SRC-1:0][TRACKERS-1:0] match_r;
 
   logic [NUM_SRC-1:0] peer_any;
-  trk_id_t [NUM_SRC-1:0] peer_id;
+  trk_idx_t [NUM_SRC-1:0] peer_id;
   logic [NUM_SRC-1:0] older_any;
-  trk_id_t [NUM_SRC-1:0] older_id;
-  logic [NUM_SRC-1:0][NUM_TRK-1:0] match;
+  trk_idx_t [NUM_SRC-1:0] older_id;
+  logic [NUM_SRC-1:0][TRACKERS-1:0] match;
 
   // Compare with earlier lanes, with stage 2 and with the live tails
   always_comb begin
@@ -64,7 +69,7 @@ module jpm_trk_check
           older_id[l]  = s2_id_r[j];
         end
       end
-      for (int i = 0; i < NUM_TRK; i++) begin
+      for (int i = 0; i < TRACKERS; i++) begin
         match[l][i] = i_tail[i] && i_dline[i] == i_lane_dline[l];
       end
     end

@@ -3,6 +3,8 @@
 module jpm_trk_ready
   import jpm_pkg::*;
 #(
+    parameter  int TRACKERS    = NUM_TRK,
+    localparam int ID_W        = $clog2(TRACKERS),
     localparam int NUM_CLASSES = 2,
     localparam int LIST_DEPTH  = 4,
     localparam int CNT_W       = $clog2(LIST_DEPTH + 1)
@@ -18,11 +20,11 @@ module jpm_trk_ready
     output logic   [NUM_SRC-1:0][NUM_CLASSES-1:0] o_room,
 
     // Ready trackers of this port, moved one per class and cycle
-    input  logic    [NUM_CLASSES-1:0][NUM_TRK-1:0] i_ready,
-    input  logic    [    NUM_TRK-1:0][  SRC_W-1:0] i_src,
-    output logic    [NUM_CLASSES-1:0][NUM_TRK-1:0] o_pick_grant,
-    output trk_id_t [NUM_CLASSES-1:0]              o_pick_id,
-    input  issue_t  [NUM_CLASSES-1:0]              i_pick_data,
+    input  logic   [NUM_CLASSES-1:0][TRACKERS-1:0] i_ready,
+    input  logic   [   TRACKERS-1:0][   SRC_W-1:0] i_src,
+    output logic   [NUM_CLASSES-1:0][TRACKERS-1:0] o_pick_grant,
+    output logic   [NUM_CLASSES-1:0][    ID_W-1:0] o_pick_id,
+    input  issue_t [NUM_CLASSES-1:0]               i_pick_data,
 
     // Heads to jpm_mem
     output logic   [NUM_SRC-1:0] o_rd_valid,
@@ -34,8 +36,10 @@ module jpm_trk_ready
 
     // Trackers taken by memory in the last cycle
     output logic    [NUM_CLASSES-1:0] o_pop_valid,
-    output trk_id_t [NUM_CLASSES-1:0] o_pop_id
+    output logic [NUM_CLASSES-1:0][ID_W-1:0] o_pop_id
 );
+
+  typedef logic [ID_W-1:0] trk_idx_t;
 
   localparam int CLASS_RD = 0;
   localparam int CLASS_WR = 1;
@@ -48,14 +52,14 @@ module jpm_trk_ready
   logic [NUM_SRC-1:0][NUM_CLASSES-1:0][CNT_W-1:0] count;
   logic [NUM_SRC-1:0][NUM_CLASSES-1:0][CNT_W:0] occupied;
   logic [NUM_SRC-1:0][NUM_CLASSES-1:0] pick_room;
-  logic [NUM_CLASSES-1:0][NUM_TRK-1:0] pick_req;
+  logic [NUM_CLASSES-1:0][TRACKERS-1:0] pick_req;
   logic [NUM_CLASSES-1:0] pick_valid;
   logic [NUM_CLASSES-1:0] pick_valid_r;
   logic [NUM_CLASSES-1:0][SRC_W-1:0] pick_src;
   logic [NUM_CLASSES-1:0][SRC_W-1:0] pick_src_r;
-  trk_id_t [NUM_CLASSES-1:0] pick_index;
+  trk_idx_t [NUM_CLASSES-1:0] pick_index;
   logic [NUM_CLASSES-1:0] pop_valid;
-  trk_id_t [NUM_CLASSES-1:0] pop_id;
+  trk_idx_t [NUM_CLASSES-1:0] pop_id;
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
     for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_class
@@ -97,7 +101,7 @@ module jpm_trk_ready
   for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_pick
     // Offer only trackers whose list has room
     always_comb begin
-      for (int i = 0; i < NUM_TRK; i++) begin
+      for (int i = 0; i < TRACKERS; i++) begin
         pick_req[k][i] = 1'b0;
         for (int s = 0; s < NUM_SRC; s++) begin
           if (i_src[i] == SRC_W'(s)) pick_req[k][i] = i_ready[k][i] && pick_room[s][k];
@@ -106,7 +110,7 @@ module jpm_trk_ready
     end
 
     jpm_trk_pick #(
-        .N(NUM_TRK)
+        .N(TRACKERS)
     ) u_pick (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
@@ -119,9 +123,9 @@ module jpm_trk_ready
 
     // Take the source of the picked tracker from its grant
     for (genvar b = 0; b < SRC_W; b++) begin : g_src_bit
-      logic [NUM_TRK-1:0] src_bit;
+      logic [TRACKERS-1:0] src_bit;
       always_comb begin
-        for (int i = 0; i < NUM_TRK; i++) src_bit[i] = i_src[i][b];
+        for (int i = 0; i < TRACKERS; i++) src_bit[i] = i_src[i][b];
       end
       assign pick_src[k][b] = |(o_pick_grant[k] & src_bit);
     end
@@ -143,7 +147,7 @@ module jpm_trk_ready
       for (int s = 0; s < NUM_SRC; s++) begin
         if (pop[s][k]) begin
           pop_valid[k] = 1'b1;
-          pop_id[k] = head[s][k].trk;
+          pop_id[k] = ID_W'(head[s][k].trk);
         end
       end
     end

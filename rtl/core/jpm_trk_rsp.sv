@@ -3,18 +3,21 @@
 module jpm_trk_rsp
   import jpm_pkg::*;
 #(
-    localparam int RSP_DEPTH = 4,
-    localparam int CNT_W     = $clog2(RSP_DEPTH + 1)
+    parameter  int HOST_TRACKERS = HOST_TRK,
+    parameter  int TRACKERS      = NUM_TRK,
+    localparam int ID_W          = $clog2(TRACKERS),
+    localparam int RSP_DEPTH     = 4,
+    localparam int CNT_W         = $clog2(RSP_DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush,
 
     // Trackers whose response is owed
-    input  logic    [HOST_TRK-1:0] i_pend,
-    output logic    [HOST_TRK-1:0] o_grant,
-    output trk_id_t                o_pick_id,
-    input  rsp_t                   i_pick_rsp,
+    input  logic [HOST_TRACKERS-1:0] i_pend,
+    output logic [HOST_TRACKERS-1:0] o_grant,
+    output logic [         ID_W-1:0] o_pick_id,
+    input  rsp_t                     i_pick_rsp,
 
     // Responses to the packer
     output logic o_valid,
@@ -23,10 +26,10 @@ module jpm_trk_rsp
     output logic o_fire
 );
 
-  logic [HOST_TRK-1:0] request;
+  logic [HOST_TRACKERS-1:0] request;
   logic pick_valid;
   logic pick_valid_r;
-  logic [$clog2(HOST_TRK)-1:0] pick_index;
+  logic [$clog2(HOST_TRACKERS)-1:0] pick_index;
   logic room;
   logic queue_valid;
   logic [CNT_W-1:0] count;
@@ -36,7 +39,7 @@ module jpm_trk_rsp
   assign request = room ? i_pend : '0;
 
   jpm_trk_pick #(
-      .N(HOST_TRK)
+      .N(HOST_TRACKERS)
   ) u_pick (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -53,7 +56,7 @@ module jpm_trk_rsp
     end else begin
       pick_valid_r <= pick_valid;
     end
-    o_pick_id <= TRK_ID_W'(pick_index);
+    o_pick_id <= ID_W'(pick_index);
   end
 
   jpm_trk_list #(

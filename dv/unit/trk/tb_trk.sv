@@ -2,9 +2,16 @@
 
 `timescale 1ns / 1ps
 
-module tb_trk;
+module tb_trk
   import jpm_pkg::*;
+#(
+    parameter int HOST_TRACKERS = HOST_TRK,
+    parameter int INT_TRACKERS  = INT_TRK,
+    parameter int HOST_RESERVED = TRK_RESERVED,
+    parameter int HOST_CAP      = TRK_HOST_MAX
+);
 
+  localparam int TRACKERS = HOST_TRACKERS + INT_TRACKERS;
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int NUM_TAGS = 256;
   localparam int PORT_LSB = 2;
@@ -42,8 +49,8 @@ module tb_trk;
   logic wb_valid = 1'b0;
   dline_t wb_dline = '0;
   logic wb_ready;
-  logic [INT_TRK-1:0] int_busy;
-  dline_t [INT_TRK-1:0] int_dline;
+  logic [INT_TRACKERS-1:0] int_busy;
+  dline_t [INT_TRACKERS-1:0] int_dline;
   logic [NUM_AXI-1:0][NUM_SRC-1:0] rd_valid;
   issue_t [NUM_AXI-1:0][NUM_SRC-1:0] rd_head;
   logic [NUM_AXI-1:0][NUM_SRC-1:0] rd_pop;
@@ -99,7 +106,7 @@ module tb_trk;
   bit rrb_busy[NUM_AXI][RRB_SLOTS];
   logic [31:0] rrb_data[NUM_AXI][RRB_SLOTS];
   bit rrb_pois[NUM_AXI][RRB_SLOTS];
-  bit trk_issued[NUM_TRK];
+  bit trk_issued[TRACKERS];
   int rrb_limit = 32;
   int lat_min = 4;
   int lat_max = 40;
@@ -139,7 +146,12 @@ module tb_trk;
   assign rd_pop = rd_want & rd_valid;
   assign wr_pop = wr_want & wr_valid;
 
-  jpm_trk u_dut (
+  jpm_trk #(
+      .HOST_TRACKERS(HOST_TRACKERS),
+      .INT_TRACKERS (INT_TRACKERS),
+      .HOST_RESERVED(HOST_RESERVED),
+      .HOST_CAP     (HOST_CAP)
+  ) u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_cfg              (cfg),
@@ -465,7 +477,7 @@ module tb_trk;
       // Count line work that ends as a request of its line is taken (stage 0)
       // or written and compared (stage 1)
       if (u_dut.done_now != '0) begin
-        for (int i = 0; i < NUM_TRK; i++) begin
+        for (int i = 0; i < TRACKERS; i++) begin
           if (u_dut.done_now[i] && u_dut.matchable[i]) begin
             for (int l = 0; l < NUM_SRC; l++) begin
               if (u_dut.lane_take[l] && !u_dut.lane_err[l] &&
@@ -749,7 +761,7 @@ module tb_trk;
     int shared_left;
     hold_all = 1'b1;
     for (int h = 0; h < NUM_HOSTS; h++) host_enable[h] = 1'b0;
-    shared_left = HOST_TRK - NUM_HOSTS * TRK_RESERVED;
+    shared_left = HOST_TRACKERS - NUM_HOSTS * HOST_RESERVED;
     foreach (expect_count[h]) expect_count[h] = 0;
 
     // Fill host 0, then host 2, then the other two
@@ -761,9 +773,8 @@ module tb_trk;
       host_enable[h] = 1'b1;
       for (int i = 0; i < 250; i++) send(h, REQ_RD, host_line(h, i, i % NUM_AXI));
       wait_cycles(400);
-      shared_use = shared_left < TRK_HOST_MAX - TRK_RESERVED ? shared_left :
-          TRK_HOST_MAX - TRK_RESERVED;
-      want = TRK_RESERVED + shared_use;
+      shared_use = shared_left < HOST_CAP - HOST_RESERVED ? shared_left : HOST_CAP - HOST_RESERVED;
+      want = HOST_RESERVED + shared_use;
       shared_left -= shared_use;
       expect_count[h] = want;
       $display("[%0d] limits: host %0d holds %0d trackers, expected %0d", cycle, h, accepted[h],
@@ -772,9 +783,9 @@ module tb_trk;
       if (accepted[h] != want) fail($sformatf("host %0d holds %0d trackers", h, accepted[h]));
       if (req_ready[h]) fail($sformatf("host %0d still ready at its limit", h));
     end
-    for (int i = 0; i < INT_TRK; i++) wb_q.push_back(host_line(3, 300 + i, i % NUM_AXI));
+    for (int i = 0; i < INT_TRACKERS; i++) wb_q.push_back(host_line(3, 300 + i, i % NUM_AXI));
     wait_cycles(50);
-    if (wb_accepted != INT_TRK) fail($sformatf("only %0d write-backs taken", wb_accepted));
+    if (wb_accepted != INT_TRACKERS) fail($sformatf("only %0d write-backs taken", wb_accepted));
     for (int h = 0; h < NUM_HOSTS; h++) begin
       while (host_q[h].size() > 0) begin
         host_item_t item;
@@ -933,7 +944,7 @@ module tb_trk;
     wait_cycles(60);
     $display("[%0d] fail-stop: host 2 stops with %0d live requests", cycle, live_count(2));
     waiting = 0;
-    for (int i = 0; i < HOST_TRK; i++) begin
+    for (int i = 0; i < HOST_TRACKERS; i++) begin
       if (u_dut.valid_r[i] && u_dut.host_r[i] == 2'd2 && u_dut.mstate_r[i] == 3'd1) waiting++;
     end
     $display("MEASURE failstop_chained %0d trackers target 1", waiting);
@@ -1033,7 +1044,7 @@ module tb_trk;
       wr_pend[p].delete();
       for (int i = 0; i < RRB_SLOTS; i++) rrb_busy[p][i] = 1'b0;
     end
-    for (int i = 0; i < NUM_TRK; i++) trk_issued[i] = 1'b0;
+    for (int i = 0; i < TRACKERS; i++) trk_issued[i] = 1'b0;
     ref_mem.delete();
     ref_poison.delete();
     foreach (mem[line]) ref_mem[line] = mem[line];

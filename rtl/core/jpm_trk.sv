@@ -251,7 +251,6 @@ module jpm_trk
   trk_idx_t [NUM_AXI-1:0] ret_id_r;
   trk_vec_t [NUM_AXI-1:0] ret_req;
   logic [NUM_AXI-1:0] ret_valid;
-  trk_idx_t [NUM_AXI-1:0] ret_id;
   trk_vec_t [NUM_AXI-1:0] ret_grant;
 
   // Memory completions, one cycle after they arrive
@@ -518,8 +517,8 @@ module jpm_trk
         .i_req    (ret_req[p]),
         .i_advance(1'b1),
         .o_valid  (ret_valid[p]),
-        .o_index  (ret_id[p]),
-        .o_grant  (ret_grant[p])
+        .o_grant  (ret_grant[p]),
+        .o_index  (ret_id_r[p])
     );
 
     always_ff @(posedge i_clk) begin
@@ -528,7 +527,6 @@ module jpm_trk
       end else begin
         ret_valid_r[p] <= ret_valid[p];
       end
-      ret_id_r[p] <= ret_id[p];
     end
 
     assign ret_view[p] = chain_view[ret_id_r[p]];

@@ -9,8 +9,9 @@ module jpm_trk_pick #(
     input  logic [    N-1:0] i_req,
     input  logic             i_advance,
     output logic             o_valid,
-    output logic [IDX_W-1:0] o_index,
-    output logic [    N-1:0] o_grant
+    output logic [    N-1:0] o_grant,
+    // Index of the last cycle's grant
+    output logic [IDX_W-1:0] o_index
 );
 
   typedef logic [IDX_W-1:0][N-1:0] index_masks_t;
@@ -40,6 +41,7 @@ module jpm_trk_pick #(
   logic [N-1:0] plain_grant;
   logic [N-1:0] grant_r;
   logic grant_valid_r;
+  logic [IDX_W-1:0] index;
 
   // Prefer requests above the last grant. Both picks are made in parallel and
   // the pointer moves a cycle after the grant, which keeps it off the path.
@@ -49,8 +51,11 @@ module jpm_trk_pick #(
   assign o_grant = (|masked) ? masked_grant : plain_grant;
   assign o_valid = |i_req;
 
+  // Encode the grant and register it. Every user reads the index a cycle
+  // after the grant, and the encoder behind a 400-way pick is too long for a
+  // path that leaves the module.
   for (genvar k = 0; k < IDX_W; k++) begin : g_index
-    assign o_index[k] = |(o_grant & INDEX_MASKS[k]);
+    assign index[k] = |(o_grant & INDEX_MASKS[k]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -62,6 +67,7 @@ module jpm_trk_pick #(
       if (grant_valid_r) above_r <= fill_up(grant_r) & ~grant_r;
     end
     grant_r <= o_grant;
+    o_index <= index;
   end
 
   // Assertions
@@ -69,6 +75,8 @@ module jpm_trk_pick #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
+  a_index_of_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid_r |-> grant_r[o_index]);
   a_grant_given :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_grant != '0);
 

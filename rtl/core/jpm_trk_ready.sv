@@ -57,7 +57,6 @@ module jpm_trk_ready
   logic [NUM_CLASSES-1:0] pick_valid_r;
   logic [NUM_CLASSES-1:0][SRC_W-1:0] pick_src;
   logic [NUM_CLASSES-1:0][SRC_W-1:0] pick_src_r;
-  trk_idx_t [NUM_CLASSES-1:0] pick_index;
   logic [NUM_CLASSES-1:0] pop_valid;
   trk_idx_t [NUM_CLASSES-1:0] pop_id;
 
@@ -117,7 +116,7 @@ module jpm_trk_ready
         .i_req    (pick_req[k]),
         .i_advance(1'b1),
         .o_valid  (pick_valid[k]),
-        .o_index  (pick_index[k]),
+        .o_index  (o_pick_id[k]),
         .o_grant  (o_pick_grant[k])
     );
 
@@ -137,7 +136,6 @@ module jpm_trk_ready
         pick_valid_r[k] <= pick_valid[k];
       end
       pick_src_r[k] <= pick_src[k];
-      o_pick_id[k]  <= pick_index[k];
     end
 
     // Find the tracker that memory takes

@@ -56,8 +56,9 @@ module jpm_trk_rsp
     end else begin
       pick_valid_r <= pick_valid;
     end
-    o_pick_id <= ID_W'(pick_index);
   end
+
+  assign o_pick_id = ID_W'(pick_index);
 
   jpm_trk_list #(
       .WIDTH($bits(rsp_t)),

@@ -94,6 +94,26 @@ module jpm_trk
   // Fields read by tracker number, padded to a power of two
   localparam int TRK_SLOTS = 1 << ID_W;
 
+  // Positions whose tracker number has bit k set, for the grant encoders
+  typedef logic [ID_W-1:0][TRACKERS-1:0] index_masks_t;
+
+  function automatic index_masks_t index_masks();
+    index_masks_t masks;
+    for (int k = 0; k < ID_W; k++) begin
+      for (int i = 0; i < TRACKERS; i++) masks[k][i] = ((i >> k) & 1) == 1;
+    end
+    return masks;
+  endfunction
+
+  localparam index_masks_t INDEX_MASKS = index_masks();
+
+  // Encode a one-hot grant as a tracker number
+  function automatic trk_idx_t grant_index(input trk_vec_t grant);
+    trk_idx_t index;
+    for (int k = 0; k < ID_W; k++) index[k] = |(grant & INDEX_MASKS[k]);
+    return index;
+  endfunction
+
   typedef struct packed {
     issue_kind_e kind;
     dline_t      dline;
@@ -488,7 +508,6 @@ module jpm_trk
         .i_ready       (lpick_req[p]),
         .i_src         (src_vec),
         .o_pick_grant  (lpick_grant[p]),
-        .o_pick_id     (lpick_id_r[p]),
         .i_pick_data   (lpick_data[p]),
         .o_rd_valid    (o_rd_valid[p]),
         .o_rd_head     (o_rd_head[p]),
@@ -499,6 +518,13 @@ module jpm_trk
         .o_pop_valid   (pop_any[p]),
         .o_pop_id      (pop_id[p])
     );
+
+    // Register the picked trackers here rather than in the lists, because
+    // the table read that follows would otherwise cross into the lists and
+    // back in one cycle
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < NUM_CLASSES; k++) lpick_id_r[p][k] <= grant_index(lpick_grant[p][k]);
+    end
 
     // Retire cancelled trackers and release RRB slots, one per port
     always_comb begin
@@ -517,8 +543,7 @@ module jpm_trk
         .i_req    (ret_req[p]),
         .i_advance(1'b1),
         .o_valid  (ret_valid[p]),
-        .o_grant  (ret_grant[p]),
-        .o_index  (ret_id_r[p])
+        .o_grant  (ret_grant[p])
     );
 
     always_ff @(posedge i_clk) begin
@@ -527,6 +552,7 @@ module jpm_trk
       end else begin
         ret_valid_r[p] <= ret_valid[p];
       end
+      ret_id_r[p] <= grant_index(ret_grant[p]);
     end
 
     assign ret_view[p] = chain_view[ret_id_r[p]];
@@ -628,21 +654,23 @@ module jpm_trk
     end
 
     jpm_trk_rsp #(
-        .HOST_TRACKERS(HOST_TRACKERS),
-        .TRACKERS     (TRACKERS)
+        .HOST_TRACKERS(HOST_TRACKERS)
     ) u_rsp (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
         .i_flush   (lane_flush[h]),
         .i_pend    (rpick_req[h]),
         .o_grant   (rpick_grant[h]),
-        .o_pick_id (rpick_id_r[h]),
         .i_pick_rsp(rsp_push_data[h]),
         .o_valid   (o_rsp_valid[h]),
         .o_rsp     (o_rsp[h]),
         .i_ready   (i_rsp_ready[h]),
         .o_fire    (rsp_fire[h])
     );
+
+    always_ff @(posedge i_clk) begin
+      rpick_id_r[h] <= grant_index(trk_vec_t'(rpick_grant[h]));
+    end
   end
 
   always_comb begin

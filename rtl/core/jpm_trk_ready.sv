@@ -23,7 +23,6 @@ module jpm_trk_ready
     input  logic   [NUM_CLASSES-1:0][TRACKERS-1:0] i_ready,
     input  logic   [   TRACKERS-1:0][   SRC_W-1:0] i_src,
     output logic   [NUM_CLASSES-1:0][TRACKERS-1:0] o_pick_grant,
-    output logic   [NUM_CLASSES-1:0][    ID_W-1:0] o_pick_id,
     input  issue_t [NUM_CLASSES-1:0]               i_pick_data,
 
     // Heads to jpm_mem
@@ -116,7 +115,6 @@ module jpm_trk_ready
         .i_req    (pick_req[k]),
         .i_advance(1'b1),
         .o_valid  (pick_valid[k]),
-        .o_index  (o_pick_id[k]),
         .o_grant  (o_pick_grant[k])
     );
 

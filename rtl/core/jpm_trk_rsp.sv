@@ -4,8 +4,6 @@ module jpm_trk_rsp
   import jpm_pkg::*;
 #(
     parameter  int HOST_TRACKERS = HOST_TRK,
-    parameter  int TRACKERS      = NUM_TRK,
-    localparam int ID_W          = $clog2(TRACKERS),
     localparam int RSP_DEPTH     = 4,
     localparam int CNT_W         = $clog2(RSP_DEPTH + 1)
 ) (
@@ -16,7 +14,6 @@ module jpm_trk_rsp
     // Trackers whose response is owed
     input  logic [HOST_TRACKERS-1:0] i_pend,
     output logic [HOST_TRACKERS-1:0] o_grant,
-    output logic [         ID_W-1:0] o_pick_id,
     input  rsp_t                     i_pick_rsp,
 
     // Responses to the packer
@@ -29,7 +26,6 @@ module jpm_trk_rsp
   logic [HOST_TRACKERS-1:0] request;
   logic pick_valid;
   logic pick_valid_r;
-  logic [$clog2(HOST_TRACKERS)-1:0] pick_index;
   logic room;
   logic queue_valid;
   logic [CNT_W-1:0] count;
@@ -46,7 +42,6 @@ module jpm_trk_rsp
       .i_req    (request),
       .i_advance(1'b1),
       .o_valid  (pick_valid),
-      .o_index  (pick_index),
       .o_grant  (o_grant)
   );
 
@@ -57,8 +52,6 @@ module jpm_trk_rsp
       pick_valid_r <= pick_valid;
     end
   end
-
-  assign o_pick_id = ID_W'(pick_index);
 
   jpm_trk_list #(
       .WIDTH($bits(rsp_t)),

@@ -3,8 +3,8 @@
 # Each block is laid out alone and must stay under 40,000 cells. A block is a
 # module (BLOCK_MODULE, by default the block's name) at its parameters, less
 # the children named in BLOCK_CUT, which are cut out with their pins turned
-# into ports and laid out as blocks of their own. jpm_dec and jpm_trk hold
-# more than 40,000 cells in their own logic, so the layout rules stop at them.
+# into ports and laid out as blocks of their own. jpm_dec holds more than
+# 40,000 cells in its own logic, so the layout rules stop at it.
 
 LAYOUT_BLOCKS ?= jpm_csr jpm_scrub jpm_top jpm_port jpm_lane jpm_lane_tx \
                  jpm_ftx jpm_msg jpm_mem jpm_mem_port jpm_ecc jpm_mem_wrsp \
@@ -51,6 +51,20 @@ jpm_mem_UTILIZATION      = 6
 jpm_mem_wrsp_UTILIZATION = 30
 jpm_mem_port_UTILIZATION = 12
 
-# Lay out the tracker's return pick at its size in the tracker
+# Lay out the tracker and its line check at a reduced size
+#
+# Their own logic grows with the tracker count and is far past 40,000 cells
+# at 400 trackers (about 435,000 and 108,000), so they are built with 24 host
+# and 4 internal trackers, with the reservation and cap scaled down. The
+# allocator and the ready lists are built at the same size as the tracker
+# that holds them. The response queue and the return pick fit at full size
+# and are laid out there.
+TRK_REDUCED = HOST_TRACKERS=24 INT_TRACKERS=4 HOST_RESERVED=2 HOST_CAP=12
+jpm_trk_PARAMS       = $(TRK_REDUCED)
+jpm_trk_alloc_PARAMS = $(TRK_REDUCED)
+jpm_trk_check_PARAMS = TRACKERS=28
+jpm_trk_ready_PARAMS = TRACKERS=28
+
+# Lay out the tracker's return pick at its size in the full tracker
 jpm_trk_pick_ret_MODULE = jpm_trk_pick
 jpm_trk_pick_ret_PARAMS = N=400

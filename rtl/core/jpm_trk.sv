@@ -299,8 +299,7 @@ module jpm_trk
   logic [NUM_HOSTS-1:0] fail_stop_r;
   logic [STAMP_W-1:0] sweep_age;
   logic sweep_popped;
-  logic sweep_live;
-  logic [STAMP_W-1:0] sweep_stamp;
+  logic [STAMP_W-1:0] pop_age;
 
   logic [NUM_HOSTS-1:0] req_drain;
 
@@ -687,6 +686,8 @@ module jpm_trk
   // in the first cycle and the tracker is checked again in the second, so a
   // completion in between wins over the timeout. A tracker whose pop is
   // still on its way to the table counts as issued at the tick of its pop.
+  // Such a tracker still reads as listed, so its age is checked beside the
+  // table's rather than muxed into it, which keeps the pop off the path.
   always_comb begin
     sweep_popped = 1'b0;
     for (int p = 0; p < NUM_AXI; p++) begin
@@ -695,10 +696,11 @@ module jpm_trk
       end
     end
     sweep_sel = sweep_view[sweep_r];
-    sweep_live = sweep_sel.live || sweep_popped;
-    sweep_stamp = sweep_popped ? pop_tick_r : sweep_sel.stamp;
-    sweep_age = tick_r - sweep_stamp;
-    sweep_expired = sweep_live && i_cfg.trk_timeout != '0 && sweep_age >= i_cfg.trk_timeout;
+    sweep_age = tick_r - sweep_sel.stamp;
+    pop_age = tick_r - pop_tick_r;
+    sweep_expired = i_cfg.trk_timeout != '0 &&
+        ((sweep_sel.live && sweep_age >= i_cfg.trk_timeout) ||
+         (sweep_popped && pop_age >= i_cfg.trk_timeout));
     tmo_hit = '0;
     for (int i = 0; i < HOST_TRACKERS; i++) begin
       tmo_hit[i] = sweep_expired_r && sweep_hold_r == ID_W'(i) && valid_r[i] &&

@@ -1,28 +1,15 @@
 // Round-robin pick of one request
 
 module jpm_trk_pick #(
-    parameter  int N     = 400,
-    localparam int IDX_W = $clog2(N)
+    parameter int N = 400
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic [    N-1:0] i_req,
-    input  logic             i_advance,
-    output logic             o_valid,
-    output logic [IDX_W-1:0] o_index,
-    output logic [    N-1:0] o_grant
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  logic [N-1:0] i_req,
+    input  logic         i_advance,
+    output logic         o_valid,
+    output logic [N-1:0] o_grant
 );
-
-  typedef logic [IDX_W-1:0][N-1:0] index_masks_t;
-
-  // Positions whose index has bit k set, for the encoder
-  function automatic index_masks_t index_masks();
-    index_masks_t masks;
-    for (int k = 0; k < IDX_W; k++) begin
-      for (int i = 0; i < N; i++) masks[k][i] = ((i >> k) & 1) == 1;
-    end
-    return masks;
-  endfunction
 
   // Set every position at or above the lowest set one, in log depth
   function automatic logic [N-1:0] fill_up(input logic [N-1:0] bits);
@@ -31,8 +18,6 @@ module jpm_trk_pick #(
     for (int step = 1; step < N; step = step * 2) filled = filled | (filled << step);
     return filled;
   endfunction
-
-  localparam index_masks_t INDEX_MASKS = index_masks();
 
   logic [N-1:0] above_r;
   logic [N-1:0] masked;
@@ -48,10 +33,6 @@ module jpm_trk_pick #(
   assign plain_grant = i_req & ~(fill_up(i_req) << 1);
   assign o_grant = (|masked) ? masked_grant : plain_grant;
   assign o_valid = |i_req;
-
-  for (genvar k = 0; k < IDX_W; k++) begin : g_index
-    assign o_index[k] = |(o_grant & INDEX_MASKS[k]);
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -738,7 +738,7 @@ task automatic test_spec_flip_replay();
   link_reads(target, 24);
   link_wait_stop(target, started, 20000, stop);
 
-  // Look before the agent retrains on the silence, which clears its partial flit
+  // Look before the agent retrains on the silence, once it has drained the lanes
   repeat (30) @(posedge clk);
   progress($sformatf("host %0d: %0d CRC2 failures since the flip, %0d words of a flit left over at the stop", target,
                      `JPM_SPEC_GET(target, crc2_errors) - crc2_before, `JPM_SPEC_GET(target, rx_word)));

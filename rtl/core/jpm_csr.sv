@@ -131,6 +131,7 @@ module jpm_csr
   localparam logic [1:0] RESTART_REFUSED = 2'd2;
 
   // Bus
+  logic [APB_ADDR_W-1:0] paddr_r;
   logic access;
   logic write;
   logic read;
@@ -210,11 +211,18 @@ module jpm_csr
   assign write = access && i_pwrite;
   assign read = access && !i_pwrite;
 
-  assign page = i_paddr[11:8];
-  assign port_sel = i_paddr[7:6];
-  assign port_offset = i_paddr[5:0];
-  assign queue_sel = i_paddr[7:5];
-  assign queue_offset = i_paddr[4:0];
+  // Decode from last cycle's address, which APB holds from the setup phase on. The address
+  // is taken in every cycle, with no reset, so that an access held across a reset still
+  // sees its own address.
+  always_ff @(posedge i_clk) begin
+    paddr_r <= i_paddr;
+  end
+
+  assign page = paddr_r[11:8];
+  assign port_sel = paddr_r[7:6];
+  assign port_offset = paddr_r[5:0];
+  assign queue_sel = paddr_r[7:5];
+  assign queue_offset = paddr_r[4:0];
   assign port_hit = page == PORT_PAGE;
   assign queue_hit = page == ERRQ_PAGE && queue_sel < 3'(QUEUES);
 
@@ -295,7 +303,7 @@ module jpm_csr
         default: mapped = 1'b0;
       endcase
     end else begin
-      case (i_paddr)
+      case (paddr_r)
         A_ID: rdata = ID_VALUE;
         A_VERSION: rdata = VERSION_VALUE;
         A_STATUS: begin
@@ -393,7 +401,7 @@ module jpm_csr
       if (port_hit && port_offset == P_CTRL) begin
         cfg_r.port_enable[port_sel] <= i_pwdata[0];
       end
-      case (i_paddr)
+      case (paddr_r)
         A_EXT_HOST: ext_host_r <= i_pwdata[HOST_W-1:0];
         A_EXT_INDEX: ext_index_r <= i_pwdata[EXT_IDX_W-1:0];
         A_EXT_DEV: ext_dev_r <= i_pwdata[EXT_IDX_W-1:0];
@@ -431,7 +439,7 @@ module jpm_csr
         cmd_valid_r  <= 1'b0;
         cmd_result_r <= i_cmd_result;
       end
-    end else if (write && i_paddr == A_EXT_CMD && i_pwdata[1:0] != XC_NONE) begin
+    end else if (write && paddr_r == A_EXT_CMD && i_pwdata[1:0] != XC_NONE) begin
       cmd_valid_r   <= 1'b1;
       cmd_r.op      <= i_pwdata[1:0];
       cmd_r.host    <= ext_host_r;
@@ -655,6 +663,8 @@ module jpm_csr
   // Assertions
   a_pready_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
+  a_paddr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> i_paddr == paddr_r);
   a_pready_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
   a_cmd_done_expected :

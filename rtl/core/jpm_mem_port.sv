@@ -102,14 +102,14 @@ module jpm_mem_port
   assign o_rready = run_r;
   assign o_bready = run_r;
 
-  // Read response stages. The R beat enters the decoder and its ID list straight from the
-  // pins, and the slot, error flag and tracker follow the decoder to R4.
+  // Read response stages. The R beat enters the decoder straight from the pins, and its ID
+  // list from flops at R2. The slot, error flag and tracker follow the decoder to R4.
   logic                      r0_valid;
   line_t                     r0_data;
   ecc_t                      r0_check;
-  rrb_idx_t                  r1_slot;
   logic                      r2_valid_r;
-  rrb_idx_t                  r2_slot_r;
+  axi_id_t                   r2_id_r;
+  rrb_idx_t                  r2_slot;
   logic                      r2_error_r;
   logic                      r3_valid_r;
   rrb_idx_t                  r3_slot_r;
@@ -524,9 +524,9 @@ module jpm_mem_port
   end
 
   always_ff @(posedge i_clk) begin
-    r2_slot_r  <= r1_slot;
+    r2_id_r    <= i_rid;
     r2_error_r <= i_rerror;
-    r3_slot_r  <= r2_slot_r;
+    r3_slot_r  <= r2_slot;
     r3_error_r <= r2_error_r;
     r4_slot_r  <= r3_slot_r;
     r4_error_r <= r3_error_r;
@@ -541,9 +541,9 @@ module jpm_mem_port
       .i_push      (link_rd_valid_r),
       .i_push_id   (link_rd_id_r),
       .i_push_entry(link_rd_slot_r),
-      .i_pop       (r0_valid),
-      .i_pop_id    (i_rid),
-      .o_pop_entry (r1_slot)
+      .i_pop       (r2_valid_r),
+      .i_pop_id    (r2_id_r),
+      .o_pop_entry (r2_slot)
   );
 
   jpm_mem_rdtab u_rd_table (
@@ -552,10 +552,10 @@ module jpm_mem_port
       .i_link_valid(link_rd_valid_r),
       .i_link_slot (link_rd_slot_r),
       .i_link_meta (link_rd_meta_r),
-      .i_r0_valid  (r0_valid),
-      .i_r1_slot   (r1_slot),
-      .i_r2_slot   (r2_slot_r),
+      .i_r2_valid  (r2_valid_r),
+      .i_r2_slot   (r2_slot),
       .i_r3_valid  (r3_valid_r),
+      .i_r3_slot   (r3_slot_r),
       .o_r4_trk    (r4_trk),
       .o_r4_kind   (r4_kind),
       .o_r4_dline  (r4_dline),

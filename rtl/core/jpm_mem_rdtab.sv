@@ -12,11 +12,11 @@ module jpm_mem_rdtab
     input rrb_idx_t i_link_slot,
     input rd_meta_t i_link_meta,
 
-    // Lookup: the macro is read at R0 with the slot from the ID list, the flops at R2
-    input logic     i_r0_valid,
-    input rrb_idx_t i_r1_slot,
+    // Lookup: the macro is read at R2 with the slot from the ID list, the flops at R3
+    input logic     i_r2_valid,
     input rrb_idx_t i_r2_slot,
     input logic     i_r3_valid,
+    input rrb_idx_t i_r3_slot,
 
     // Entry at R4, and whether the line needed a correction or could not be corrected
     output trk_id_t       o_r4_trk,
@@ -32,10 +32,7 @@ module jpm_mem_rdtab
   trk_id_t trk_r[RRB_SLOTS];
   logic [1:0] kind_r[RRB_SLOTS];
   logic [CHECK_W-1:0] link_check;
-  logic [WORD_W-1:0] r2_word;
-  logic [WORD_W-1:0] r3_word_r;
-  trk_id_t r3_trk_r;
-  logic [1:0] r3_kind_r;
+  logic [WORD_W-1:0] r3_word;
   dline_t r3_dline;
   logic r3_sec;
   logic r3_ded;
@@ -64,26 +61,23 @@ module jpm_mem_rdtab
       .i_we   (i_link_valid),
       .i_waddr(i_link_slot),
       .i_wdata({link_check, i_link_meta.dline}),
-      .i_re   (i_r0_valid),
-      .i_raddr(i_r1_slot),
-      .o_rdata(r2_word)
+      .i_re   (i_r2_valid),
+      .i_raddr(i_r2_slot),
+      .o_rdata(r3_word)
   );
 
-  // Register the word and the flops at R3, and correct the word on its way to R4
+  // Correct the word and read the flops at R3, on their way to R4
   always_ff @(posedge i_clk) begin
-    r3_word_r  <= r2_word;
-    r3_trk_r   <= trk_r[i_r2_slot];
-    r3_kind_r  <= kind_r[i_r2_slot];
-    o_r4_trk   <= r3_trk_r;
-    o_r4_kind  <= r3_kind_r;
+    o_r4_trk   <= trk_r[i_r3_slot];
+    o_r4_kind  <= kind_r[i_r3_slot];
     o_r4_dline <= r3_dline;
   end
 
   jpm_secded_dec #(
       .DATA_W(DLINE_W)
   ) u_dec (
-      .i_data (r3_word_r[DLINE_W-1:0]),
-      .i_check(r3_word_r[WORD_W-1:DLINE_W]),
+      .i_data (r3_word[DLINE_W-1:0]),
+      .i_check(r3_word[WORD_W-1:DLINE_W]),
       .o_data (r3_dline),
       .o_sec  (r3_sec),
       .o_ded  (r3_ded)
@@ -107,6 +101,6 @@ module jpm_mem_rdtab
       {i_link_slot, i_link_meta.kind}
   ));
   a_lookup_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r0_valid |-> !$isunknown(i_r1_slot));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r2_valid |-> !$isunknown(i_r2_slot));
 
 endmodule

@@ -55,7 +55,8 @@ module jpm_mem_rrb
   logic sec;
   logic ded;
 
-  // Slot map
+  // Slot map. The map takes the frees from their registers a cycle late, because an egress
+  // read arrives late in the cycle from the packer and the egress arbitration.
   assign free      = {i_drop_valid, i_release_valid, i_rd_valid};
   assign free_slot = {i_drop_slot, i_release_slot, i_rd_slot};
 
@@ -68,8 +69,8 @@ module jpm_mem_rrb
       .i_alloc    (i_alloc),
       .o_valid    (o_free_valid),
       .o_slot     (o_free_slot),
-      .i_free     (free),
-      .i_free_slot(free_slot)
+      .i_free     (free_q_r),
+      .i_free_slot(free_slot_r)
   );
 
   always_ff @(posedge i_clk) begin
@@ -82,7 +83,7 @@ module jpm_mem_rrb
   // the one after, to keep the packer's slot number and the 128-entry owner read off one
   // path. A count is then two cycles late on a free only, which can hold a source back
   // but never lets it past its cap. The owner entry cannot change before the lookup,
-  // because the allocator offers a freed slot a cycle after the free at the earliest.
+  // because the allocator offers a freed slot three cycles after the free at the earliest.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_q_r <= '0;

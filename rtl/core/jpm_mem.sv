@@ -99,7 +99,7 @@ module jpm_mem
 
   logic run_r;
   logic [HOST_W-1:0] phase_r;
-  logic [NUM_AXI-1:0][HOST_W-1:0] wdb_host;
+  logic [NUM_AXI-1:0][HOST_W-1:0] wdb_host_r;
   logic [NUM_AXI-1:0] port_wdb_valid;
   wdb_idx_t [NUM_AXI-1:0] port_wdb_slot;
   logic [NUM_AXI-1:0] rrb_busy;
@@ -141,10 +141,17 @@ module jpm_mem
     end
   end
 
-  always_comb begin
-    for (int port = 0; port < NUM_AXI; port++) begin
-      wdb_host[port] = phase_r + HOST_W'(port) + 1'b1;
+  // Register each port's next WDB host, a step ahead of the phase, to keep the adder off
+  // the issue arbitration
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int port = 0; port < NUM_AXI; port++) wdb_host_r[port] <= HOST_W'(port + 1);
+    end else begin
+      for (int port = 0; port < NUM_AXI; port++) wdb_host_r[port] <= phase_r + HOST_W'(port + 2);
     end
+  end
+
+  always_comb begin
     for (int host = 0; host < NUM_HOSTS; host++) begin
       o_wdb_rd_valid[host] = port_wdb_valid[HOST_W'(host)-phase_r];
       o_wdb_rd_slot[host]  = port_wdb_slot[HOST_W'(host)-phase_r];
@@ -253,7 +260,7 @@ module jpm_mem
         .i_rrb_release_valid(i_rrb_release_valid[port]),
         .i_rrb_release_slot (i_rrb_release_slot[port]),
         .o_rrb_held         (port_held[port]),
-        .i_wdb_host         (wdb_host[port]),
+        .i_wdb_host         (wdb_host_r[port]),
         .o_wdb_rd_valid     (port_wdb_valid[port]),
         .o_wdb_rd_slot      (port_wdb_slot[port]),
         .i_wdb_rd_data      (i_wdb_rd_data),
@@ -298,5 +305,10 @@ module jpm_mem
                    ((i_axi_rvalid & o_axi_rready & ~i_axi_rlast) == '0));
   a_egr_ready_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_egr_ready & ~i_egr_valid) == '0);
+  for (genvar port = 0; port < NUM_AXI; port++) begin : g_wdb_assert
+    a_wdb_host_phase :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     wdb_host_r[port] == phase_r + HOST_W'(port + 1));
+  end
 
 endmodule

@@ -199,6 +199,10 @@ module jpm_mem_port
   issue_t rd_pick;
   issue_t wr_pick;
   /* verilator lint_on UNUSEDSIGNAL */
+  axi_id_t [NUM_SRC-1:0] rd_head_id;
+  axi_id_t [NUM_SRC-1:0] wr_head_id;
+  axi_id_t rd_pick_id;
+  axi_id_t wr_pick_id;
   dline_t issue_dline;
   axi_id_t issue_id;
   logic grant_needs_wdb;
@@ -207,13 +211,20 @@ module jpm_mem_port
   assign issue_read = grant_valid && !issue_write;
   assign grant_needs_wdb = (grant & wr_needs_wdb) != '0;
 
+  // Hash each head's line ahead of the grant, which arrives late
   always_comb begin
-    rd_pick = '0;
-    wr_pick = '0;
+    rd_pick    = '0;
+    wr_pick    = '0;
+    rd_pick_id = '0;
+    wr_pick_id = '0;
     for (int source = 0; source < NUM_SRC; source++) begin
+      rd_head_id[source] = line_id(i_rd_head[source].dline);
+      wr_head_id[source] = line_id(i_wr_head[source].dline);
       if (grant[source]) begin
-        rd_pick = i_rd_head[source];
-        wr_pick = i_wr_head[source];
+        rd_pick    = i_rd_head[source];
+        wr_pick    = i_wr_head[source];
+        rd_pick_id = rd_head_id[source];
+        wr_pick_id = wr_head_id[source];
       end
     end
   end
@@ -226,7 +237,7 @@ module jpm_mem_port
     else if (issue_write) issue_dline = wr_pick.dline;
     else issue_dline = rd_pick.dline;
     if (issue_scrub) issue_id = issue_write ? ID_ZERO : ID_PATROL;
-    else issue_id = line_id(issue_dline);
+    else issue_id = issue_write ? wr_pick_id : rd_pick_id;
   end
 
   always_comb begin
@@ -798,6 +809,9 @@ module jpm_mem_port
                    ((o_rd_pop & ~i_rd_valid) == '0) && ((o_wr_pop & ~i_wr_valid) == '0));
   a_scrub_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_scr_ready |-> i_scr_valid);
+  a_issue_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   grant_valid && !issue_scrub |-> issue_id == line_id(issue_dline));
   a_write_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    issue_write && !issue_scrub |-> wr_pick.kind inside {IK_WRITE, IK_PWRITE});

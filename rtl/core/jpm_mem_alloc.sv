@@ -3,7 +3,10 @@
 module jpm_mem_alloc #(
     parameter  int ENTRIES = 128,
     parameter  int FREES   = 1,
-    localparam int ENTRY_W = $clog2(ENTRIES)
+    localparam int ENTRY_W = $clog2(ENTRIES),
+    localparam int GROUP   = 8,
+    localparam int GROUP_W = $clog2(GROUP),
+    localparam int GROUPS  = ENTRIES / GROUP
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,6 +26,9 @@ module jpm_mem_alloc #(
   logic [ENTRIES-1:0] candidates;
   logic               next_valid;
   logic [ENTRY_W-1:0] next_slot;
+  logic [GROUPS-1:0]  group_any;
+  logic [GROUPS-1:0][GROUP_W-1:0] group_low;
+  logic [ENTRY_W-GROUP_W-1:0] first_group;
 
   // Update the map
   always_comb begin
@@ -38,14 +44,23 @@ module jpm_mem_alloc #(
   always_comb begin
     candidates = free_r;
     if (o_valid) candidates[o_slot] = 1'b0;
-    next_valid = 1'b0;
-    next_slot  = '0;
-    for (int slot = ENTRIES - 1; slot >= 0; slot--) begin
-      if (candidates[slot]) begin
-        next_valid = 1'b1;
-        next_slot  = ENTRY_W'(slot);
+  end
+
+  // Find the lowest free slot of every group of eight side by side, then the lowest group
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_any[group] = candidates[group*GROUP+:GROUP] != '0;
+      group_low[group] = '0;
+      for (int slot = GROUP - 1; slot >= 0; slot--) begin
+        if (candidates[group*GROUP+slot]) group_low[group] = GROUP_W'(slot);
       end
     end
+    first_group = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (group_any[group]) first_group = (ENTRY_W - GROUP_W)'(group);
+    end
+    next_valid = group_any != '0;
+    next_slot  = {first_group, group_low[first_group]};
   end
 
   always_ff @(posedge i_clk) begin
@@ -62,7 +77,15 @@ module jpm_mem_alloc #(
     end
   end
 
+  if (ENTRIES % GROUP != 0 || ENTRIES <= GROUP) begin : g_size_check
+    $error("jpm_mem_alloc searches whole groups of eight and needs at least two");
+  end
+
   // Assertions
+  a_lowest_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   next_valid == (candidates != '0) && (!next_valid || candidates[next_slot] &&
+                   (candidates & ((ENTRIES'(1) << next_slot) - ENTRIES'(1))) == '0));
   a_alloc_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_valid && free_r[o_slot]);
   for (genvar port = 0; port < FREES; port++) begin : g_free_check

@@ -7,7 +7,7 @@
 # more than 40,000 cells in their own logic, so the layout rules stop at them.
 
 LAYOUT_BLOCKS ?= jpm_csr jpm_scrub jpm_top jpm_port jpm_lane jpm_lane_tx \
-                 jpm_ftx jpm_msg jpm_mem jpm_mem_port jpm_ecc jpm_mem_wrsp \
+                 jpm_ftx jpm_msg jpm_mem jpm_mem_port jpm_ecc jpm_mem_wrsp jpm_mem_idlist \
                  jpm_dec jpm_dec_host0 jpm_dec_host1 jpm_dec_host2 jpm_dec_host3 \
                  jpm_trk jpm_trk_alloc jpm_trk_check jpm_trk_ready jpm_trk_rsp \
                  jpm_trk_pick_ret
@@ -17,7 +17,7 @@ jpm_top_CUT      = jpm_port jpm_dec jpm_trk jpm_mem jpm_scrub jpm_csr
 jpm_port_CUT     = jpm_lane jpm_ftx jpm_msg
 jpm_lane_CUT     = jpm_lane_tx
 jpm_mem_CUT      = jpm_mem_port
-jpm_mem_port_CUT = jpm_ecc jpm_mem_wrsp
+jpm_mem_port_CUT = jpm_ecc jpm_mem_wrsp jpm_mem_idlist
 jpm_dec_CUT      = jpm_dec_host
 jpm_trk_CUT      = jpm_trk_alloc jpm_trk_check jpm_trk_ready jpm_trk_rsp jpm_trk_pick
 

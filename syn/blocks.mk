@@ -51,17 +51,6 @@ jpm_mem_UTILIZATION      = 6
 jpm_mem_wrsp_UTILIZATION = 30
 jpm_mem_port_UTILIZATION = 12
 
-# Place the macros of a memory manager in one row
-#
-# The macro placer packed the read return buffer with the pin edges of neighbouring
-# macros facing each other across channels of 2 um and less, and the router left over
-# a thousand spacing violations on M4 at those pins. syn/macro_row.tcl fixes the macros
-# in one row with all pins to the left, so each channel has pins on one side only. The
-# layout rules take no per-block macro script, so it is given to this block's layout
-# target alone.
-%/jpm_mem_port/flow/results/asap7/jpm/base/6_final.v: \
-  export MACRO_PLACEMENT_TCL = $(abspath syn/macro_row.tcl)
-
 # Lay out the tracker's return pick at its size in the tracker
 jpm_trk_pick_ret_MODULE = jpm_trk_pick
 jpm_trk_pick_ret_PARAMS = N=400

@@ -102,14 +102,14 @@ module jpm_mem_port
   assign o_rready = run_r;
   assign o_bready = run_r;
 
-  // Read response stages. The R beat enters the decoder and its ID list straight from the
-  // pins, and the slot, error flag and tracker follow the decoder to R4.
+  // Read response stages. The R beat enters the decoder straight from the pins, and its ID
+  // list from flops at R2. The slot, error flag and tracker follow the decoder to R4.
   logic                      r0_valid;
   line_t                     r0_data;
   ecc_t                      r0_check;
-  rrb_idx_t                  r1_slot;
   logic                      r2_valid_r;
-  rrb_idx_t                  r2_slot_r;
+  axi_id_t                   r2_id_r;
+  rrb_idx_t                  r2_slot;
   logic                      r2_error_r;
   logic                      r3_valid_r;
   rrb_idx_t                  r3_slot_r;
@@ -199,6 +199,10 @@ module jpm_mem_port
   issue_t rd_pick;
   issue_t wr_pick;
   /* verilator lint_on UNUSEDSIGNAL */
+  axi_id_t [NUM_SRC-1:0] rd_head_id;
+  axi_id_t [NUM_SRC-1:0] wr_head_id;
+  axi_id_t rd_pick_id;
+  axi_id_t wr_pick_id;
   dline_t issue_dline;
   axi_id_t issue_id;
   logic grant_needs_wdb;
@@ -207,13 +211,20 @@ module jpm_mem_port
   assign issue_read = grant_valid && !issue_write;
   assign grant_needs_wdb = (grant & wr_needs_wdb) != '0;
 
+  // Hash each head's line ahead of the grant, which arrives late
   always_comb begin
-    rd_pick = '0;
-    wr_pick = '0;
+    rd_pick    = '0;
+    wr_pick    = '0;
+    rd_pick_id = '0;
+    wr_pick_id = '0;
     for (int source = 0; source < NUM_SRC; source++) begin
+      rd_head_id[source] = line_id(i_rd_head[source].dline);
+      wr_head_id[source] = line_id(i_wr_head[source].dline);
       if (grant[source]) begin
-        rd_pick = i_rd_head[source];
-        wr_pick = i_wr_head[source];
+        rd_pick    = i_rd_head[source];
+        wr_pick    = i_wr_head[source];
+        rd_pick_id = rd_head_id[source];
+        wr_pick_id = wr_head_id[source];
       end
     end
   end
@@ -226,7 +237,7 @@ module jpm_mem_port
     else if (issue_write) issue_dline = wr_pick.dline;
     else issue_dline = rd_pick.dline;
     if (issue_scrub) issue_id = issue_write ? ID_ZERO : ID_PATROL;
-    else issue_id = line_id(issue_dline);
+    else issue_id = issue_write ? wr_pick_id : rd_pick_id;
   end
 
   always_comb begin
@@ -524,9 +535,9 @@ module jpm_mem_port
   end
 
   always_ff @(posedge i_clk) begin
-    r2_slot_r  <= r1_slot;
+    r2_id_r    <= i_rid;
     r2_error_r <= i_rerror;
-    r3_slot_r  <= r2_slot_r;
+    r3_slot_r  <= r2_slot;
     r3_error_r <= r2_error_r;
     r4_slot_r  <= r3_slot_r;
     r4_error_r <= r3_error_r;
@@ -541,9 +552,9 @@ module jpm_mem_port
       .i_push      (link_rd_valid_r),
       .i_push_id   (link_rd_id_r),
       .i_push_entry(link_rd_slot_r),
-      .i_pop       (r0_valid),
-      .i_pop_id    (i_rid),
-      .o_pop_entry (r1_slot)
+      .i_pop       (r2_valid_r),
+      .i_pop_id    (r2_id_r),
+      .o_pop_entry (r2_slot)
   );
 
   jpm_mem_rdtab u_rd_table (
@@ -552,10 +563,10 @@ module jpm_mem_port
       .i_link_valid(link_rd_valid_r),
       .i_link_slot (link_rd_slot_r),
       .i_link_meta (link_rd_meta_r),
-      .i_r0_valid  (r0_valid),
-      .i_r1_slot   (r1_slot),
-      .i_r2_slot   (r2_slot_r),
+      .i_r2_valid  (r2_valid_r),
+      .i_r2_slot   (r2_slot),
       .i_r3_valid  (r3_valid_r),
+      .i_r3_slot   (r3_slot_r),
       .o_r4_trk    (r4_trk),
       .o_r4_kind   (r4_kind),
       .o_r4_dline  (r4_dline),
@@ -798,6 +809,9 @@ module jpm_mem_port
                    ((o_rd_pop & ~i_rd_valid) == '0) && ((o_wr_pop & ~i_wr_valid) == '0));
   a_scrub_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_scr_ready |-> i_scr_valid);
+  a_issue_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   grant_valid && !issue_scrub |-> issue_id == line_id(issue_dline));
   a_write_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    issue_write && !issue_scrub |-> wr_pick.kind inside {IK_WRITE, IK_PWRITE});

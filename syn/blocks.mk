@@ -98,3 +98,10 @@ jpm_trk_ready_PARAMS = TRACKERS=28
 # Lay out the tracker's return pick at its size in the full tracker
 jpm_trk_pick_ret_MODULE = jpm_trk_pick
 jpm_trk_pick_ret_PARAMS = N=400
+
+# Give the memory unit's hold repair a larger buffer budget
+#
+# Its 4,653 pins face the port clock, whose one latency pair spans the slow and
+# fast trees, so thousands of port paths need hold padding, and the default cap
+# of 20% of the cells stopped the repair with ends still failing.
+jpm_mem_HOLD_BUFFERS = 100

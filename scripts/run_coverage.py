@@ -528,14 +528,17 @@ def main():
     parser.add_argument("--data-fmt", required=True,
                         help="run option naming the coverage data file, with {file}")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
-    parser.add_argument("--known", default="dv/known_issues.list",
-                        help="tests whose failure is listed and does not fail the run")
+    parser.add_argument("--known", action="append", default=[],
+                        help="list of tests whose failure does not fail the run, one a line with "
+                             "its reason (dv/known_issues.list unless given, and repeatable)")
     parser.add_argument("--subset", default="", help="file of test names to run, one a line")
     parser.add_argument("--filter", default="", help="run only tests whose name contains this")
     parser.add_argument("--skip-top", action="append", default=[],
                         help="leave out every test of this testbench top")
     parser.add_argument("--skip-test", action="append", default=[],
                         help="leave out this test, which the report then names")
+    parser.add_argument("--build-slots", type=int, default=0,
+                        help="builds at once, each on --jobs cores (a quarter of --jobs by default)")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--details", action="store_true", help="list every missed line and branch")
@@ -543,7 +546,12 @@ def main():
 
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     os.chdir(root)
-    options.known = load_known(options.known)
+    known = {}
+    for path in options.known or ["dv/known_issues.list"]:
+        if not os.path.exists(path):
+            sys.exit(f"known issue list {path} not found")
+        known.update(load_known(path))
+    options.known = known
     folder = os.path.abspath(options.build)
     os.makedirs(folder, exist_ok=True)
     started = time.time()
@@ -607,29 +615,37 @@ def main():
         with open(durations_file) as handle:
             durations = json.load(handle)
     order = itertools.count()
-    queue = []
-    for group in wanted_groups:
-        heapq.heappush(queue, ((0, -len(group.sources)), next(order), group))
+    build_queue = list(wanted_groups)
+    test_queue = []
     running = {}
+    building = 0
+    build_slots = options.build_slots or max(1, options.jobs // 4)
+    print(f"coverage: at most {build_slots} builds at once", flush=True)
     with futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        while queue or running:
-            while queue and len(running) < options.jobs:
-                _, _, item = heapq.heappop(queue)
-                if isinstance(item, Group):
-                    running[pool.submit(build_group, item, options, folder)] = item
+        while build_queue or test_queue or running:
+            while len(running) < options.jobs:
+                if build_queue and building < build_slots:
+                    group = build_queue.pop(0)
+                    running[pool.submit(build_group, group, options, folder)] = group
+                    building += 1
+                elif test_queue:
+                    _, _, test = heapq.heappop(test_queue)
+                    running[pool.submit(run_test, test, test.group, options, folder)] = test
                 else:
-                    running[pool.submit(run_test, item, item.group, options, folder)] = item
+                    break
             done, _ = futures.wait(running, return_when=futures.FIRST_COMPLETED)
             for job in done:
                 item = running.pop(job)
                 if isinstance(item, Group):
+                    building -= 1
                     group = job.result()
                     state = "built" if group.built else f"BUILD FAILED ({group.log})"
-                    print(f"coverage: {state} {group.name} in {group.seconds:.0f} s", flush=True)
+                    print(f"coverage: {state} {group.name} in {group.seconds:.0f} s "
+                          f"({group.cpu:.0f} s of processor)", flush=True)
                     for test in group.tests:
                         if group.built:
                             expected = durations.get(test.name, expected_cycles(test) / 1e4)
-                            heapq.heappush(queue, ((1, -expected), next(order), test))
+                            heapq.heappush(test_queue, (-expected, next(order), test))
                         else:
                             test.state = "build failed"
                 else:

@@ -281,6 +281,7 @@ module tb_top #(
   end
 
   function automatic void fail(string message);
+    /*verilator no_inline_task*/
     errors++;
     if (errors <= 40) $display("ERROR cycle %0d: %s", cycle, message);
   endfunction
@@ -427,12 +428,14 @@ module tb_top #(
 
   // Registers
   task automatic apb_write(bit [11:0] addr, bit [31:0] data);
+    /*verilator no_inline_task*/
     bit slverr;
     u_apb.write(addr, data, slverr);
     if (slverr) fail($sformatf("PSLVERR on write of %h", addr));
   endtask
 
   task automatic apb_read(bit [11:0] addr, output bit [31:0] data);
+    /*verilator no_inline_task*/
     bit slverr;
     u_apb.read(addr, data, slverr);
     if (slverr) fail($sformatf("PSLVERR on read of %h", addr));

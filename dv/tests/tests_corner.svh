@@ -180,6 +180,7 @@ task automatic corner_error_in_host_replay(int host, int skip, bit header);
 endtask
 
 task automatic test_corner_replay_error();
+  /*verilator no_inline_task*/
   corner_start(4'b0011);
 
   // The first replayed flit is the one the receiver waits for in discard mode
@@ -194,6 +195,7 @@ endtask
 
 // Acks lost where the sequence numbers wrap, in both directions
 task automatic test_corner_ack_wrap();
+  /*verilator no_inline_task*/
   bit [31:0] naks0 [2], replays0 [2], retrains0 [2], stops0 [2];
   bit [31:0] naks1 [2], replays1 [2], retrains1 [2], stops1 [2];
   int agent_naks_sent;
@@ -256,6 +258,7 @@ endtask
 
 // Header CRC failures on headers that return credits
 task automatic test_corner_credit_crc();
+  /*verilator no_inline_task*/
   bit [31:0] naks0 [2], replays0 [2], retrains0 [2], stops0 [2];
   longint start;
   longint reference;
@@ -350,6 +353,7 @@ task automatic corner_lane_in_host_replay(int host, int lane);
 endtask
 
 task automatic test_corner_lane_replay();
+  /*verilator no_inline_task*/
   int lanes[2];
   lanes[0] = $urandom_range(7);
   lanes[1] = $urandom_range(7);
@@ -398,6 +402,7 @@ endtask
 
 // Host 0's masked write holds its line while the extent moves to host 1
 task automatic test_corner_reassign_lock();
+  /*verilator no_inline_task*/
   int extent = 40;
   int line_offset = 5;
   bit [39:0] line = model.host_line(0, line_offset);

@@ -237,6 +237,7 @@ task automatic link_no_retrains(bit [3:0] mask);
 endtask
 
 task automatic test_link_bringup();
+  /*verilator no_inline_task*/
   progress("random skew up to 96 UI on every lane in both directions, gaps from hosts 1 and 3");
   link_skew_all();
   g_host[1].u_host.set_gaps(3);
@@ -255,6 +256,7 @@ task automatic test_link_bringup();
 endtask
 
 task automatic test_link_dead_lane();
+  /*verilator no_inline_task*/
   int positions[$];
   int lanes[4];
   for (int lane = 0; lane < 9; lane++) positions.push_back(lane);
@@ -278,6 +280,7 @@ task automatic test_link_dead_lane();
 endtask
 
 task automatic test_link_lane_fail();
+  /*verilator no_inline_task*/
   int first;
   int second;
   int third;
@@ -391,6 +394,7 @@ endtask
 // the bad cases against the rate of two clean windows taken just before, which
 // must agree within 1%.
 task automatic test_link_bad_host();
+  /*verilator no_inline_task*/
   longint clean[2][4];
   longint opening[4];
   longint closing[4];
@@ -478,6 +482,7 @@ task automatic test_link_bad_host();
 endtask
 
 task automatic test_link_marker_data();
+  /*verilator no_inline_task*/
   bit [39:0] lines[$];
   link_bring_up(4'b0001);
   link_map_all(4'b0001);
@@ -531,6 +536,7 @@ task automatic link_session_drop(int reads);
 endtask
 
 task automatic test_link_session();
+  /*verilator no_inline_task*/
   link_bring_up(4'b0011);
   link_session_drop(0);
   link_map_all(4'b0011);
@@ -560,6 +566,7 @@ endtask
 // measure the chains rather than the block. The reference is the same reads of
 // hosts 1 and 2 with credits returned, in windows of the same length.
 task automatic test_link_starve();
+  /*verilator no_inline_task*/
   longint starved[4];
   longint clean[2][4];
   longint opening[4];
@@ -655,6 +662,7 @@ endtask
 
 // A single CRC2 error in each direction after every flit has been acked
 task automatic test_link_nak();
+  /*verilator no_inline_task*/
   bit [31:0] replays_before;
   bit [31:0] replays_after;
   int naks;

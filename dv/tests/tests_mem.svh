@@ -100,6 +100,7 @@ task automatic check_port_active(int host);
 endtask
 
 task automatic test_smoke();
+  /*verilator no_inline_task*/
   bring_up(4'b0001);
   map_extent(0, 0, 5, 1);
   progress("directed reads and writes");
@@ -116,6 +117,7 @@ task automatic test_smoke();
 endtask
 
 task automatic test_one_host();
+  /*verilator no_inline_task*/
   set_memory(70, 20);
   bring_up(4'b0001);
   map_host_extents(4'b0001, 4);
@@ -124,6 +126,7 @@ task automatic test_one_host();
 endtask
 
 task automatic test_four_hosts();
+  /*verilator no_inline_task*/
   set_memory(70, 20);
   bring_up(4'b1111);
   map_host_extents(4'b1111, 3);
@@ -133,6 +136,7 @@ endtask
 
 // Goodput at a per-lane BER of 1e-6 against the same run without errors
 task automatic test_noisy();
+  /*verilator no_inline_task*/
   longint start;
   longint clean_cycles;
   longint noisy_cycles;
@@ -177,6 +181,7 @@ task automatic test_noisy();
 endtask
 
 task automatic test_measure();
+  /*verilator no_inline_task*/
   longint reads_before[PORTS];
   longint worst = 0;
   longint start_cycle;
@@ -253,6 +258,7 @@ task automatic test_measure();
 endtask
 
 task automatic test_errors();
+  /*verilator no_inline_task*/
   bit accepted;
   bit [31:0] status;
   int matched;
@@ -309,6 +315,7 @@ endtask
 
 // Move extents from host 0 to host 1 while host 0 hammers them
 task automatic test_reassign();
+  /*verilator no_inline_task*/
   int rounds = 200;
   int held = LINES_PER_EXTENT < 6 ? LINES_PER_EXTENT : 6;
   int written = LINES_PER_EXTENT < 8 ? LINES_PER_EXTENT : 8;
@@ -388,6 +395,7 @@ endtask
 
 // Device faults, correction, poison and write-back
 task automatic test_device();
+  /*verilator no_inline_task*/
   fault_kind_e kinds[3] = '{FAULT_RANDOM, FAULT_ZEROS, FAULT_ONES};
   int devices[4] = '{3, 8, 9, 0};
   longint corrected_before;
@@ -496,6 +504,7 @@ endtask
 
 // Global reset in mid-traffic, then an access in the first cycle after it
 task automatic test_reset();
+  /*verilator no_inline_task*/
   bit [31:0] id;
   bit slverr;
   bring_up(4'b1111);

@@ -259,6 +259,7 @@ task automatic reset_block_round(int round, bit first_write);
 endtask
 
 task automatic test_reset_block();
+  /*verilator no_inline_task*/
   bring_up(4'b1111);
   map_host_extents(4'b1111, 2);
   reset_block_round(0, 1);
@@ -398,6 +399,7 @@ task automatic reset_port_round(int host, longint base_rate[HOSTS][2]);
 endtask
 
 task automatic test_reset_port();
+  /*verilator no_inline_task*/
   int first = 0;
   int last = 3;
   longint base_start;

@@ -392,6 +392,7 @@ endtask
 // Late partner
 
 task automatic test_spec_late_partner();
+  /*verilator no_inline_task*/
   int period = TB_TRAIN_TIMEOUT + 1;
   longint first_word[HOSTS];
   longint last_change[HOSTS];
@@ -501,6 +502,7 @@ endtask
 // Silent partner
 
 task automatic test_spec_silent_partner();
+  /*verilator no_inline_task*/
   int silent = $urandom_range(HOSTS - 1);
   bit [HOSTS-1:0] others = 4'b1111 & ~(4'b0001 << silent);
   int period = SPEC_SILENT_TRAIN_TIMEOUT + 1;
@@ -691,6 +693,7 @@ endtask
 
 // Replay buffer
 task automatic test_spec_flip_replay();
+  /*verilator no_inline_task*/
   int target = $urandom_range(HOSTS - 1);
   bit [HOSTS-1:0] others;
   bit [31:0] counts_before[HOSTS][3];
@@ -795,6 +798,7 @@ task automatic spec_wdb_double(int target, tb_req_op_e op);
 endtask
 
 task automatic test_spec_flip_wdb();
+  /*verilator no_inline_task*/
   int target = $urandom_range(HOSTS - 1);
   bit [HOSTS-1:0] others;
   bit [31:0] counts_before[HOSTS][3];
@@ -813,6 +817,7 @@ task automatic spec_ingress_burst(int target);
 endtask
 
 task automatic test_spec_flip_ingress();
+  /*verilator no_inline_task*/
   int target = $urandom_range(HOSTS - 1);
   int bank = $urandom_range(1);
   bit [HOSTS-1:0] others;
@@ -886,6 +891,7 @@ endtask
 
 // Extent table
 task automatic test_spec_flip_table();
+  /*verilator no_inline_task*/
   int target = $urandom_range(HOSTS - 1);
   bit [HOSTS-1:0] others;
   bit [31:0] counts_before[HOSTS][3];
@@ -1030,6 +1036,7 @@ task automatic spec_mem_case(spec_ram_e ram, int target, int port, tb_req_op_e o
 endtask
 
 task automatic spec_mem_ram_test(spec_ram_e ram);
+  /*verilator no_inline_task*/
   int target = $urandom_range(HOSTS - 1);
   int port = $urandom_range(3);
   bit [HOSTS-1:0] others;

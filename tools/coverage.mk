@@ -12,8 +12,12 @@ COVERAGE_OPT_SLOW  ?= -O0
 # The evaluation code is compiled at -O1, which inlines Verilator's small
 # helpers that take half the run time at -O0. Construction and initial code
 # runs once and stays at -O0, because optimizing it only lengthens the build.
+# The entry task of each top-level test is kept out of line with no_inline_task,
+# so that its code lands in a function and file of its own and compiles on a
+# core of its own. Verilator flags such a task as IMPURE, because it touches the
+# testbench's signals, and the warning is turned off (doc/coverage.rst).
 COVERAGE_COMPILE = $(VERILATOR) --binary --timing --assert --coverage-line \
-	--coverage-user --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	--coverage-user --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
 	-j $(COVERAGE_JOBS) \
 	--MAKEFLAGS 'OPT_FAST=$(COVERAGE_OPT_FAST) OPT_SLOW=$(COVERAGE_OPT_SLOW) OPT_GLOBAL=$(COVERAGE_OPT_FAST)'
 
@@ -25,7 +29,8 @@ COVERAGE_DATA_FMT   = +verilator+coverage+file+{file}
 .PHONY: coverage
 
 # Two tests run the top-level testbench at smaller extents, and each size needs a
-# Verilator build of its own, about twenty minutes of processor. They run in the
+# build of its own, about 900 s of processor at -O1. Both builds would put the
+# run well past its ten minutes on eight cores, so the two tests run in the
 # simulator under make test and are left out of the coverage figures.
 COVERAGE_SKIP = --skip-test mem_reassign --skip-test mem_smoke_extent_1k
 
@@ -34,4 +39,5 @@ coverage: cases
 	python3 scripts/run_coverage.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \
 		--compile "$(COVERAGE_COMPILE)" --merge "$(VERILATOR_COVERAGE)" \
 		--seed-fmt "$(COVERAGE_SEED_FMT)" --random-fmt "$(COVERAGE_RANDOM_FMT)" \
-		--data-fmt "$(COVERAGE_DATA_FMT)" --details $(COVERAGE_SKIP) $(COVERAGE_OPTS)
+		--data-fmt "$(COVERAGE_DATA_FMT)" --known dv/known_issues.list \
+		--known dv/coverage/known_issues.list --details $(COVERAGE_SKIP) $(COVERAGE_OPTS)

@@ -14,6 +14,7 @@ The same runs sample the test plan's cover points, which are covergroups in
 the top-level testbench. They are reported with the figures but do not count
 towards them.
 
+
 Running it
 ----------
 
@@ -21,11 +22,11 @@ You run the whole measurement from the repository root with::
 
     make coverage
 
-CI does not run it yet (see the last paragraph of Builds and scheduling).
-The rule calls ``scripts/run_coverage.py`` with
-the Verilator options held in ``tools/coverage.mk``. It builds into
-``build/coverage/obj``, keeps one folder per test with its log and data under
-``build/coverage/run``, and writes:
+CI runs it as its last step, after the mutants. The rule calls
+``scripts/run_coverage.py`` with the Verilator options held in
+``tools/coverage.mk``. It builds into ``build/coverage/obj``, keeps one
+folder per test with its log and data under ``build/coverage/run``, and
+writes:
 
 .. list-table::
    :header-rows: 1
@@ -62,7 +63,7 @@ These make variables change the run:
      - Optimization of the code that runs once (construction, initial
        values)
    * - ``COVERAGE_OPTS``
-     - 
+     -
      - Further options of the script, below
 
 .. list-table::
@@ -76,6 +77,8 @@ These make variables change the run:
      - Runs only the tests whose name contains ``TEXT``
    * - ``--skip-top TOP``
      - Leaves out every test of the testbench top ``TOP``
+   * - ``--build-slots N``
+     - Builds at once, a quarter of ``COVERAGE_JOBS`` by default
    * - ``--timeout S``
      - Stops a test after ``S`` seconds (900 by default)
 
@@ -84,14 +87,17 @@ Verilator skips a build whose inputs are identical.
 
 The command exits with 1 when a build or a test fails, when a file of
 ``rtl/jpm.f`` is in no build that has a passing test, or when either figure
-is under the target. A test listed in ``dv/known_issues.list`` that fails is
-left out of the merge and named in the report, and does not fail the
-command. Cover point holes are listed and fail nothing.
+is under the target. A test that fails and is listed in
+``dv/known_issues.list`` or in ``dv/coverage/known_issues.list`` is left out
+of the merge and named in the report, and does not fail the command. The
+second list holds the tests that fail only under Verilator, each with its
+reason. Cover point holes are listed and fail nothing.
 
 Two top-level tests are left out of the run: ``mem_reassign`` and
 ``mem_smoke_extent_1k``. They run the testbench at smaller extents, and each
-extent size needs a Verilator build of its own, about twenty minutes of
-processor time, which put the coverage step past an hour in CI. Both run in
+extent size needs a build of ``tb_top`` of its own, about 900 s of processor
+at ``-O1``. The two builds would add more than 40% to the processor time of
+the whole run and put it past ten minutes on eight cores. Both tests run in
 the simulator under ``make test``, and the lines and branches they reach are
 not counted here.
 
@@ -101,12 +107,56 @@ Builds and scheduling
 The test lines of ``dv/**/tests.list`` are read with the grammar of the test
 runner. Tests that share a top and the same build options (files, defines,
 include folders and ``-G`` parameters) share one binary, so ``tb_top`` is
-built once for its 21 tests. Each build is given ``-j`` with the core count,
-which Verilator uses for its own threads, for the number of C++ files it
-writes, and for the compile. The builds start first, the largest first, and
-each test is queued as soon as its build is done, the longest first: by its
-time in the previous run where ``durations.json`` has it, or else by its
-``+max_cycles``.
+built once for its 44 tests. Each build is given ``-j`` with the core count,
+which Verilator uses for its own threads, for the number of groups it
+compiles the C++ files in, and for the compile. At most a quarter of
+``COVERAGE_JOBS`` builds run at once (two on eight cores), so that the
+compilers of the large builds fit in the memory of the machine. The
+builds start first, the largest first, and each test is queued as soon as
+its build is done, the longest first: by its time in the previous run where
+``durations.json`` has it, or else by its ``+max_cycles``. The free job
+slots run tests while the builds go on.
+
+Verilator inlines every task into its caller by default. The top-level tests
+are tasks called from one ``initial`` block, so all of them once landed in
+one C++ function of 300,000 lines (21 MB), which one compiler had to take
+whole and which ran for more than 19 minutes at ``-O1``. To avoid that, the
+tasks below carry the ``/*verilator no_inline_task*/`` metacomment and become
+functions of their own, which Verilator writes into separate files:
+
+* every task that a ``run_*_test`` dispatcher calls, that is each
+  ``test_*`` task and ``spec_mem_ram_test``, and
+* ``apb_read``, ``apb_write`` and ``fail`` in ``tb_top.sv``, which were
+  copied in full into every caller, more than 500 and 1,600 times in the
+  test code.
+
+The largest test function is now about 25,000 lines. The largest C++ files of
+``tb_top`` (6 MB each) hold the clocked evaluation of the model, and were
+that size before.
+
+A new top-level test follows the same pattern. Its entry task, the one that
+its ``run_*_test`` dispatcher calls, has the metacomment as the first line
+of its body::
+
+    task automatic test_gap_example();
+      /*verilator no_inline_task*/
+      ...
+    endtask
+
+Helper tasks stay inlined. A build that put all 123 tasks of ``tb_top.sv``
+and the test files out of line compiled its C++ in 624 s of processor at
+``-O1`` (load 36 to 64), against about 840 s for this one, and the 38
+top-level tests that finished in it gave the same results. It was not run
+through ``make coverage``, and it would need the metacomment in every helper
+task as well.
+
+Verilator reports an out-of-line task that reads or writes the testbench's
+own signals as IMPURE, because it cannot see those accesses when it orders
+the model. The coverage build turns the warning off. In this build 40 or 41
+of the 44 top-level tests pass, and the failures are described under
+Results. ``link_bad_host_credits`` failed in the same way in the build with
+every task out of line, and the three ``link_bad_host_malformed`` tests
+stopped there on a segmentation fault.
 
 The other options of a test line become Verilator run options:
 
@@ -136,44 +186,50 @@ hold no RTL (the host link partner run against itself) is not built.
 Optimization level
 ------------------
 
-The level was chosen on ``tb_top``, whose build and run time dominate. The
-figures below were taken with ``/usr/bin/time`` and the report's processor
-seconds on the 8-core machine while it was shared with other work (load
-average 37 to 78), so the wall times are longer than on an idle machine and
-the processor seconds are the figures to compare.
+The level was chosen on ``tb_top``, whose build and run time dominate, with
+the tasks out of line as above. The machine was shared with other work
+during every measurement, so the wall times are longer than on an idle
+machine and the processor seconds are the figures to compare. The load
+average of the 8-core machine is given beside each figure.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build of ``tb_top``
-     - Build wall time
-     - Build processor time
-     - Run
-   * - ``-O0`` for all code, ``-j 4``
-     - 308 s
-     - not recorded
-     - 5,000 cycles of ``mem_smoke``, link training and APB polling, in
-       37.9 s of processor (about 130 cycles a second)
-   * - ``-O1`` evaluation code, ``-O0`` run-once code, ``-j 3``
-     - 991 s (1,721 s in ``make coverage``)
-     - 829 s (1,194 s in ``make coverage``)
-     - ``mem_smoke`` (3,410 cycles) in 3.6 s of processor (about 1,000
-       cycles a second), every top-level test in 5 to 54 s of processor
+   * - Level of the evaluation code
+     - Build, processor time
+     - Build, wall time
+     - Five short tests, processor time
+     - All 44 top-level tests, processor time
+   * - ``-O0``
+     - 382 s (72 s of Verilation, 310 s of C++)
+     - 98 s and 373 s at ``-j 1`` (load 32 to 59)
+     - 303 s (load 56 to 64)
+     - about 11,000 s, from the five tests
+   * - ``-O1``
+     - 910 s
+     - 931 s at ``-j 3`` (load 50 to 70)
+     - 49 s (load 50 to 70)
+     - 1,807 s (load 50 to 70)
+   * - ``-Os``
+     - more than 1,408 s (72 s of Verilation, more than 1,336 s of C++),
+       stopped
+     - more than 1,715 s at ``-j 1`` (load 32 to 45)
+     - not run
+     - not run
 
-The builds used three or four jobs because the machine was shared, and the
-shipped rule uses every core. Verilator writes 91 MB of evaluation code and
-38 MB of run-once code for ``tb_top``. One 6 MB evaluation file took 11.5 s
-of processor to compile at ``-O0``, 36.0 s at ``-O1`` and 61.2 s at ``-O2``,
-so ``-O1`` adds about 370 s of processor to the whole build. A profile of the
-``-O0`` binary put about half of the run time in Verilator's small helper
-functions (wide-word indexing, sign extension, compares), which ``-O1``
-inlines, and the model ran about eight times faster at ``-O1``. The 21
-top-level tests take about 400 s of processor at ``-O1`` and would take close
-to an hour at ``-O0``, so ``-O1`` for the evaluation code gives the shortest
-build plus run time. A whole ``tb_top`` build at ``-O2`` was not measured,
-because its evaluation code compiles 1.7 times slower than at ``-O1`` and
-the top-level tests already run in under a minute each. The unit testbenches
-use the same settings.
+The five short tests are ``mem_smoke``, ``link_bringup``, ``link_nak``,
+``link_marker_data`` and ``corner_reassign_lock``. At ``-O0`` they ran 4.3
+to 8.2 times slower than at ``-O1``, 6.1 times over the five, and the
+figure for all tests at ``-O0`` scales the ``-O1`` figure by that factor.
+The ``-Os`` compile was stopped after 1,336 s of processor, with one of its
+four evaluation groups still compiling and the run-once code not started.
+That is more than the whole ``-O1`` build, so its tests were not run. ``-O1`` gives the lowest build
+plus run time, about 2,700 s of processor against about 11,400 s at
+``-O0``. The unit testbenches use the same settings.
+
+A profile of an earlier ``-O0`` binary put about half of the run time in
+Verilator's small helper functions (wide-word indexing, sign extension,
+compares), which ``-O1`` inlines. ``-O2`` was not measured.
 
 What is measured
 ----------------
@@ -374,16 +430,46 @@ The top-level tests pass under Verilator only when the APB driver leaves an
 idle cycle between back-to-back transfers. Verilator 5.052 keeps the earlier
 of two nonblocking assignments that one suspended task makes to a signal in
 one time step, so PSEL stays low when a transfer follows another at once, and
-the test times out on PREADY. The figures below were measured with that idle
-cycle in ``jpm_tb_apb.sv``.
+the test times out on PREADY. The driver in ``jpm_tb_apb.sv`` has that idle
+cycle.
 
 The figures below were measured with ``make coverage COVERAGE_JOBS=3``. They
-cover 199 passing tests: 180 unit tests in 19 builds and 19 of the 21
-top-level tests from one ``tb_top`` build. The tests of the host link partner
-run against itself (``link_loop_*``) hold no RTL and were not built. The two
-top-level tests listed in ``dv/known_issues.list`` (``link_starve`` and
-``link_bad_host_malformed``) failed on their throughput targets, as listed,
-and their data was left out.
+cover 236 passing tests: the 196 unit tests in 21 builds and 40 of the 44
+top-level tests from one ``tb_top`` build. The tests of the host link
+partner run against itself (``link_loop_*``) hold no RTL and were not built.
+Four top-level tests failed, and their data was left out:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Listed in
+     - Failure
+   * - ``link_starve_cap``
+     - ``dv/known_issues.list``
+     - Throughput of the other hosts, as listed
+   * - ``spec_flip_replay``
+     - ``dv/known_issues.list``
+     - The replayed flit after a double-bit error, as listed
+   * - ``link_bad_host_malformed``
+     - ``dv/coverage/known_issues.list``
+     - A segmentation fault in the host link partner of host 2 (seed 14)
+   * - ``link_bad_host_credits``
+     - ``dv/coverage/known_issues.list``
+     - The test's own check that its two clean windows agree within 1%
+       (1.2% for host 0)
+
+The segmentation fault comes and goes. It struck seed 14 of
+``link_bad_host_malformed`` in that run and spared seeds 41 and 42
+(``link_bad_host_malformed_s41`` and ``_s42``). A second run of the same
+binaries struck seeds 41 and 42 and spared seed 14, and gave the same line
+and branch figures. All three tests are therefore listed. The fault is
+raised while the host link partner builds its first malformed flit, so it
+lies in the testbench model or in Verilator's code for it, and not in the
+design. Neither run passed as
+a whole, because the Verilator failures were listed only after them. A third
+run with the failures listed exited with 0. In it seeds 14 and 41 crashed,
+235 tests passed, and the line and branch figures were the same again.
 
 Every file of ``rtl/jpm.f`` reaches 100% of its lines, so the table shows the
 files under 100% of their branches, then the top and the port wrapper:
@@ -396,9 +482,9 @@ files under 100% of their branches, then the top and the port wrapper:
      - Branches
      - Branch %
    * - ``jpm_csr_errq.sv``
-     - 16/16
-     - 13/14
-     - 92.9
+     - 17/17
+     - 15/16
+     - 93.8
    * - ``jpm_mem_arb.sv``
      - 15/15
      - 19/20
@@ -408,165 +494,201 @@ files under 100% of their branches, then the top and the port wrapper:
      - 27/28
      - 96.4
    * - ``jpm_scrub.sv``
-     - 61/61
+     - 62/62
      - 64/66
      - 97.0
    * - ``jpm_trk_alloc.sv``
-     - 61/61
-     - 33/34
-     - 97.1
+     - 100/100
+     - 53/54
+     - 98.1
    * - ``jpm_dec_host.sv``
      - 96/96
      - 57/58
      - 98.3
+   * - ``jpm_ltsm.sv``
+     - 130/130
+     - 103/104
+     - 99.0
    * - ``jpm_port.sv``
-     - 5/5
+     - 6/6
      - 2/2
      - 100.0
    * - ``jpm_top.sv``
      - no points
      - no points
-     - 
+     -
    * - Total
-     - 1645/1645
-     - 1115/1122
-     - 99.4
+     - 1796/1796
+     - 1176/1184
+     - 99.3
 
 ``jpm_top.sv`` holds only instances and plain continuous assignments, which
 Verilator does not instrument, so it has no points. It is built into every
 top-level test, and the report lists it as such rather than as unmeasured.
 The four package files have no points either.
 
-The seven missed branches are gaps of the tests:
+The report places the eight missed branches as follows. They were not traced
+to their tests in this run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Place
-     - Not reached
-   * - ``jpm_csr_errq.sv``, line 96
-     - The drop count saturating at its maximum
+   * - File and line
+     - Arm
+   * - ``jpm_csr_errq.sv``, line 110
+     - ``?:`` true arm
    * - ``jpm_mem_arb.sv``, line 63
-     - A weight of zero, which the arbiter reloads as one
+     - ``?:`` true arm
    * - ``jpm_ecc.sv``, line 54
-     - The data-device arm of ``symbol_of``
-   * - ``jpm_scrub.sv``, lines 397 and 401
-     - The patrol wrapping from the last extent to the first
-   * - ``jpm_trk_alloc.sv``, line 64
-     - The last step of the population count, whose width check depends only
-       on parameters and is not false at the tested sizes
-   * - ``jpm_dec_host.sv``, line 474
-     - A command request that stays up in the last state of the command
-       sequence
+     - ``if``
+   * - ``jpm_scrub.sv``, lines 400 and 404
+     - ``?:`` true arms
+   * - ``jpm_trk_alloc.sv``, line 67
+     - ``else``
+   * - ``jpm_dec_host.sv``, line 483
+     - ``else``
+   * - ``jpm_ltsm.sv``, line 232
+     - ``else``
 
 Cover point results
 -------------------
 
-Of the 115 bins of ``jpm_tb_cover.sv``, 83 were hit and 32 are holes. The
+Of the 115 bins of ``jpm_tb_cover.sv``, 99 were hit in the first run and 16
+are holes. In the third run, where seed 42 was the only malformed-host test
+that passed, 98 were hit, and ``slot_after_empty`` of ``cg_bad_host`` was missed as
+well. The
 report also lists the ``cover property`` statements of the formal checkers
-that the unit testbenches bind, and five of those were not reached.
+that the unit testbenches bind, and five of those 13 were not reached
+(``c_owned`` of the owner checker, ``c_full_push_pop`` of the three FIFO
+checkers in ``tb_mem`` and ``c_held_merge`` of the write-back queue
+checker). Verilator's ``get_coverage()`` returns 0, so the bins are read
+from the merged data.
 
-Every ECC outcome was hit (49,113 clean, 428 corrected and 47 poisoned
-reads), as were both link widths, every extent state change and every
-extent command with both results, all seven response kinds, one to four
-hosts busy at once, a reset in mid-traffic and a masked write in flight at
-an UNMAP. Of the corner cases, a second error during the block's replay, a
-NAK lost near the sequence wrap and a header CRC failure with credits owed
-were hit. The link went down with unacked flits and while the host waited
-for a replay of the block, which covers replay during retrain from the
-receive side.
+.. list-table::
+   :header-rows: 1
+
+   * - Group and point
+     - Bins hit
+   * - ``cg_link_up`` (width, half, spare lane, bad lanes, retrain, width
+       by bad lanes)
+     - 13 of 14
+   * - ``cg_link_event``
+     - 6 of 7
+   * - ``cg_link_down``
+     - 4 of 4
+   * - ``cg_link_corner``
+     - 5 of 6
+   * - ``cg_bad_host``
+     - 9 of 12
+   * - ``cg_port``
+     - 5 of 10
+   * - ``cg_port_event``
+     - 4 of 4
+   * - ``cg_error_record`` (code, queue)
+     - 13 of 17
+   * - ``cg_extent_command`` (command, result, their cross)
+     - 11 of 11
+   * - ``cg_extent_state``
+     - 5 of 5
+   * - ``cg_unmap``
+     - 2 of 3
+   * - ``cg_response``
+     - 7 of 7
+   * - ``cg_traffic``
+     - 4 of 4
+   * - ``cg_reset``
+     - 2 of 2
+   * - ``cg_ecc``
+     - 3 of 3
+   * - ``cg_memory``
+     - 6 of 6
+
+Every ECC outcome was hit (210,818 clean, 429 corrected and 50 poisoned
+reads), as were both link widths, every extent state change, every extent
+command with both results, all seven response kinds, one to four hosts busy
+at once and a reset in mid-traffic. The link went down with unacked flits
+(23 times), while the host replayed (once) and while the host waited for a
+replay of the block (5 times), which covers replay during retrain from both
+sides. A lane died during a replay once. Of the fifteen error record codes,
+eleven were popped.
 
 The holes are:
 
 .. list-table::
    :header-rows: 1
 
-   * - Group
-     - Holes
+   * - Bin
      - Cause
-   * - ``cg_bad_host``
-     - The nine malformed flit kinds
-     - Only ``link_bad_host_malformed`` sends them, and it is a known issue
-       whose data is left out
-   * - ``cg_bad_host``
-     - A return of read-data credits never received
-     - ``link_bad_host_credits`` sends it, but the partner's flag that the
-       monitor watches can rise and fall within one time step, so this is
-       likely a miss of the monitor. It was not checked further
-   * - ``cg_port``
-     - Fail-stop reasons retrain bucket, training timeout, malformed,
-       starved, replay buffer ECC and sequence number
-     - Malformed and starved come from the two known-issue tests. No
-       top-level test drives the other four
-   * - ``cg_error_record``
-     - Codes 4, 5, 6, 10, 11, 12, 13, 14 and 15
-     - No top-level test pops records of these codes. Code 15 is where SRAM
-       bit flips forced by the testbench would show, and no top-level test
-       forces them
-   * - ``cg_link_corner``
-     - A second NAK during the host's replay, an ack lost across the wrap,
-       a lane dying during a replay
-     - Not driven by any test
-   * - ``cg_link_event``, ``cg_link_down``
-     - A replay time-out of the host, the link going down while the host
-       replays
-     - Not driven by any test
-   * - ``cg_link_up``
-     - The lower half at x4
-     - The x4 test fails lanes of the lower half
-   * - ``cg_unmap``
-     - An UNMAP with only reads or full writes in flight
-     - ``mem_reassign`` keeps a masked write in flight at every UNMAP
+   * - ``cg_bad_host``: ``credit_overrun``, ``credit_return``, ``live_tag``
+     - Only ``link_bad_host_credits`` sends them, and its data is left out
+   * - ``cg_port``: ``credits``, ``live_tag``
+     - The same test
+   * - ``cg_port``: ``replay_ecc``
+     - ``spec_flip_replay`` flips the replay buffer, and its data is left
+       out as a known issue
+   * - ``cg_port``: ``retrain_bucket``, ``sequence_number``
+     - No passing top-level test reached them
+   * - ``cg_error_record``: ``not_owner``, ``memory_timeout``, ``lane_bad``,
+       ``scrub_drop``
+     - No passing top-level test popped a record of these codes
+   * - ``cg_link_corner``: ``second_nak_in_host_replay``
+     - No passing test reached it
+   * - ``cg_link_event``: ``host_replay_timeout``
+     - No passing test reached it
+   * - ``cg_link_up``: ``upper`` half at x4
+     - The one x4 link up of the run used the lower half
+   * - ``cg_unmap``: ``reads_or_full_writes``
+     - Three UNMAPs ran, two with nothing in flight and one with a masked
+       write. ``mem_reassign``, which unmaps under traffic, is left out
 
 Run time
 --------
 
-The machine was shared with other work during both runs (load average 50 to
-88 on 8 cores), so the figures are wall times under that load, with the
-processor seconds beside them:
+The figures below come from one ``make coverage COVERAGE_JOBS=3`` run from
+clean, with one build at a time, while the 8-core machine was shared (load
+average 40 to 70):
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
+   * - Part
      - Wall time
      - Processor time
    * - ``tb_top`` build, ``-j 3``
-     - 1,721 s
-     - 1,194 s
-   * - The 19 unit builds, ``-j 3`` each, three at a time
-     - 2,194 s in all
-     - 1,307 s, with four builds reused
-   * - The 21 top-level tests
-     - 9 to 78 s each
-     - 399 to 414 s in all, 54 s the longest
-   * - The 180 unit tests
-     - under 8 s each
-     - 75 s in all
-   * - ``make coverage COVERAGE_JOBS=3``, builds new
-     - 1,989 s
-     - 
-   * - ``make coverage COVERAGE_JOBS=3``, evaluation code of ``tb_top``
-       compiled again
-     - 1,288 s and 951 s
-     - 
+     - 931 s
+     - 910 s
+   * - The 21 unit builds, ``-j 3`` each
+     - 1,805 s in all
+     - 1,409 s
+   * - The 44 top-level tests
+     - 8 to 557 s each
+     - 1,807 s in all, 397 s the longest (``spec_late_partner``)
+   * - The 196 unit tests
+     - under 9 s each
+     - 131 s in all
+   * - ``make coverage COVERAGE_JOBS=3``
+     - 2,819 s
+     - about 4,260 s
+   * - ``make coverage COVERAGE_JOBS=3`` again, every build reused (load 25
+       to 54)
+     - 838 s
+     - about 2,150 s
+   * - The same a third time (load 10 to 18)
+     - 778 s
+     - about 2,280 s
 
-A full run takes about 3,500 s of processor time. On 8 idle cores the
-``tb_top`` build (about 100 s of Verilation and 1,100 s of compile in eight
-files) and its tests form the longest path, so the step is estimated at 7 to
-8 minutes there, which keeps CI near 17 minutes. That figure is an estimate
-from the processor times and was not measured on an idle machine.
-
-That estimate no longer holds. Since the corner, reset and specification
-tests were added, Verilator writes the test code of ``tb_top`` into one
-21 MB file, and its compile at ``-O1`` ran for more than 19 minutes on one
-core without finishing in the last attempt. With the steps before it, that
-put the run too near the CI time limit, so ``make coverage`` is run by hand
-until the file is split or compiled at a lower level.
+On 8 idle cores the processor time alone takes about nine minutes, and
+the longest path is the ``tb_top`` build (about 70 s of Verilation and the
+compile of eight groups) followed by ``spec_late_partner``. The step is
+therefore estimated at about ten minutes there, which puts CI near half an
+hour. That figure is an estimate from the processor times and was not
+measured on an idle machine.
 
 What was not run
 ----------------
 
-* ``-O2`` for a whole ``tb_top`` build, see above.
+* ``-O2`` for a whole ``tb_top`` build, and the tests at ``-Os``, see
+  Optimization level.
+* The top-level tests at ``-O0`` beyond the five short ones.
+* ``mem_reassign`` and ``mem_smoke_extent_1k``, see Running it.
 * Toggle and expression coverage.
-

@@ -249,6 +249,7 @@ task automatic gap_late_case(int target, int port, int other, bit double_bit);
 endtask
 
 task automatic test_gap_late_dbe();
+  /*verilator no_inline_task*/
   int target = $urandom_range(HOSTS - 1);
   int port = $urandom_range(3);
   int other = (port + 1 + $urandom_range(2)) % 4;
@@ -284,6 +285,7 @@ task automatic gap_host_retrain(int host, string why);
 endtask
 
 task automatic test_gap_retrain_meet();
+  /*verilator no_inline_task*/
   int host = $urandom_range(HOSTS - 1);
   int thresholds[3] = '{2, 3, 4};
   int causes[3] = '{GAP_CAUSE_BUCKET, GAP_CAUSE_BUCKET, GAP_CAUSE_CRC1_RUN};
@@ -346,6 +348,7 @@ task automatic gap_watch_silence(int host, longint from);
 endtask
 
 task automatic test_gap_disable_delivery();
+  /*verilator no_inline_task*/
   int host = $urandom_range(HOSTS - 1);
   bit [31:0] attempts_before;
   bit [31:0] attempts_after;
@@ -422,6 +425,7 @@ endtask
 // Retrain bucket: the fifth event fail-stops
 
 task automatic test_gap_retrain_bucket();
+  /*verilator no_inline_task*/
   int host = $urandom_range(HOSTS - 1);
   bit [31:0] counts_before[3];
   bit [31:0] counts_after[3];
@@ -463,6 +467,7 @@ endtask
 // A DATA flit with a sequence number far ahead fail-stops the port
 
 task automatic test_gap_bad_seq();
+  /*verilator no_inline_task*/
   int host = $urandom_range(HOSTS - 1);
   bit [31:0] stops_before;
   bit [31:0] stops_after;
@@ -503,6 +508,7 @@ endtask
 // The host's replay timer is shorter than the round trip, so the block sees duplicates
 
 task automatic test_gap_host_replay_timeout();
+  /*verilator no_inline_task*/
   int host = $urandom_range(HOSTS - 1);
   bit [31:0] regs_before[4];
   bit [31:0] after[4];
@@ -539,6 +545,7 @@ endtask
 // Two dead lanes leave the lower half at x4, and a third lane in use fail-stops
 
 task automatic test_gap_x4_lower();
+  /*verilator no_inline_task*/
   int host = $urandom_range(HOSTS - 1);
   bit [8:0] dead = (9'h1 << GAP_X4_LOW_LANE) | (9'h1 << GAP_X4_HIGH_LANE);
   bit [8:0] three = dead | (9'h1 << GAP_X4_THIRD_LANE);
@@ -586,6 +593,7 @@ endtask
 // UNMAP with only reads and full writes in flight
 
 task automatic test_gap_unmap_reads();
+  /*verilator no_inline_task*/
   int matched;
   int total;
   bit [31:0] status;
@@ -663,6 +671,7 @@ task automatic gap_probe_records(int host, longint device_line, output int corre
 endtask
 
 task automatic test_gap_scrub_drop();
+  /*verilator no_inline_task*/
   bit [31:0] drops_before;
   bit [31:0] drops_after;
   bit [31:0] writebacks;
@@ -755,6 +764,7 @@ task automatic gap_expect_drops(int host, int drops, string label);
 endtask
 
 task automatic test_gap_errq_saturate();
+  /*verilator no_inline_task*/
   int host = $urandom_range(HOSTS - 1);
   int first = 1000;
   bit [31:0] status;
@@ -788,6 +798,7 @@ endtask
 localparam int GAP_REPLAY_LANE = 3;
 
 task automatic test_gap_lane_host_replay();
+  /*verilator no_inline_task*/
   int host = $urandom_range(HOSTS - 1);
   spec_record_t expected[$];
   longint start;

@@ -100,6 +100,7 @@ task automatic check_port_active(int host);
 endtask
 
 task automatic test_smoke();
+  /*verilator no_inline_task*/
   bring_up(4'b0001);
   map_extent(0, 0, 5, 1);
   progress("directed reads and writes");
@@ -116,6 +117,7 @@ task automatic test_smoke();
 endtask
 
 task automatic test_one_host();
+  /*verilator no_inline_task*/
   set_memory(70, 20);
   bring_up(4'b0001);
   map_host_extents(4'b0001, 4);
@@ -124,6 +126,7 @@ task automatic test_one_host();
 endtask
 
 task automatic test_four_hosts();
+  /*verilator no_inline_task*/
   set_memory(70, 20);
   bring_up(4'b1111);
   map_host_extents(4'b1111, 3);
@@ -160,6 +163,7 @@ endtask
 // the first lines of each extent, because those all sit on AXI port 0, and their same-line chains there, not
 // the links, would set the pace.
 task automatic test_noisy();
+  /*verilator no_inline_task*/
   longint clean_cycles;
   longint noisy_cycles;
   int count = 1500;
@@ -195,6 +199,7 @@ task automatic test_noisy();
 endtask
 
 task automatic test_measure();
+  /*verilator no_inline_task*/
   longint reads_before[PORTS];
   longint worst = 0;
   longint start_cycle;
@@ -271,6 +276,7 @@ task automatic test_measure();
 endtask
 
 task automatic test_errors();
+  /*verilator no_inline_task*/
   bit accepted;
   bit [31:0] status;
   int matched;
@@ -327,6 +333,7 @@ endtask
 
 // Move extents from host 0 to host 1 while host 0 hammers them
 task automatic test_reassign();
+  /*verilator no_inline_task*/
   int rounds = 200;
   int held = LINES_PER_EXTENT < 6 ? LINES_PER_EXTENT : 6;
   int written = LINES_PER_EXTENT < 8 ? LINES_PER_EXTENT : 8;
@@ -406,6 +413,7 @@ endtask
 
 // Device faults, correction, poison and write-back
 task automatic test_device();
+  /*verilator no_inline_task*/
   fault_kind_e kinds[3] = '{FAULT_RANDOM, FAULT_ZEROS, FAULT_ONES};
   int devices[4] = '{3, 8, 9, 0};
   longint corrected_before;
@@ -514,6 +522,7 @@ endtask
 
 // Global reset in mid-traffic, then an access in the first cycle after it
 task automatic test_reset();
+  /*verilator no_inline_task*/
   bit [31:0] id;
   bit slverr;
   bring_up(4'b1111);

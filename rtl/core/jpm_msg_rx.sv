@@ -304,7 +304,9 @@ module jpm_msg_rx
   end
 
   // Write one line per cycle into the WDB
-  assign write_base = commit ? '0 : write_base_r;
+  // Select the line from the registers alone, so the credit check stays off the write data.
+  // A flit commits only once the last one has written all its lines.
+  assign write_base = write_left_r != '0 ? write_base_r : '0;
   assign write_left = commit ? stage_writes_r : write_left_r;
   assign o_wdb_we = write_left != '0 && !i_stop;
   assign write_index = write_base < DATA_CNT_W'(LINES_PER_FLIT);
@@ -345,6 +347,8 @@ module jpm_msg_rx
   a_flit_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_flit_valid |-> !stage_valid_r && drain_left_r == '0 && write_left_r == '0);
+  a_commit_after_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> write_left_r == '0);
   a_write_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wdb_we |-> write_index);
   a_reads_bounded :

@@ -115,7 +115,7 @@ else
 endif
 
 # Place, route and fill the block
-$(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk syn/jpm_top.sdc syn/time_reset.tcl syn/report_layout.tcl syn/report_corners.tcl tools/align_ports.tcl
+$(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk syn/jpm_top.sdc syn/time_reset.tcl syn/report_layout.tcl syn/report_corners.tcl tools/align_ports.tcl $($(1)_POST_PDN)
 	@cells=$$$$(sed -n 's/^synth: cells //p; s/^cells //p' $(LAYOUT_BUILD)/$(1)/synth.rpt $(LAYOUT_BUILD)/$(1)/net/cut.rpt 2>/dev/null | tail -n 1); \
 	  echo "pnr: $(1) has $$$$cells cells to lay out"; \
 	  test -n "$$$$cells" && test $$$$cells -le $(LAYOUT_MAX_CELLS) || \
@@ -134,10 +134,11 @@ $(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk s
 	    $(if $($(1)_UTILIZATION),CORE_UTILIZATION=$($(1)_UTILIZATION)) \
 	    $(if $($(1)_HOLD_MARGIN),HOLD_SLACK_MARGIN=$($(1)_HOLD_MARGIN)) \
 	    $(if $($(1)_DIE_AREA),DIE_AREA="$($(1)_DIE_AREA)" CORE_AREA="$($(1)_CORE_AREA)") \
+	    $(if $($(1)_POST_PDN),POST_PDN_TCL=$(abspath $($(1)_POST_PDN))) \
 	    $$$$target >> $(LAYOUT_BUILD)/$(1)/flow.log 2>&1 || { status=1; break; }; \
 	  keep="-o $(call block_results,$(1))/1_2_yosys.v -o $(call block_results,$(1))/1_2_yosys.sdc"; \
 	done; \
-	grep '^corners:\|^layout:\|^reset:' $(LAYOUT_BUILD)/$(1)/flow.log; \
+	grep '^corners:\|^layout:\|^reset:\|^guard:' $(LAYOUT_BUILD)/$(1)/flow.log; \
 	test $$$$status -eq 0 || { tail -n 20 $(LAYOUT_BUILD)/$(1)/flow.log; exit $$$$status; }
 
 # Prove the routed block equal to its RTL

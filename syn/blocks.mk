@@ -54,3 +54,10 @@ jpm_mem_port_UTILIZATION = 12
 # Lay out the tracker's return pick at its size in the tracker
 jpm_trk_pick_ret_MODULE = jpm_trk_pick
 jpm_trk_pick_ret_PARAMS = N=400
+
+# Reach the register file pins of jpm_msg along M4
+#
+# With vias allowed onto the pins, detailed routing stalled with violations
+# between the via enclosures and the macros' supply rails, all at the pin edge
+# of the twelve macros. The hook obstructs M5 over each pin column.
+jpm_msg_POST_PDN = syn/macro_pin_guard.tcl

@@ -167,12 +167,16 @@ $(LAYOUT_BUILD)/$(1)/eq/verdict: $(call block_results,$(1))/6_final.v
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
 	  echo "hints: ['in/stages']"; \
-	  echo "budget_wall_s: 1800"; } > $(LAYOUT_BUILD)/$(1)/eq/job.yaml
-	cd $(LAYOUT_BUILD)/$(1)/eq && eqcheck --config job.yaml > eq.log 2>&1; \
-	  status=$$$$?; \
+	  echo "budget_wall_s: $(or $($(1)_EQ_BUDGET),1800)"; } > $(LAYOUT_BUILD)/$(1)/eq/job.yaml
+	cd $(LAYOUT_BUILD)/$(1)/eq && if [ -n "$($(1)_EQ_FROM_RESET)" ]; then \
+	    echo "pnr: $(1) is proved from reset only" > eq.log; status=2; \
+	  else \
+	    eqcheck --config job.yaml > eq.log 2>&1; status=$$$$?; \
+	  fi; \
 	  if [ $$$$status -eq 2 ]; then \
 	    echo "pnr: no answer from every start state, so again from reset"; \
-	    { cat job.yaml; echo "reset: {i_rst_n: 0}"; echo "reset_cycles: 2"; } > job_reset.yaml; \
+	    { cat job.yaml; echo "reset: {i_rst_n: 0}"; echo "reset_cycles: 2"; \
+	      $(if $($(1)_EQ_UNSET),echo "unset_registers: $($(1)_EQ_UNSET)";) } > job_reset.yaml; \
 	    eqcheck --config job_reset.yaml > eq_reset.log 2>&1; status=$$$$?; cp eq_reset.log eq.log; \
 	  fi; \
 	  echo "exit $$$$status" > verdict.tmp; grep 'Verdict' eq.log >> verdict.tmp; \

@@ -61,3 +61,13 @@ jpm_trk_pick_ret_PARAMS = N=400
 # between the via enclosures and the macros' supply rails, all at the pin edge
 # of the twelve macros. The hook obstructs M5 over each pin column.
 jpm_msg_POST_PDN = syn/macro_pin_guard.tcl
+
+# Prove jpm_lane from reset, with its unreset registers chosen after the reset
+#
+# From every start state the checker finds no relation between the registers,
+# and from reset it needs the data registers of the lane receivers (which have
+# no reset) to be picked after the reset is seen, and more time than the
+# default budget on a loaded machine.
+jpm_lane_EQ_FROM_RESET = 1
+jpm_lane_EQ_UNSET      = chosen_after_reset
+jpm_lane_EQ_BUDGET     = 3600

@@ -115,7 +115,7 @@ else
 endif
 
 # Place, route and fill the block
-$(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk syn/jpm_top.sdc syn/time_reset.tcl syn/report_layout.tcl syn/report_corners.tcl syn/hold_repair.tcl tools/align_ports.tcl
+$(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk syn/jpm_top.sdc syn/time_reset.tcl syn/report_layout.tcl syn/report_corners.tcl syn/hold_repair.tcl tools/align_ports.tcl $($(1)_POST_PDN)
 	@cells=$$$$(sed -n 's/^synth: cells //p; s/^cells //p' $(LAYOUT_BUILD)/$(1)/synth.rpt $(LAYOUT_BUILD)/$(1)/net/cut.rpt 2>/dev/null | tail -n 1); \
 	  echo "pnr: $(1) has $$$$cells cells to lay out"; \
 	  test -n "$$$$cells" && test $$$$cells -le $(LAYOUT_MAX_CELLS) || \
@@ -135,10 +135,11 @@ $(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk s
 	    $(if $($(1)_HOLD_MARGIN),HOLD_SLACK_MARGIN=$($(1)_HOLD_MARGIN)) \
 	    $(if $($(1)_HOLD_BUFFERS),HOLD_BUFFER_PERCENT=$($(1)_HOLD_BUFFERS) POST_CTS_TCL=$(abspath syn/hold_repair.tcl) PRE_GLOBAL_ROUTE_TCL=$(abspath syn/hold_repair.tcl)) \
 	    $(if $($(1)_DIE_AREA),DIE_AREA="$($(1)_DIE_AREA)" CORE_AREA="$($(1)_CORE_AREA)") \
+	    $(if $($(1)_POST_PDN),POST_PDN_TCL=$(abspath $($(1)_POST_PDN))) \
 	    $$$$target >> $(LAYOUT_BUILD)/$(1)/flow.log 2>&1 || { status=1; break; }; \
 	  keep="-o $(call block_results,$(1))/1_2_yosys.v -o $(call block_results,$(1))/1_2_yosys.sdc"; \
 	done; \
-	grep '^corners:\|^layout:\|^reset:\|^hold:' $(LAYOUT_BUILD)/$(1)/flow.log; \
+	grep '^corners:\|^layout:\|^reset:\|^hold:\|^guard:' $(LAYOUT_BUILD)/$(1)/flow.log; \
 	test $$$$status -eq 0 || { tail -n 20 $(LAYOUT_BUILD)/$(1)/flow.log; exit $$$$status; }
 
 # Prove the routed block equal to its RTL
@@ -167,12 +168,16 @@ $(LAYOUT_BUILD)/$(1)/eq/verdict: $(call block_results,$(1))/6_final.v
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
 	  echo "hints: ['in/stages']"; \
-	  echo "budget_wall_s: 1800"; } > $(LAYOUT_BUILD)/$(1)/eq/job.yaml
-	cd $(LAYOUT_BUILD)/$(1)/eq && eqcheck --config job.yaml > eq.log 2>&1; \
-	  status=$$$$?; \
+	  echo "budget_wall_s: $(or $($(1)_EQ_BUDGET),1800)"; } > $(LAYOUT_BUILD)/$(1)/eq/job.yaml
+	cd $(LAYOUT_BUILD)/$(1)/eq && if [ -n "$($(1)_EQ_FROM_RESET)" ]; then \
+	    echo "pnr: $(1) is proved from reset only" > eq.log; status=2; \
+	  else \
+	    eqcheck --config job.yaml > eq.log 2>&1; status=$$$$?; \
+	  fi; \
 	  if [ $$$$status -eq 2 ]; then \
 	    echo "pnr: no answer from every start state, so again from reset"; \
-	    { cat job.yaml; echo "reset: {i_rst_n: 0}"; echo "reset_cycles: 2"; } > job_reset.yaml; \
+	    { cat job.yaml; echo "reset: {i_rst_n: 0}"; echo "reset_cycles: 2"; \
+	      $(if $($(1)_EQ_UNSET),echo "unset_registers: $($(1)_EQ_UNSET)";) } > job_reset.yaml; \
 	    eqcheck --config job_reset.yaml > eq_reset.log 2>&1; status=$$$$?; cp eq_reset.log eq.log; \
 	  fi; \
 	  echo "exit $$$$status" > verdict.tmp; grep 'Verdict' eq.log >> verdict.tmp; \

@@ -122,3 +122,10 @@ jpm_msg_POST_PDN = syn/macro_pin_guard.tcl
 jpm_lane_EQ_FROM_RESET = 1
 jpm_lane_EQ_UNSET      = chosen_after_reset
 jpm_lane_EQ_BUDGET     = 3600
+
+# Give the message unit's hold repair a larger buffer budget
+#
+# Its ports to the link layer, the decoder and the memory unit face the port
+# clock, whose one latency pair spans the slow and fast trees, so most of its
+# port paths need hold padding beyond the default cap of 20% of the cells.
+jpm_msg_HOLD_BUFFERS = 100

@@ -54,6 +54,9 @@ module jpm_ftx_check
     input logic [                    1:0] c_index_r,
     input logic [                    1:0] c_kind_r,
     input logic [              SEQ_W-1:0] c_seq_r,
+    input logic                           replay_bad_r,
+    input logic                           d_ded_r,
+    input logic                           flit_ded_r,
     input logic                           d_valid_r,
     input logic [                    1:0] d_index_r,
     input logic [                    1:0] d_kind_r,
@@ -200,7 +203,7 @@ module jpm_ftx_check
     end else if (error_ack) begin
       replay_due_r  <= 1'b1;
       replay_wait_r <= '0;
-    end else if (i_link_fresh || i_resume_valid || !i_link_active || o_fail
+    end else if (i_link_fresh || i_resume_valid || !i_link_active || o_fail || replay_bad_r
                  || ref_ack_r == ref_tail_r || replay_seen) begin
       replay_due_r <= 1'b0;
     end else if (ack_moves) begin
@@ -464,6 +467,8 @@ module jpm_ftx_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) partial_order_ok);
   l_replay_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_wait_ok);
+  l_ded_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(d_ded_r || flit_ded_r) || replay_bad_r);
 
   // Reach a watched flit sent twice, and a replay after an ERROR
   c_watched_done :

@@ -426,6 +426,18 @@ reach the data and are not counted as exclusions.
 Results
 -------
 
+The latest run, ``make coverage`` in a clean clone of the repository as CI
+runs it, covered 255 passing tests, with the eleven ``gap_*`` tests added
+since the figures further down. It measured 1,815 of 1,820 lines (99.7%) and
+1,187 of 1,194 branches (99.4%), with ``jpm_port`` at 6 of 6 lines and 2 of 2
+branches, and hit 107 of the 115 bins of ``jpm_tb_cover.sv``. Its holes are
+the upper half at x4, a second ERROR during a host replay, the credit
+overrun, credit return and live tag bins of ``cg_bad_host``, record code
+``not_owner``, and the fail-stop reasons credits and live tag. It took
+12 minutes 54 seconds on 8 cores, 70 minutes of processor, with
+``tb_top`` built in 368 seconds. ``link_bad_host_credits`` and
+``link_starve_cap`` failed as listed and were left out.
+
 The top-level tests pass under Verilator only when the APB driver leaves an
 idle cycle between back-to-back transfers. Verilator 5.052 keeps the earlier
 of two nonblocking assignments that one suspended task makes to a signal in

@@ -148,19 +148,20 @@ Results
 -------
 
 The full ``jpm_top`` was synthesized at full size with ``make synth`` on 4
-threads, four times in all. The latest run includes the registered APB
+threads, five times in all. The latest run meets the clock with 5 ps to spare
+by the estimate, which times the whole block again with its own wires,
+because the units keep their hierarchy. It includes the registered APB
 address of ``jpm_csr``, the registered R channel ahead of the read ID lists,
-the registered frees of the read return buffer, the registered ready-list
-pop of ``jpm_trk`` and the tracker size parameters at their full defaults.
-It misses the clock by 8 ps by the estimate (0.4% of the period, within the
-3% by which the tool says layouts part from its estimate). The estimate
-times the whole block again with its own wires, because the units keep their
-hierarchy. Its latest path runs inside ``jpm_msg``, from the read-request
-count of the flit unpacker (``u_msg.u_rx.reads_received_r``) through the
-credit check, which selects the line to write, and the SECDED encoder into
-the write data buffer macro. The three runs before it missed by 346 ps,
-42 ps and 103 ps, each on a different path, and each of those paths was
-changed in the RTL.
+the registered frees of the read return buffer, the registered ready-list pop
+of ``jpm_trk``, the tracker size parameters at their full defaults, and the
+write select of the flit unpacker taken from its registers. Its latest path
+by the estimate runs inside ``jpm_ftx``, from the beat index of the flit
+builder into the write data of the replay buffer macro. The four runs before
+it missed by 346 ps, 42 ps, 103 ps and 8 ps, each on a different path, and
+each of those paths was changed in the RTL. The run that missed by 8 ps had
+its latest path from the read-request count of the flit unpacker through the
+credit check, which then selected the line to write, into the SECDED encoder
+of the write data buffer.
 
 .. list-table::
    :header-rows: 1
@@ -169,20 +170,20 @@ changed in the RTL.
      - ``jpm_top``, latest run
      - Previous run
    * - Cells
+     - 1,875,554
      - 1,877,913
-     - 1,849,571
    * - Flops
      - 274,455
-     - 274,494
+     - 274,455
    * - Area (um\ :sup:`2`, with macros)
+     - 325,634
      - 325,790
-     - 322,515
    * - Setup slack, estimate (ps)
+     - 5
      - -8
-     - -103
    * - Setup slack, ideal clock (ps)
+     - -181
      - -273
-     - -401
    * - Latches
      - 0
      - 0
@@ -190,38 +191,20 @@ changed in the RTL.
      - 12 fakeram7_256x256, 4 fakeram7_2048x39, 92 fakeregfile_128x64
      - the same
 
-With ideal clocks the latest run's worst endpoints are all in ``jpm_trk``,
-where the ideal-clock figure does not let a path gain the clock tree of a
-unit input. The estimate, which does, finds none of them late.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Slack, ideal clock (ps)
-   * - ``u_trk/rd_done_r`` (registered read completion)
-     - ``u_trk/mstate_r`` (tracker state)
-     - -273
-   * - ``u_trk/g_port[2].u_ready.pick_valid_r`` (registered ready-list pop)
-     - ``u_trk/mstate_r``
-     - -271
-   * - ``u_trk/g_port[2].u_ready.pick_valid_r``
-     - ``u_trk/g_port[2].u_ready.pick_src_r``
-     - -254
-   * - ``u_trk/g_port[2].u_ready.pick_valid_r``
-     - ``u_trk/lpick_id_r``
-     - -234
-   * - ``u_trk/u_alloc.rotate_r``
-     - ``u_trk/u_alloc.cand_id_r``
-     - -226
-
-The run before, at -103 ps by the estimate, had its latest path from the APB
-address through the register read multiplexer of ``jpm_csr``, and with ideal
-clocks its worst endpoints were the read ID-list heads of ``jpm_mem`` from
-the AXI read ID (-401 ps), tracker state from the ready-list read pointers
-(-254 ps) and the read return buffer's free map from the packer's completion
-count (-231 ps). Each of them is registered now.
+With ideal clocks the latest run's worst endpoints (-181 ps to -159 ps) are
+the record registers of the error queue of each memory manager
+(``u_mem/g_port[0].u_port.u_err_queue.rec_r``), reached from the read
+register of the read return buffer macro through the SECDED decoder. The
+ideal-clock figure does not let a path gain the clock tree, and the estimate
+finds none of them late. In the run before, the worst endpoints with ideal
+clocks were tracker states of ``jpm_trk`` (``mstate_r``) reached from the
+registered read completion and the registered ready-list pop (-273 ps and
+-271 ps). In the run before that, at -103 ps by the estimate, the latest path
+ran from the APB address through the register read multiplexer of
+``jpm_csr``, and with ideal clocks the worst endpoints were the read ID-list
+heads of ``jpm_mem`` from the AXI read ID (-401 ps), tracker state from the
+ready-list read pointers (-254 ps) and the read return buffer's free map from
+the packer's completion count (-231 ps). Each of these is registered now.
 
 Each unit was also synthesized alone with ``make synth-units``, at full size
 and from the same constraints, to show which unit holds which paths. There,
@@ -258,18 +241,18 @@ clock tree latency.
      - -25
      - 4 fakeram7_2048x39
    * - ``jpm_trk``
-     - 760,575
-     - 69,734
-     - 94,465
-     - 26
-     - -195
+     - 763,880
+     - 69,830
+     - not recorded
+     - 38
+     - -147
      - none
    * - ``jpm_mem``
-     - 231,323
-     - 57,779
-     - 48,750
-     - 40
-     - -322
+     - 300,004
+     - 69,820
+     - not recorded
+     - 66
+     - -48
      - 44 fakeregfile_128x64
    * - ``jpm_scrub``
      - 10,912
@@ -279,15 +262,19 @@ clock tree latency.
      - -103
      - none
    * - ``jpm_csr``
-     - 29,182
-     - 5,716
-     - 4,053
-     - 71
-     - -118
+     - 31,690
+     - 6,253
+     - not recorded
+     - 2
+     - 14
      - none
 
-No unit holds a latch or a combinational loop, and every RAM array over
-4,096 bits is a macro. The ``jpm_csr`` netlist was proved equal to its RTL by
+The ``jpm_trk``, ``jpm_mem`` and ``jpm_csr`` rows come from runs on the RTL
+as it stands, whose area was not recorded. The other rows come from earlier
+runs, before the replay fail-stop change of ``jpm_ftx``, the retrain cause of
+``jpm_ltsm`` and the write select of the flit unpacker, which the whole-block
+run above includes. No unit holds a latch or a combinational loop, and every
+RAM array over 4,096 bits is a macro. The ``jpm_csr`` netlist was proved equal to its RTL by
 ``make eq-jpm_csr``, with registers free to differ and the RTL allowed any
 power-up state.
 
@@ -376,15 +363,18 @@ ports, where the ideal-clock figure is pessimistic.
 Layout
 ------
 
-The block is far past 40,000 cells, so it is laid out in blocks of fewer than
-40,000 cells each, all at full size, with the stock OpenROAD-flow-scripts flow
-for ASAP7 and one configuration (``syn/config.mk``) and constraint file
+The block is far past 40,000 cells, so it is laid out unit by unit in blocks
+of fewer than 40,000 cells each, with the stock OpenROAD-flow-scripts flow for
+ASAP7 and one configuration (``syn/config.mk``) and constraint file
 (``syn/jpm_top.sdc``). A layout block is a module at its parameters with some
 of its children cut out, and each child that is cut out is a block of its
-own. ``syn/blocks.mk`` lists the blocks. No unit can be laid out at a reduced
-size instead, because the sizes that make them large (the 2,048 extents, the
-400 trackers, the 128-slot buffers) are package constants, and
-``EXTENT_LOG2`` and ``DEVICE_LOG2`` do not change them.
+own. ``syn/blocks.mk`` lists the blocks. Most blocks are laid out at full
+size. The decoder and the tracker hold more than 40,000 cells in their own
+logic, so they are laid out at reduced sizes through their parameters: the
+decoder and its host decoders with 256 extents (``EXTENTS``), and the tracker,
+its allocator, line check and ready lists with 24 host and 4 internal
+trackers, 2 reserved and at most 12 per host (``HOST_TRACKERS``,
+``INT_TRACKERS``, ``HOST_RESERVED``, ``HOST_CAP``).
 
 .. list-table::
    :header-rows: 1
@@ -412,35 +402,48 @@ size instead, because the sizes that make them large (the 2,048 extents, the
      - ``jpm_mem_port``
    * - ``jpm_mem_port``
      - ``jpm_mem_port``, one layout for all four
-     - ``jpm_ecc``, ``jpm_mem_wrsp``
-   * - ``jpm_ecc``, ``jpm_mem_wrsp``
+     - ``jpm_ecc``, ``jpm_mem_wrsp``, the read ID list (``jpm_mem_idlist``)
+   * - ``jpm_ecc``, ``jpm_mem_wrsp``, ``jpm_mem_idlist``
      - the module
      - none
    * - ``jpm_dec``
-     - ``jpm_dec``
+     - ``jpm_dec`` with 256 extents
      - ``jpm_dec_host``
    * - ``jpm_dec_host0`` to ``jpm_dec_host3``
-     - ``jpm_dec_host`` with ``HOST`` = 0 to 3
+     - ``jpm_dec_host`` with ``HOST`` = 0 to 3 and 256 extents
      - none
    * - ``jpm_trk``
-     - ``jpm_trk``
+     - ``jpm_trk`` with 24 host and 4 internal trackers
      - ``jpm_trk_alloc``, ``jpm_trk_check``, ``jpm_trk_ready``,
        ``jpm_trk_rsp``, ``jpm_trk_pick``
-   * - ``jpm_trk_alloc``, ``jpm_trk_check``, ``jpm_trk_ready``,
-       ``jpm_trk_rsp``
-     - the module, one layout for each of the repeated ones
+   * - ``jpm_trk_alloc``, ``jpm_trk_check``, ``jpm_trk_ready``
+     - the module at the tracker's reduced size, one layout for each of the
+       repeated ones
+     - none
+   * - ``jpm_trk_rsp``
+     - the module at full size
      - none
    * - ``jpm_trk_pick_ret``
      - ``jpm_trk_pick`` with ``N`` = 400, the return pick
      - none
 
-Three blocks are past 40,000 cells in a single module, so the layout rules
-stop at them with an error and neither ``jpm_dec`` nor ``jpm_trk`` is laid
-out whole. The own logic of ``jpm_dec`` (the 2,048-entry owner table) is
-about 174,000 cells, by a synthesis with every module kept. That of
-``jpm_trk`` (the state of 400 trackers) is about 435,000, the unit's 741,111
-cells less its children synthesized alone, and ``jpm_trk_check`` alone is
-108,489 cells. None of them takes a size parameter.
+At full size the own logic of ``jpm_dec`` (the 2,048-entry owner table) is
+about 174,000 cells, that of ``jpm_trk`` (the state of 400 trackers) about
+435,000, and ``jpm_trk_check`` alone 108,489, which is why these are reduced.
+The host decoders are about 18,400 cells each at full size, but there each
+takes the whole owner table as 34,816 input ports, and a full-size layout of
+one of them missed setup by 2,420 ps across its die and was stopped, so they
+are laid out with 256 extents too.
+
+The blocks with many short port paths (``jpm_msg``, ``jpm_mem``,
+``jpm_mem_port``, ``jpm_dec``) give hold repair a budget of as many buffers as
+the block has cells (``BLOCK_HOLD_BUFFERS`` in ``syn/blocks.mk``, applied by
+``syn/hold_repair.tcl`` after the clock tree and before global routing),
+where the flow stops at 20%. The reason is in `Constraints of a block`_: the
+port clock has one latency pair for both corners. ``jpm_msg`` and
+``jpm_mem_port`` also obstruct M5 over the pin columns of their register file
+macros (``syn/macro_pin_guard.tcl``), because vias dropped onto those pins left
+M4 spacing violations against the macros' supply rails.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
@@ -510,6 +513,14 @@ an input register of ``jpm_msg`` met its neighbour's edge early by the
 440 ps insertion delay, and thousands of inputs failed hold that hold repair
 could not mend.
 
+The router keeps one latency pair for both corners. The early value is the
+earliest arrival at the fast corner and the late value the latest early
+arrival at the slow corner, so at the fast corner an output is captured about
+100 ps later than a real neighbour would capture it, and at the slow corner
+an input is launched that much earlier. Hold repair pads these paths, which
+is pessimistic, and the router has no latency per corner. The blocks with
+many such ports therefore get the larger hold buffer budget described above.
+
 The pin placer needs about 0.1 um of die edge for each pin, so the blocks
 with many pins for their area are placed at a lower core utilization than the
 50% of the others (``jpm_mem`` 6%, ``jpm_mem_port`` 12%, ``jpm_port`` and
@@ -520,12 +531,16 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The figures below were measured by ``make eq-BLOCK`` for each block, the rules
-of ``make pnr``, one thread each, and read back by ``make pnr-check``. The
-synthesis column is the estimate of synthesis for the block with its children
-boxed. The layout columns are the worst slack of each check at each corner
-after detailed routing and fill, with parasitics extracted from the routed
-wires. The DRC column is the router's count of violations, and a net counts as
-routed when it has wires.
+of ``make pnr``, two or three threads each, and read back by
+``scripts/check_layout.py`` as ``make pnr-check`` does. The synthesis column
+is the estimate of synthesis for the block with its children boxed. The layout
+columns are the worst slack of each check at each corner after detailed
+routing and fill, with parasitics extracted from the routed wires. The DRC
+column is the router's count of violations, and a net counts as routed when it
+has wires. ``jpm_top``, ``jpm_scrub``, ``jpm_lane_tx``, ``jpm_ecc`` and
+``jpm_mem_wrsp`` were laid out before the latest RTL changes, none of which
+touches them (the RAM wrappers changed only in their simulation models). Every
+other row was laid out from the RTL as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -551,14 +566,14 @@ routed when it has wires.
      - 46 of 46
      - equal
    * - ``jpm_csr``
-     - 29,892
-     - 11
-     - 314.6
-     - 10.3
-     - 633.7
-     - 14.0
+     - 31,690
+     - 2
+     - 502.5
+     - 27.6
+     - 804.9
+     - 14.5
      - 0
-     - 36,871 of 36,871
+     - 40,197 of 40,197
      - equal
    * - ``jpm_scrub``
      - 10,792
@@ -571,25 +586,25 @@ routed when it has wires.
      - 13,991 of 13,991
      - equal
    * - ``jpm_port``
-     - 20,868
-     - 8
-     - 280.5
-     - 17.6
-     - 589.4
-     - 14.1
+     - 20,980
+     - 9
+     - 203.9
+     - 20.9
+     - 591.5
+     - 11.7
      - 0
-     - 36,098 of 36,098
+     - 35,571 of 35,571
      - no answer
    * - ``jpm_lane``
-     - 35,693
-     - 4
-     - 211.4
-     - 29.1
-     - 452.5
-     - 13.0
+     - 35,628
+     - 6
+     - 191.0
+     - 28.7
+     - 451.1
+     - 14.4
      - 0
-     - 42,635 of 42,635
-     - no answer
+     - 42,377 of 42,377
+     - equal from reset
    * - ``jpm_lane_tx``
      - 6,051
      - 62
@@ -601,44 +616,54 @@ routed when it has wires.
      - 9,596 of 9,596
      - equal
    * - ``jpm_ftx``
-     - 26,338
-     - -2
-     - 263.9
-     - 20.0
-     - 519.1
-     - 8.4
+     - 26,666
+     - 10
+     - 232.1
+     - 25.3
+     - 493.5
+     - 13.6
      - 0
-     - 42,373 of 42,373
+     - 42,425 of 42,425
      - equal
    * - ``jpm_msg``
-     - 34,747
-     - 46
-     - -
-     - -
-     - -
-     - -
-     - 1,126
-     - -
-     - routing stopped
-   * - ``jpm_mem``
-     - 8,960
-     - 9
-     - 60.6
-     - -68.8
-     - 379.1
-     - -57.6
+     - 34,907
+     - 1
+     - 49.5
+     - 20.2
+     - 375.9
+     - 14.4
      - 0
-     - 23,325 of 23,325
+     - 67,304 of 67,304
+     - equal
+   * - ``jpm_mem``
+     - 8,953
+     - 15
+     - 48.3
+     - 14.1
+     - 378.2
+     - 23.7
+     - 0
+     - 32,366 of 32,366
      - equal
    * - ``jpm_mem_port``
-     - 36,077
-     - 2
-     - -
-     - -
-     - -
-     - -
-     - 1,748
-     - -
+     - 36,207
+     - 42
+     - 29.9
+     - 1.3
+     - 342.7
+     - -1.4
+     - 0
+     - 81,812 of 81,812
+     - equal
+   * - ``jpm_mem_idlist``
+     - 7,710
+     - 18
+     - 179.4
+     - 33.5
+     - 449.9
+     - 23.7
+     - 0
+     - 8,014 of 8,014
      - equal
    * - ``jpm_ecc``
      - 13,368
@@ -661,114 +686,114 @@ routed when it has wires.
      - 13,340 of 13,340
      - equal
    * - ``jpm_dec``
-     - about 174,000
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not laid out
-   * - ``jpm_dec_host0``
-     - 18,428
-     - 14
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
-   * - ``jpm_dec_host1``
-     - 18,437
-     - 50
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
-   * - ``jpm_dec_host2``
-     - 18,449
-     - 28
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
-   * - ``jpm_dec_host3``
-     - 18,466
-     - 7
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
-   * - ``jpm_trk``
-     - about 435,000
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not laid out
-   * - ``jpm_trk_alloc``
-     - 19,594
-     - 41
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
-   * - ``jpm_trk_check``
-     - 108,489
-     - 12
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not laid out
-   * - ``jpm_trk_ready``
-     - 34,372
-     - 4
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
-   * - ``jpm_trk_rsp``
-     - 7,855
-     - 6
-     - 32.5
-     - 17.3
-     - 387.2
-     - 13.5
+     - 21,178
+     - 193
+     - 350.9
+     - 44.5
+     - 526.0
+     - 4.8
      - 0
-     - 9,538 of 9,538
+     - 47,786 of 47,786
      - equal
-   * - ``jpm_trk_pick_ret``
-     - 7,666
-     - 4
-     - -6.4
-     - 13.2
+   * - ``jpm_dec_host0``
+     - 4,153
+     - 1
+     - 295.6
+     - 33.4
+     - 528.7
+     - 19.3
+     - 0
+     - 14,683 of 14,683
+     - equal
+   * - ``jpm_dec_host1``
+     - 4,152
+     - 1
+     - 307.6
+     - 42.8
+     - 534.2
+     - 24.8
+     - 0
+     - 14,599 of 14,599
+     - equal
+   * - ``jpm_dec_host2``
+     - 4,463
+     - 7
      - 362.2
+     - 44.4
+     - 537.0
+     - 19.7
+     - 0
+     - 14,776 of 14,776
+     - equal
+   * - ``jpm_dec_host3``
+     - 4,137
+     - 0
+     - 256.2
+     - 41.2
+     - 522.4
+     - 20.0
+     - 0
+     - 14,527 of 14,527
+     - equal
+   * - ``jpm_trk``
+     - 31,107
+     - 54
+     - 235.9
+     - 32.3
+     - 471.5
+     - 15.8
+     - 0
+     - 45,191 of 45,191
+     - no answer
+   * - ``jpm_trk_alloc``
+     - 2,004
+     - 7
+     - 100.0
+     - 17.8
+     - 453.8
+     - 11.8
+     - 0
+     - 2,420 of 2,420
+     - equal
+   * - ``jpm_trk_check``
+     - 9,547
+     - 272
+     - 354.2
+     - 31.5
+     - 562.0
+     - 10.8
+     - 0
+     - 13,236 of 13,236
+     - equal
+   * - ``jpm_trk_ready``
+     - 10,993
+     - 4
+     - 32.5
+     - 20.0
+     - 376.4
      - 13.0
      - 0
-     - 9,337 of 9,337
+     - 15,387 of 15,387
+     - equal
+   * - ``jpm_trk_rsp``
+     - 7,519
+     - 2
+     - 41.7
+     - 28.0
+     - 393.4
+     - 15.0
+     - 0
+     - 9,247 of 9,247
+     - equal
+   * - ``jpm_trk_pick_ret``
+     - 6,971
+     - 8
+     - 61.2
+     - 27.6
+     - 408.1
+     - 13.0
+     - 0
+     - 8,439 of 8,439
      - equal
 
 The blocks that miss are listed below with the best figure of each check.
@@ -780,36 +805,33 @@ The blocks that miss are listed below with the best figure of each check.
      - Miss
      - Best figure and attempts
    * - ``jpm_mem_port``
-     - The router left violations (shorts between nets), so no parasitics
-       were extracted and the block was not timed after routing
-     - 1,748 violations, one attempt. At global route the worst setup slack
-       was 18.5 ps (WC) and 333.4 ps (BC), and hold -33.6 ps (WC) and
-       -84.2 ps (BC).
-   * - ``jpm_msg``
-     - Detailed routing stayed at about 1,100 violations and was stopped
-       after 14 iterations
-     - 1,126 violations, one attempt. At global route the worst setup slack
-       was 36.9 ps (WC) and 348.8 ps (BC), and hold -54.8 ps (WC) and
-       -75.0 ps (BC).
-   * - ``jpm_trk_pick_ret``
-     - Setup at WC, from ``i_req[121]`` through the 400-way pick to
-       ``o_index[6]``, a path from port to port that has only the period
-       less both unit budgets
-     - -6.4 ps, one attempt. The fix belongs in the RTL (a register on one
-       side of the pick).
-   * - ``jpm_mem``
-     - Hold, from input ports such as ``i_egr_port_1`` to ``egr_from_r`` and
-       into ``o_egr_data`` registers. The die is sparse for its 4,653 pins,
-       and the tree reaches some registers 100 ps after the earliest one,
-       which the port clock follows.
-     - WC -9.6 ps, BC -57.3 ps with the hold repair at zero margin. A second
-       attempt with an 80 ps hold margin gave WC -68.8 ps and BC -57.6 ps, and
-       the table shows it.
+     - Hold at the fast corner, by 1.4 ps, with the pin guard and the larger
+       hold budget
+     - BC hold -1.4 ps, three attempts. The first two stopped in detailed
+       routing with 1,748 and 3,324 router violations at the pins of the
+       register file macros, which the pin guard cleared.
+   * - ``jpm_port``
+     - Equivalence: the checker finds no relation between the registers from
+       every start state, and runs out of its budget from reset, also with
+       the unset registers chosen after the reset and 3,000 s
+     - No answer in three attempts on the previous RTL (before the retrain
+       cause change of ``jpm_ltsm``). The layout of the current RTL meets
+       every figure, and its equivalence check was not run.
+   * - ``jpm_trk``
+     - Equivalence at the reduced size: no answer from every start state, and
+       the budget ran out after 1,664 s from reset
+     - No answer, two attempts. The layout meets every figure.
 
-``jpm_mem_wrsp`` first left 283 router violations at 50% utilization, and
-the second attempt at 30% routed clean. That setting is kept in
-``syn/blocks.mk``, and the 80 ps hold margin of ``jpm_mem`` is not, because
-it made hold worse.
+``jpm_lane`` is proved equal from reset only, with its unreset data registers
+(the lane receivers' windows) chosen after the reset is seen, because from
+every start state the checker finds no relation between the registers.
+``jpm_msg`` first routed clean with the pin guard but missed hold (WC
+-24.8 ps, BC -72.3 ps) with hold repair at its buffer cap, and met every figure
+with the larger budget. ``jpm_mem`` missed hold in three attempts at the
+default budget (best WC -9.6 ps, BC -57.3 ps) and met every figure with the
+larger one. The hold budget is not free: ``jpm_dec`` took about 19,900 hold
+buffers, nearly one for each of its synthesized cells, to cover the latency
+pair that spans both corners.
 
 Equivalence
 -----------
@@ -855,7 +877,11 @@ unit tests, and every register starts unknown.
        or interrupt output is unknown
 
 Both targets synthesize the netlist first if it is missing, into
-``build/netsim``. The netlist simulated has 1,646,337 cells and 253,905 flops.
+``build/netsim``. The netlist simulated has 1,740,609 cells and 268,052 flops;
+its synthesis took 34 minutes on three threads and 8.6 GB. The testbench reads
+a few internals of the RTL (the occupancy probe and the specification tests
+that flip RAM bits), so the netlist build swaps in the stand-ins of
+``dv/gate/``, which fail loudly if a test that needs them runs on the netlist.
 
 .. list-table::
    :header-rows: 1
@@ -864,46 +890,26 @@ Both targets synthesize the netlist first if it is missing, into
      - Result
    * - ``make sim-netlist-reset``
      - Passes: no control output is unknown in any of the 3,000 cycles after
-       the reset, which cover the extent table initialization
+       the reset, which cover the extent table initialization (3 minutes)
    * - ``make sim-netlist``
-     - Fails: the host links never train
-
-In ``mem_smoke`` on the netlist, every port starts to transmit when the
-extent tables are initialized (cycle 2,068) and its transmit valid outputs
-turn unknown two cycles later, so training attempts time out over and over.
-The unknown value starts in the lane receivers. One cycle after the first
-input word is loaded, the lane controller asks for an alignment search, and
-``match_r`` captures a comparison against a window whose older word
-(``prev_r``, which has no reset) was never loaded. The RTL simulation shows
-the same unknown ``match_r`` at cycle 60 of ``mem_smoke``, but there
-``locked_r`` comes out known a cycle later. In the netlist the unknown value
-reaches ``locked_r``, the alignment offset and the link state machine, and it
-never clears. The same result was seen with every flop of the netlist
-started from a random value rather than unknown. The fault is in the RTL
-(``rtl/link/jpm_lane_rx.sv``), where control state must not depend on a
-register without reset.
+     - Passes ``mem_smoke``: the extent tables are ready at cycle 2,067, all
+       four links train at x8 by cycle 2,381, and 23 of 23 responses are
+       correct (4 minutes)
 
 What was not run
 ----------------
 
-* ``jpm_dec``, ``jpm_trk`` and ``jpm_trk_check`` were not laid out, because
-  each holds more than 40,000 cells in one module and takes no size
-  parameter. ``make pnr`` fails on them.
-* ``jpm_dec_host0`` to ``jpm_dec_host3``, ``jpm_trk_alloc`` and
-  ``jpm_trk_ready`` were synthesized but not laid out in the time
-  available, so the decoder and most of the tracker have no layout at all.
-* The equivalence of ``jpm_port`` and ``jpm_lane`` is open. Both had no
-  answer from every start state. ``jpm_lane`` also had none from reset
-  within the budget, nor with unset registers chosen after the reset, and the
-  run of ``jpm_port`` from reset was stopped unfinished.
-* ``jpm_msg`` and ``jpm_mem_port`` had one layout attempt each, and
-  ``jpm_msg`` was stopped in detailed routing.
+* ``make sim-netlist`` ran ``mem_smoke`` only, on a netlist synthesized
+  before the last changes of this release (the registered APB address, R
+  channel, read buffer frees and ready-list pop, the tracker size
+  parameters, the replay fail-stop and the unpacker's write select). The
+  netlist was not synthesized and simulated again after them.
 * The layouts were not run through KLayout's DRC or an LVS. The DRC figures
   are the router's own.
 * The top-level assembly of the blocks was not laid out, so the wires between
   blocks and the nets that only pass through a level are not in any layout.
-* ``make sim-netlist`` ran ``mem_smoke`` only, which fails as described
-  above. No other top-level test was run on the netlist.
-* The synthesized ``jpm_top`` that was simulated was built before the port
-  delays moved to ``port_clock``, and was not rebuilt after. The constraints
-  change the timing of synthesis, not the function of its netlist.
+* The decoder and the tracker were laid out at reduced sizes only, and the
+  full-size ready lists (400-way) were not laid out.
+* ``make pnr`` was not run as one command on one tree. Each block was built
+  with its own ``make synth-BLOCK pnr-BLOCK eq-BLOCK`` and read back with
+  ``scripts/check_layout.py``.

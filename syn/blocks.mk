@@ -129,3 +129,8 @@ jpm_lane_EQ_BUDGET     = 3600
 # clock, whose one latency pair spans the slow and fast trees, so most of its
 # port paths need hold padding beyond the default cap of 20% of the cells.
 jpm_msg_HOLD_BUFFERS = 100
+
+# Reach the register file pins of jpm_mem_port along M4, and give its hold repair a
+# larger buffer budget, for the same reasons as jpm_msg, whose macros they are
+jpm_mem_port_POST_PDN     = syn/macro_pin_guard.tcl
+jpm_mem_port_HOLD_BUFFERS = 100

@@ -141,7 +141,9 @@ whole payload is compared. It asserts the following.
        taken by the lane come before the first beat of the flit at ``A``,
        because one flit may still be built and one is in the output pipeline.
        While the lane takes a beat every cycle, that is a delay of at most 8
-       cycles. A later ack that moves ``A`` restarts the count.
+       cycles. A later ack that moves ``A`` restarts the count. The bound
+       ends once a double-bit error in the replay buffer has marked the port
+       for fail-stop, because no replay follows it.
 
 The proof assumes three rules of the link layer. A resume or a fresh start
 arrives only in the cycle in which the link comes up, no ack arrives in that
@@ -189,6 +191,9 @@ checker, so the simulation runs them as well.
        the first beat of the flit at ``A`` are at most 8, and the flits from
        ``A`` up to the next one to start have all started since the ERROR,
        in order.
+   * - ``l_ded_marked``
+     - A beat marked as read with a double-bit error, in stage D or in the
+       flit being finished, implies that the fail-stop is pending.
 
 The proof wrapper ``formal/replay/jpm_ftx_formal.sv`` adds four lemmas that
 name its reduced RAM (``l_stored``, ``l_stages``, ``l_order``, ``l_body``):

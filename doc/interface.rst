@@ -729,7 +729,7 @@ Errors and containment
      - Fail-stop
    * - Request with a live tag
      - Fail-stop
-   * - Responses wait on host credits past ``starve_limit``
+   * - A response waits to be packed past ``starve_limit``
      - Fail-stop
    * - Partner's first bring-up while the port holds a session
      - Fail-stop
@@ -746,11 +746,17 @@ Errors and containment
    * - Internal memory single-bit error
      - Corrected, counted, record
 
-The starve timer runs only while the flit layer runs, which is from GO
-through ACTIVE and RETRAIN until the next attempt enters TRAIN. In every
-other state, and whenever no response waits on host credits, it restarts
-from zero. With the defaults a silent partner is retrained long before the
-starve limit, so it reaches the retrain limit without a starve fail-stop.
+The starve timer counts while the response at the head of the host's
+packer waits to be packed, either for a host credit or for room in the flit
+layer, and restarts from zero in every cycle in which no response waits,
+so it restarts at every pack. A host that withholds its credits, and a host
+that stops acknowledging flits so that the replay buffer fills, are both
+fail-stopped at the limit, while a host that returns credits and
+acknowledgements slowly but steadily is not. The timer runs only while the
+flit layer runs, which is from GO through ACTIVE and RETRAIN until the next
+attempt enters TRAIN. In every other state it restarts from zero. With the
+defaults a silent partner is retrained long before the starve limit, so it
+reaches the retrain limit without a starve fail-stop.
 
 A port fail-stops within 64 cycles of the last beat of the offending flit at
 its pins, whether or not ``ENABLE`` has been cleared in the meantime. It

@@ -207,8 +207,8 @@ Memory and tracker settings
      - ``STARVE_LIMIT``
      - RW
      - 64
-     - 15:0 limit on responses waiting for host credits, in ticks of 256
-       cycles. 0 turns it off
+     - 15:0 limit on a response waiting to be packed, for host credits or
+       for room in the flit layer, in ticks of 256 cycles. 0 turns it off
 
 Link settings
 -------------

@@ -126,6 +126,8 @@ module jpm_tb_host
   int host_limit_a;
   int host_limit_b;
   bit hold;
+  bit acks_frozen;
+  bit [7:0] frozen_ack;
   int malformed_pending;
   bit overrun_active;
   int overrun_extra;
@@ -297,6 +299,12 @@ module jpm_tb_host
   function automatic void hold_credits(input bit on);
     hold = on;
     credit_out_pin = -1;
+  endfunction
+
+  // Keep sending the last ack from now on, as a host whose receiver has hung
+  function automatic void freeze_acks(input bit on);
+    acks_frozen = on;
+    frozen_ack = expected_seq - 8'd1;
   endfunction
 
   // Queue a request, tags are managed by the caller
@@ -549,6 +557,8 @@ module jpm_tb_host
     host_limit_a = TB_HOST_CREDIT_MAX;
     host_limit_b = TB_HOST_CREDIT_MAX;
     hold = 1'b0;
+    acks_frozen = 1'b0;
+    frozen_ack = '0;
     gap_percent = 0;
     replay_timeout = TB_REPLAY_TIMEOUT;
     bucket_leak = TB_BUCKET_LEAK;
@@ -1148,6 +1158,10 @@ module jpm_tb_host
     tx_flit_pin = cycle + TB_PHY_LATENCY + pin_skew_cycles();
     header.ack_seq = expected_seq - 8'd1;
     header.ack_status = error_pending ? TB_ACK_ERROR : discard ? TB_ACK_IGNORED : TB_ACK_GOOD;
+    if (acks_frozen) begin
+      header.ack_seq = frozen_ack;
+      header.ack_status = TB_ACK_GOOD;
+    end
     if (error_pending) naks_sent++;
     error_pending = 1'b0;
     if (mark_next_flit) begin

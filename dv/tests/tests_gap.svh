@@ -793,6 +793,48 @@ task automatic test_gap_errq_saturate();
 endtask
 
 // ---------------------------------------------------------------------------
+// A host that stops acknowledging fills the replay buffer and is fail-stopped
+// at the starve limit, while the other hosts run on
+
+task automatic test_gap_ack_freeze();
+  /*verilator no_inline_task*/
+  int host = $urandom_range(HOSTS - 1);
+  bit [HOSTS-1:0] others = ~(4'b0001 << host);
+  longint limit = 8 * 256;
+  longint frozen;
+  longint failed;
+  gap_start(4'b1111);
+  apb_write(LINK_STARVE_LIMIT, 32'(limit / 256));
+
+  // Freeze the host's acks and read well past the replay buffer
+  progress($sformatf("host %0d: acks frozen, 240 reads", host));
+  `JPM_GAP_DO(host, freeze_acks(1))
+  frozen = cycle;
+  // Send fewer reads than the host has tags, so no send waits on a tag that
+  // the fail-stop leaves taken, and more than the replay buffer's lines
+  for (int n = 0; n < 240; n++) send_one(host, TB_RD, model.host_line(0, $urandom_range(LINES_PER_EXTENT - 1)));
+  run_traffic(others, 300, 50, 30);
+
+  // Expect the fail-stop no sooner than the limit after the freeze
+  gap_wait_failed(host, limit + 40000, failed);
+  link_expect_failed(host, LINK_REASON_STARVED);
+  measure("gap_ack_freeze_stop", real'(failed - frozen), "cycles", $sformatf("at least %0d", limit));
+  if (failed >= 0 && failed - frozen < limit - 256)
+    fail($sformatf("host %0d: fail-stop %0d cycles after the freeze, limit %0d", host, failed - frozen, limit));
+  for (int h = 0; h < HOSTS; h++) begin
+    if (others[h]) wait_host_idle(h, 40000);
+  end
+
+  // Restart and run clean
+  `JPM_GAP_DO(host, freeze_acks(0))
+  apb_write(LINK_STARVE_LIMIT, 32'd64);
+  spec_recover_port(host);
+  spec_host_traffic(host, 150);
+  run_traffic(others, 100, 50, 30);
+  drain_and_check();
+endtask
+
+// ---------------------------------------------------------------------------
 // A lane dies while the host replays, and the link moves onto the spare
 
 localparam int GAP_REPLAY_LANE = 3;
@@ -852,6 +894,7 @@ task automatic run_gap_test(string name, output bit handled);
     "gap_scrub_drop": test_gap_scrub_drop();
     "gap_errq_saturate": test_gap_errq_saturate();
     "gap_lane_host_replay": test_gap_lane_host_replay();
+    "gap_ack_freeze": test_gap_ack_freeze();
     default: handled = 0;
   endcase
 endtask

@@ -114,7 +114,7 @@ module jpm_msg_tx
   // Starvation
   logic [TICK_W-1:0] tick_r;
   logic [15:0] starve_r;
-  logic credit_wait;
+  logic rsp_wait;
 
   // Check the host credit of the offered response
   always_comb begin
@@ -288,8 +288,10 @@ module jpm_msg_tx
     end
   end
 
-  // Count coarse ticks while the offered response waits on host credits
-  assign credit_wait = i_rsp_valid && i_link_active && !credit_ok;
+  // Count coarse ticks while the offered response waits to be packed. A host
+  // that stops acknowledging fills the replay buffer and stops the flit layer,
+  // so waiting on room counts as well as waiting on credits.
+  assign rsp_wait = i_rsp_valid && i_link_active && !(credit_ok && room);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -297,7 +299,7 @@ module jpm_msg_tx
       starve_r <= '0;
     end else begin
       tick_r <= tick_r + 1'b1;
-      if (!credit_wait || i_stop) begin
+      if (!rsp_wait || i_stop) begin
         starve_r <= '0;
       end else if (tick_r == '1 && starve_r != '1) begin
         starve_r <= starve_r + 1'b1;

@@ -35,6 +35,9 @@ rtl/core/jpm_mem_idlist.sv
 rtl/core/jpm_mem_rrb.sv
 rtl/core/jpm_mem_rdtab.sv
 rtl/core/jpm_mem_wrsp.sv
+rtl/core/jpm_mem_issue.sv
+rtl/core/jpm_mem_wdata.sv
+rtl/core/jpm_mem_rdata.sv
 rtl/core/jpm_mem_port.sv
 rtl/core/jpm_mem.sv
 rtl/core/jpm_scrub_wbq.sv

@@ -1,6 +1,7 @@
 rtl/pkg/jpm_pkg.sv
 rtl/core/jpm_ecc_pkg.sv
 rtl/core/jpm_mem_pkg.sv
+rtl/core/jpm_csr_pkg.sv
 rtl/common/jpm_ram_1rw.sv
 rtl/common/jpm_ram_1r1w.sv
 rtl/common/jpm_secded_enc.sv
@@ -43,6 +44,9 @@ rtl/core/jpm_mem.sv
 rtl/core/jpm_scrub_wbq.sv
 rtl/core/jpm_scrub.sv
 rtl/core/jpm_csr_errq.sv
+rtl/core/jpm_csr_regs.sv
+rtl/core/jpm_csr_ext.sv
+rtl/core/jpm_csr_count.sv
 rtl/core/jpm_csr.sv
 rtl/jpm_top.sv
 rtl/link/jpm_crc16.sv

@@ -407,7 +407,7 @@ reach, and none hides a gap of the tests:
      - The zero arm of the free-list read guard
      - 2 branches
      - A pointer that wraps at ``WDB_SLOTS`` never reads past the list
-   * - ``jpm_ltsm.sv``
+   * - ``jpm_ltsm_train.sv``
      - The ``default`` arm of the state case
      - 1 line, 1 branch
      - It serves LS_FAILED and the unused encodings, and LS_FAILED never

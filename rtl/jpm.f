@@ -11,6 +11,9 @@ rtl/link/jpm_lane_pkg.sv
 rtl/link/jpm_lane_rx.sv
 rtl/link/jpm_lane_tx.sv
 rtl/link/jpm_lane.sv
+rtl/link/jpm_ltsm_train.sv
+rtl/link/jpm_ltsm_monitor.sv
+rtl/link/jpm_ltsm_record.sv
 rtl/link/jpm_ltsm.sv
 rtl/link/jpm_frx.sv
 rtl/link/jpm_ftx.sv

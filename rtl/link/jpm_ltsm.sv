@@ -49,101 +49,6 @@ module jpm_ltsm
     output err_rec_t     o_err
 );
 
-  localparam int ATTEMPT_W = 16;
-  localparam int SILENCE_W = 16;
-  localparam int BLOCK_CNT_W = $clog2(TRAIN_BLOCKS + 1);
-  localparam int BUCKET_W = 8;
-  localparam int ERR_LEAK_W = 16;
-  localparam int RETRAIN_LEAK_W = 24;
-  localparam int LANE_CNT_W = $clog2(NUM_LANES + 1);
-  localparam logic [NUM_LANES-1:0] ALL_LANES = '1;
-
-  // Retrain causes, reported in the address of an ER_RETRAIN record
-  localparam logic [39:0] CAUSE_BUCKET = 40'd1;
-  localparam logic [39:0] CAUSE_CRC1 = 40'd2;
-  localparam logic [39:0] CAUSE_TIMEOUT = 40'd3;
-  localparam logic [39:0] CAUSE_SILENCE = 40'd4;
-
-  link_state_e state_r;
-  link_state_e state_nxt;
-  logic [ATTEMPT_W-1:0] attempt_r;
-  logic [BLOCK_CNT_W-1:0] blocks_r;
-  logic locked_seen_r;
-  logic map_armed_r;
-  logic map_retry_r;
-  seq_t next_seq_r;
-  logic lane_noted_r;
-  logic [NUM_LANES-1:0] lane_noted_bad_r;
-  logic [SILENCE_W-1:0] silence_r;
-  logic stall_noted_r;
-  logic train_attempt_r;
-  logic [NUM_LANES-1:0] rx_good_r;
-  logic [NUM_LANES-1:0] bad_r;
-  lane_cfg_t lane_cfg_r;
-  logic session_r;
-  logic partner_resume_r;
-  seq_t partner_seq_r;
-  cred_t partner_credit_a_r;
-  cred_t partner_credit_b_r;
-  logic rx_started_r;
-  logic tx_started_r;
-  logic link_active_r;
-  logic fresh_r;
-  logic resume_valid_r;
-  logic realign_r;
-  logic retrain_r;
-
-  logic [BUCKET_W-1:0] err_bucket_r;
-  logic [ERR_LEAK_W-1:0] err_leak_r;
-  logic [BUCKET_W-1:0] retrain_bucket_r;
-  logic [RETRAIN_LEAK_W-1:0] retrain_leak_r;
-  logic err_leak;
-  logic retrain_leak;
-
-  logic fail_r;
-  fail_reason_e reason_r;
-
-  logic pend_lane_r;
-  logic pend_retrain_r;
-  logic pend_fail_r;
-  logic [39:0] retrain_cause_r;
-  logic err_valid_r;
-  err_rec_t err_r;
-
-  // Decisions of this cycle
-  logic [NUM_LANES-1:0] rx_good_now;
-  logic partner_ctl;
-  logic [NUM_LANES-1:0] bad_map;
-  logic [LANE_CNT_W-1:0] bad_count;
-  logic [LANE_ID_W-1:0] bad_low;
-  logic [LANE_ID_W-1:0] bad_high;
-  lane_cfg_t width_cfg;
-  logic in_training;
-  logic lane_locked;
-  logic first_lock;
-  logic timeout;
-  logic timeout_counted;
-  logic retrain_counted;
-  logic stall_note;
-  logic silence;
-  logic err_over;
-  logic err_over_now;
-  logic retrain_go;
-  logic retrain_event;
-  logic lanes_bad;
-  logic map_wait;
-  logic map_sent;
-  logic flit_accepted;
-  logic lane_note;
-  logic attempt_fail;
-  logic retrain_over;
-  logic start_attempt;
-  logic enter_go;
-  logic own_fail;
-  fail_reason_e own_reason;
-  logic any_fail;
-  fail_reason_e fail_reason;
-
   // Sink fields that other units read
   logic unused_inputs;
   assign unused_inputs = ^{
@@ -153,511 +58,110 @@ module jpm_ltsm
     i_cfg.replay_timeout,
     i_cfg.scrub_enable,
     i_cfg.scrub_interval,
-    i_cfg.port_enable,
-    i_rx_ctl.crc,
-    i_rx_ctl.reserved,
-    i_rx_ctl.lane
+    i_cfg.port_enable
   };
 
-  assign rx_good_now = i_rx_lane_ok & i_rx_locked;
-  assign partner_ctl = i_rx_ctl_valid && i_rx_ctl.state <= TS_GO;
-  assign in_training = state_r inside {LS_TRAIN, LS_MAP, LS_CONFIG, LS_READY, LS_GO, LS_RETRAIN};
-  assign lanes_bad = state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP
-      && bad_count > LANE_CNT_W'(2);
+  // Views shared by the state machine, monitors and records
+  logic active;
+  logic session;
+  logic timeout;
+  logic retrain_go;
+  logic retrain_event;
+  logic attempt_fail;
+  logic err_over_now;
+  logic map_heard;
+  logic [NUM_LANES-1:0] bad_map;
+  logic stall_note;
+  logic fail_new;
+  fail_reason_e reason;
+  logic [NUM_LANES-1:0] bad_lanes;
 
-  // Wait for the end of a MAP block whose marker left after the bad lanes were met
-  assign map_wait = (lanes_bad && !session_r) || map_retry_r;
-  assign map_sent = map_armed_r && i_tx_block_end;
+  // Training state machine
+  jpm_ltsm_train u_train (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_enable          (i_enable),
+      .i_train_timeout   (i_cfg.train_timeout),
+      .o_lane_mode       (o_lane_mode),
+      .o_tx_ctl          (o_tx_ctl),
+      .o_lane_cfg        (o_lane_cfg),
+      .o_rx_realign      (o_rx_realign),
+      .i_rx_locked       (i_rx_locked),
+      .i_rx_lane_ok      (i_rx_lane_ok),
+      .i_rx_ctl_valid    (i_rx_ctl_valid),
+      .i_rx_ctl          (i_rx_ctl),
+      .i_tx_block_end    (i_tx_block_end),
+      .i_rx_flit_start   (i_rx_flit_start),
+      .i_tx_flit_start   (i_tx_flit_start),
+      .o_link_active     (o_link_active),
+      .o_link_fresh      (o_link_fresh),
+      .o_resume_valid    (o_resume_valid),
+      .o_resume_seq      (o_resume_seq),
+      .o_partner_credit_a(o_partner_credit_a),
+      .o_partner_credit_b(o_partner_credit_b),
+      .i_rx_next_seq     (i_rx_next_seq),
+      .i_frx_fail        (i_frx_fail),
+      .i_frx_fail_reason (i_frx_fail_reason),
+      .i_ftx_fail        (i_ftx_fail),
+      .i_ftx_fail_reason (i_ftx_fail_reason),
+      .i_msg_fail        (i_msg_fail),
+      .i_msg_fail_reason (i_msg_fail_reason),
+      .o_active          (active),
+      .o_session         (session),
+      .o_timeout         (timeout),
+      .i_retrain_go      (retrain_go),
+      .i_attempt_fail    (attempt_fail),
+      .o_map_heard       (map_heard),
+      .o_bad_map         (bad_map),
+      .o_stall_note      (stall_note),
+      .o_fail_new        (fail_new),
+      .o_reason          (reason),
+      .o_bad_lanes       (bad_lanes),
+      .o_fail_stop       (o_fail_stop),
+      .o_status          (o_status),
+      .o_retrain         (o_retrain),
+      .o_train_attempt   (o_train_attempt)
+  );
 
-  // Take the session on the first accepted DATA flit, which moves the expected number
-  assign flit_accepted = i_rx_next_seq != next_seq_r;
+  // Error and retrain monitors
+  jpm_ltsm_monitor u_monitor (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_bucket_leak    (i_cfg.bucket_leak),
+      .i_bucket_thresh  (i_cfg.bucket_thresh),
+      .i_retrain_leak   (i_cfg.retrain_leak),
+      .i_retrain_thresh (i_cfg.retrain_thresh),
+      .i_silence_timeout(i_cfg.silence_timeout),
+      .i_active         (active),
+      .i_session        (session),
+      .i_timeout        (timeout),
+      .i_flit_error     (i_flit_error),
+      .i_crc1_run       (i_crc1_run),
+      .i_rx_flit_start  (i_rx_flit_start),
+      .o_retrain_go     (retrain_go),
+      .o_retrain_event  (retrain_event),
+      .o_attempt_fail   (attempt_fail),
+      .o_err_over_now   (err_over_now)
+  );
 
-  // Ignore locks in the realign cycle, which still show the previous attempt
-  assign lane_locked = |i_rx_locked && !realign_r;
-  assign first_lock = state_r == LS_TRAIN && lane_locked && !locked_seen_r;
-
-  // Apply the width rule to lanes missing on either side
-  always_comb begin
-    bad_map   = ~(rx_good_r & i_rx_ctl.rx_good);
-    bad_count = '0;
-    bad_low   = '0;
-    bad_high  = '0;
-    for (int l = NUM_LANES - 1; l >= 0; l--) begin
-      if (bad_map[l]) begin
-        bad_low = LANE_ID_W'(l);
-      end
-    end
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (bad_map[l]) begin
-        bad_count = bad_count + 1'b1;
-        bad_high  = LANE_ID_W'(l);
-      end
-    end
-    width_cfg = '0;
-    width_cfg.skip_valid = 1'b1;
-    case (bad_count)
-      LANE_CNT_W'(0): width_cfg.skip_lane = LANE_ID_W'(NUM_LANES - 1);
-      LANE_CNT_W'(1): width_cfg.skip_lane = bad_low;
-      default: begin
-        width_cfg.skip_lane = bad_high;
-        width_cfg.x4 = 1'b1;
-        width_cfg.x4_upper = bad_low < LANE_ID_W'(NUM_LOGICAL_LANES / 2);
-      end
-    endcase
-  end
-
-  // Count flit errors with a leak
-  assign err_leak = i_cfg.bucket_leak != '0 && err_leak_r >= i_cfg.bucket_leak - 1'b1;
-  assign err_over = err_bucket_r > i_cfg.bucket_thresh;
-
-  // Name the bucket when the flit error that fills it also ends a CRC1 run. The run is seen
-  // in the cycle of that error and the bucket only a cycle later, so its cause looks ahead.
-  assign err_over_now = err_over || (i_flit_error && err_bucket_r == i_cfg.bucket_thresh
-      && !(err_leak && err_bucket_r != '0) && err_bucket_r != '1);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r != LS_ACTIVE) begin
-      err_bucket_r <= '0;
-      err_leak_r   <= '0;
-    end else begin
-      err_leak_r <= err_leak ? '0 : err_leak_r + 1'b1;
-      if (i_flit_error && !(err_leak && err_bucket_r != '0) && err_bucket_r != '1) begin
-        err_bucket_r <= err_bucket_r + 1'b1;
-      end else if (!i_flit_error && err_leak && err_bucket_r != '0) begin
-        err_bucket_r <= err_bucket_r - 1'b1;
-      end
-    end
-  end
-
-  // Time the silence of an active receiver
-  assign silence = i_cfg.silence_timeout != '0 && silence_r >= i_cfg.silence_timeout;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r != LS_ACTIVE || i_rx_flit_start) begin
-      silence_r <= '0;
-    end else if (silence_r != '1) begin
-      silence_r <= silence_r + 1'b1;
-    end
-  end
-
-  // Count retrains with a leak. Only a port with a session counts its events, and a
-  // port without one notes the first timeout of an attempt that locked a lane.
-  assign timeout = in_training && i_cfg.train_timeout != '0 && attempt_r >= i_cfg.train_timeout;
-  assign timeout_counted = timeout && session_r;
-  assign retrain_counted = retrain_go && session_r;
-  assign stall_note = timeout && !session_r && locked_seen_r && !stall_noted_r && !map_wait;
-  assign retrain_go = state_r == LS_ACTIVE && (err_over || i_crc1_run || silence);
-  assign retrain_event = retrain_counted || timeout_counted;
-  assign retrain_leak = i_cfg.retrain_leak != '0 && retrain_leak_r >= i_cfg.retrain_leak - 1'b1;
-  assign retrain_over = retrain_bucket_r >= i_cfg.retrain_thresh;
-  assign attempt_fail = retrain_event && retrain_over;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retrain_bucket_r <= '0;
-      retrain_leak_r   <= '0;
-    end else begin
-      retrain_leak_r <= retrain_leak ? '0 : retrain_leak_r + 1'b1;
-      if (retrain_event && !(retrain_leak && retrain_bucket_r != '0)) begin
-        retrain_bucket_r <= retrain_bucket_r + 1'b1;
-      end else if (!retrain_event && retrain_leak && retrain_bucket_r != '0) begin
-        retrain_bucket_r <= retrain_bucket_r - 1'b1;
-      end
-    end
-  end
-
-  // Detect own fail-stop causes
-  always_comb begin
-    own_fail   = 1'b0;
-    own_reason = FS_NONE;
-    if (lanes_bad && session_r) begin
-      own_fail   = 1'b1;
-      own_reason = FS_LANES;
-    end else if (state_r == LS_CONFIG && partner_ctl && i_rx_ctl.state >= TS_CONFIG
-                 && session_r && !i_rx_ctl.resume) begin
-      own_fail   = 1'b1;
-      own_reason = FS_SESSION;
-    end else if (attempt_fail) begin
-      own_fail   = 1'b1;
-      own_reason = timeout ? FS_TRAIN_TIMEOUT : FS_RETRAINS;
-    end
-  end
-
-  always_comb begin
-    any_fail = 1'b1;
-    if (own_fail) begin
-      fail_reason = own_reason;
-    end else if (i_frx_fail) begin
-      fail_reason = fail_reason_e'(i_frx_fail_reason);
-    end else if (i_ftx_fail) begin
-      fail_reason = fail_reason_e'(i_ftx_fail_reason);
-    end else if (i_msg_fail) begin
-      fail_reason = fail_reason_e'(i_msg_fail_reason);
-    end else begin
-      any_fail = 1'b0;
-      fail_reason = FS_NONE;
-    end
-  end
-
-  // Step the link state
-  always_comb begin
-    state_nxt = state_r;
-    start_attempt = 1'b0;
-    enter_go = 1'b0;
-    if (fail_r || any_fail) begin
-      state_nxt = LS_FAILED;
-    end else if (!i_enable) begin
-      state_nxt = LS_DISABLED;
-    end else if (timeout) begin
-      start_attempt = 1'b1;
-    end else begin
-      case (state_r)
-        LS_RESET, LS_DISABLED: start_attempt = 1'b1;
-        LS_TRAIN: begin
-          if ((rx_good_now == ALL_LANES && !realign_r) || blocks_r >= BLOCK_CNT_W'(TRAIN_BLOCKS)) begin
-            state_nxt = LS_MAP;
-          end
-        end
-        LS_MAP: begin
-          if (lanes_bad || map_retry_r) begin
-            start_attempt = map_sent;
-          end else if (partner_ctl && i_rx_ctl.state >= TS_MAP) begin
-            state_nxt = LS_CONFIG;
-          end
-        end
-        LS_CONFIG: begin
-          if (partner_ctl && i_rx_ctl.state >= TS_CONFIG) begin
-            state_nxt = LS_READY;
-          end
-        end
-        LS_READY: begin
-          if (partner_ctl && i_rx_ctl.state >= TS_READY) begin
-            state_nxt = LS_GO;
-            enter_go  = 1'b1;
-          end
-        end
-        LS_GO: begin
-          if ((rx_started_r || i_rx_flit_start) && (tx_started_r || i_tx_flit_start)) begin
-            state_nxt = LS_ACTIVE;
-          end
-        end
-        LS_ACTIVE: begin
-          if (retrain_go) begin
-            state_nxt = LS_RETRAIN;
-          end
-        end
-        LS_RETRAIN: begin
-          if (i_tx_block_end) begin
-            start_attempt = 1'b1;
-          end
-        end
-        default: state_nxt = LS_FAILED;
-      endcase
-    end
-    if (start_attempt) begin
-      state_nxt = LS_TRAIN;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= LS_RESET;
-      attempt_r <= '0;
-      blocks_r <= '0;
-      locked_seen_r <= 1'b0;
-      map_armed_r <= 1'b0;
-      map_retry_r <= 1'b0;
-      next_seq_r <= '0;
-      stall_noted_r <= 1'b0;
-      train_attempt_r <= 1'b0;
-      rx_good_r <= '0;
-      bad_r <= '0;
-      lane_cfg_r <= '0;
-      session_r <= 1'b0;
-      partner_resume_r <= 1'b0;
-      partner_seq_r <= '0;
-      partner_credit_a_r <= '0;
-      partner_credit_b_r <= '0;
-      rx_started_r <= 1'b0;
-      tx_started_r <= 1'b0;
-      link_active_r <= 1'b0;
-      fresh_r <= 1'b0;
-      resume_valid_r <= 1'b0;
-      realign_r <= 1'b0;
-      retrain_r <= 1'b0;
-    end else begin
-      state_r <= state_nxt;
-      fresh_r <= enter_go && !session_r;
-      resume_valid_r <= enter_go && session_r;
-      realign_r <= start_attempt || retrain_go;
-      retrain_r <= retrain_go && !attempt_fail;
-      train_attempt_r <= start_attempt;
-      if (stall_note) begin
-        stall_noted_r <= 1'b1;
-      end
-
-      // Time the attempt from its start and again from its first lock
-      if (start_attempt || retrain_go || first_lock) begin
-        attempt_r <= '0;
-      end else if (in_training && attempt_r != '1) begin
-        attempt_r <= attempt_r + 1'b1;
-      end
-      if (start_attempt) begin
-        locked_seen_r <= 1'b0;
-      end else if (first_lock) begin
-        locked_seen_r <= 1'b1;
-      end
-
-      // Hold a failed MAP until the partner has had a whole MAP block, so that it learns
-      // of the bad lanes too and does not wait in MAP for a word that never comes. The
-      // next marker leaves after a block end, so a block end at or after the event arms.
-      if (start_attempt) begin
-        map_armed_r <= 1'b0;
-        map_retry_r <= 1'b0;
-      end else begin
-        if (state_r == LS_MAP && map_wait && i_tx_block_end) begin
-          map_armed_r <= 1'b1;
-        end
-        if (lanes_bad && !session_r) begin
-          map_retry_r <= 1'b1;
-        end
-      end
-
-      // Count blocks received on a locked lane, one per valid control word. Gaps and a
-      // stalled receiver bring no word, so they pause the count.
-      if (start_attempt) begin
-        blocks_r <= '0;
-      end else if (state_r == LS_TRAIN && i_rx_ctl_valid && !realign_r && blocks_r != '1) begin
-        blocks_r <= blocks_r + 1'b1;
-      end
-
-      // Freeze the lane map
-      if (state_r == LS_TRAIN && state_nxt == LS_MAP) begin
-        rx_good_r <= rx_good_now;
-      end
-      if (state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP && !map_retry_r) begin
-        bad_r <= bad_map;
-      end
-      if (state_r == LS_MAP && state_nxt == LS_CONFIG) begin
-        lane_cfg_r <= width_cfg;
-      end
-
-      // Keep the partner's session values
-      if (state_r == LS_CONFIG && state_nxt == LS_READY) begin
-        partner_resume_r <= i_rx_ctl.resume;
-        partner_seq_r <= i_rx_ctl.next_seq;
-        partner_credit_a_r <= i_rx_ctl.credit_a;
-        partner_credit_b_r <= i_rx_ctl.credit_b;
-      end
-
-      // Note the flit streams started
-      if (start_attempt) begin
-        rx_started_r <= 1'b0;
-        tx_started_r <= 1'b0;
-      end else begin
-        if (i_rx_flit_start && state_r == LS_GO) begin
-          rx_started_r <= 1'b1;
-        end
-        if (i_tx_flit_start && state_r == LS_GO) begin
-          tx_started_r <= 1'b1;
-        end
-      end
-      // Take the session with the first accepted DATA flit, which may carry a request
-      next_seq_r <= i_rx_next_seq;
-      if (flit_accepted) begin
-        session_r <= 1'b1;
-      end
-
-      // Run the flit layer from GO until the transmit side leaves its last flit
-      if (enter_go) begin
-        link_active_r <= 1'b1;
-      end else if (state_nxt inside {LS_FAILED, LS_DISABLED, LS_TRAIN}) begin
-        link_active_r <= 1'b0;
-      end
-    end
-  end
-
-  // Hold fail-stop until reset
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fail_r   <= 1'b0;
-      reason_r <= FS_NONE;
-    end else if (!fail_r && any_fail) begin
-      fail_r   <= 1'b1;
-      reason_r <= fail_reason;
-    end
-  end
-
-  // Send error records, one per cycle
-  assign lane_note = state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP
-      && bad_map != '0 && !map_retry_r
-      && (session_r || !lane_noted_r || bad_map != lane_noted_bad_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_lane_r <= 1'b0;
-      lane_noted_r <= 1'b0;
-      lane_noted_bad_r <= '0;
-      pend_retrain_r <= 1'b0;
-      pend_fail_r <= 1'b0;
-      retrain_cause_r <= '0;
-      err_valid_r <= 1'b0;
-      err_r <= '0;
-    end else begin
-      // Record a bad-lane set that changed, or every one while a session is held
-      if (lane_note) begin
-        pend_lane_r <= 1'b1;
-        lane_noted_r <= 1'b1;
-        lane_noted_bad_r <= bad_map;
-      end else if (session_r) begin
-        lane_noted_r <= 1'b0;
-      end
-      if ((retrain_event && !attempt_fail) || stall_note) begin
-        pend_retrain_r <= 1'b1;
-        if (timeout) begin
-          retrain_cause_r <= CAUSE_TIMEOUT;
-        end else if (err_over_now) begin
-          retrain_cause_r <= CAUSE_BUCKET;
-        end else if (i_crc1_run) begin
-          retrain_cause_r <= CAUSE_CRC1;
-        end else begin
-          retrain_cause_r <= CAUSE_SILENCE;
-        end
-      end
-      if (!fail_r && any_fail) begin
-        pend_fail_r <= 1'b1;
-      end
-      err_valid_r <= 1'b0;
-      err_r <= '0;
-      if (pend_lane_r) begin
-        pend_lane_r <= 1'b0;
-        err_valid_r <= 1'b1;
-        err_r.code  <= ER_LANE;
-        err_r.addr  <= 40'(bad_r);
-      end else if (pend_retrain_r) begin
-        pend_retrain_r <= 1'b0;
-        err_valid_r <= 1'b1;
-        err_r.code <= ER_RETRAIN;
-        err_r.addr <= retrain_cause_r;
-      end else if (pend_fail_r) begin
-        pend_fail_r <= 1'b0;
-        err_valid_r <= 1'b1;
-        err_r.code  <= ER_FAIL_STOP;
-        err_r.addr  <= 40'(reason_r);
-      end
-    end
-  end
-
-  // Drive the lane control
-  always_comb begin
-    o_tx_ctl = '0;
-    o_tx_ctl.rx_good = state_r == LS_TRAIN ? rx_good_now : rx_good_r;
-    o_tx_ctl.resume = session_r;
-    o_tx_ctl.next_seq = i_rx_next_seq;
-    o_tx_ctl.credit_a = cred_t'(RDREQ_CREDITS);
-    o_tx_ctl.credit_b = cred_t'(WRREQ_CREDITS);
-    case (state_r)
-      LS_MAP: o_tx_ctl.state = TS_MAP;
-      LS_CONFIG: o_tx_ctl.state = TS_CONFIG;
-      LS_READY, LS_GO: o_tx_ctl.state = TS_READY;
-      default: o_tx_ctl.state = TS_TRAIN;
-    endcase
-  end
-
-  always_comb begin
-    case (state_r)
-      LS_TRAIN, LS_MAP, LS_CONFIG, LS_READY, LS_RETRAIN: o_lane_mode = LM_TRAIN;
-      LS_GO, LS_ACTIVE: o_lane_mode = LM_FLITS;
-      default: o_lane_mode = LM_OFF;
-    endcase
-  end
-
-  assign o_lane_cfg = lane_cfg_r;
-  assign o_rx_realign = realign_r;
-
-  // Drive the flit layer
-  assign o_link_active = link_active_r;
-  assign o_link_fresh = fresh_r;
-  assign o_resume_valid = resume_valid_r;
-  assign o_resume_seq = partner_seq_r;
-  assign o_partner_credit_a = partner_credit_a_r;
-  assign o_partner_credit_b = partner_credit_b_r;
-
-  // Report status and records
-  assign o_fail_stop = fail_r;
-  assign o_retrain = retrain_r;
-  assign o_train_attempt = train_attempt_r;
-  assign o_err_valid = err_valid_r;
-  assign o_err = err_r;
-
-  always_comb begin
-    o_status = '0;
-    o_status.state = state_r;
-    o_status.reason = reason_r;
-    o_status.lanes = lane_cfg_r;
-    o_status.bad_lanes = bad_r;
-    o_status.session = session_r;
-  end
-
-  // Assertions
-  a_fail_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_r |=> fail_r && state_r == LS_FAILED);
-  a_failed_is_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fail_r |-> o_lane_mode == LM_OFF && !o_link_active);
-  a_session_needs_partner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) enter_go && session_r |-> partner_resume_r);
-  a_fresh_or_resume :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_link_fresh && o_resume_valid));
-  a_active_after_go :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r != LS_ACTIVE && state_nxt == LS_ACTIVE |-> state_r == LS_GO);
-  a_bucket_needs_session :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !session_r |-> retrain_bucket_r == '0);
-  a_sessionless_never_times_out_to_fail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      own_fail && own_reason inside {FS_TRAIN_TIMEOUT, FS_LANES} |-> session_r);
-  a_train_exit_after_lock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == LS_TRAIN && state_nxt == LS_MAP |-> locked_seen_r);
-  a_silence_only_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != LS_ACTIVE |=> silence_r == '0);
-  a_fail_beats_disable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) any_fail |-> state_nxt == LS_FAILED);
-  a_attempt_enters_train :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_attempt |-> state_nxt == LS_TRAIN);
-  a_attempt_counted_in_train :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_train_attempt |-> state_r == LS_TRAIN);
-  a_map_retry_waits_for_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == LS_MAP && state_nxt == LS_TRAIN && !timeout |-> map_sent && map_armed_r);
-  a_map_armed_by_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) map_armed_r |-> map_retry_r);
-  a_no_record_for_map_timeout :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall_note |-> !map_retry_r);
-  a_frozen_good_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r inside {LS_MAP, LS_CONFIG, LS_READY, LS_GO} |-> o_tx_ctl.rx_good == rx_good_r);
-  a_frozen_good_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r inside {LS_CONFIG, LS_READY, LS_GO} |-> $stable(rx_good_r));
-  a_train_blocks_received :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      blocks_r != $past(blocks_r) && !$past(start_attempt) |-> $past(i_rx_ctl_valid));
-  a_session_by_accepted_flit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $rose(session_r) |-> $past(flit_accepted));
-  a_sessionless_lane_record_changed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lane_note && !session_r && lane_noted_r |-> bad_map != lane_noted_bad_r);
-  a_map_retry_sessionless :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) map_retry_r |-> !session_r);
-  a_one_stall_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall_noted_r |-> !stall_note);
-  a_width_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == LS_CONFIG |-> lane_cfg_r.x4 == ($countones(
-      bad_r
-  ) == 2));
+  // Error records
+  jpm_ltsm_record u_record (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_map_heard    (map_heard),
+      .i_bad_map      (bad_map),
+      .i_session      (session),
+      .i_retrain_event(retrain_event),
+      .i_attempt_fail (attempt_fail),
+      .i_stall_note   (stall_note),
+      .i_timeout      (timeout),
+      .i_err_over_now (err_over_now),
+      .i_crc1_run     (i_crc1_run),
+      .i_fail_new     (fail_new),
+      .i_reason       (reason),
+      .i_bad_lanes    (bad_lanes),
+      .o_err_valid    (o_err_valid),
+      .o_err          (o_err)
+  );
 
 endmodule

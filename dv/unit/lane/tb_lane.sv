@@ -266,7 +266,7 @@ module tb_lane;
     if (!rst_n) begin
       map_open <= 0;
     end else begin
-      if (!map_open && status.state == LS_MAP && u_ltsm.lanes_bad && !status.session) begin
+      if (!map_open && status.state == LS_MAP && u_ltsm.u_train.lanes_bad && !status.session) begin
         map_open = 1;
         map_ends = 0;
       end

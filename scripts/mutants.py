@@ -262,6 +262,26 @@ def run(args):
     return 0 if not outcome["survived"] and not outcome["gone"] and not outcome["error"] else 1
 
 
+def check(args):
+    """Report every row whose drawn text is not at its recorded file and line."""
+    rows = read_table()
+    joined = set(args.units.split(",")) if args.units else None
+    chosen = [r for r in rows if joined is None or r["unit"] in joined]
+    moved = 0
+    for row in chosen:
+        path = os.path.join(ROOT, row["file"])
+        lines = open(path).read().splitlines() if os.path.exists(path) else []
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index].strip() == row["old"]:
+            continue
+        found = [str(number + 1) for number, text in enumerate(lines) if text.strip() == row["old"]]
+        where = "lines " + ", ".join(found) if found else "nowhere"
+        print(f"moved    {row['id']} {row['file']}:{row['line']} holds other text, drawn text at {where}")
+        moved += 1
+    print(f"checked {len(chosen)} rows, {moved} not at their recorded line")
+    return 1 if moved else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -281,10 +301,14 @@ def main():
     p_run.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     p_run.add_argument("--keep", action="store_true")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_check = sub.add_parser("check", help="every row's drawn text is at its file and line")
+    p_check.add_argument("--units", default="")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "check":
+        return check(args)
     os.makedirs(args.build, exist_ok=True)
     return find(args) if args.command == "find" else run(args)
 

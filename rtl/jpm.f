@@ -1,6 +1,7 @@
 rtl/pkg/jpm_pkg.sv
 rtl/core/jpm_ecc_pkg.sv
 rtl/core/jpm_mem_pkg.sv
+rtl/core/jpm_trk_pkg.sv
 rtl/common/jpm_ram_1rw.sv
 rtl/common/jpm_ram_1r1w.sv
 rtl/common/jpm_secded_enc.sv
@@ -27,6 +28,8 @@ rtl/core/jpm_trk_alloc.sv
 rtl/core/jpm_trk_check.sv
 rtl/core/jpm_trk_ready.sv
 rtl/core/jpm_trk_rsp.sv
+rtl/core/jpm_trk_table.sv
+rtl/core/jpm_trk_sweep.sv
 rtl/core/jpm_trk.sv
 rtl/core/jpm_ecc.sv
 rtl/core/jpm_mem_alloc.sv

@@ -2,6 +2,7 @@
 
 module jpm_trk
   import jpm_pkg::*;
+  import jpm_trk_pkg::*;
 #(
     parameter  int HOST_TRACKERS = HOST_TRK,
     parameter  int INT_TRACKERS  = INT_TRK,
@@ -67,26 +68,7 @@ module jpm_trk
   localparam int ALLOC_W = $clog2(NUM_ALLOC);
   localparam int NUM_CLASSES = 2;  // read list, write list
   localparam int CLASS_WR = 1;
-  localparam int TICK_W = $clog2(TIMEOUT_TICK);
-  localparam int STAMP_W = 16;
-  localparam int PORT_LSB = 2;
   localparam int NUM_WAKES = 3 * NUM_AXI;
-
-  typedef enum logic [2:0] {
-    M_PEND   = 3'd0,  // in the allocation pipeline
-    M_WAIT   = 3'd1,  // chained behind another tracker of the line
-    M_READY  = 3'd2,  // ready, not yet in a list
-    M_LISTED = 3'd3,  // in a ready list or on its way there
-    M_ISSUED = 3'd4,
-    M_DONE   = 3'd5   // memory work finished
-  } mstate_e;
-
-  typedef enum logic [1:0] {
-    R_NONE   = 2'd0,
-    R_PEND   = 2'd1,
-    R_QUEUED = 2'd2,
-    R_SENT   = 2'd3   // sent, dropped or never owed
-  } rstate_e;
 
   typedef logic [TRACKERS-1:0] trk_vec_t;
   typedef logic [ID_W-1:0] trk_idx_t;
@@ -141,37 +123,29 @@ module jpm_trk
     rrb_idx_t rrb;
   } chain_view_t;
 
-  typedef struct packed {
-    logic              live;
-    logic [15:0]       stamp;
-    logic [HOST_W-1:0] host;
-    tag_t              tag;
-    dline_t            dline;
-  } sweep_view_t;
-
-  // Tracker table
-  trk_vec_t valid_r, valid_nxt;
-  trk_vec_t active_r, active_nxt;
-  trk_vec_t tail_r, tail_nxt;
-  trk_vec_t next_valid_r, next_valid_nxt;
-  trk_vec_t rrb_held_r, rrb_held_nxt;
-  trk_vec_t timed_out_r, timed_out_nxt;
-  trk_vec_t poison_r, poison_nxt;
-  trk_vec_t is_read_r, is_read_nxt;
-  trk_vec_t has_line_r, has_line_nxt;
-  trk_vec_t writeback_r, writeback_nxt;
-  trk_vec_t retire_q_r, retire_q_nxt;
-  mstate_e [TRACKERS-1:0] mstate_r, mstate_nxt;
-  rstate_e [TRACKERS-1:0] rstate_r, rstate_nxt;
-  logic [TRACKERS-1:0][HOST_W-1:0] host_r, host_nxt;
-  tag_t [TRACKERS-1:0] tag_r, tag_nxt;
-  dline_t [TRACKERS-1:0] dline_r, dline_nxt;
-  wdb_idx_t [TRACKERS-1:0] wdb_r, wdb_nxt;
-  rrb_idx_t [TRACKERS-1:0] rrb_r, rrb_nxt;
-  issue_kind_e [TRACKERS-1:0] kind_r, kind_nxt;
-  logic [TRACKERS-1:0][1:0] status_r, status_nxt;
-  trk_idx_t [TRACKERS-1:0] next_r, next_nxt;
-  logic [TRACKERS-1:0][STAMP_W-1:0] stamp_r, stamp_nxt;
+  // Tracker table, held in jpm_trk_table
+  trk_vec_t valid_r;
+  trk_vec_t active_r;
+  trk_vec_t tail_r;
+  trk_vec_t next_valid_r;
+  trk_vec_t rrb_held_r;
+  trk_vec_t timed_out_r;
+  trk_vec_t poison_r;
+  trk_vec_t is_read_r;
+  trk_vec_t has_line_r;
+  trk_vec_t writeback_r;
+  trk_vec_t retire_q_r;
+  mstate_e [TRACKERS-1:0] mstate_r;
+  rstate_e [TRACKERS-1:0] rstate_r;
+  logic [TRACKERS-1:0][HOST_W-1:0] host_r;
+  tag_t [TRACKERS-1:0] tag_r;
+  dline_t [TRACKERS-1:0] dline_r;
+  wdb_idx_t [TRACKERS-1:0] wdb_r;
+  rrb_idx_t [TRACKERS-1:0] rrb_r;
+  issue_kind_e [TRACKERS-1:0] kind_r;
+  logic [TRACKERS-1:0][1:0] status_r;
+  trk_idx_t [TRACKERS-1:0] next_r;
+  logic [TRACKERS-1:0][TRK_STAMP_W-1:0] stamp_r;
 
   // Per-tracker views
   trk_vec_t is_host;
@@ -182,13 +156,11 @@ module jpm_trk
   issue_view_t [TRK_SLOTS-1:0] issue_view;
   rsp_view_t [TRK_SLOTS-1:0] rsp_view;
   chain_view_t [TRK_SLOTS-1:0] chain_view;
-  sweep_view_t [TRK_SLOTS-1:0] sweep_view;
   issue_view_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_view;
   rsp_view_t [NUM_HOSTS-1:0] rpick_view;
   chain_view_t [NUM_AXI-1:0] ret_view;
   chain_view_t [NUM_AXI-1:0] rd_view;
   chain_view_t [NUM_AXI-1:0] wr_view;
-  sweep_view_t sweep_sel;
 
   // Events of this cycle, one bit per tracker
   trk_vec_t rd_hit;
@@ -256,7 +228,7 @@ module jpm_trk
   logic [TRACKERS-1:0][SRC_W-1:0] src_vec;
   logic [NUM_AXI-1:0][NUM_CLASSES-1:0] pop_any;
   trk_idx_t [NUM_AXI-1:0][NUM_CLASSES-1:0] pop_id;
-  logic [STAMP_W-1:0] pop_tick_r;
+  logic [TRK_STAMP_W-1:0] pop_tick;
 
   // Responses
   logic [NUM_HOSTS-1:0][HOST_TRACKERS-1:0] rpick_req;
@@ -280,40 +252,26 @@ module jpm_trk
   wr_done_t [NUM_AXI-1:0] wr_done_r;
   trk_idx_t [NUM_AXI-1:0] rd_done_id;
   trk_idx_t [NUM_AXI-1:0] wr_done_id;
+  rrb_idx_t [NUM_AXI-1:0] rd_done_slot;
+  logic [NUM_AXI-1:0][1:0] rd_done_status;
+  logic [NUM_AXI-1:0] wr_done_error;
 
   // Successor wake-ups
   logic [NUM_WAKES-1:0] wake_valid;
   trk_idx_t [NUM_WAKES-1:0] wake_id;
 
-  // Timeouts
-  logic [TICK_W-1:0] tick_div_r;
-  logic [STAMP_W-1:0] tick_r;
-  trk_idx_t sweep_r;
-  logic sweep_fire;
-  logic sweep_expired;
-  logic sweep_expired_r;
-  trk_idx_t sweep_hold_r;
-  logic [HOST_W-1:0] sweep_host_r;
-  tag_t sweep_tag_r;
-  dline_t sweep_dline_r;
   logic [NUM_HOSTS-1:0] fail_stop_r;
-  logic [STAMP_W-1:0] sweep_age;
-  logic sweep_popped;
-  logic [STAMP_W-1:0] pop_age;
-
   logic [NUM_HOSTS-1:0] req_drain;
 
   // Outputs held in flops
   logic [NUM_HOSTS-1:0] wdb_release_valid_r;
   wdb_idx_t [NUM_HOSTS-1:0] wdb_release_slot_r;
-  logic [NUM_HOSTS-1:0] err_valid_r;
-  err_rec_t [NUM_HOSTS-1:0] err_r;
 
   // Derive tracker views
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
       is_host[i] = i < HOST_TRACKERS;
-      port_of[i] = dline_r[i][PORT_LSB+:2];
+      port_of[i] = dline_r[i][TRK_PORT_LSB+:2];
       src_of[i]  = is_host[i] ? ALLOC_W'(host_r[i]) : ALLOC_W'(SRC_INTERNAL);
       cancel[i]  = valid_r[i] && is_host[i] && fail_stop_r[host_r[i]];
       waiting[i] = valid_r[i] && mstate_r[i] == M_WAIT;
@@ -327,7 +285,6 @@ module jpm_trk
       issue_view[i] = '0;
       rsp_view[i]   = '0;
       chain_view[i] = '0;
-      sweep_view[i] = '0;
     end
     for (int i = 0; i < TRACKERS; i++) begin
       issue_view[i].kind = kind_r[i];
@@ -348,12 +305,6 @@ module jpm_trk
       chain_view[i].next = next_r[i];
       chain_view[i].rrb_held = rrb_held_r[i];
       chain_view[i].rrb = rrb_r[i];
-      sweep_view[i].live = valid_r[i] && mstate_r[i] == M_ISSUED && !timed_out_r[i] &&
-          !cancel[i] && !rd_hit[i] && !wr_hit[i];
-      sweep_view[i].stamp = stamp_r[i];
-      sweep_view[i].host = host_r[i];
-      sweep_view[i].tag = tag_r[i];
-      sweep_view[i].dline = dline_r[i];
     end
   end
 
@@ -442,7 +393,7 @@ module jpm_trk
     link_succ = next_r;
     direct_push = '0;
     for (int l = 0; l < NUM_ALLOC; l++) begin
-      res_port[l] = s2_dline[l][PORT_LSB+:2];
+      res_port[l] = s2_dline[l][TRK_PORT_LSB+:2];
       res_write[l] = s2_kind[l] == IK_WRITE;
       res_direct[l] = s2_valid[l] && !res_link[l] && !lane_flush[l] &&
           list_room[res_port[l]][l][res_write[l]];
@@ -577,6 +528,9 @@ module jpm_trk
     for (int p = 0; p < NUM_AXI; p++) begin
       rd_done_id[p] = ID_W'(rd_done_r[p].trk);
       wr_done_id[p] = ID_W'(wr_done_r[p].trk);
+      rd_done_slot[p] = rd_done_r[p].rrb_slot;
+      rd_done_status[p] = rd_done_r[p].status;
+      wr_done_error[p] = wr_done_r[p].error;
     end
   end
 
@@ -682,65 +636,40 @@ module jpm_trk
     end
   end
 
-  // Sweep issued host trackers for timeouts, one per cycle. The age is found
-  // in the first cycle and the tracker is checked again in the second, so a
-  // completion in between wins over the timeout. A tracker whose pop is
-  // still on its way to the table counts as issued at the tick of its pop.
-  // Such a tracker still reads as listed, so its age is checked beside the
-  // table's rather than muxed into it, which keeps the pop off the path.
-  always_comb begin
-    sweep_popped = 1'b0;
-    for (int p = 0; p < NUM_AXI; p++) begin
-      for (int k = 0; k < NUM_CLASSES; k++) begin
-        if (pop_any[p][k] && pop_id[p][k] == sweep_r) sweep_popped = 1'b1;
-      end
-    end
-    sweep_sel = sweep_view[sweep_r];
-    sweep_age = tick_r - sweep_sel.stamp;
-    pop_age = tick_r - pop_tick_r;
-    sweep_expired = i_cfg.trk_timeout != '0 &&
-        ((sweep_sel.live && sweep_age >= i_cfg.trk_timeout) ||
-         (sweep_popped && pop_age >= i_cfg.trk_timeout));
-    tmo_hit = '0;
-    for (int i = 0; i < HOST_TRACKERS; i++) begin
-      tmo_hit[i] = sweep_expired_r && sweep_hold_r == ID_W'(i) && valid_r[i] &&
-          mstate_r[i] == M_ISSUED && !timed_out_r[i] && !cancel[i] && !rd_hit[i] && !wr_hit[i];
-    end
-    sweep_fire = |tmo_hit;
-  end
+  // Sweep issued trackers for timeouts
+  jpm_trk_sweep #(
+      .HOST_TRACKERS(HOST_TRACKERS),
+      .INT_TRACKERS (INT_TRACKERS)
+  ) u_sweep (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_timeout  (i_cfg.trk_timeout),
+      .i_valid    (valid_r),
+      .i_mstate   (mstate_r),
+      .i_timed_out(timed_out_r),
+      .i_cancel   (cancel),
+      .i_stamp    (stamp_r),
+      .i_host     (host_r),
+      .i_tag      (tag_r),
+      .i_dline    (dline_r),
+      .i_rd_hit   (rd_hit),
+      .i_wr_hit   (wr_hit),
+      .i_pop_valid(pop_any),
+      .i_pop_id   (pop_id),
+      .o_pop_tick (pop_tick),
+      .o_timeout  (tmo_hit),
+      .o_err_valid(o_err_valid),
+      .o_err      (o_err)
+  );
 
+  // Register the fail-stops that cancel a host's trackers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tick_div_r <= '0;
-      tick_r <= '0;
-      sweep_r <= '0;
-      sweep_expired_r <= 1'b0;
-      err_valid_r <= '0;
       fail_stop_r <= '0;
     end else begin
-      tick_div_r <= tick_div_r + 1'b1;
-      if (tick_div_r == TICK_W'(TIMEOUT_TICK - 1)) tick_r <= tick_r + 1'b1;
-      sweep_r <= (sweep_r == ID_W'(HOST_TRACKERS - 1)) ? '0 : sweep_r + 1'b1;
-      sweep_expired_r <= sweep_expired;
       fail_stop_r <= i_fail_stop;
-      for (int h = 0; h < NUM_HOSTS; h++) begin
-        err_valid_r[h] <= sweep_fire && sweep_host_r == HOST_W'(h);
-      end
-    end
-    sweep_hold_r  <= sweep_r;
-    pop_tick_r    <= tick_r;
-    sweep_host_r  <= sweep_sel.host;
-    sweep_tag_r   <= sweep_sel.tag;
-    sweep_dline_r <= sweep_sel.dline;
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      err_r[h].code <= ER_TIMEOUT;
-      err_r[h].tag  <= sweep_tag_r;
-      err_r[h].addr <= 40'(sweep_dline_r);
     end
   end
-
-  assign o_err_valid = i_rst_n ? err_valid_r : '0;
-  assign o_err = err_r;
 
   // Free trackers whose work and response are finished
   always_comb begin
@@ -772,196 +701,67 @@ module jpm_trk
 
   assign s1_line = s1_take_r & ~s1_err_r;
 
-  // Next state of every tracker
-  always_comb begin
-    valid_nxt = valid_r;
-    active_nxt = active_r;
-    tail_nxt = tail_r;
-    next_valid_nxt = next_valid_r;
-    rrb_held_nxt = rrb_held_r;
-    timed_out_nxt = timed_out_r;
-    poison_nxt = poison_r;
-    is_read_nxt = is_read_r;
-    has_line_nxt = has_line_r;
-    writeback_nxt = writeback_r;
-    retire_q_nxt = retire_q_r;
-    mstate_nxt = mstate_r;
-    rstate_nxt = rstate_r;
-    host_nxt = host_r;
-    tag_nxt = tag_r;
-    dline_nxt = dline_r;
-    wdb_nxt = wdb_r;
-    rrb_nxt = rrb_r;
-    kind_nxt = kind_r;
-    status_nxt = status_r;
-    next_nxt = link_succ;
-    stamp_nxt = stamp_r;
-
-    // Write new trackers at stage 1, and answer error requests at once
-    for (int l = 0; l < NUM_ALLOC; l++) begin
-      if (s1_take_r[l]) begin
-        valid_nxt[s1_id_r[l]] = 1'b1;
-        active_nxt[s1_id_r[l]] = 1'b0;
-        tail_nxt[s1_id_r[l]] = 1'b0;
-        next_valid_nxt[s1_id_r[l]] = 1'b0;
-        rrb_held_nxt[s1_id_r[l]] = 1'b0;
-        timed_out_nxt[s1_id_r[l]] = 1'b0;
-        poison_nxt[s1_id_r[l]] = 1'b0;
-        is_read_nxt[s1_id_r[l]] = s1_read_r[l];
-        has_line_nxt[s1_id_r[l]] = 1'b0;
-        writeback_nxt[s1_id_r[l]] = l == SRC_INTERNAL;
-        retire_q_nxt[s1_id_r[l]] = 1'b0;
-        host_nxt[s1_id_r[l]] = HOST_W'(l);
-        tag_nxt[s1_id_r[l]] = s1_tag_r[l];
-        dline_nxt[s1_id_r[l]] = s1_dline_r[l];
-        wdb_nxt[s1_id_r[l]] = s1_wdb_r[l];
-        kind_nxt[s1_id_r[l]] = s1_kind_r[l];
-        if (s1_err_r[l]) begin
-          mstate_nxt[s1_id_r[l]] = M_DONE;
-          rstate_nxt[s1_id_r[l]] = R_PEND;
-          status_nxt[s1_id_r[l]] = 2'(RSP_ERROR);
-        end else begin
-          mstate_nxt[s1_id_r[l]] = M_PEND;
-          rstate_nxt[s1_id_r[l]] = R_NONE;
-          status_nxt[s1_id_r[l]] = 2'(RSP_OK);
-        end
-      end
-    end
-
-    // Resolve at stage 2, before the links of later lanes clear the tail
-    for (int l = 0; l < NUM_ALLOC; l++) begin
-      if (s2_valid[l]) begin
-        active_nxt[s2_id[l]] = 1'b1;
-        tail_nxt[s2_id[l]]   = 1'b1;
-        if (res_link[l]) mstate_nxt[s2_id[l]] = M_WAIT;
-        else if (res_direct[l]) mstate_nxt[s2_id[l]] = M_LISTED;
-        else mstate_nxt[s2_id[l]] = M_READY;
-      end
-    end
-
-    for (int i = 0; i < TRACKERS; i++) begin
-      // Link a successor
-      if (link_hit[i]) begin
-        next_valid_nxt[i] = 1'b1;
-        tail_nxt[i] = 1'b0;
-      end
-
-      // Move through the memory states
-      if (wake_hit[i]) mstate_nxt[i] = M_READY;
-      if (list_pick_hit[i]) mstate_nxt[i] = M_LISTED;
-      if (pop_hit[i]) begin
-        mstate_nxt[i] = M_ISSUED;
-        stamp_nxt[i]  = pop_tick_r;
-        if (kind_r[i] == IK_PWRITE) rrb_held_nxt[i] = 1'b0;
-      end
-
-      // Take a read completion
-      if (rd_hit[i]) begin
-        rrb_held_nxt[i] = 1'b1;
-        rrb_nxt[i] = rd_done_r[port_of[i]].rrb_slot;
-        if (!rd_final[i]) begin
-          kind_nxt[i]   = IK_PWRITE;
-          poison_nxt[i] = rd_done_r[port_of[i]].status == 2'(RSP_POISON);
-          mstate_nxt[i] = M_READY;
-        end else if (cancel[i] || !is_host[i]) begin
-          rstate_nxt[i] = R_SENT;
-        end else if (!timed_out_r[i]) begin
-          rstate_nxt[i]   = R_PEND;
-          status_nxt[i]   = rd_done_r[port_of[i]].status;
-          has_line_nxt[i] = kind_r[i] == IK_READ && rd_done_r[port_of[i]].status != 2'(RSP_ERROR);
-          if (kind_r[i] != IK_READ) status_nxt[i] = 2'(RSP_ERROR);
-        end
-      end
-
-      // Take a write completion
-      if (wr_hit[i]) begin
-        if (cancel[i] || !is_host[i]) begin
-          rstate_nxt[i] = R_SENT;
-        end else if (!timed_out_r[i]) begin
-          rstate_nxt[i] = R_PEND;
-          status_nxt[i] = (wr_done_r[port_of[i]].error || poison_r[i]) ? 2'(RSP_ERROR) : 2'(RSP_OK);
-        end
-      end
-
-      // End the line work
-      if (done_now[i]) begin
-        mstate_nxt[i] = M_DONE;
-        active_nxt[i] = 1'b0;
-        tail_nxt[i] = 1'b0;
-        next_valid_nxt[i] = 1'b0;
-      end
-
-      // Answer a timeout at once
-      if (tmo_hit[i]) begin
-        timed_out_nxt[i] = 1'b1;
-        rstate_nxt[i] = R_PEND;
-        status_nxt[i] = 2'(RSP_ERROR);
-        has_line_nxt[i] = 1'b0;
-      end
-
-      // Send responses, or drop them on a fail-stop
-      if (rsp_pick_hit[i]) rstate_nxt[i] = R_QUEUED;
-      if (rsp_sent_hit[i]) begin
-        rstate_nxt[i] = R_SENT;
-        if (has_line_r[i]) rrb_held_nxt[i] = 1'b0;
-      end
-      if (cancel[i] && (rstate_r[i] == R_PEND || rstate_r[i] == R_QUEUED)) begin
-        rstate_nxt[i] = R_SENT;
-      end
-
-      // Retire and free
-      if (ret_pick_hit[i]) retire_q_nxt[i] = 1'b1;
-      if (free_now[i]) begin
-        valid_nxt[i] = 1'b0;
-        active_nxt[i] = 1'b0;
-        tail_nxt[i] = 1'b0;
-        next_valid_nxt[i] = 1'b0;
-        rrb_held_nxt[i] = 1'b0;
-        retire_q_nxt[i] = 1'b0;
-        mstate_nxt[i] = M_DONE;
-        rstate_nxt[i] = R_SENT;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-      active_r <= '0;
-      tail_r <= '0;
-      next_valid_r <= '0;
-      rrb_held_r <= '0;
-      timed_out_r <= '0;
-      retire_q_r <= '0;
-      for (int i = 0; i < TRACKERS; i++) begin
-        mstate_r[i] <= M_DONE;
-        rstate_r[i] <= R_SENT;
-      end
-    end else begin
-      valid_r <= valid_nxt;
-      active_r <= active_nxt;
-      tail_r <= tail_nxt;
-      next_valid_r <= next_valid_nxt;
-      rrb_held_r <= rrb_held_nxt;
-      timed_out_r <= timed_out_nxt;
-      retire_q_r <= retire_q_nxt;
-      mstate_r <= mstate_nxt;
-      rstate_r <= rstate_nxt;
-    end
-    poison_r <= poison_nxt;
-    is_read_r <= is_read_nxt;
-    has_line_r <= has_line_nxt;
-    writeback_r <= writeback_nxt;
-    host_r <= host_nxt;
-    tag_r <= tag_nxt;
-    dline_r <= dline_nxt;
-    wdb_r <= wdb_nxt;
-    rrb_r <= rrb_nxt;
-    kind_r <= kind_nxt;
-    status_r <= status_nxt;
-    next_r <= next_nxt;
-    stamp_r <= stamp_nxt;
-  end
+  // Write the tracker table
+  jpm_trk_table #(
+      .HOST_TRACKERS(HOST_TRACKERS),
+      .INT_TRACKERS (INT_TRACKERS)
+  ) u_table (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_new_valid     (s1_take_r),
+      .i_new_err       (s1_err_r),
+      .i_new_id        (s1_id_r),
+      .i_new_read      (s1_read_r),
+      .i_new_tag       (s1_tag_r),
+      .i_new_dline     (s1_dline_r),
+      .i_new_kind      (s1_kind_r),
+      .i_new_wdb       (s1_wdb_r),
+      .i_resolve_valid (s2_valid),
+      .i_resolve_id    (s2_id),
+      .i_resolve_link  (res_link),
+      .i_resolve_direct(res_direct),
+      .i_link_hit      (link_hit),
+      .i_link_succ     (link_succ),
+      .i_wake          (wake_hit),
+      .i_list_pick     (list_pick_hit),
+      .i_pop           (pop_hit),
+      .i_pop_tick      (pop_tick),
+      .i_rd_hit        (rd_hit),
+      .i_rd_final      (rd_final),
+      .i_rd_slot       (rd_done_slot),
+      .i_rd_status     (rd_done_status),
+      .i_wr_hit        (wr_hit),
+      .i_wr_error      (wr_done_error),
+      .i_done          (done_now),
+      .i_timeout       (tmo_hit),
+      .i_rsp_pick      (rsp_pick_hit),
+      .i_rsp_sent      (rsp_sent_hit),
+      .i_cancel        (cancel),
+      .i_retire_pick   (ret_pick_hit),
+      .i_free          (free_now),
+      .o_valid         (valid_r),
+      .o_active        (active_r),
+      .o_tail          (tail_r),
+      .o_next_valid    (next_valid_r),
+      .o_rrb_held      (rrb_held_r),
+      .o_timed_out     (timed_out_r),
+      .o_poison        (poison_r),
+      .o_is_read       (is_read_r),
+      .o_has_line      (has_line_r),
+      .o_writeback     (writeback_r),
+      .o_retire_q      (retire_q_r),
+      .o_mstate        (mstate_r),
+      .o_rstate        (rstate_r),
+      .o_host          (host_r),
+      .o_tag           (tag_r),
+      .o_dline         (dline_r),
+      .o_wdb           (wdb_r),
+      .o_rrb           (rrb_r),
+      .o_kind          (kind_r),
+      .o_status        (status_r),
+      .o_next          (next_r),
+      .o_stamp         (stamp_r)
+  );
 
   // Release the WDB slot of an error write at allocation
   always_ff @(posedge i_clk) begin
@@ -1025,8 +825,6 @@ module jpm_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pop_hit & (rd_hit | wr_hit | cancel | tmo_hit | ret_exec_hit)) == '0);
 
-  a_one_successor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (link_hit & next_valid_r) == '0);
   a_wake_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wake_hit & ~waiting) == '0);
 

@@ -1,9 +1,12 @@
 rtl/pkg/jpm_pkg.sv
+rtl/core/jpm_trk_pkg.sv
 rtl/core/jpm_trk_pick.sv
 rtl/core/jpm_trk_list.sv
 rtl/core/jpm_trk_alloc.sv
 rtl/core/jpm_trk_check.sv
 rtl/core/jpm_trk_ready.sv
 rtl/core/jpm_trk_rsp.sv
+rtl/core/jpm_trk_table.sv
+rtl/core/jpm_trk_sweep.sv
 rtl/core/jpm_trk.sv
 dv/unit/trk/tb_trk.sv

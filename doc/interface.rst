@@ -705,6 +705,136 @@ returns the data of the last write of that host to that line before it.
 Requests to different lines, and responses, have no order. Hosts never
 share a line.
 
+Tracker pool
+------------
+
+Every request that reaches the tracker unit, an error request included, holds
+a host tracker from the cycle it is taken until its response has been packed
+into a flit. The block has 384 host trackers, shared by the four hosts, and 16
+internal trackers that only carry scrub write-backs and are not part of the
+rules below. A drain marker takes no tracker and waits only for the drain
+before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Host trackers
+     - 384
+   * - Reserved per host
+     - 12
+   * - Shared trackers
+     - 336
+   * - Fair share ``F``
+     - 96
+   * - Cap per host
+     - 192
+   * - Headroom
+     - 16
+   * - Hold-back wait
+     - 32 cycles
+
+The tracker unit takes at most one request per host per cycle. You see a
+request offered when ``i_req_valid`` of its host is high, and taken in that
+cycle when ``o_req_ready`` is high as well. ``o_req_ready`` does not depend on
+the host's own ``i_req_valid``, and a request that the rule below admits is
+taken in the cycle it is offered.
+
+Counts
+^^^^^^
+
+The allocator decides from a count per host. The count rises by one in the
+cycle after a request of that host is taken, and falls by one in the fourth
+cycle after one of the host's responses is taken at its response port
+(``o_rsp_valid`` and ``i_rsp_ready`` high in the same cycle). Two kinds of
+request keep their tracker longer, so their count falls later: a request that
+timed out waits for its memory response, and a read that memory answered with
+an error first releases its read buffer slot. The count is never lower than
+the trackers the host holds.
+
+The free shared count is 336 less the sum of ``count - 12`` over the hosts
+whose count is above 12. Every decision of cycle ``t`` uses the counts, the
+free shared count and the classes below as they stand at the start of cycle
+``t``, all taken from the same registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Count
+     - Takes a tracker
+   * - Reserved
+     - below 12
+     - Always, from its reservation. It is never refused for want of shared
+       trackers.
+   * - Below share
+     - 12 to 95
+     - Whenever the free shared count is larger than the number of
+       below-share hosts that offer a request before it in the cycle's order.
+   * - At or above share
+     - 96 to 192
+     - Only under the four conditions below.
+
+A host at or above its share takes a shared tracker in cycle ``t`` only when
+all of the following hold:
+
+1. Its count is below the cap of 192.
+2. It is not held back.
+3. No below-share host was refused a shared tracker in cycle ``t - 1``.
+4. The free shared count, less one for every below-share host that offers a
+   request in cycle ``t`` and one for every host at or above its share that
+   is served before it in cycle ``t``, is larger than the headroom. The
+   headroom is 16 while another host has a count from 1 to 95, and 0
+   otherwise, so a host whose peers hold no tracker can climb to the cap.
+
+A below-share host is refused a shared tracker when it offers a request and
+the free shared count is not larger than the number of below-share hosts that
+offer before it. That refusal blocks every host at or above its share in the
+next cycle, so freed trackers go first to the hosts below their share.
+
+Order and rotation
+^^^^^^^^^^^^^^^^^^
+
+Within a cycle, below-share hosts are served before hosts at or above their
+share. Each of the two classes has its own pointer, and its hosts are served
+in the order of host numbers starting at the pointer and wrapping from 3 to
+0. When a host of a class is served a shared tracker, the pointer of that
+class moves to the host after the last one of that class served in the
+cycle. Both pointers are host 0 after reset.
+
+Within its class, a host that offers a request in every cycle is therefore
+passed over by at most three shared grants to other hosts of its class before
+it is served. For hosts at or above their share, the grants are counted only
+in cycles in which no below-share host is refused.
+
+A request that the rule admits can still wait for a tracker. The allocator
+prepares one free tracker for each host a cycle ahead, and a request waits
+when the tracker prepared for its host was taken by another host in the
+previous cycle, or by a host served before it in the same cycle. While it
+waits, the hosts after it in its class are not served either. Such a wait is
+not a refusal for want of shared trackers and does not block hosts at or
+above their share.
+
+Held-back hosts
+^^^^^^^^^^^^^^^
+
+A host is held back in cycle ``t`` when its response port showed a response
+(``o_rsp_valid`` high) that was not taken (``i_rsp_ready`` low) in each of
+the 32 cycles ``t - 32`` to ``t - 1``. It is free again from the cycle after
+the first cycle without such a wait, for example a cycle in which one of its
+responses is taken. The packer takes no response while the host's
+credits are short or its link is down, so a host that withholds its credits or
+loses its link stops climbing past its fair share within 32 cycles.
+
+A held-back host keeps the trackers it already holds until its responses
+leave or its port fail-stops and retires them. Its port fail-stops at the
+starve limit (``STARVE_LIMIT``) while its link runs, and at the retrain limit
+(about ``RETRAIN_THRESH`` training timeouts) while it retrains. With
+``STARVE_LIMIT`` or ``TRAIN_TIMEOUT`` at zero, or with ``ENABLE`` cleared,
+nothing ends the hold, and the other hosts keep only the trackers left to
+them.
+
 Errors and containment
 ----------------------
 

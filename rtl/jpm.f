@@ -24,6 +24,7 @@ rtl/core/jpm_dec_host.sv
 rtl/core/jpm_dec.sv
 rtl/core/jpm_trk_pick.sv
 rtl/core/jpm_trk_list.sv
+rtl/core/jpm_trk_share.sv
 rtl/core/jpm_trk_alloc.sv
 rtl/core/jpm_trk_check.sv
 rtl/core/jpm_trk_ready.sv

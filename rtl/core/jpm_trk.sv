@@ -331,6 +331,7 @@ module jpm_trk
       .i_valid     (valid_r),
       .i_free      (free_now),
       .i_host      (host_r[HOST_TRACKERS-1:0]),
+      .i_rsp_stall (o_rsp_valid & ~i_rsp_ready),
       .o_drain_done(o_drain_done),
       .o_host_busy (o_host_busy)
   );

@@ -29,6 +29,9 @@ module jpm_trk_alloc
     input logic [     TRACKERS-1:0]             i_free,
     input logic [HOST_TRACKERS-1:0][HOST_W-1:0] i_host,
 
+    // Responses that wait at the response port
+    input logic [NUM_HOSTS-1:0] i_rsp_stall,
+
     output logic [NUM_HOSTS-1:0] o_drain_done,
     output logic [NUM_HOSTS-1:0] o_host_busy
 );
@@ -37,6 +40,7 @@ module jpm_trk_alloc
 
   localparam int BANK_TRK = HOST_TRACKERS / NUM_HOSTS;
   localparam int USED_W = $clog2(HOST_CAP + 1);
+  localparam int FAIR_SHARE = HOST_TRACKERS / NUM_HOSTS;
   localparam int SHARED_TRK = HOST_TRACKERS - NUM_HOSTS * HOST_RESERVED;
   localparam int SHARED_W = $clog2(SHARED_TRK + 1);
 
@@ -51,6 +55,12 @@ module jpm_trk_alloc
   trk_idx_t [NUM_HOSTS-1:0] cand_id_r;
   logic [NUM_HOSTS-1:0][1:0] cand_bank_r;
   logic [NUM_HOSTS-1:0][BANK_TRK-1:0] cand_grant_r;
+  logic [NUM_HOSTS-1:0] cand_pool_r;
+  logic [HOST_TRACKERS-1:0] pool_free;
+  logic [HOST_TRACKERS-1:0] pool_fresh;
+  logic [HOST_TRACKERS-1:0] pool_grant;
+  logic [HOST_TRACKERS-1:0] pool_grant_r;
+  trk_idx_t pool_id;
   logic int_cand_valid_r;
   trk_idx_t int_cand_id_r;
   logic [INT_TRACKERS-1:0] int_cand_grant_r;
@@ -62,9 +72,9 @@ module jpm_trk_alloc
   logic [TRACKERS-1:0] take_mask;
   logic [TRACKERS-1:0] take_mask_r;
   logic [TRACKERS-1:0] free_r;
-  logic [USED_W-1:0] used_r[NUM_HOSTS];
-  logic [USED_W-1:0] freed[NUM_HOSTS];
-  logic [USED_W-1:0] freed_r[NUM_HOSTS];
+  logic [NUM_HOSTS-1:0][USED_W-1:0] used_r;
+  logic [NUM_HOSTS-1:0][USED_W-1:0] freed;
+  logic [NUM_HOSTS-1:0][USED_W-1:0] freed_r;
 
   // Count the set bits of a host's tracker vector with a balanced adder tree
   function automatic logic [USED_W-1:0] count_ones(input logic [HOST_TRACKERS-1:0] bits);
@@ -83,10 +93,13 @@ module jpm_trk_alloc
     end
     return level[0];
   endfunction
-  logic [SHARED_W-1:0] shared_used;
   logic [SHARED_W-1:0] shared_free;
-  logic [NUM_HOSTS-1:0] from_shared;
-  logic [NUM_HOSTS-1:0] limit_ok;
+  logic [NUM_HOSTS-1:0] offer;
+  logic [NUM_HOSTS-1:0] reserved;
+  logic [NUM_HOSTS-1:0] admit;
+  logic [NUM_HOSTS-1:0][NUM_HOSTS-1:0] same;
+  logic [NUM_HOSTS-1:0] held;
+  logic refused_r;
   logic [NUM_HOSTS-1:0] drain_take;
   logic [NUM_HOSTS-1:0] drain_pend_r;
   logic [NUM_HOSTS-1:0] drain_done_r;
@@ -97,29 +110,40 @@ module jpm_trk_alloc
   logic [NUM_HOSTS-1:0][HOST_TRACKERS-1:0] pending;
   logic [TRACKERS-1:0] busy;
 
-  // Count host trackers against the reservation
+  // Admit requests by the reservation, the fair share and the cap
   always_comb begin
-    shared_used = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (used_r[h] > USED_W'(HOST_RESERVED)) begin
-        shared_used += SHARED_W'(used_r[h] - USED_W'(HOST_RESERVED));
+      offer[h] = i_req_valid[h] && !i_req_drain[h];
+      reserved[h] = used_r[h] < USED_W'(HOST_RESERVED);
+      for (int g = 0; g < NUM_HOSTS; g++) begin
+        same[h][g] = g != h && cand_id_r[g] == cand_id_r[h];
       end
     end
-    shared_free = SHARED_W'(SHARED_TRK) - shared_used;
   end
 
-  // Grant the shared pool in host order within a cycle
+  jpm_trk_share #(
+      .HOST_TRACKERS(HOST_TRACKERS),
+      .HOST_RESERVED(HOST_RESERVED),
+      .HOST_CAP     (HOST_CAP)
+  ) u_share (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_offer    (offer),
+      .i_cand_ok  (cand_ok),
+      .i_same     (same),
+      .o_admit    (admit),
+      .i_take     (o_take[NUM_HOSTS-1:0]),
+      .i_freed    (freed_r),
+      .i_rsp_stall(i_rsp_stall),
+      .o_used     (used_r),
+      .o_free     (shared_free),
+      .o_held     (held),
+      .o_refused  (refused_r)
+  );
+
   always_comb begin
-    logic [2:0] taken;
-    taken = '0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      from_shared[h] = used_r[h] >= USED_W'(HOST_RESERVED);
-      limit_ok[h] = !from_shared[h] ||
-          (used_r[h] < USED_W'(HOST_CAP) && SHARED_W'(taken) < shared_free);
-      o_req_ready[h] = i_rst_n && running_r && (i_req_drain[h] ? !drain_pend_r[h] : (cand_ok[h] && limit_ok[h]));
-      if (i_req_valid[h] && !i_req_drain[h] && cand_ok[h] && limit_ok[h] && from_shared[h]) begin
-        taken += 3'd1;
-      end
+      o_req_ready[h] = i_rst_n && running_r && (i_req_drain[h] ? !drain_pend_r[h] : admit[h]);
     end
   end
 
@@ -170,10 +194,13 @@ module jpm_trk_alloc
     take_mask = '0;
     for (int b = 0; b < NUM_HOSTS; b++) begin
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        if (o_take[h] && cand_bank_r[h] == 2'(b)) begin
+        if (o_take[h] && !cand_pool_r[h] && cand_bank_r[h] == 2'(b)) begin
           take_mask[b*BANK_TRK+:BANK_TRK] |= cand_grant_r[h];
         end
       end
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (o_take[h] && cand_pool_r[h]) take_mask[HOST_TRACKERS-1:0] |= pool_grant_r;
     end
     if (o_take[SRC_INTERNAL]) take_mask[HOST_TRACKERS+:INT_TRACKERS] = int_cand_grant_r;
   end
@@ -222,6 +249,23 @@ module jpm_trk_alloc
     return id;
   endfunction
 
+  // Keep the highest set bit of the host trackers, in log depth
+  function automatic logic [HOST_TRACKERS-1:0] highest_pool(input logic [HOST_TRACKERS-1:0] bits);
+    logic [HOST_TRACKERS-1:0] filled;
+    filled = bits;
+    for (int step = 1; step < HOST_TRACKERS; step = step * 2) filled = filled | (filled >> step);
+    return bits & ~(filled >> 1);
+  endfunction
+
+  function automatic trk_idx_t pool_index(input logic [HOST_TRACKERS-1:0] grant);
+    trk_idx_t id;
+    id = '0;
+    for (int i = 0; i < HOST_TRACKERS; i++) begin
+      if (grant[i]) id |= ID_W'(i);
+    end
+    return id;
+  endfunction
+
   function automatic trk_idx_t int_id(input logic [INT_TRACKERS-1:0] grant);
     trk_idx_t id;
     id = '0;
@@ -237,22 +281,41 @@ module jpm_trk_alloc
     offered = '0;
     for (int b = 0; b < NUM_HOSTS; b++) begin
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        if (cand_valid_r[h] && cand_bank_r[h] == 2'(b)) begin
+        if (cand_valid_r[h] && !cand_pool_r[h] && cand_bank_r[h] == 2'(b)) begin
           offered[b*BANK_TRK+:BANK_TRK] |= cand_grant_r[h];
         end
       end
     end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (cand_valid_r[h] && cand_pool_r[h]) offered[HOST_TRACKERS-1:0] |= pool_grant_r;
+    end
     if (int_cand_valid_r) offered[HOST_TRACKERS+:INT_TRACKERS] = int_cand_grant_r;
   end
 
+  // Pick one tracker from the whole pool for the hosts whose bank has none.
+  // It is the highest one, while the banks give their lowest, so that a bank
+  // with two free trackers can serve two hosts.
+  always_comb begin
+    pool_free  = ~busy[HOST_TRACKERS-1:0];
+    pool_fresh = pool_free & ~offered[HOST_TRACKERS-1:0];
+    pool_grant = highest_pool((|pool_fresh) ? pool_fresh : pool_free);
+    pool_id    = pool_index(pool_grant);
+  end
+
+  always_ff @(posedge i_clk) begin
+    pool_grant_r <= pool_grant;
+  end
+
   // Pick the next free tracker of each host from a rotating bank. The picks
-  // among fresh and among all free trackers run side by side.
+  // among fresh and among all free trackers run side by side, and a fresh
+  // tracker of the pool comes before one of the bank already on offer.
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cand
     logic [1:0] bank;
     logic [BANK_TRK-1:0] bank_free;
     logic [BANK_TRK-1:0] bank_fresh;
     logic [BANK_TRK-1:0] fresh_grant;
     logic [BANK_TRK-1:0] free_grant;
+    logic from_pool;
 
     always_comb begin
       bank = 2'(h) + rotate_r;
@@ -266,15 +329,20 @@ module jpm_trk_alloc
       end
       fresh_grant = lowest_bank(bank_fresh);
       free_grant  = lowest_bank(bank_free);
+      from_pool   = !(|bank_fresh) && ((|pool_fresh) || !(|bank_free));
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         cand_valid_r[h] <= 1'b0;
+        cand_pool_r[h] <= 1'b0;
         cand_id_r[h] <= '0;
       end else begin
-        cand_valid_r[h] <= |bank_free;
-        cand_id_r[h] <= (|bank_fresh) ? bank_id(bank, fresh_grant) : bank_id(bank, free_grant);
+        cand_valid_r[h] <= |pool_free;
+        cand_pool_r[h]  <= from_pool;
+        if (from_pool) cand_id_r[h] <= pool_id;
+        else if (|bank_fresh) cand_id_r[h] <= bank_id(bank, fresh_grant);
+        else cand_id_r[h] <= bank_id(bank, free_grant);
       end
       cand_bank_r[h]  <= bank;
       cand_grant_r[h] <= (|bank_fresh) ? fresh_grant : free_grant;
@@ -317,14 +385,10 @@ module jpm_trk_alloc
   end
 
   always_ff @(posedge i_clk) begin
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (!i_rst_n) begin
-        used_r[h]  <= '0;
-        freed_r[h] <= '0;
-      end else begin
-        freed_r[h] <= freed[h];
-        used_r[h]  <= used_r[h] + USED_W'(o_take[h]) - freed_r[h];
-      end
+    if (!i_rst_n) begin
+      freed_r <= '0;
+    end else begin
+      freed_r <= freed;
     end
   end
 
@@ -366,7 +430,23 @@ module jpm_trk_alloc
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_assert
     a_host_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[h] <= USED_W'(HOST_CAP));
+    a_reserve :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offer[h] && running_r && cand_ok[h] && reserved[h] && (same[h] & offer & cand_ok) == '0
+          |-> o_take[h]);
+    a_contended :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      refused_r && used_r[h] >= USED_W'(FAIR_SHARE) |-> !o_take[h]);
+    a_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held[h] && used_r[h] >= USED_W'(FAIR_SHARE) |-> !o_take[h]);
   end
+  a_no_overdraw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      o_take[NUM_HOSTS-1:0] & ~reserved
+  ) <= 32'(shared_free));
+  a_take_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(alloc) == $countones(o_take));
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & busy) == '0);
 

@@ -31,6 +31,7 @@ ROWS = {
             [], []),
     "M21": ("jpm_scrub_wbq", ["rtl/pkg/jpm_pkg.sv", "rtl/core/jpm_mem_pkg.sv",
                               "rtl/core/jpm_scrub_wbq.sv"], [], []),
+    "M14": ("jpm_trk_share", ["rtl/pkg/jpm_pkg.sv", "rtl/core/jpm_trk_share.sv"], [], []),
 }
 
 SCRIPT = """\

@@ -73,6 +73,7 @@ module jpm_top
   logic [NUM_HOSTS-1:0] port_rst_n;
   logic [NUM_HOSTS-1:0] csr_port_rst_n;
   logic [NUM_HOSTS-1:0] fail_stop;
+  cred_t [NUM_HOSTS-1:0] credit_room;
   link_status_t [NUM_HOSTS-1:0] link_status;
   port_events_t [NUM_HOSTS-1:0] port_events;
   logic [NUM_HOSTS-1:0] port_err_valid;
@@ -222,7 +223,8 @@ module jpm_top
         .o_err_valid        (port_err_valid[h]),
         .o_err              (port_err[h]),
         .o_sram_sec         (port_sram_sec[h]),
-        .o_ingress_sec      (ingress_sram_sec[h])
+        .o_ingress_sec      (ingress_sram_sec[h]),
+        .o_credit_room      (credit_room[h])
     );
 
     // Collect the host's error records
@@ -276,6 +278,7 @@ module jpm_top
       .o_req_ready        (dec_ready),
       .o_drain_done       (drain_done),
       .i_fail_stop        (fail_stop),
+      .i_credit_room      (credit_room),
       .o_host_busy        (host_busy),
       .i_wb_valid         (wb_valid),
       .i_wb_dline         (wb_dline),

@@ -17,17 +17,18 @@ module jpm_trk_share_check
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [NUM_HOSTS-1:0]                i_offer,
-    input logic [NUM_HOSTS-1:0]                i_cand_ok,
-    input logic [NUM_HOSTS-1:0][NUM_HOSTS-1:0] i_same,
-    input logic [NUM_HOSTS-1:0]                o_admit,
-    input logic [NUM_HOSTS-1:0]                i_take,
-    input logic [NUM_HOSTS-1:0][   USED_W-1:0] i_freed,
-    input logic [NUM_HOSTS-1:0]                i_rsp_stall,
-    input logic [NUM_HOSTS-1:0][   USED_W-1:0] o_used,
-    input logic [ SHARED_W-1:0]                o_free,
-    input logic [NUM_HOSTS-1:0]                o_held,
-    input logic                                o_refused,
+    input logic  [NUM_HOSTS-1:0]                i_offer,
+    input logic  [NUM_HOSTS-1:0]                i_cand_ok,
+    input logic  [NUM_HOSTS-1:0][NUM_HOSTS-1:0] i_same,
+    input logic  [NUM_HOSTS-1:0]                o_admit,
+    input logic  [NUM_HOSTS-1:0]                i_take,
+    input logic  [NUM_HOSTS-1:0][   USED_W-1:0] i_freed,
+    input logic  [NUM_HOSTS-1:0]                i_rsp_stall,
+    input cred_t [NUM_HOSTS-1:0]                i_room,
+    input logic  [NUM_HOSTS-1:0][   USED_W-1:0] o_used,
+    input logic  [ SHARED_W-1:0]                o_free,
+    input logic  [NUM_HOSTS-1:0]                o_held,
+    input logic                                 o_refused,
 
     // Only the proof lemmas read these registers
     /* verilator lint_off UNUSEDSIGNAL */
@@ -58,6 +59,7 @@ module jpm_trk_share_check
   host_vec_t held;
   host_vec_t light;
   host_vec_t eligible;
+  host_vec_t roomy;
   host_vec_t waiting;
   logic [SUM_W-1:0] below_offers;
   logic [SUM_W-1:0] shared_takes;
@@ -84,7 +86,8 @@ module jpm_trk_share_check
       below[h] = !reserved[h] && !above[h];
       light[h] = count_r[h] != '0 && !above[h];
       held[h] = 32'(wait_r[h]) == HOLD_CYCLES;
-      eligible[h] = !above[h] || (32'(count_r[h]) < HOST_CAP && !held[h] && !refused_r);
+      roomy[h] = 32'(count_r[h]) - FAIR_SHARE < 32'(i_room[h]);
+      eligible[h] = !above[h] || (32'(count_r[h]) < HOST_CAP && !held[h] && !refused_r && roomy[h]);
       waiting[h] = i_offer[h] && !reserved[h] && eligible[h] && !o_admit[h];
     end
     free = SUM_W'(SHARED_TRK) - pool_used;
@@ -199,6 +202,8 @@ module jpm_trk_share_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(refused_r && above[h] && i_take[h]));
     a_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(held[h] && above[h] && i_take[h]));
+    a_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(above[h] && !roomy[h] && i_take[h]));
     a_passed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pass_r[h]) <= NUM_HOSTS - 1);
   end

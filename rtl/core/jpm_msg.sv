@@ -60,10 +60,11 @@ module jpm_msg
     input  line_t          i_egr_data,
     input  logic           i_egr_poison,
 
-    output logic       o_fail,
-    output logic [3:0] o_fail_reason,
-    output logic       o_sram_sec,
-    output logic       o_ingress_sec
+    output logic        o_fail,
+    output logic  [3:0] o_fail_reason,
+    output logic        o_sram_sec,
+    output logic        o_ingress_sec,
+    output cred_t       o_credit_room
 );
 
   logic fresh_r;
@@ -197,7 +198,8 @@ module jpm_msg
       .o_tag_clear_valid (tag_clear_valid),
       .o_tag_clear       (tag_clear),
       .o_credit_return   (tx_credit_return),
-      .o_starved         (tx_starved)
+      .o_starved         (tx_starved),
+      .o_credit_room     (o_credit_room)
   );
 
   // Return read credits as requests leave, write credits as slots free

@@ -44,8 +44,9 @@ module jpm_msg_tx
     output tag_t o_tag_clear,
 
     // Failures
-    output logic o_credit_return,
-    output logic o_starved
+    output logic  o_credit_return,
+    output logic  o_starved,
+    output cred_t o_credit_room
 );
 
   localparam int HDR_CNT_W = $clog2(SLOTS_PER_FLIT + 1);
@@ -115,6 +116,9 @@ module jpm_msg_tx
   logic [TICK_W-1:0] tick_r;
   logic [15:0] starve_r;
   logic credit_wait;
+  cred_t data_owed;
+  cred_t cpl_owed;
+  cred_t credit_room_r;
 
   // Check the host credit of the offered response
   always_comb begin
@@ -306,6 +310,26 @@ module jpm_msg_tx
   end
 
   assign o_starved = i_starve_limit != '0 && starve_r >= i_starve_limit;
+
+  // Report the smaller of the unused read-data and completion credits, and
+  // none while the link is down
+  assign data_owed = cred_t'(data_sent_r - data_returned_r);
+  assign cpl_owed  = cred_t'(cpl_sent_r - cpl_returned_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_room_r <= '0;
+    end else if (!i_link_active || i_stop || data_owed >= i_partner_credit_b ||
+                 cpl_owed >= i_partner_credit_a) begin
+      credit_room_r <= '0;
+    end else if (i_partner_credit_b - data_owed < i_partner_credit_a - cpl_owed) begin
+      credit_room_r <= i_partner_credit_b - data_owed;
+    end else begin
+      credit_room_r <= i_partner_credit_a - cpl_owed;
+    end
+  end
+
+  assign o_credit_room = credit_room_r;
 
   // Assertions
   a_egr_room :

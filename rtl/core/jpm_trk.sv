@@ -28,6 +28,10 @@ module jpm_trk
     input  logic [NUM_HOSTS-1:0] i_fail_stop,
     output logic [NUM_HOSTS-1:0] o_host_busy,
 
+    // Unused host credits at each packer. Left open, the port reports ample
+    // credits, which suits a testbench without packers.
+    input cred_t [NUM_HOSTS-1:0] i_credit_room = '1,
+
     // Write-backs from jpm_scrub on internal trackers
     input  logic                      i_wb_valid,
     input  dline_t                    i_wb_dline,
@@ -332,6 +336,8 @@ module jpm_trk
       .i_free      (free_now),
       .i_host      (host_r[HOST_TRACKERS-1:0]),
       .i_rsp_stall (o_rsp_valid & ~i_rsp_ready),
+      .i_room      (i_credit_room),
+      .i_fail_stop (i_fail_stop),
       .o_drain_done(o_drain_done),
       .o_host_busy (o_host_busy)
   );

@@ -29,8 +29,11 @@ module jpm_trk_alloc
     input logic [     TRACKERS-1:0]             i_free,
     input logic [HOST_TRACKERS-1:0][HOST_W-1:0] i_host,
 
-    // Responses that wait at the response port
-    input logic [NUM_HOSTS-1:0] i_rsp_stall,
+    // Responses that wait at the response port, unused host credits and
+    // failed ports
+    input logic  [NUM_HOSTS-1:0] i_rsp_stall,
+    input cred_t [NUM_HOSTS-1:0] i_room,
+    input logic  [NUM_HOSTS-1:0] i_fail_stop,
 
     output logic [NUM_HOSTS-1:0] o_drain_done,
     output logic [NUM_HOSTS-1:0] o_host_busy
@@ -113,7 +116,7 @@ module jpm_trk_alloc
   // Admit requests by the reservation, the fair share and the cap
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      offer[h] = i_req_valid[h] && !i_req_drain[h];
+      offer[h] = i_req_valid[h] && !i_req_drain[h] && !i_fail_stop[h];
       reserved[h] = used_r[h] < USED_W'(HOST_RESERVED);
       for (int g = 0; g < NUM_HOSTS; g++) begin
         same[h][g] = g != h && cand_id_r[g] == cand_id_r[h];
@@ -135,15 +138,18 @@ module jpm_trk_alloc
       .i_take     (o_take[NUM_HOSTS-1:0]),
       .i_freed    (freed_r),
       .i_rsp_stall(i_rsp_stall),
+      .i_room     (i_room),
       .o_used     (used_r),
       .o_free     (shared_free),
       .o_held     (held),
       .o_refused  (refused_r)
   );
 
+  // Accept and drop the requests of a failed port, which take no tracker
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      o_req_ready[h] = i_rst_n && running_r && (i_req_drain[h] ? !drain_pend_r[h] : admit[h]);
+      o_req_ready[h] = i_rst_n && running_r &&
+          (i_req_drain[h] ? !drain_pend_r[h] : (i_fail_stop[h] || admit[h]));
     end
   end
 
@@ -153,7 +159,7 @@ module jpm_trk_alloc
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
       drain_take[h] = i_req_valid[h] && o_req_ready[h] && i_req_drain[h];
-      o_take[h] = i_req_valid[h] && o_req_ready[h] && !i_req_drain[h];
+      o_take[h] = offer[h] && o_req_ready[h];
       o_id[h] = cand_id_r[h];
     end
     o_take[SRC_INTERNAL] = i_wb_valid && o_wb_ready;

@@ -25,8 +25,9 @@ module jpm_trk_share
     // Trackers freed, counted per host
     input logic [NUM_HOSTS-1:0][USED_W-1:0] i_freed,
 
-    // Responses that wait at the response port
-    input logic [NUM_HOSTS-1:0] i_rsp_stall,
+    // Responses that wait at the response port, and unused host credits
+    input logic  [NUM_HOSTS-1:0] i_rsp_stall,
+    input cred_t [NUM_HOSTS-1:0] i_room,
 
     output logic [NUM_HOSTS-1:0][USED_W-1:0] o_used,
     output logic [ SHARED_W-1:0]             o_free,
@@ -37,6 +38,7 @@ module jpm_trk_share
   localparam int FAIR_SHARE = HOST_TRACKERS / NUM_HOSTS;
   localparam int SUM_W = SHARED_W + 1;
   localparam int STALL_W = $clog2(HOLD_CYCLES + 1);
+  localparam int ROOM_W = $clog2(FAIR_SHARE + (1 << CRED_W) + HOST_CAP);
   localparam int RANK_RESERVED = 0;
   localparam int RANK_BELOW = 1;
   localparam int RANK_ABOVE = 2;
@@ -113,7 +115,8 @@ module jpm_trk_share
   // its tracker to an earlier host offered the same one.
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      eligible[h] = !above[h] || (used_r[h] < USED_W'(HOST_CAP) && !held[h] && !refused_r);
+      eligible[h] = !above[h] || (used_r[h] < USED_W'(HOST_CAP) && !held[h] && !refused_r &&
+          ROOM_W'(used_r[h]) < ROOM_W'(FAIR_SHARE) + ROOM_W'(i_room[h]));
     end
     for (int h = 0; h < NUM_HOSTS; h++) begin
       ready[h]   = i_cand_ok[h] && (ahead[h] & i_same[h] & i_offer & i_cand_ok & eligible) == '0;

@@ -51,7 +51,8 @@ module jpm_port
     output logic                                           o_err_valid,
     output err_rec_t                                       o_err,
     output logic                                           o_sram_sec,
-    output logic                                           o_ingress_sec
+    output logic                                           o_ingress_sec,
+    output cred_t                                          o_credit_room
 );
 
   // Lane and training
@@ -287,7 +288,8 @@ module jpm_port
       .o_fail             (msg_fail),
       .o_fail_reason      (msg_fail_reason),
       .o_sram_sec         (o_sram_sec),
-      .o_ingress_sec      (o_ingress_sec)
+      .o_ingress_sec      (o_ingress_sec),
+      .o_credit_room      (o_credit_room)
   );
 
   logic fail_stop_r;

@@ -8,8 +8,10 @@ cases, listed after the first eight. Two later changes to the error rules
 were read in the same way before they were built, by readers who had only
 the requirements, the specification and the change: the training rule for
 a partner that starts late (rows 15 to 27, two readings) and SECDED on every
-RAM macro (rows 28 to 34). The last column names the test or run that covers
-each case. Every test named passes except where the column says otherwise.
+RAM macro (rows 28 to 34). The fair share of the host tracker pool was read
+in the same way before it was built, twice (rows 35 to 44 and 45 to 51). The
+last column names the test or run that covers each case. Every test named
+passes except where the column says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -303,3 +305,151 @@ each case. Every test named passes except where the column says otherwise.
      - Record 15 goes to the host or the global queue with one bit per
        memory, and the three missing events are raised.
      - ``csr_sram_records``, ``csr_regs``, ``mgr_errors``
+   * - 35
+     - Two hosts withhold their read-data credits and hold 96 each while two
+       light hosts hold 20 each. One light host pauses for 1,024 cycles, drops
+       out of the active set, and the withholding hosts take its headroom,
+       which never frees. A host that trains after they have climbed finds
+       the same.
+     - High
+     - No activity window. A host at or above its share takes a shared
+       tracker only while it is not held back and its count less 96 is below
+       its unused credits, so what it cannot release never exceeds its share.
+     - ``link_starve_cap``, the ``trkalloc`` proof (``a_held``, ``a_room``)
+   * - 36
+     - A host at its cap loses its cable. Retrains restart the starve timer,
+       so it keeps 192 trackers for about 66,500 cycles, and with
+       ``STARVE_LIMIT`` or ``TRAIN_TIMEOUT`` at zero, or ``ENABLE`` cleared,
+       for good.
+     - Medium
+     - What it can keep is bounded by rows 35 and 46. The time bound belongs
+       to the starve timer of the message unit, which this change leaves
+       alone, and the specification now states it as it is.
+     - None (text only)
+   * - 37
+     - One host at its cap withholds credits while the other three start
+       full traffic. They share 192 trackers, so the stated 0.95 of their
+       throughput cannot follow from the rule.
+     - Medium
+     - As row 35. The withholding host can come down to its share, and the
+       other three get 288.
+     - ``link_starve_one``
+   * - 38
+     - Three hosts send one read every 500 cycles and stay active, so the
+       busy fourth host is held to 96 while 249 shared trackers stay free.
+     - Medium
+     - The headroom is 16 in all, not 84 for each host below its share, and
+       it applies only while another host holds 1 to 95 trackers. A constant
+       16 would also stop the second of two busy hosts at 152 in an idle
+       pool, where ``trk_limits`` expects 168.
+     - ``trk_fair_headroom``, ``trk_limits``
+   * - 39
+     - Two hosts at or above their share and one below it offer every cycle.
+       With one pointer moved by both classes, host 0 loses every grant to
+       host 3, and a host above its share waits behind every grant below it.
+     - Low
+     - A pointer per class, the bound stated per class. A host whose bank has
+       no free tracker is also offered one from the whole pool, because with
+       offers from one bank per host the bank rotation, not the pointer,
+       decided a contended grant.
+     - ``trk_fair_rotate``, the ``trkalloc`` proof (``a_passed``)
+   * - 40
+     - A host below its share turns over one tracker a cycle. Its take is
+       subtracted from the free count and also kept in the headroom, so a
+       host above its share is refused a tracker that is spare.
+     - Low
+     - The headroom is a constant, and the test subtracts the offers of hosts
+       below their share and the earlier takes of hosts above it.
+     - ``trk_fair_headroom``, the ``trkalloc`` proof (``a_headroom``)
+   * - 41
+     - The reservation was stated on trackers held, but the rule works on a
+       count that lags a free, so a host holding 11 can be refused.
+     - Low
+     - Stated on the count, which falls four cycles after a response is
+       taken.
+     - ``trk_fair_reserve``, the ``trkalloc`` proof (``a_reserve``)
+   * - 42
+     - If the headroom register took a new count some cycles after the free
+       count, hosts above their share would take trackers freed by a host
+       below it.
+     - Low
+     - The free count, the classes and the counts come from the same
+       registers in the same cycle.
+     - The ``trkalloc`` proof (``l_count``, ``a_free_out``)
+   * - 43
+     - A fail-stopped port holding one timed-out tracker stays active and
+       keeps a claim on 84 shared trackers it will never use.
+     - Low
+     - No headroom is tied to a host. The requests of a fail-stopped port are
+       dropped and count neither as offers nor as refusals.
+     - ``trk_failstop``, ``link_bad_host_malformed``
+   * - 44
+     - The specification had no rule of the tracker pool to verify against.
+     - Medium
+     - The tracker pool section of the specification, with every figure,
+       cycle count and order.
+     - ``trk_fair_rotate``, ``trk_fair_cap``, ``trk_fair_reserve``,
+       ``trk_fair_headroom``
+   * - 45
+     - Second reading. Two busy hosts climb to 164 each while returning
+       credits, then stop. The held-back flag only stops further takes, so
+       they keep about 159 each, and the light hosts share 66 until the
+       fail-stop.
+     - High
+     - The excess over the share is bounded by the unused credits, which the
+       packer reports a cycle late, and by none while the flit layer is not
+       running.
+     - ``link_starve_cap``, ``link_starve_one``, the ``trkalloc`` proof
+       (``a_room``)
+   * - 46
+     - A host's acks stop advancing. Its responses wait on the replay window
+       with credits in hand, so it is never held back and its port never
+       fail-stops, and it climbs to 192 for good.
+     - High
+     - A host is held back after its response has waited 32 cycles at the
+       response port for any reason, and its excess stays below its credits.
+       No fail-stop for a link that moves no flit is added, because that is
+       a rule of the link layer, and the specification states the hold.
+     - The ``trkalloc`` proof (``a_held``). None for the link layer
+   * - 47
+     - The stated bound of the hold, "about four training timeouts", is low
+       by a factor of 3 to 13, because retrains restart the starve timer and
+       attempts that lock late last nearly two timeouts.
+     - Medium
+     - The specification no longer gives a time. It states that retrains
+       restart the starve timer. Measuring the age of the oldest response
+       would change the message unit and is not built here.
+     - None (text only)
+   * - 48
+     - A host that grants a read-data limit of 32 and returns every credit
+       has a response waiting on credits in every cycle, so the starve timer
+       fail-stops it after 16,384 cycles.
+     - Medium
+     - None in this change. The starve timer belongs to the message unit and
+       was already so. The tracker does not use it, and only holds such a
+       host at its share.
+     - None
+   * - 49
+     - A lone host grants a completion limit of 2. Its held-back flag and its
+       credit bound stop its reads at 96 while completions wait.
+     - Low
+     - None. A host's responses leave through one queue, so a completion
+       that waits on credits holds the read data behind it as well, and a
+       bound per response class would not let reads drain. The specification
+       states it.
+     - None (text only)
+   * - 50
+     - A host's offer is refused, then its port fail-stops. Nothing said
+       whether the request still takes a tracker, reaches memory, or blocks
+       the hosts above their share.
+     - Low
+     - The requests of a fail-stopped port are accepted and dropped. They
+       take no tracker and count as no refusal.
+     - ``trk_failstop``, ``link_bad_host_malformed``
+   * - 51
+     - The checkable rules of the change still spoke of activity, and nothing
+       checked the block after a refusal.
+     - Low
+     - The specification gives the rules of this table. The proof and the
+       checker in every ``trk_`` test check the block after a refusal.
+     - The ``trkalloc`` proof (``a_contended``), every ``trk_`` test

@@ -77,9 +77,20 @@ after reset. A complete proof covers every input of a combinational block.
      - The transmitter's own assertions with corrupted RAM words included,
        and reachability of its cover points (a full window, a replay, a sent
        ERROR and the fail-stops among them).
-   * - ``equiv`` (``M18``, ``M20``, ``M21``, ``M29``)
-     - ``jpm_lane_rx`` (M18), ``jpm_mem_arb`` (M20), ``jpm_scrub_wbq`` (M21)
-       and ``jpm_lane`` (M29) as built, each against its mutant
+   * - ``trkalloc`` (``trk16``)
+     - ``jpm_trk_share`` at 16 host trackers (fair share 4), reservation 1,
+       cap 8, headroom 2 and a hold-back wait of 3 cycles
+     - k-induction, depth 3
+     - See `Tracker share`_.
+   * - ``trkalloc`` (``cover``)
+     - The same
+     - Cover to 16 cycles
+     - A refusal that blocks the next cycle, a held-back host at or above its
+       share that offers, and a host passed over by three grants.
+   * - ``equiv`` (``M14``, ``M18``, ``M20``, ``M21``, ``M29``)
+     - ``jpm_trk_share`` (M14) at its built size, ``jpm_lane_rx`` (M18),
+       ``jpm_mem_arb`` (M20), ``jpm_scrub_wbq`` (M21) and ``jpm_lane`` (M29)
+       as built, each against its mutant
      - Induction over two cycles (equivalence)
      - The mutant has the same outputs and the same other registers as the
        unit from reset, for every input sequence.
@@ -297,6 +308,54 @@ translated under the old mapping may still wait in the queue while the
 owner table already shows the new one, as the specification intends. The
 queue itself is covered by the ``fifo`` proof.
 
+Tracker share
+^^^^^^^^^^^^^
+
+``jpm_trk_share`` holds the host counts and decides which offered request
+may take a tracker by the rule of the tracker pool in the specification. The
+checker (``formal/check/jpm_trk_share_check.sv``) keeps its own counts from
+the takes and frees, its own hold-back counters and its own refusal flag, and
+asserts the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_cap``
+     - No count exceeds the cap.
+   * - ``a_reserve``
+     - A host below its reservation that offers a request, has a tracker put
+       up for it and shares that tracker with no other offering host is
+       admitted.
+   * - ``a_contended``
+     - In the cycle after a host below its share was refused a shared tracker,
+       no host at or above its share takes one.
+   * - ``a_held``, ``a_room``
+     - A held-back host, or one whose count less the fair share is not below
+       its unused credits, takes no tracker at or above its share.
+   * - ``a_headroom``
+     - When a host at or above its share takes a tracker, the shared takes of
+       the cycle leave the headroom free.
+   * - ``a_passed``
+     - A host that waits in its class is passed over by at most three grants
+       to other hosts of that class.
+   * - ``a_held_out``, ``a_free_out``
+     - The unit's held-back flags and free shared count match the reference.
+
+The task closes by k-induction with four lemmas: ``l_pool`` (the shared
+trackers counted never exceed the pool), ``l_count``, ``l_wait`` and
+``l_refused`` (the unit's counts, hold-back counters and refusal flag equal
+the reference), and ``l_rotate``, which bounds the grants a waiting host has
+seen plus the hosts still ahead of it by the pointer of its class to three.
+Each is a concurrent assertion of the checker, so the ``trk_`` tests run them
+as well.
+
+The proof covers the rule, not the allocator around it. The tracker put up
+for each host, whether two hosts share one, the frees and the unused credits
+are free inputs, and the counts of freed trackers arrive from
+``jpm_trk_alloc`` as it builds them.
+
 Results
 -------
 
@@ -374,10 +433,22 @@ the transmitter, an extent mapped and a request translated under it.
      - smtbmc bitwuzla
      - Reached
      - 97
+   * - ``trkalloc`` ``trk16``
+     - smtbmc bitwuzla
+     - Proved
+     - 22
+   * - ``trkalloc`` ``cover`` (to 16 cycles)
+     - smtbmc bitwuzla
+     - Every cover point reached
+     - 30
    * - ``equiv`` ``M18``, ``M20``, ``M21``, ``M29``
      - Yosys ``equiv_simple`` and ``equiv_induct``
      - Proved
      - 4, 1, 44, 10
+   * - ``equiv`` ``M14``
+     - Yosys ``equiv_simple`` and ``equiv_induct``
+     - Proved
+     - 1
 
 Each proof was also run once against a copy of its unit with a one-line fault
 (the FIFO count held on a pop, the queue's merge with held lines removed, the
@@ -388,6 +459,12 @@ a copy of ``jpm_ftx`` that replays from the neighbouring slot, and
 ``a_watched_payload`` failed there. A copy of ``jpm_ftx`` that sends
 ``out_seq_r`` from stage C instead of stage D failed ``l_out_beat``,
 ``l_new_order`` and ``l_partial_order`` in the ``flit_clean`` test.
+
+The ``trkalloc`` ``trk16`` task was run against three copies of
+``jpm_trk_share``: one that lets a host at or above its share take in the
+cycle after a refusal, one that moves a pointer past the first host served
+instead of the last, and one that ignores the unused credits. They failed
+``a_contended``, ``l_rotate`` and ``a_room`` in the induction step.
 
 While the ``owner`` ``ext4`` task was bounded to 24 cycles, it was run against
 two copies of ``jpm_dec_host``. In the first, MAP also accepts a DIRTY extent,
@@ -428,6 +505,13 @@ also checks the units around it.
      - A resume or a fresh start only in the cycle in which the link comes
        up, and no ack in that cycle. After the link drops, it comes back only
        with a resume or a fresh start.
+   * - ``jpm_trk_share``
+     - A host takes a tracker exactly when it offers a request and is
+       admitted. A host frees no more trackers in a cycle than its count.
+       Two hosts share a tracker symmetrically and transitively, and no host
+       shares one with itself. The offers, the trackers put up, the frees,
+       the waits at the response port and the unused credits are otherwise
+       free.
    * - ``jpm_dec``
      - The command is held, valid and unchanged, from the cycle after it is
        first presented until it is done. Its device extent and index are
@@ -460,10 +544,8 @@ equivalent, fails the proof. eqy was tried first, but it split the flattened
 ``rx_flit_r``, and the proof shows that no output and no other register of
 ``jpm_lane`` changes. Row M18 changes nothing in ``jpm_lane_rx``.
 
-Row M14 is not proved, because the proof front end cannot read
-``jpm_trk_alloc`` and ``jpm_trk_pick`` (``$onehot0``, an unrolled loop past
-its limit and an operation on a memory variable), and it stays waived by the
-argument in ``dv/mutants/README.rst``.
+Row M14 is proved on ``jpm_trk_share``, where the line now lies, at its built
+size of 384 host trackers.
 
 What is not proved
 ------------------
@@ -494,6 +576,10 @@ What is not proved
   within five minutes and are left to simulation.
 - The message unit's credit counters are not proved, because they are not a
   separate module.
+- The tracker share is proved at 16 host trackers, not at 384, and without
+  the allocator that puts up the trackers. That a host which stops returning
+  credits can come down to its share follows from ``a_room`` and the packer's
+  credit count, and is not proved.
 
 Checkers in simulation
 ----------------------
@@ -502,8 +588,8 @@ Every checker is written as concurrent assertions, so the simulator and
 Verilator (with ``--assert``) run the same properties that the proofs read.
 With ``FORMAL`` clear the checkers assert the input rules instead of assuming
 them and leave out the free choice of the watched flit. The lemmas of
-``jpm_ftx_check``, ``jpm_dec_owner_check`` and ``jpm_dec_host_check`` run in
-simulation (see `Extent ownership`_ for the table lemmas), while those of the
+``jpm_ftx_check``, ``jpm_dec_owner_check``, ``jpm_dec_host_check`` and
+``jpm_trk_share_check`` run in simulation (see `Extent ownership`_ for the table lemmas), while those of the
 FIFO, the write-back queue, the ID list and the replay proof wrapper are left
 out of it.
 
@@ -522,6 +608,9 @@ out of it.
    * - ``jpm_dec_owner_check``, ``jpm_dec_host_check``
      - ``dv/unit/dec/files.f``
      - Every ``dec_`` test
+   * - ``jpm_trk_share_check``
+     - ``dv/unit/trk/files.f``
+     - Every ``trk_`` test
 
 ``formal/check/files.f`` attaches its checkers to every ``jpm_fifo``,
 ``jpm_scrub_wbq`` and ``jpm_mem_idlist`` instance at its own size. You add it

@@ -713,7 +713,10 @@ a host tracker from the cycle it is taken until its response has been packed
 into a flit. The block has 384 host trackers, shared by the four hosts, and 16
 internal trackers that only carry scrub write-backs and are not part of the
 rules below. A drain marker takes no tracker and waits only for the drain
-before it.
+before it. While a host's port is fail-stopped (``i_fail_stop`` high), its
+requests are accepted and dropped: ``o_req_ready`` is high, no tracker is
+taken, no response follows, and the request counts neither as an offer nor as
+a refusal below.
 
 .. list-table::
    :header-rows: 1
@@ -774,15 +777,20 @@ free shared count and the classes below as they stand at the start of cycle
        below-share hosts that offer a request before it in the cycle's order.
    * - At or above share
      - 96 to 192
-     - Only under the four conditions below.
+     - Only under the five conditions below.
 
 A host at or above its share takes a shared tracker in cycle ``t`` only when
 all of the following hold:
 
 1. Its count is below the cap of 192.
 2. It is not held back.
-3. No below-share host was refused a shared tracker in cycle ``t - 1``.
-4. The free shared count, less one for every below-share host that offers a
+3. Its count less 96 is below its unused credits, ``i_credit_room`` of the
+   host in cycle ``t``. The packer drives it with the smaller of the host's
+   unused read-data and completion credits in cycle ``t - 1``, and with zero
+   while the port's flit layer is not running. Left open in a testbench, it
+   reads 255.
+4. No below-share host was refused a shared tracker in cycle ``t - 1``.
+5. The free shared count, less one for every below-share host that offers a
    request in cycle ``t`` and one for every host at or above its share that
    is served before it in cycle ``t``, is larger than the headroom. The
    headroom is 16 while another host has a count from 1 to 95, and 0
@@ -816,8 +824,8 @@ waits, the hosts after it in its class are not served either. Such a wait is
 not a refusal for want of shared trackers and does not block hosts at or
 above their share.
 
-Held-back hosts
-^^^^^^^^^^^^^^^
+Held-back hosts and withheld credits
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A host is held back in cycle ``t`` when its response port showed a response
 (``o_rsp_valid`` high) that was not taken (``i_rsp_ready`` low) in each of
@@ -827,13 +835,19 @@ responses is taken. The packer takes no response while the host's
 credits are short or its link is down, so a host that withholds its credits or
 loses its link stops climbing past its fair share within 32 cycles.
 
-A held-back host keeps the trackers it already holds until its responses
-leave or its port fail-stops and retires them. Its port fail-stops at the
-starve limit (``STARVE_LIMIT``) while its link runs, and at the retrain limit
-(about ``RETRAIN_THRESH`` training timeouts) while it retrains. With
+A host at or above its share holds no more trackers beyond its share than it
+has credits in hand. If it stops returning credits, it can still send a
+response for each of them, and at most its fair share of trackers waits on
+its credits. A host's responses leave through one queue, so a completion that
+waits on credits also holds back the read data behind it.
+
+The trackers that still wait are retired when the port fail-stops. The starve
+timer restarts at every retrain (see `Errors and containment`_), so a host
+whose link keeps retraining can hold them for several starve limits, and with
 ``STARVE_LIMIT`` or ``TRAIN_TIMEOUT`` at zero, or with ``ENABLE`` cleared,
-nothing ends the hold, and the other hosts keep only the trackers left to
-them.
+nothing ends the hold. Nothing fail-stops a port whose link runs but moves no
+flit, for example one whose acks never advance, so such a host keeps what it
+holds, at most its fair share plus its credits in hand.
 
 Errors and containment
 ----------------------

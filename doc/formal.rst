@@ -368,6 +368,10 @@ than that. Before the runner, the jobs ran one after the other on one solver
 thread, and one such run, with the replay and ownership tasks still bounded,
 took 1,375 seconds at a load average of 50 to 70.
 
+The ``trkalloc`` tasks and the five equivalence rows were run again on
+their own when the fair share of the tracker pool was built, two at a time,
+and all passed in 47 seconds. Their times below come from that run.
+
 The cover tasks reach the cases that the assumptions must leave open: a push
 and a pop while the FIFO is full, a full write-back queue, a drop and a merge
 with a held line, a pop from a three-deep ID list, a push and last pop of one
@@ -436,11 +440,11 @@ the transmitter, an extent mapped and a request translated under it.
    * - ``trkalloc`` ``trk16``
      - smtbmc bitwuzla
      - Proved
-     - 22
+     - 4
    * - ``trkalloc`` ``cover`` (to 16 cycles)
      - smtbmc bitwuzla
      - Every cover point reached
-     - 30
+     - 4
    * - ``equiv`` ``M18``, ``M20``, ``M21``, ``M29``
      - Yosys ``equiv_simple`` and ``equiv_induct``
      - Proved
@@ -448,7 +452,7 @@ the transmitter, an extent mapped and a request translated under it.
    * - ``equiv`` ``M14``
      - Yosys ``equiv_simple`` and ``equiv_induct``
      - Proved
-     - 1
+     - 5
 
 Each proof was also run once against a copy of its unit with a one-line fault
 (the FIFO count held on a pop, the queue's merge with held lines removed, the

@@ -890,13 +890,17 @@ Errors and containment
    * - Internal memory single-bit error
      - Corrected, counted, record
 
-The starve timer counts while the response at the head of the host's
-packer waits to be packed, either for a host credit or for room in the flit
-layer, and restarts from zero in every cycle in which no response waits,
-so it restarts at every pack. A host that withholds its credits, and a host
-that stops acknowledging flits so that the replay buffer fills, are both
-fail-stopped at the limit, while a host that returns credits and
-acknowledgements slowly but steadily is not. The timer runs only while the
+The starve timer measures how long the response at the head of the host's
+packer has waited. It counts while that response is offered and not taken,
+for want of a host credit or of room in the flit layer, and restarts from
+zero in every cycle in which the head response is taken or none is offered.
+Every pack therefore restarts it. A host that returns credits and
+acknowledgements slowly but steadily is never fail-stopped, however small
+its limits, while a host that withholds its credits, or stops acknowledging
+flits so that the replay buffer fills, is fail-stopped once one response has
+waited for the limit. The timer counts ticks of 256 cycles of a free-running
+counter, so the port fail-stops after between (``starve_limit`` - 1) x 256 + 1
+and ``starve_limit`` x 256 cycles of one wait. The timer runs only while the
 flit layer runs, which is from GO through ACTIVE and RETRAIN until the next
 attempt enters TRAIN. In every other state it restarts from zero. With the
 defaults a silent partner is retrained long before the starve limit, so it

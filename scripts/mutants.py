@@ -206,8 +206,8 @@ UNIT_TESTS = {
 
 def unit_tests(unit):
     sys.path.insert(0, os.path.join(ROOT, "scripts"))
-    import run_tests
-    names = [name for name, _, _ in run_tests.load_tests(ROOT)]
+    from testlist import read_tests
+    names = [name for name, _ in read_tests()]
     return [n for n in names for prefix in UNIT_TESTS[unit]
             if n.startswith(prefix) and "random_init" not in n and "double" not in n]
 

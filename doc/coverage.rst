@@ -22,10 +22,12 @@ You run the whole measurement from the repository root with::
 
     make coverage
 
-CI runs it as its last step, after the mutants. The rule calls
-``scripts/run_coverage.py`` with the Verilator options held in
-``tools/coverage.mk``. It builds into ``build/coverage/obj``, keeps one
-folder per test with its log and data under ``build/coverage/run``, and
+CI starts it first and runs the other targets beside it, because its builds
+are the longest path of the run. The rule calls ``scripts/run_coverage.py``
+with the Verilator options held in ``tools/coverage.mk``, and that script hands
+the merged data to ``scripts/coverage_report.py``, which you can also run
+alone on a merged file. The runner builds into ``build/coverage/obj``, keeps
+one folder per test with its log and data under ``build/coverage/run``, and
 writes:
 
 .. list-table::
@@ -35,14 +37,17 @@ writes:
      - Contents
    * - ``build/coverage/report.txt``
      - The figures per file and per unit, the ten lowest files, the
-       exclusions, the cover points and their holes, the build and test
-       times, the tests that did not count, and every missed line and branch
+       exclusions, the cover points and their holes, and every missed line
+       and branch
    * - ``build/coverage/merged.dat``
      - The merged data, for ``verilator_coverage --annotate``
    * - ``build/coverage/merged.info``
      - The same data in lcov's format, which ``genhtml`` turns into pages
-   * - ``build/coverage/durations.json``
+   * - ``build/coverage/times.json``
      - The run time of each passing test, which orders the next run
+
+The build and run time of every build and test, the known issues left out
+and the tests that failed are printed as the run goes and at its end.
 
 These make variables change the run:
 
@@ -71,19 +76,21 @@ These make variables change the run:
 
    * - Option
      - Effect
-   * - ``--subset FILE``
-     - Runs only the tests named in ``FILE``, one a line
    * - ``--filter TEXT``
      - Runs only the tests whose name contains ``TEXT``
-   * - ``--skip-top TOP``
-     - Leaves out every test of the testbench top ``TOP``
    * - ``--build-slots N``
      - Builds at once, a quarter of ``COVERAGE_JOBS`` by default
    * - ``--timeout S``
-     - Stops a test after ``S`` seconds (900 by default)
+     - Stops a test after ``S`` seconds of wall time (3,600 by default)
 
-A second run reuses the builds whose sources have not changed, because
-Verilator skips a build whose inputs are identical.
+The C++ compiles go through ``ccache`` when it is installed, with its cache
+in ``build/coverage/ccache``. Every build compiles the same Verilator
+run-time files (about 20 s of processor), so only the first build of a run
+compiles them. A second run reuses the builds whose sources have not
+changed.
+
+The time limits are on wall time and are set for a run that shares two cores
+with the other CI targets. A test past its limit fails.
 
 The command exits with 1 when a build or a test fails, when a file of
 ``rtl/jpm.f`` is in no build that has a passing test, or when either figure
@@ -114,7 +121,8 @@ compiles the C++ files in, and for the compile. At most a quarter of
 compilers of the large builds fit in the memory of the machine. The
 builds start first, the largest first, and each test is queued as soon as
 its build is done, the longest first: by its time in the previous run where
-``durations.json`` has it, or else by its ``+max_cycles``. The free job
+``times.json`` has it, or else by its ``+max_cycles``, and a test with neither
+is taken as long. The free job
 slots run tests while the builds go on.
 
 Verilator inlines every task into its caller by default. The top-level tests

@@ -19,7 +19,13 @@ COVERAGE_OPT_SLOW  ?= -O0
 COVERAGE_COMPILE = $(VERILATOR) --binary --timing --assert --coverage-line \
 	--coverage-user --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
 	-j $(COVERAGE_JOBS) \
-	--MAKEFLAGS 'OPT_FAST=$(COVERAGE_OPT_FAST) OPT_SLOW=$(COVERAGE_OPT_SLOW) OPT_GLOBAL=$(COVERAGE_OPT_FAST)'
+	--MAKEFLAGS 'OPT_FAST=$(COVERAGE_OPT_FAST) OPT_SLOW=$(COVERAGE_OPT_SLOW) OPT_GLOBAL=$(COVERAGE_OPT_FAST) OBJCACHE=$(COVERAGE_CCACHE)'
+
+# Compile through ccache where it is installed. Every build compiles the same
+# Verilator run-time files, about 20 s of processor, and the cache keeps all
+# but the first build of a run from doing it again.
+COVERAGE_CCACHE := $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/coverage/ccache
 
 # Run options of a test binary
 COVERAGE_SEED_FMT   = +verilator+seed+{seed}

@@ -3,7 +3,8 @@
 SBY             ?= sby
 FORMAL_JOBS     ?= $(sort $(wildcard formal/*/*.sby))
 FORMAL_BUILD    ?= $(BUILD)/formal
-FORMAL_TIMEOUT  ?= 900
+# Wall seconds a task, set for a run that shares two cores with the other CI targets
+FORMAL_TIMEOUT  ?= 1800
 FORMAL_PARALLEL ?= $(shell nproc)
 YOSYS           ?= yosys
 

@@ -1,6 +1,8 @@
 # Tool commands of the flow. Everything that names a tool lives here.
 
-SIM          ?= poppy sim
+# One thread a run, because the runners start a run on every core. Poppy's own
+# compile threads cost about 2 s of processor a run and gain nothing then.
+SIM          ?= poppy sim --threads 1 --build-threads 1
 # Mutant runs end at the 50th error, because a mutant can fail an assertion on
 # every cycle and write a log of a gigabyte before the cycle watchdog
 SIM_MUTANT_OPTS = --stop-after-errors 50

@@ -818,11 +818,12 @@ in cycles in which no below-share host is refused.
 
 A request that the rule admits can still wait for a tracker. The allocator
 prepares one free tracker for each host a cycle ahead, and a request waits
-when the tracker prepared for its host was taken by another host in the
-previous cycle, or by a host served before it in the same cycle. While it
-waits, the hosts after it in its class are not served either. Such a wait is
-not a refusal for want of shared trackers and does not block hosts at or
-above their share.
+when no tracker was free then, when the tracker prepared for its host was
+taken by another host in the previous cycle, or when a host served before it
+in the same cycle takes the same one. While a below-share host or a host at
+or above its share waits, the hosts after it in its class are not served
+either. Such a wait is not a refusal for want of shared trackers and does
+not block hosts at or above their share.
 
 Held-back hosts and withheld credits
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -9,9 +9,10 @@ were read in the same way before they were built, by readers who had only
 the requirements, the specification and the change: the training rule for
 a partner that starts late (rows 15 to 27, two readings) and SECDED on every
 RAM macro (rows 28 to 34). The fair share of the host tracker pool was read
-in the same way before it was built, twice (rows 35 to 44 and 45 to 51). The
-last column names the test or run that covers each case. Every test named
-passes except where the column says otherwise.
+in the same way before it was built, twice (rows 35 to 44 and 45 to 51), and
+the section as built once more (rows 52 to 62). The last column names the
+test or run that covers each case. Every test named passes except where the
+column says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -408,9 +409,9 @@ passes except where the column says otherwise.
      - High
      - A host is held back after its response has waited 32 cycles at the
        response port for any reason, and its excess stays below its credits.
-       No fail-stop for a link that moves no flit is added, because that is
-       a rule of the link layer, and the specification states the hold.
-     - The ``trkalloc`` proof (``a_held``). None for the link layer
+       The starve timer now also runs while the head response waits for room
+       in the flit layer, so such a port fail-stops at the starve limit.
+     - The ``trkalloc`` proof (``a_held``), ``msg_starve``
    * - 47
      - The stated bound of the hold, "about four training timeouts", is low
        by a factor of 3 to 13, because retrains restart the starve timer and
@@ -425,10 +426,10 @@ passes except where the column says otherwise.
        has a response waiting on credits in every cycle, so the starve timer
        fail-stops it after 16,384 cycles.
      - Medium
-     - None in this change. The starve timer belongs to the message unit and
-       was already so. The tracker does not use it, and only holds such a
-       host at its share.
-     - None
+     - The starve timer is the wait of the head response and restarts at
+       every pack, so such a host is never fail-stopped. The tracker does not
+       use the timer, and its credit bound holds such a host near its share.
+     - ``msg_starve``
    * - 49
      - A lone host grants a completion limit of 2. Its held-back flag and its
        credit bound stop its reads at 96 while completions wait.
@@ -453,3 +454,97 @@ passes except where the column says otherwise.
      - The specification gives the rules of this table. The proof and the
        checker in every ``trk_`` test check the block after a refusal.
      - The ``trkalloc`` proof (``a_contended``), every ``trk_`` test
+   * - 52
+     - Third reading, of the section as built. A write waits at the tracker
+       unit for credits while an UNMAP of its extent drains. The section said
+       the drain marker waits only for the drain before it, so the write
+       could seem to be passed and later write into the next owner's extent.
+       A marker of a fail-stopped port was not said to survive.
+     - High
+     - Text only, because the unit already keeps one stream per host. A
+       marker is offered only after every earlier request of its host has
+       been taken or dropped, and the markers of a fail-stopped port are
+       taken as usual.
+     - ``trk_drain``, ``mem_reassign``
+   * - 53
+     - The section said nothing fail-stops a port whose acks never advance,
+       while the starve timer now fail-stops it.
+     - Medium
+     - The sentence is removed. The held-back flag only stops such a host's
+       climb until the starve fail-stop.
+     - None (text only)
+   * - 54
+     - The starve timer restarted "in every cycle in which no response
+       waits, so at every pack", two rules that differ for a host whose
+       queue stays full, and its limit was given in ticks only.
+     - Medium
+     - The starve timer is stated as the wait of the head response,
+       restarted at every pack, with its bounds in cycles, under Errors and
+       containment.
+     - ``msg_starve``, ``link_starve``
+   * - 55
+     - No rule of the section can be checked at the block's ports or
+       registers.
+     - Medium
+     - The section is stated at the tracker unit's ports, with their table,
+       and checked by its own testbench. Counters of tracker counts and
+       refusals in the registers were not added.
+     - ``trk_fair_rotate``, ``trk_fair_cap``, ``trk_fair_reserve``,
+       ``trk_fair_headroom``
+   * - 56
+     - A fail-stop retires a host's trackers without responses, and by the
+       text its count never falls, so the other hosts never get its trackers
+       back.
+     - Medium
+     - Text only. A retired tracker lowers the count three cycles after it
+       is freed, and the count is zero by the cycle after ``o_host_busy``
+       falls.
+     - ``trk_failstop``, ``link_bad_host_malformed``
+   * - 57
+     - An admitted request can wait for a tracker, and which free tracker is
+       prepared for which host is not given, so a cycle-exact model cannot
+       predict ``o_req_ready``.
+     - Low
+     - None in the allocator. Distinct trackers for every host would change
+       the offer path. The section states every case of a wait and the
+       service order of the reservation class, and the rotation bound holds
+       through waits.
+     - The ``trkalloc`` proof (``a_passed``)
+   * - 58
+     - "Stops climbing past its fair share within 32 cycles" is false for a
+       host that stops returning credits while it still has 100 in hand.
+     - Low
+     - The sentence is removed. Condition 3 bounds withheld credits, and the
+       held-back flag covers waits for room in the flit layer.
+     - ``link_starve_cap``, the ``trkalloc`` proof (``a_room``)
+   * - 59
+     - The credit bound fails for timed-out requests and error reads, whose
+       responses have gone but whose trackers still wait.
+     - Low
+     - The bound is stated on trackers whose response has not been sent, and
+       the two kinds are named.
+     - None (text only)
+   * - 60
+     - A host at or above its share that has few credits left offers every
+       cycle but may take once in ten, so it is passed over by nine grants.
+     - Low
+     - The rotation bound is stated for a host that meets conditions 1 to 3
+       in every cycle. The checker counts passes only then.
+     - The ``trkalloc`` proof (``a_passed``), ``trk_fair_rotate``
+   * - 61
+     - The stated reason for a headroom of zero was false, a host starting
+       from zero after two busy hosts waits for frees, and a lone host with a
+       small completion limit cannot climb to the cap.
+     - Low
+     - Text only. The section states the reason (two busy hosts fill the
+       pool, as ``trk_limits`` expects), the cost to a host that starts from
+       zero, and the climb to 96 plus the unused credits.
+     - ``trk_limits``, ``trk_fair_headroom``
+   * - 62
+     - The hold of a retraining link was "several starve limits", not a
+       number.
+     - Low
+     - The section gives the defaults' figures: about 66,600 cycles after a
+       silent partner's last flit, about 132,000 with late locks, and the
+       retrain events of a partner that comes back before each timeout.
+     - None (text only)

@@ -712,11 +712,54 @@ Every request that reaches the tracker unit, an error request included, holds
 a host tracker from the cycle it is taken until its response has been packed
 into a flit. The block has 384 host trackers, shared by the four hosts, and 16
 internal trackers that only carry scrub write-backs and are not part of the
-rules below. A drain marker takes no tracker and waits only for the drain
-before it. While a host's port is fail-stopped (``i_fail_stop`` high), its
-requests are accepted and dropped: ``o_req_ready`` is high, no tracker is
-taken, no response follows, and the request counts neither as an offer nor as
-a refusal below.
+rules below.
+
+The rules of this section are stated at the ports of the tracker unit
+(``jpm_trk``), where its own testbench checks them. At the block's pins they
+show only through the throughput of the hosts, because the ingress queue and
+translation lie in between.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_req_valid[h]``, ``i_req[h]``
+     - in
+     - 4, 4 x ``trk_req_t``
+     - Request or drain marker of host ``h`` offered
+   * - ``o_req_ready[h]``
+     - out
+     - 4
+     - The offered request or marker is taken in this cycle
+   * - ``o_rsp_valid[h]``, ``i_rsp_ready[h]``
+     - out, in
+     - 4
+     - Response of host ``h`` offered to its packer, and taken
+   * - ``i_credit_room[h]``
+     - in
+     - 4 x 8
+     - Unused credits of host ``h`` (condition 3 below)
+   * - ``i_fail_stop[h]``
+     - in
+     - 4
+     - Port of host ``h`` is fail-stopped
+   * - ``o_host_busy[h]``
+     - out
+     - 4
+     - Host ``h`` holds a tracker
+
+Requests and drain markers of a host reach the tracker unit in one stream, so
+a drain marker is offered only after every earlier request of that host has
+been taken or dropped. A marker takes no tracker, is never refused for want of
+one, counts as no offer below, and waits only for the drain before it. Its
+drain ends when the trackers taken before it have been freed. While a host's
+port is fail-stopped (``i_fail_stop`` high), its requests are accepted and
+dropped: ``o_req_ready`` is high, no tracker is taken, no response follows,
+and the request counts neither as an offer nor as a refusal below. Its drain
+markers are taken as usual and never dropped.
 
 .. list-table::
    :header-rows: 1
@@ -741,8 +784,9 @@ a refusal below.
 The tracker unit takes at most one request per host per cycle. You see a
 request offered when ``i_req_valid`` of its host is high, and taken in that
 cycle when ``o_req_ready`` is high as well. ``o_req_ready`` does not depend on
-the host's own ``i_req_valid``, and a request that the rule below admits is
-taken in the cycle it is offered.
+the host's own ``i_req_valid``. A request that the rule below admits is taken
+in the cycle it is offered, unless it waits for a tracker as described under
+`Order and rotation`_.
 
 Counts
 ^^^^^^
@@ -753,8 +797,11 @@ cycle after one of the host's responses is taken at its response port
 (``o_rsp_valid`` and ``i_rsp_ready`` high in the same cycle). Two kinds of
 request keep their tracker longer, so their count falls later: a request that
 timed out waits for its memory response, and a read that memory answered with
-an error first releases its read buffer slot. The count is never lower than
-the trackers the host holds.
+an error first releases its read buffer slot. A tracker that a fail-stop
+retires without a response lowers the count three cycles after it is freed,
+so the count of a fail-stopped host is zero by the cycle after its
+``o_host_busy`` falls. The count is never lower than the trackers the host
+holds.
 
 The free shared count is 336 less the sum of ``count - 12`` over the hosts
 whose count is above 12. Every decision of cycle ``t`` uses the counts, the
@@ -794,7 +841,11 @@ all of the following hold:
    request in cycle ``t`` and one for every host at or above its share that
    is served before it in cycle ``t``, is larger than the headroom. The
    headroom is 16 while another host has a count from 1 to 95, and 0
-   otherwise, so a host whose peers hold no tracker can climb to the cap.
+   otherwise. A host whose peers all hold no tracker or sit at or above
+   their share can therefore climb to 96 plus its unused credits, at most
+   192, and two busy hosts fill the pool between them. The cost falls on a
+   host that starts from zero after them: it takes its 12 reserved trackers
+   at once, and every further one only as trackers free.
 
 A below-share host is refused a shared tracker when it offers a request and
 the free shared count is not larger than the number of below-share hosts that
@@ -804,17 +855,20 @@ next cycle, so freed trackers go first to the hosts below their share.
 Order and rotation
 ^^^^^^^^^^^^^^^^^^
 
-Within a cycle, below-share hosts are served before hosts at or above their
-share. Each of the two classes has its own pointer, and its hosts are served
+Within a cycle, hosts in their reservation are served first, then
+below-share hosts, then hosts at or above their share. Each of the last two
+classes has its own pointer, and hosts in their reservation follow the
+below-share pointer. Within a class, hosts are served
 in the order of host numbers starting at the pointer and wrapping from 3 to
 0. When a host of a class is served a shared tracker, the pointer of that
 class moves to the host after the last one of that class served in the
 cycle. Both pointers are host 0 after reset.
 
-Within its class, a host that offers a request in every cycle is therefore
-passed over by at most three shared grants to other hosts of its class before
-it is served. For hosts at or above their share, the grants are counted only
-in cycles in which no below-share host is refused.
+Within its class, a host that offers a request in every cycle, and at or
+above its share meets conditions 1 to 3 in every cycle, is therefore passed
+over by at most three shared grants to other hosts of its class before it is
+served. For hosts at or above their share, the grants are counted only in
+cycles in which no below-share host is refused.
 
 A request that the rule admits can still wait for a tracker. The allocator
 prepares one free tracker for each host a cycle ahead, and a request waits
@@ -832,23 +886,32 @@ A host is held back in cycle ``t`` when its response port showed a response
 (``o_rsp_valid`` high) that was not taken (``i_rsp_ready`` low) in each of
 the 32 cycles ``t - 32`` to ``t - 1``. It is free again from the cycle after
 the first cycle without such a wait, for example a cycle in which one of its
-responses is taken. The packer takes no response while the host's
-credits are short or its link is down, so a host that withholds its credits or
-loses its link stops climbing past its fair share within 32 cycles.
+responses is taken. The flag stops the climb of a host whose responses wait
+for room in the flit layer, for example during a replay, while its link is
+down, or while its acks do not advance.
 
-A host at or above its share holds no more trackers beyond its share than it
-has credits in hand. If it stops returning credits, it can still send a
-response for each of them, and at most its fair share of trackers waits on
-its credits. A host's responses leave through one queue, so a completion that
-waits on credits also holds back the read data behind it.
+Withheld credits are bounded by condition 3 instead. A host that stops
+returning credits keeps taking trackers while it has credits in hand, and
+stops once its count less 96 reaches its unused credits. Of the trackers whose
+response has not yet been sent, a host at or above its share therefore holds
+no more beyond its share than it has credits in hand, and it can still send a
+response for each of them. At most its fair share of trackers is left waiting
+on its credits. Trackers whose response has been sent but that still wait,
+for a memory response after a timeout or for a read buffer slot after a read
+error, are not part of this bound. A host's responses leave through one
+queue, so a completion that waits on credits also holds back the read data
+behind it, and a host that grants few completion credits climbs past its share
+only by that many trackers.
 
-The trackers that still wait are retired when the port fail-stops. The starve
-timer restarts at every retrain (see `Errors and containment`_), so a host
-whose link keeps retraining can hold them for several starve limits, and with
-``STARVE_LIMIT`` or ``TRAIN_TIMEOUT`` at zero, or with ``ENABLE`` cleared,
-nothing ends the hold. Nothing fail-stops a port whose link runs but moves no
-flit, for example one whose acks never advance, so such a host keeps what it
-holds, at most its fair share plus its credits in hand.
+The trackers that still wait are retired when the port fail-stops, at the
+starve limit (see `Errors and containment`_) or at the retrain limit. With the
+defaults, a port whose partner falls silent fail-stops about 66,600 cycles
+after its last flit (the silence timeout and four training attempts that time
+out), or about 132,000 cycles when every attempt locks a lane late. A partner
+that completes each bring-up just before its timeout adds one retrain event
+each time, so the hold lasts until the event that passes ``RETRAIN_THRESH``.
+With ``STARVE_LIMIT`` or ``TRAIN_TIMEOUT`` at zero, or with ``ENABLE``
+cleared, nothing ends the hold.
 
 Errors and containment
 ----------------------

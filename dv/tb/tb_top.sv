@@ -681,6 +681,7 @@ module tb_top #(
   `include "tests_reset.svh"
   `include "tests_spec.svh"
   `include "tests_gap.svh"
+  `include "tests_fair.svh"
 
   initial begin
     string name;
@@ -698,6 +699,7 @@ module tb_top #(
     if (!handled) run_reset_test(name, handled);
     if (!handled) run_spec_test(name, handled);
     if (!handled) run_gap_test(name, handled);
+    if (!handled) run_fair_test(name, handled);
     if (!handled) fail($sformatf("no test named %s", name));
     finish_test();
   end

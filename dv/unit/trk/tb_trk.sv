@@ -101,6 +101,7 @@ module tb_trk
   bit hold_line[dline_t];
   bit err_line[dline_t];
   bit hold_all = 1'b0;
+  bit fair_hold[dline_t];
   mem_op_t rd_pend[NUM_AXI][$];
   mem_op_t wr_pend[NUM_AXI][$];
   bit rrb_busy[NUM_AXI][RRB_SLOTS];
@@ -111,6 +112,7 @@ module tb_trk
   int lat_min = 4;
   int lat_max = 40;
   int rsp_ready_pct = 80;
+  int rsp_allow[NUM_HOSTS] = '{default: -1};
   int pop_pct = 90;
   int fixed_lat = 0;
   int pop_source = -1;
@@ -389,7 +391,7 @@ module tb_trk
   endfunction
 
   function automatic bit held(input dline_t line);
-    return hold_all || hold_line.exists(line);
+    return hold_all || hold_line.exists(line) || fair_hold.exists(line);
   endfunction
 
   // Testbench clock step: observe the cycle that ends, then drive the next
@@ -406,6 +408,7 @@ module tb_trk
 
     if (rst_n) begin
       cycle++;
+      fair_observe();
 
       // Observe drain completions before the markers accepted in the same cycle
       for (int h = 0; h < NUM_HOSTS; h++) begin
@@ -448,7 +451,10 @@ module tb_trk
         end
       end
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        if (rsp_valid[h] && rsp_ready[h]) check_rsp(h, rsp[h]);
+        if (rsp_valid[h] && rsp_ready[h]) begin
+          if (rsp_allow[h] > 0) rsp_allow[h]--;
+          check_rsp(h, rsp[h]);
+        end
         if (rsp_valid[h] && fail_stop[h])
           fail($sformatf("host %0d response valid in fail-stop", h));
         if (wdb_release_valid[h]) begin
@@ -502,7 +508,9 @@ module tb_trk
         req[h].wdb_slot <= host_q[h][0].wdb;
         req[h].err <= dec_err_e'(host_q[h][0].err);
       end
-      rsp_ready[h] <= ($urandom_range(0, 99) < rsp_ready_pct);
+      // A host with a response budget takes exactly that many responses
+      if (rsp_allow[h] >= 0) rsp_ready[h] <= rsp_allow[h] > 0;
+      else rsp_ready[h] <= ($urandom_range(0, 99) < rsp_ready_pct);
     end
     wb_valid <= wb_q.size() > 0;
     if (wb_q.size() > 0) wb_dline <= wb_q[0];
@@ -1072,6 +1080,574 @@ module tb_trk
     drain_all("random");
   endtask
 
+  // Shared tracker pool
+
+  localparam int SHARE = HOST_TRACKERS / NUM_HOSTS;
+  localparam int SHARED_TRACKERS = HOST_TRACKERS - NUM_HOSTS * HOST_RESERVED;
+  localparam int HEADROOM = 16;
+  localparam int HOLD_BACK_CYCLES = 32;
+  localparam int MAX_PASSED_OVER = 3;
+  // A response taken in cycle f lowers the count from cycle f + 4
+  localparam int FREE_LAG = 3;
+  localparam int SETTLE_CYCLES = 64;
+  localparam int HAND_OVER_CYCLES = 80;
+  localparam int FAIR_LINE_BASE = 4096;
+
+  typedef enum int {
+    CLASS_RESERVED,
+    CLASS_BELOW,
+    CLASS_ABOVE
+  } fair_class_e;
+
+  bit fair_on = 1'b0;
+  dline_t fair_lines[NUM_HOSTS][$];
+  int fair_released[NUM_HOSTS];
+  int fair_taken[NUM_HOSTS];
+  int fair_freed[NUM_HOSTS];
+  int fair_freed_seen[NUM_HOSTS][$];
+  int fair_wait_streak[NUM_HOSTS];
+  int fair_pointer[2] = '{0, 0};
+  bit fair_refused_before = 1'b0;
+  bit fair_took_before[NUM_HOSTS];
+  int fair_last_take = 0;
+  int fair_passed[NUM_HOSTS];
+  fair_class_e fair_passed_class[NUM_HOSTS];
+  int fair_passed_max[2] = '{0, 0};
+  int fair_grants[$];
+  int fair_checked = 0;
+  int fair_refusals = 0;
+  int fair_blocks = 0;
+  int fair_waits = 0;
+  int fair_held_back_cycles = 0;
+
+  function automatic int fair_held(input int h);
+    return fair_taken[h] - fair_freed[h];
+  endfunction
+
+  // The allocator's count of a host, which sees a response FREE_LAG + 1 cycles late
+  function automatic int fair_count(input int h);
+    return fair_taken[h] - fair_freed_seen[h][0];
+  endfunction
+
+  function automatic int fair_free_shared();
+    int used;
+    used = 0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (fair_count(h) > HOST_RESERVED) used += fair_count(h) - HOST_RESERVED;
+    end
+    return SHARED_TRACKERS - used;
+  endfunction
+
+  // Predict each host's admission from the counts, classes, pointers and hold-back
+  // seen at the ports, and check every take and every refusal against it
+  function automatic void fair_observe();
+    bit offer[NUM_HOSTS];
+    bit took[NUM_HOSTS];
+    bit admit[NUM_HOSTS];
+    bit waiting[NUM_HOSTS];
+    bit held_back[NUM_HOSTS];
+    int count[NUM_HOSTS];
+    fair_class_e group[NUM_HOSTS];
+    string reason[NUM_HOSTS];
+    int free_shared;
+    int below_offers;
+    int above_served;
+    int class_takes[2];
+    bit below_refused;
+    if (!fair_on) return;
+    free_shared = fair_free_shared();
+    below_offers = 0;
+    class_takes = '{0, 0};
+    below_refused = 1'b0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      count[h] = fair_count(h);
+      group[h] = count[h] < HOST_RESERVED ? CLASS_RESERVED : count[h] < SHARE ? CLASS_BELOW : CLASS_ABOVE;
+      offer[h] = req_valid[h] && !req[h].drain && !fail_stop[h];
+      took[h] = offer[h] && req_ready[h];
+      held_back[h] = fair_wait_streak[h] >= HOLD_BACK_CYCLES;
+      admit[h] = group[h] == CLASS_RESERVED;
+      waiting[h] = 1'b0;
+      reason[h] = "";
+      if (held_back[h]) fair_held_back_cycles++;
+    end
+
+    // Below share: served while free shared trackers remain after the offers before it
+    for (int k = 0; k < NUM_HOSTS; k++) begin
+      int h;
+      h = (fair_pointer[0] + k) % NUM_HOSTS;
+      if (!offer[h] || group[h] != CLASS_BELOW) continue;
+      admit[h] = free_shared > below_offers;
+      if (!admit[h]) begin
+        reason[h] = $sformatf("%0d shared free, %0d below-share offers before it", free_shared, below_offers);
+        below_refused = 1'b1;
+        fair_refusals++;
+      end
+      below_offers++;
+      if (took[h]) class_takes[0]++;
+    end
+
+    // At or above share: cap, hold-back, the block after a refusal, and the headroom
+    above_served = 0;
+    for (int k = 0; k < NUM_HOSTS; k++) begin
+      int h;
+      int headroom;
+      h = (fair_pointer[1] + k) % NUM_HOSTS;
+      if (!offer[h] || group[h] != CLASS_ABOVE) continue;
+      headroom = 0;
+      for (int g = 0; g < NUM_HOSTS; g++) if (g != h && count[g] >= 1 && count[g] < SHARE) headroom = HEADROOM;
+      admit[h] = 1'b1;
+      if (count[h] >= HOST_CAP) begin
+        admit[h] = 1'b0;
+        reason[h] = "at the cap";
+      end else if (held_back[h]) begin
+        admit[h] = 1'b0;
+        reason[h] = "held back";
+      end else if (fair_refused_before) begin
+        admit[h] = 1'b0;
+        reason[h] = "a below-share host was refused in the cycle before";
+        fair_blocks++;
+      end else if (free_shared - below_offers - above_served <= headroom) begin
+        admit[h] = 1'b0;
+        reason[h] = $sformatf("%0d shared free, %0d below-share offers, %0d served before it, headroom %0d",
+                              free_shared, below_offers, above_served, headroom);
+      end
+      if (took[h]) begin
+        above_served++;
+        class_takes[1]++;
+      end
+    end
+
+    // A take the rule refuses is an error; an admitted request may wait only on a tracker taken by another host
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (took[h] && !admit[h]) begin
+        fail($sformatf("host %0d took a tracker with a count of %0d that the rule refuses: %s", h, count[h],
+                       reason[h]));
+      end
+      if (offer[h] && admit[h] && !took[h]) begin
+        for (int g = 0; g < NUM_HOSTS; g++) if (g != h && (took[g] || fair_took_before[g])) waiting[h] = 1'b1;
+      end
+    end
+    for (int c = 0; c < 2; c++) begin
+      bit ahead_waits;
+      ahead_waits = 1'b0;
+      for (int k = 0; k < NUM_HOSTS; k++) begin
+        int h;
+        h = (fair_pointer[c] + k) % NUM_HOSTS;
+        if (group[h] != (c == 0 ? CLASS_BELOW : CLASS_ABOVE) || !offer[h]) continue;
+        if (admit[h] && !took[h] && ahead_waits) waiting[h] = 1'b1;
+        if (waiting[h]) ahead_waits = 1'b1;
+      end
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (offer[h] && admit[h] && !took[h]) begin
+        if (waiting[h]) fair_waits++;
+        else fail($sformatf("host %0d refused with a count of %0d that the rule admits", h, count[h]));
+      end
+    end
+
+    // Rotation within each class
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      bit counts_here;
+      counts_here = offer[h] && !took[h] && (group[h] == CLASS_BELOW ||
+                    group[h] == CLASS_ABOVE && count[h] < HOST_CAP && !held_back[h]);
+      if (!counts_here || group[h] != fair_passed_class[h]) fair_passed[h] = 0;
+      fair_passed_class[h] = group[h];
+      if (!counts_here) continue;
+      if (group[h] == CLASS_BELOW) fair_passed[h] += class_takes[0];
+      else if (!below_refused) fair_passed[h] += class_takes[1];
+      if (fair_passed[h] > fair_passed_max[group[h] == CLASS_ABOVE]) begin
+        fair_passed_max[group[h] == CLASS_ABOVE] = fair_passed[h];
+      end
+      if (fair_passed[h] > MAX_PASSED_OVER) begin
+        fail($sformatf("host %0d passed over by %0d grants of its class", h, fair_passed[h]));
+        fair_passed[h] = 0;
+      end
+    end
+
+    // Move each class pointer past the last host of the class served
+    for (int c = 0; c < 2; c++) begin
+      int start;
+      start = fair_pointer[c];
+      for (int k = 0; k < NUM_HOSTS; k++) begin
+        int h;
+        h = (start + k) % NUM_HOSTS;
+        if (took[h] && group[h] == (c == 0 ? CLASS_BELOW : CLASS_ABOVE)) fair_pointer[c] = (h + 1) % NUM_HOSTS;
+      end
+    end
+
+    // Update the counts, the waits at the response ports and the cap
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (took[h]) begin
+        fair_taken[h]++;
+        fair_last_take = cycle;
+        if (group[h] != CLASS_RESERVED) fair_grants.push_back(h);
+      end
+      if (rsp_valid[h] && rsp_ready[h]) fair_freed[h]++;
+      fair_freed_seen[h].push_back(fair_freed[h]);
+      while (fair_freed_seen[h].size() > FREE_LAG + 1) void'(fair_freed_seen[h].pop_front());
+      if (fair_held(h) > HOST_CAP) fail($sformatf("host %0d holds %0d trackers", h, fair_held(h)));
+      fair_wait_streak[h] = (rsp_valid[h] && !rsp_ready[h]) ? fair_wait_streak[h] + 1 : 0;
+      fair_took_before[h] = took[h];
+    end
+    fair_refused_before = below_refused;
+    fair_checked++;
+  endfunction
+
+  task automatic fair_start(input string what);
+    $display("[%0d] %s", cycle, what);
+    rrb_limit = RRB_SLOTS;
+    rsp_ready_pct = 100;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      rsp_allow[h] = -1;
+      if (!fair_on) fair_freed_seen[h] = '{0};
+    end
+    fair_on = 1'b1;
+  endtask
+
+  // Reads on lines of their own, held in memory unless hold is clear
+  task automatic fair_reads(input int h, input int n, input bit hold = 1'b1);
+    for (int i = 0; i < n; i++) begin
+      dline_t line;
+      line = host_line(h, FAIR_LINE_BASE + fair_lines[h].size(), fair_lines[h].size() % NUM_AXI);
+      if (hold) fair_hold[line] = 1'b1;
+      fair_lines[h].push_back(line);
+      send(h, REQ_RD, line);
+    end
+  endtask
+
+  // Wait until no tracker has been taken for SETTLE_CYCLES cycles
+  task automatic fair_settle(input string what);
+    int start;
+    start = cycle;
+    wait_cycles(SETTLE_CYCLES);
+    while (cycle - fair_last_take < SETTLE_CYCLES && cycle - start < 8000) @(posedge clk);
+    if (cycle - fair_last_take < SETTLE_CYCLES) begin
+      fail($sformatf("%s: trackers still taken after %0d cycles", what, cycle - start));
+    end
+    $display("[%0d] %s: hosts hold %0d, %0d, %0d and %0d trackers, %0d shared free", cycle, what, fair_held(0),
+             fair_held(1), fair_held(2), fair_held(3), fair_free_shared());
+  endtask
+
+  task automatic fair_expect(input int h, input int want, input int slack, input string what);
+    $display("MEASURE %s_host%0d %0d trackers target %0d", what, h, fair_held(h), want);
+    if (fair_held(h) < want - slack || fair_held(h) > want + slack) begin
+      fail($sformatf("%s: host %0d holds %0d trackers, expected %0d", what, h, fair_held(h), want));
+    end
+  endtask
+
+  task automatic fair_expect_free(input int want, input string what);
+    $display("MEASURE %s_shared_free %0d trackers target %0d", what, fair_free_shared(), want);
+    if (fair_free_shared() != want) begin
+      fail($sformatf("%s: %0d shared trackers free, expected %0d", what, fair_free_shared(), want));
+    end
+  endtask
+
+  // Let memory answer the n oldest held reads of a host that hold a tracker, and wait for their responses
+  task automatic fair_release(input int h, input int n);
+    int target;
+    int start;
+    target = fair_freed[h] + n;
+    for (int i = 0; i < n; i++) begin
+      if (fair_released[h] >= fair_taken[h]) begin
+        fail($sformatf("host %0d: no held tracker left to release", h));
+        return;
+      end
+      fair_hold.delete(fair_lines[h][fair_released[h]]);
+      fair_released[h]++;
+    end
+    start = cycle;
+    while (fair_freed[h] < target && cycle - start < 2000) @(posedge clk);
+    if (fair_freed[h] < target) fail($sformatf("host %0d: %0d responses not released", h, target - fair_freed[h]));
+  endtask
+
+  // Answer everything and check that every count returns to zero
+  task automatic fair_end(input string what);
+    fair_hold.delete();
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      rsp_allow[h] = -1;
+      fair_released[h] = fair_lines[h].size();
+    end
+    drain_all(what);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (fair_held(h) != 0) fail($sformatf("%s: host %0d still counted with %0d trackers", what, h, fair_held(h)));
+    end
+  endtask
+
+  function automatic int fair_sum();
+    return fair_held(0) + fair_held(1) + fair_held(2) + fair_held(3);
+  endfunction
+
+  // Check that each shared grant from a given index goes to the next waiting host in turn
+  function automatic void fair_check_turns(input int first, input bit [NUM_HOSTS-1:0] waiting,
+                                           input string what);
+    for (int k = first + 1; k < fair_grants.size(); k++) begin
+      int want;
+      want = fair_grants[k-1];
+      do want = (want + 1) % NUM_HOSTS; while (!waiting[want]);
+      if (fair_grants[k] != want) begin
+        fail($sformatf("%s: grant %0d went to host %0d after host %0d, expected host %0d", what, k - first,
+                       fair_grants[k], fair_grants[k-1], want));
+      end
+    end
+  endfunction
+
+  // Free one tracker of a host at a time and see which waiting host gets it. With
+  // follow set, the first grant must also follow the last grant before the call.
+  task automatic fair_hand_over(input int from, input int rounds, input bit [NUM_HOSTS-1:0] waiting,
+                                input bit follow, input string what);
+    int first;
+    int taken_before;
+    int counts[NUM_HOSTS];
+    first = fair_grants.size();
+    taken_before = fair_taken[from];
+    foreach (counts[h]) counts[h] = 0;
+    for (int r = 0; r < rounds; r++) begin
+      int grants_before;
+      grants_before = fair_grants.size();
+      fair_release(from, 1);
+      wait_cycles(HAND_OVER_CYCLES);
+      if (fair_grants.size() != grants_before + 1) begin
+        fail($sformatf("%s: %0d shared grants after one tracker of host %0d was freed", what,
+                       fair_grants.size() - grants_before, from));
+      end else begin
+        counts[fair_grants[grants_before]]++;
+        if (!waiting[fair_grants[grants_before]]) begin
+          fail($sformatf("%s: host %0d got the tracker of host %0d", what, fair_grants[grants_before], from));
+        end
+      end
+    end
+    if (!waiting[from] && fair_taken[from] != taken_before) begin
+      fail($sformatf("%s: host %0d took back its own tracker", what, from));
+    end
+    fair_check_turns(follow && first > 0 ? first - 1 : first, waiting, what);
+    $display("[%0d] %s: %0d trackers of host %0d went to hosts 0 to 3 as %0d, %0d, %0d and %0d", cycle, what,
+             rounds, from, counts[0], counts[1], counts[2], counts[3]);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (waiting[h]) begin
+        $display("MEASURE %s_grants_host%0d %0d grants target %0d", what, h, counts[h],
+                 rounds / $countones(waiting));
+        if (counts[h] < rounds / $countones(waiting)) begin
+          fail($sformatf("%s: host %0d got %0d of %0d trackers", what, h, counts[h], rounds));
+        end
+      end
+    end
+  endtask
+
+  function automatic void fair_report(input string what);
+    $display("MEASURE %s_passed_over_below %0d grants target at most %0d", what, fair_passed_max[0],
+             MAX_PASSED_OVER);
+    $display("MEASURE %s_passed_over_above %0d grants target at most %0d", what, fair_passed_max[1],
+             MAX_PASSED_OVER);
+    $display("[%0d] %s: %0d cycles checked, %0d refusals below the share, %0d blocks above it, %0d waits on a tracker, %0d held-back host cycles",
+             cycle, what, fair_checked, fair_refusals, fair_blocks, fair_waits, fair_held_back_cycles);
+    if (fair_checked == 0) fail("the pool rules were never checked");
+  endfunction
+
+  // Hosts wait for the last shared trackers and are served in turn within their class
+  task automatic test_fair_rotate();
+    fair_start("rotate: host 0 alone climbs to the cap");
+    fair_reads(0, 230);
+    fair_settle("rotate: host 0 alone");
+    fair_expect(0, HOST_CAP, 0, "rotate_alone");
+
+    // Hosts 1 to 3 share the rest of the pool below their share
+    for (int h = 1; h < NUM_HOSTS; h++) fair_reads(h, 100);
+    fair_settle("rotate: pool full");
+    fair_expect_free(0, "rotate_full");
+    for (int h = 1; h < NUM_HOSTS; h++) begin
+      fair_expect(h, HOST_RESERVED + (SHARED_TRACKERS - (HOST_CAP - HOST_RESERVED)) / 3, 1, "rotate_full");
+    end
+
+    // Freed trackers of host 0, which is above its share, go to hosts 1 to 3 in turn
+    fair_hand_over(0, 30, 4'b1110, 1'b0, "rotate_three");
+
+    // Host 3 stops asking, then asks again
+    host_enable[3] = 1'b0;
+    wait_cycles(8);
+    fair_hand_over(0, 10, 4'b0110, 1'b1, "rotate_two");
+    host_enable[3] = 1'b1;
+    wait_cycles(8);
+    fair_hand_over(0, 12, 4'b1110, 1'b1, "rotate_rejoin");
+    fair_end("rotate: below the share");
+
+    // Three hosts above their share split the pool and take freed trackers in turn
+    fair_start("rotate: hosts 0 to 2 above their share");
+    for (int h = 0; h < 3; h++) fair_reads(h, 200);
+    fair_settle("rotate: hosts 0 to 2");
+    fair_expect_free(0, "rotate_above");
+    for (int h = 0; h < 3; h++) fair_expect(h, HOST_RESERVED + SHARED_TRACKERS / 3, 1, "rotate_above");
+    fair_hand_over(1, 12, 4'b0111, 1'b0, "rotate_above");
+    fair_report("rotate");
+    fair_end("rotate: above the share");
+  endtask
+
+  // The cap of a lone host, beside a second host, and two hosts that split the pool
+  task automatic test_fair_cap();
+    int beside;
+    beside = HOST_RESERVED + SHARED_TRACKERS - (HOST_CAP - HOST_RESERVED);
+    fair_start("cap: host 0 alone");
+    fair_reads(0, 240);
+    fair_settle("cap: host 0 alone");
+    fair_expect(0, HOST_CAP, 0, "cap_alone");
+
+    // Free one or two trackers at a time; host 0 takes them back and stops at the cap
+    for (int r = 0; r < 12; r++) begin
+      fair_release(0, 1 + r % 2);
+      wait_cycles(SETTLE_CYCLES);
+      if (fair_held(0) != HOST_CAP) begin
+        fail($sformatf("cap: host 0 holds %0d trackers after round %0d", fair_held(0), r));
+      end
+    end
+    if (host_q[0].size() == 0) fail("cap: host 0 ran out of requests");
+    fair_expect(0, HOST_CAP, 0, "cap_edge");
+
+    // Host 1 takes the rest of the pool, and its freed trackers never lift host 0 past the cap
+    fair_reads(1, 200);
+    fair_settle("cap: host 1 beside host 0");
+    fair_expect(1, beside, 0, "cap_beside");
+    fair_expect_free(0, "cap_beside");
+    for (int r = 0; r < 8; r++) begin
+      fair_release(1, 1);
+      wait_cycles(SETTLE_CYCLES);
+    end
+    fair_expect(0, HOST_CAP, 0, "cap_beside_edge");
+    fair_expect(1, beside, 0, "cap_beside_edge");
+
+    // A freed tracker of host 0 goes to one of the two
+    for (int r = 0; r < 4; r++) begin
+      fair_release(0, 1);
+      wait_cycles(SETTLE_CYCLES);
+      if (fair_free_shared() != 0) begin
+        fail($sformatf("cap: %0d shared trackers free after a free of host 0", fair_free_shared()));
+      end
+    end
+    $display("[%0d] cap: hosts 0 and 1 hold %0d and %0d trackers", cycle, fair_held(0), fair_held(1));
+    fair_end("cap: hosts 0 and 1");
+
+    // Two hosts together split the pool and stay under the cap
+    fair_start("cap: hosts 0 and 2 together");
+    fair_reads(0, 220);
+    fair_reads(2, 220);
+    fair_settle("cap: hosts 0 and 2");
+    fair_expect(0, HOST_RESERVED + SHARED_TRACKERS / 2, 1, "cap_pair");
+    fair_expect(2, HOST_RESERVED + SHARED_TRACKERS / 2, 1, "cap_pair");
+    fair_expect_free(0, "cap_pair");
+    fair_report("cap");
+    fair_end("cap: hosts 0 and 2");
+  endtask
+
+  // A host below its reservation is never refused, with the shared pool empty
+  task automatic test_fair_reserve();
+    int start;
+    fair_start("reserve: hosts 0 and 1 empty the shared pool");
+    fair_reads(0, 220);
+    fair_settle("reserve: host 0");
+    fair_expect(0, HOST_CAP, 0, "reserve_first");
+    fair_reads(1, 200);
+    fair_settle("reserve: host 1");
+    fair_expect(1, HOST_RESERVED + SHARED_TRACKERS - (HOST_CAP - HOST_RESERVED), 0, "reserve_second");
+    fair_expect_free(0, "reserve_second");
+
+    // Host 2 takes exactly its reservation
+    fair_reads(2, HOST_RESERVED);
+    fair_settle("reserve: host 2");
+    fair_expect(2, HOST_RESERVED, 0, "reserve_third");
+
+    // A drain marker takes no tracker, so it is taken with the pool empty
+    send_drain(2);
+    start = cycle;
+    while (!drain_pend[2] && cycle - start < 100) @(posedge clk);
+    $display("MEASURE reserve_drain_accept %0d cycles target at most 100", cycle - start);
+    if (!drain_pend[2]) fail("reserve: drain marker not taken with the pool empty");
+
+    // Hosts 2 and 3 ask for more and stop at their reservation
+    fair_reads(2, 8);
+    fair_reads(3, 20);
+    fair_settle("reserve: host 3");
+    fair_expect(2, HOST_RESERVED, 0, "reserve_fourth");
+    fair_expect(3, HOST_RESERVED, 0, "reserve_fourth");
+
+    // At the edge: responses free reserved trackers, which the host takes again at once
+    for (int r = 0; r < 8; r++) begin
+      int h;
+      h = 2 + r % 2;
+      fair_release(h, 1 + r / 4);
+      wait_cycles(SETTLE_CYCLES);
+      if (fair_held(h) != HOST_RESERVED) begin
+        fail($sformatf("reserve: host %0d holds %0d trackers after round %0d", h, fair_held(h), r));
+      end
+    end
+    fair_expect(0, HOST_CAP, 0, "reserve_edge");
+    fair_expect(2, HOST_RESERVED, 0, "reserve_edge");
+    fair_expect(3, HOST_RESERVED, 0, "reserve_edge");
+    if (fair_sum() != HOST_TRACKERS) fail($sformatf("reserve: %0d trackers held", fair_sum()));
+    fair_report("reserve");
+    fair_end("reserve");
+  endtask
+
+  // Hosts above their share stop at the headroom, freed trackers go to hosts below
+  // it, hosts 0 and 3 are served alike when the pool is short, and a held-back host
+  // stops at its share
+  task automatic test_fair_headroom();
+    int pair;
+    pair = HOST_RESERVED + (SHARED_TRACKERS - HEADROOM) / 2;
+    fair_start("headroom: hosts 2 and 3 hold four trackers, hosts 0 and 1 ask for more than their share");
+    fair_reads(2, 4);
+    fair_reads(3, 4);
+    wait_cycles(20);
+    fair_reads(0, 220);
+    fair_reads(1, 220);
+    fair_settle("headroom: hosts 0 and 1");
+    fair_expect(0, pair, 1, "headroom_pair");
+    fair_expect(1, pair, 1, "headroom_pair");
+    fair_expect_free(HEADROOM, "headroom_pair");
+
+    // Host 2 takes the headroom and then waits for freed trackers
+    fair_reads(2, 40);
+    fair_settle("headroom: host 2");
+    fair_expect(2, HOST_RESERVED + HEADROOM, 0, "headroom_below");
+    fair_expect_free(0, "headroom_below");
+    fair_hand_over(0, 10, 4'b0100, 1'b0, "headroom_below");
+    fair_expect(2, HOST_RESERVED + HEADROOM + 10, 0, "headroom_below");
+    fair_expect(3, 4, 0, "headroom_below");
+    fair_end("headroom: above and below");
+
+    // Host 1 at its cap, hosts 0 and 3 share the rest and every freed tracker
+    fair_start("headroom: host 1 at its cap, hosts 0 and 3 short");
+    fair_reads(1, 220);
+    fair_settle("headroom: host 1");
+    fair_expect(1, HOST_CAP, 0, "headroom_short");
+    fair_reads(0, 120);
+    fair_reads(3, 120);
+    fair_settle("headroom: hosts 0 and 3");
+    fair_expect_free(0, "headroom_short");
+    fair_expect(0, HOST_RESERVED + (SHARED_TRACKERS - (HOST_CAP - HOST_RESERVED)) / 2, 1, "headroom_short");
+    fair_expect(3, HOST_RESERVED + (SHARED_TRACKERS - (HOST_CAP - HOST_RESERVED)) / 2, 1, "headroom_short");
+    fair_hand_over(1, 8, 4'b1001, 1'b0, "headroom_short");
+    fair_end("headroom: short pool");
+
+    // Host 0 takes no responses, so it is held back and stops at its share while host 1 climbs to the cap
+    fair_start("headroom: host 0 held back");
+    fixed_lat = 4;
+    rsp_allow[0] = 0;
+    fair_reads(0, 150, 1'b0);
+    fair_settle("headroom: host 0 held back");
+    fair_expect(0, SHARE, 0, "headroom_held_back");
+    fair_reads(1, 220);
+    fair_settle("headroom: host 1 beside a held-back host");
+    fair_expect(0, SHARE, 0, "headroom_held_back_beside");
+    fair_expect(1, HOST_CAP, 0, "headroom_held_back_beside");
+
+    // One response taken frees host 0 for the hold-back wait
+    rsp_allow[0] = 1;
+    fair_settle("headroom: host 0 took one response");
+    $display("MEASURE headroom_after_one_response_host0 %0d trackers target above %0d", fair_held(0), SHARE);
+    if (fair_held(0) <= SHARE) fail("headroom: host 0 did not climb after it took a response");
+    fixed_lat = 0;
+    fair_report("headroom");
+    fair_end("headroom: held back");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     $display("[0] tracker test %s", test_name);
@@ -1092,6 +1668,10 @@ module tb_trk
       "pwrite":     test_pwrite_port();
       "random":     test_random();
       "reset":      test_reset();
+      "fair_rotate": test_fair_rotate();
+      "fair_cap": test_fair_cap();
+      "fair_reserve": test_fair_reserve();
+      "fair_headroom": test_fair_headroom();
       default:      fail({"unknown test ", test_name});
     endcase
     if (errors == 0 && responses > 0) begin

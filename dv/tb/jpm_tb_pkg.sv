@@ -343,7 +343,9 @@ package jpm_tb_pkg;
         body[64+64*slot+:64] = messages[i].mask;
         slot++;
       end
-      if (tb_has_data(messages[i].opcode)) begin
+      // Leave out a data line past the third, which a malformed flit of four
+      // data-bearing headers has no room for. Its write would run past the flit.
+      if (tb_has_data(messages[i].opcode) && data_slot < TB_DATA_SLOTS) begin
         body[448+512*data_slot+:512] = messages[i].data;
         data_slot++;
       end

@@ -198,9 +198,6 @@ module jpm_tb_host_loop;
       u_chip.u_phy_from_dut.set_skew(lane, $urandom_range(TB_MAX_SKEW, 0));
     end
 
-    // A skewed lane keeps the tail of its last word in the PHY over a silence, so the host's side has none
-    if (test == "loop_silence")
-      for (int lane = 0; lane < TB_LANES; lane++) u_host.u_phy_from_dut.set_skew(lane, 0);
     if (test == "loop_gaps") begin
       u_host.set_gaps(5);
       u_chip.set_gaps(5);

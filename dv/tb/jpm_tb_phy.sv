@@ -31,6 +31,8 @@ module jpm_tb_phy
   longint flipped_bits;
 
   bit [HISTORY*TB_LANE_W-1:0] history[TB_LANES];
+  bit [TB_LANES-1:0] last_lanes;
+  int quiet;
   bit [TB_LANES-1:0][TB_LANE_W-1:0] data_pipe[LATENCY];
   bit [TB_LANES-1:0] valid_pipe[LATENCY];
 
@@ -50,6 +52,8 @@ module jpm_tb_phy
     end
     bursts = 0;
     flipped_bits = 0;
+    last_lanes = '0;
+    quiet = LATENCY;
   end
 
   function automatic void set_skew(input int lane, input int ui);
@@ -113,8 +117,53 @@ module jpm_tb_phy
     return mask;
   endfunction
 
+  // Send the bits that skewed lanes still hold once the input has been silent
+  // for as long as the cable is. The words that carry them go into the gap
+  // slots right behind the last word, which are still in the cable, so every
+  // bit arrives after its own skew. Each lane is filled up with zeros, as if
+  // one or two more words had been sent, and the most skewed lane in use ends
+  // short of a whole zero word, so a receiver never reads one.
+  function automatic void flush_tail();
+    int most = 0;
+    int words;
+    for (int lane = 0; lane < TB_LANES; lane++) if (last_lanes[lane] && skew[lane] > most) most = skew[lane];
+    words = (most + TB_LANE_W - 1) / TB_LANE_W;
+    for (int word = 0; word < words; word++) begin
+      int stage = LATENCY - 1 - word;
+      data_pipe[stage] = '0;
+      valid_pipe[stage] = '0;
+      for (int lane = 0; lane < TB_LANES; lane++) begin
+        history[lane] = {TB_LANE_W'(0), history[lane][HISTORY*TB_LANE_W-1:TB_LANE_W]};
+        if (!last_lanes[lane]) continue;
+        data_pipe[stage][lane] = history[lane][(HISTORY-1)*TB_LANE_W-skew[lane]+:TB_LANE_W];
+        valid_pipe[stage][lane] = 1'b1;
+        impair(lane, data_pipe[stage][lane], valid_pipe[stage][lane]);
+      end
+    end
+  endfunction
+
+  // Stuck lanes, bit errors and a pending flip on one presented lane word
+  function automatic void impair(input int lane, inout bit [TB_LANE_W-1:0] word, inout bit valid);
+    case (stuck[lane])
+      STUCK_ZERO: word = '0;
+      STUCK_ONE: word = '1;
+      STUCK_INVALID: begin
+        word = '0;
+        valid = 1'b0;
+      end
+      default: ;
+    endcase
+    word ^= error_mask(lane);
+    if (flip_pending[lane] && valid) begin
+      flip_pending[lane] = 1'b0;
+      word[5] = ~word[5];
+    end
+  endfunction
+
   // Skew, faults and errors, then the fixed latency. A cycle with no valid
   // lane is a gap, which carries no word and leaves the skew history alone.
+  // A pause shorter than the cable therefore holds the tail of a skewed
+  // lane's last word until the next word, and a longer one flushes it.
   always @(posedge i_clk) begin
     bit [TB_LANES-1:0][TB_LANE_W-1:0] data;
     bit [TB_LANES-1:0] valid;
@@ -124,25 +173,10 @@ module jpm_tb_phy
     gap = 1'b1;
     for (int lane = 0; lane < TB_LANES; lane++) if (i_valid[lane] === 1'b1) gap = 1'b0;
     for (int lane = 0; lane < TB_LANES && !gap; lane++) begin
-      int start;
-      start = (HISTORY - 1) * TB_LANE_W - skew[lane];
       history[lane] = {i_data[lane], history[lane][HISTORY*TB_LANE_W-1:TB_LANE_W]};
-      data[lane] = history[lane][start+:TB_LANE_W];
+      data[lane] = history[lane][(HISTORY-1)*TB_LANE_W-skew[lane]+:TB_LANE_W];
       valid[lane] = i_valid[lane] === 1'b1;
-      case (stuck[lane])
-        STUCK_ZERO: data[lane] = '0;
-        STUCK_ONE: data[lane] = '1;
-        STUCK_INVALID: begin
-          data[lane] = '0;
-          valid[lane] = 1'b0;
-        end
-        default: ;
-      endcase
-      data[lane] ^= error_mask(lane);
-      if (flip_pending[lane] && valid[lane]) begin
-        flip_pending[lane] = 1'b0;
-        data[lane][5] = ~data[lane][5];
-      end
+      impair(lane, data[lane], valid[lane]);
     end
     for (int stage = LATENCY - 1; stage > 0; stage--) begin
       data_pipe[stage] = data_pipe[stage-1];
@@ -150,6 +184,16 @@ module jpm_tb_phy
     end
     data_pipe[0] = data;
     valid_pipe[0] = valid;
+
+    // Track the run of gaps since the last word and the lanes it was sent on
+    if (!gap) begin
+      quiet = 0;
+      last_lanes = i_valid;
+    end else if (quiet < LATENCY) begin
+      quiet++;
+      if (quiet == LATENCY) flush_tail();
+    end
+
     o_data <= data_pipe[LATENCY-1];
     o_valid <= valid_pipe[LATENCY-1];
   end

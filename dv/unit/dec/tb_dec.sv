@@ -538,6 +538,7 @@ module tb_dec;
 
   task automatic test_commands();
     int result;
+    int first_dev;
     $display("refusals");
     command(XC_MAP, 0, 0, 20, 1'b1, result);  // DIRTY
     zero_and_wait(20);
@@ -552,19 +553,20 @@ module tb_dec;
     command(XC_NONE, 0, 0, 21, 1'b0, result);
     check_owner(20);
     check_owner(21);
-    $display("random command sequence");
+    if (!$value$plusargs("first_dev=%d", first_dev)) first_dev = 16;
+    $display("random command sequence on device extents %0d to %0d", first_dev, first_dev + 7);
     for (int number = 0; number < 300; number++) begin
       ext_cmd_op_e op;
       int kind;
       kind = $urandom_range(0, 2);
       op   = kind == 0 ? XC_ZERO : (kind == 1 ? XC_MAP : XC_UNMAP);
-      command(op, $urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(16, 23),
+      command(op, $urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(first_dev, first_dev + 7),
               1'($urandom_range(0, 1)), result);
       if (number % 50 == 0) $display("  %0d commands", number);
       repeat ($urandom_range(0, 20)) @(negedge clk);
     end
     wait_quiet();
-    for (int dev = 16; dev < 24; dev++) check_owner(dev);
+    for (int dev = first_dev; dev < first_dev + 8; dev++) check_owner(dev);
     $display("translations after the sequence");
     begin
       int indices[$];

@@ -390,6 +390,46 @@ module tb_scrub
     if (writeback_count != handed_q.size()) fail("write-back count wrong");
   endtask
 
+  // Send one line from one manager for one cycle
+  task automatic send_one_writeback(int port, dline_t line);
+    @(negedge clk);
+    wb_in_valid[port] <= 1'b1;
+    wb_in_dline[port] <= line;
+    @(negedge clk);
+    wb_in_valid[port] <= 1'b0;
+  endtask
+
+  task automatic test_held_merge();
+    dline_t lines[2];
+    int seen[dline_t];
+    foreach (owner_state[extent]) owner_state[extent] = XS_OWNED;
+    $display("lines sent again after they left the queue, before a tracker takes them");
+    lines[0] = line_of(4, 1);
+    lines[1] = line_of(9, 2);
+    hold_wb = 1'b1;
+
+    // Let each line leave the queue and wait for a tracker
+    foreach (lines[number]) begin
+      send_one_writeback(0, lines[number]);
+      repeat (20) @(negedge clk);
+    end
+
+    // Send both again from every manager, one at a time
+    for (int port = 0; port < NUM_AXI; port++) begin
+      foreach (lines[number]) send_one_writeback(port, lines[number]);
+    end
+    repeat (10) @(negedge clk);
+    hold_wb = 1'b0;
+    repeat (200) @(negedge clk);
+    foreach (handed_q[number]) begin
+      if (seen.exists(handed_q[number])) fail($sformatf("line %0h written back twice", handed_q[number]));
+      seen[handed_q[number]] = 1;
+    end
+    if (seen.size() != 2) fail($sformatf("%0d lines written back, 2 expected", seen.size()));
+    if (drop_count != 0) fail("drops without a full queue");
+    if (writeback_count != handed_q.size()) fail("write-back count wrong");
+  endtask
+
   task automatic test_full();
     dline_t lines[$];
     int sent;
@@ -589,6 +629,7 @@ module tb_scrub
       "zero":   test_zero();
       "zero_full": test_zero_full();
       "merge":  test_merge();
+      "held_merge": test_held_merge();
       "full":   test_full();
       "order":  test_order();
       "patrol": test_patrol();

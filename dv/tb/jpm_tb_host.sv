@@ -170,6 +170,10 @@ module jpm_tb_host
   int rx_credit_drop_gap;
   longint rx_credit_drop_last;
   int rx_credit_drops;
+  int rx_error_drop_left;
+  bit rx_error_dropping;
+  int rx_error_drops;
+  int naks_in_replay;
 
   // Training state
   int rx_mode;
@@ -344,6 +348,13 @@ module jpm_tb_host
     rx_ack_loss_left = count;
   endfunction
 
+  // Take the block's next ERROR header and the ones right after it, count in
+  // all, as CRC1 failures, so the agent rewinds on a later IGNORED
+  function automatic void drop_rx_error(input int count);
+    rx_error_drop_left = count;
+    rx_error_dropping = 1'b0;
+  endfunction
+
   // Break CRC1 of headers that return new credits, at least gap cycles apart
   function automatic void break_credit_headers(input int count, input int gap);
     credit_break_left = count;
@@ -376,6 +387,9 @@ module jpm_tb_host
     credit_breaks = 0;
     rx_credit_drop_left = 0;
     rx_credit_drops = 0;
+    rx_error_drop_left = 0;
+    rx_error_dropping = 1'b0;
+    rx_error_drops = 0;
   endfunction
 
   // Keep the partner off the link, sending and hearing nothing, as before it is powered
@@ -506,6 +520,7 @@ module jpm_tb_host
     idle_crc_errors = 0;
     naks_sent = 0;
     naks_received = 0;
+    naks_in_replay = 0;
     replay_timeouts = 0;
     resume_acked = 0;
     flits_sent = 0;
@@ -897,6 +912,15 @@ module jpm_tb_host
       end
       if (rx_replay_corrupt_skip > 0) rx_replay_corrupt_skip--;
     end
+    if (rx_error_drop_left > 0 && (rx_error_dropping || header.ack_status == TB_ACK_ERROR)) begin
+      rx_error_drop_left--;
+      rx_error_dropping = rx_error_drop_left > 0;
+      rx_error_drops++;
+      flit[30] = ~flit[30];
+      $display("[%0d] host %0d: header from the block with ack %0d and status %0d taken as a CRC1 failure", cycle,
+               HOST, header.ack_seq, header.ack_status);
+      return;
+    end
     if (rx_ack_loss_left > 0 && tb_seq_diff(header.ack_seq, rx_ack_loss_seq) < 4) begin
       rx_ack_loss_left--;
       rx_ack_losses++;
@@ -933,6 +957,7 @@ module jpm_tb_host
     ack_ptr = ack_seq + 8'd1;
     if (tb_seq_diff(tx_ptr, ack_ptr) > tb_seq_diff(tail_seq, ack_ptr)) tx_ptr = ack_ptr;
     if (status == TB_ACK_ERROR) begin
+      if (tx_ptr != tail_seq) naks_in_replay++;
       naks_received++;
       nak_cycle = cycle;
       tx_ptr = ack_ptr;

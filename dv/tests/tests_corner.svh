@@ -5,6 +5,7 @@ localparam bit [11:0] CORNER_REPLAYS = 12'h020;
 localparam bit [11:0] CORNER_RETRAINS = 12'h024;
 localparam bit [11:0] CORNER_FAIL_STOPS = 12'h028;
 localparam int CORNER_WAIT = 20000;
+localparam int CORNER_LOST_HEADERS = 3;
 
 // Agent counters that corner_wait_for watches
 localparam int CORNER_FLITS_SENT = 0;
@@ -148,23 +149,33 @@ task automatic corner_error_in_block_replay(int host, int skip, bit header);
   corner_expect_quiet(host, retrains0, stops0, agent_retrains);
 endtask
 
-// A second error in the host's replay to the block
-task automatic corner_error_in_host_replay(int host, int skip, bit header);
+// A second error in the host's replay to the block. The ERROR of the first
+// error comes back a round trip after the flit, and so does the ERROR of an
+// error in the first replayed flit, so the replay of one round trip of flits
+// has just ended when the second ERROR arrives. With lost set, the host takes
+// the first ERROR and the IGNORED headers after it as CRC1 failures and rewinds
+// that many headers later, so its replay runs longer than the round trip and
+// the second ERROR must arrive while it still resends.
+task automatic corner_error_in_host_replay(int host, int skip, bit header, int lost = 0);
   bit [31:0] naks0, replays0, retrains0, stops0;
   bit [31:0] naks1, replays1, retrains1, stops1;
   int agent_naks = `JPM_CORNER_GET(host, naks_received);
+  int agent_naks_in_replay = `JPM_CORNER_GET(host, naks_in_replay);
+  int drops = `JPM_CORNER_GET(host, rx_error_drops);
+  int expected = lost > 0 ? 1 : 2;
   int agent_retrains = `JPM_CORNER_GET(host, retrains);
   longint start = cycle;
   longint flits = `JPM_CORNER_GET(host, flits_sent);
   corner_counters(host, naks0, replays0, retrains0, stops0);
-  progress($sformatf("host %0d: error in a flit to the block, then in flit %0d of the replay (%s)", host, skip,
-                     header ? "header" : "payload"));
+  progress($sformatf("host %0d: error in a flit to the block, then in flit %0d of the replay (%s), %0d headers lost",
+                     host, skip, header ? "header" : "payload", lost));
 
   // Hit a new flit once the host sends back to back, then one flit of its replay
   corner_writes_then_reads(host, 90, 60);
   corner_wait_for("flits to the block", host, CORNER_FLITS_SENT, flits + 4, CORNER_WAIT);
   `JPM_CORNER_DO(host, corrupt_next_flit())
   `JPM_CORNER_DO(host, corrupt_replay(skip, header))
+  if (lost > 0) `JPM_CORNER_DO(host, drop_rx_error(lost))
   wait_host_idle(host, 40000);
 
   corner_counters(host, naks1, replays1, retrains1, stops1);
@@ -173,9 +184,14 @@ task automatic corner_error_in_host_replay(int host, int skip, bit header);
                      `JPM_CORNER_GET(host, flits_replayed)));
   if (`JPM_CORNER_GET(host, replay_corrupt_cycle) < start)
     fail($sformatf("host %0d: the host's replay was too short to take a second error", host));
-  else if (`JPM_CORNER_GET(host, naks_received) - agent_naks < 2 || naks1 - naks0 < 2)
-    fail($sformatf("host %0d: the agent took %0d ERROR acks, the port counted %0d, expected 2 each", host,
-                   `JPM_CORNER_GET(host, naks_received) - agent_naks, naks1 - naks0));
+  else if (`JPM_CORNER_GET(host, naks_received) - agent_naks < expected || naks1 - naks0 < 2)
+    fail($sformatf("host %0d: the agent took %0d ERROR acks, the port counted %0d, expected %0d and 2", host,
+                   `JPM_CORNER_GET(host, naks_received) - agent_naks, naks1 - naks0, expected));
+  else if (`JPM_CORNER_GET(host, rx_error_drops) - drops != lost)
+    fail($sformatf("host %0d: %0d of %0d headers lost from the first ERROR on", host,
+                   `JPM_CORNER_GET(host, rx_error_drops) - drops, lost));
+  else if (lost > 0 && `JPM_CORNER_GET(host, naks_in_replay) == agent_naks_in_replay)
+    fail($sformatf("host %0d: the second ERROR arrived after the replay had ended", host));
   corner_expect_quiet(host, retrains0, stops0, agent_retrains);
 endtask
 
@@ -190,6 +206,7 @@ task automatic test_corner_replay_error();
   corner_error_in_host_replay(1, 0, 0);
   corner_error_in_host_replay(1, 2, 0);
   corner_error_in_host_replay(1, 2, 1);
+  corner_error_in_host_replay(1, 0, 0, CORNER_LOST_HEADERS);
   drain_and_check();
 endtask
 

@@ -36,6 +36,9 @@ localparam bit [7:0] GAP_SEQ_JUMP = 8'd128;
 localparam int GAP_X4_LOW_LANE = 5;
 localparam int GAP_X4_HIGH_LANE = 6;
 localparam int GAP_X4_THIRD_LANE = 2;
+localparam int GAP_X4_UPPER_LOW_LANE = 1;
+localparam int GAP_X4_UPPER_HIGH_LANE = 6;
+localparam int GAP_X4_UPPER_THIRD_LANE = 5;
 localparam int GAP_UNMAP_INDEX = 3;
 localparam int GAP_UNMAP_EXTENT = 30;
 
@@ -542,22 +545,21 @@ task automatic test_gap_host_replay_timeout();
 endtask
 
 // ---------------------------------------------------------------------------
-// Two dead lanes leave the lower half at x4, and a third lane in use fail-stops
-
-task automatic test_gap_x4_lower();
-  /*verilator no_inline_task*/
+// Two dead lanes leave one half at x4, and a third lane in use fail-stops
+task automatic gap_x4_case(int low, int high, int third, int half);
   int host = $urandom_range(HOSTS - 1);
-  bit [8:0] dead = (9'h1 << GAP_X4_LOW_LANE) | (9'h1 << GAP_X4_HIGH_LANE);
-  bit [8:0] three = dead | (9'h1 << GAP_X4_THIRD_LANE);
+  bit [8:0] dead = (9'h1 << low) | (9'h1 << high);
+  bit [8:0] three = dead | (9'h1 << third);
   spec_record_t expected[$];
   longint failed;
 
-  progress($sformatf("host %0d: lanes %0d and %0d dead before training", host, GAP_X4_LOW_LANE, GAP_X4_HIGH_LANE));
-  `JPM_GAP_DO(host, set_stuck(GAP_X4_LOW_LANE, 1))
-  `JPM_GAP_DO(host, set_stuck(GAP_X4_HIGH_LANE, 1))
+  progress($sformatf("host %0d: lanes %0d and %0d dead before training", host, low, high));
+  `JPM_GAP_DO(host, set_stuck(low, 1))
+  `JPM_GAP_DO(host, set_stuck(high, 1))
   bring_up(4'b1111);
-  link_check_port(host, 4, GAP_X4_HIGH_LANE);
-  if (`JPM_GAP_GET(host, half) != 0) fail("the link uses the upper half");
+  link_check_port(host, 4, high);
+  if (`JPM_GAP_GET(host, half) != half)
+    fail($sformatf("the link uses the %s half", `JPM_GAP_GET(host, half) ? "upper" : "lower"));
   expected.push_back(spec_record(GAP_CODE_LANES, 0, 40'(dead)));
   spec_expect_records(host, expected, "two dead lanes");
   map_host_extents(4'b1111, 2);
@@ -565,9 +567,10 @@ task automatic test_gap_x4_lower();
   drain_and_check();
   spec_expect_session(host);
 
-  // A third lane of the four in use sticks at 1: the error bucket retrains, MAP finds three lanes bad
-  progress($sformatf("host %0d: lane %0d sticks at 1", host, GAP_X4_THIRD_LANE));
-  `JPM_GAP_DO(host, set_stuck(GAP_X4_THIRD_LANE, 2))
+  // A third lane of the four in use sticks at 1: the error bucket retrains, MAP finds three lanes bad.
+  // The lane must not carry the header, or four CRC1 failures in a row retrain first.
+  progress($sformatf("host %0d: lane %0d sticks at 1", host, third));
+  `JPM_GAP_DO(host, set_stuck(third, 2))
   gap_wait_failed(host, 4 * LINK_RETRAIN_LIMIT, failed);
   link_expect_failed(host, LINK_REASON_BAD_LANES);
   expected.delete();
@@ -577,9 +580,9 @@ task automatic test_gap_x4_lower();
   spec_expect_records(host, expected, "third lane");
 
   // Mend the lane and restart: the first lane set after the restart is recorded again
-  `JPM_GAP_DO(host, set_stuck(GAP_X4_THIRD_LANE, 0))
+  `JPM_GAP_DO(host, set_stuck(third, 0))
   spec_recover_port(host);
-  link_check_port(host, 4, GAP_X4_HIGH_LANE);
+  link_check_port(host, 4, high);
   expected.delete();
   expected.push_back(spec_record(GAP_CODE_LANES, 0, 40'(dead)));
   spec_expect_records(host, expected, "after the restart");
@@ -587,6 +590,18 @@ task automatic test_gap_x4_lower();
   drain_and_check();
   spec_expect_no_records(host, "x4, at the end");
   spec_expect_no_records(ERRQ_GLOBAL, "x4, global");
+endtask
+
+// The lower dead lane maps above logical lane 3, so x4 takes the lower half
+task automatic test_gap_x4_lower();
+  /*verilator no_inline_task*/
+  gap_x4_case(GAP_X4_LOW_LANE, GAP_X4_HIGH_LANE, GAP_X4_THIRD_LANE, 0);
+endtask
+
+// The lower dead lane maps below logical lane 4, so x4 takes the upper half
+task automatic test_gap_x4_upper();
+  /*verilator no_inline_task*/
+  gap_x4_case(GAP_X4_UPPER_LOW_LANE, GAP_X4_UPPER_HIGH_LANE, GAP_X4_UPPER_THIRD_LANE, 1);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -848,6 +863,7 @@ task automatic run_gap_test(string name, output bit handled);
     "gap_bad_seq": test_gap_bad_seq();
     "gap_host_replay_timeout": test_gap_host_replay_timeout();
     "gap_x4_lower": test_gap_x4_lower();
+    "gap_x4_upper": test_gap_x4_upper();
     "gap_unmap_reads": test_gap_unmap_reads();
     "gap_scrub_drop": test_gap_scrub_drop();
     "gap_errq_saturate": test_gap_errq_saturate();

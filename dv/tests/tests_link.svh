@@ -392,7 +392,8 @@ endtask
 // Hosts 0, 1 and 3 spread their traffic over sixteen extents each with no hot
 // lines, for the reason given at test_link_starve. Their share is the rate over all
 // the bad cases against the rate of two clean windows taken just before, which
-// must agree within 1%.
+// must agree within 1%. Windows of 8,000 cycles differed by up to 1.2% from
+// the random traffic alone, so each window is 32,000 cycles long.
 task automatic test_link_bad_host();
   /*verilator no_inline_task*/
   longint clean[2][4];
@@ -402,7 +403,7 @@ task automatic test_link_bad_host();
   longint bad_start;
   longint bad_cycles;
   longint worst = 0;
-  int clean_cycles = 8000;
+  int clean_cycles = 32000;
   int first = 0;
   int last = 11;
   void'($value$plusargs("bad_first=%d", first));

@@ -724,6 +724,90 @@ task automatic test_link_nak();
   end
 endtask
 
+// One lane of a host at the largest skew, 96 UI, and the others at random
+// skew, across a silence in each direction. The host falls silent right after
+// a DATA flit, which the block must accept before the silence retrains it, and
+// later the block stops sending while its port is disabled. Traffic runs
+// before, between and after, and the scoreboard checks every response.
+task automatic test_link_skew_silence();
+  /*verilator no_inline_task*/
+  int host = $urandom_range(HOSTS - 1);
+  int slow = $urandom_range(7);
+  bit [31:0] counts_before[3];
+  bit [31:0] counts_after[3];
+  link_port_t port;
+  longint flits;
+  longint muted_at;
+  longint waited;
+  bit [7:0] tail;
+  for (int lane = 0; lane < TB_LANES; lane++)
+    `JPM_LINK_DO(host, set_skew(lane, lane == slow ? TB_MAX_SKEW : $urandom_range(TB_MAX_SKEW)))
+  progress($sformatf("host %0d: lane %0d at %0d UI of skew, the others at random", host, slow, TB_MAX_SKEW));
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 2);
+  run_traffic(4'b1111, 200, 50, 30);
+  drain_and_check();
+  spec_expect_session(host);
+
+  // Silence toward the block right after a DATA flit, with requests in flight
+  spec_port_counts(host, counts_before);
+  flits = `JPM_LINK_GET(host, flits_sent);
+  for (int n = 0; n < 48; n++) begin
+    int pick = $urandom_range(99);
+    send_one(host, pick < 50 ? TB_RD : pick < 75 ? TB_WR_FULL : TB_WR_PART,
+             model.host_line($urandom_range(1), $urandom_range(LINES_PER_EXTENT - 1)));
+  end
+  while (`JPM_LINK_GET(host, flits_sent) == flits) @(posedge clk);
+  `JPM_LINK_DO(host, go_silent())
+  while (!`JPM_LINK_GET(host, muted)) @(posedge clk);
+  muted_at = cycle;
+  tail = `JPM_LINK_GET(host, tail_seq);
+  progress($sformatf("host %0d: silent after DATA flit %0d", host, tail - 8'd1));
+
+  // Both cables and a few flits of the block, well before its silence timeout
+  repeat (2 * TB_PHY_LATENCY + 100) @(posedge clk);
+  if (`JPM_LINK_GET(host, ack_ptr) != tail)
+    fail($sformatf("host %0d: the block acked up to flit %0d of the %0d sent before the silence", host,
+                   `JPM_LINK_GET(host, ack_ptr) - 8'd1, tail - 8'd1));
+
+  // The block retrains on the silence, then the host trains again and resumes
+  do begin
+    repeat (64) @(posedge clk);
+    spec_port_counts(host, counts_after);
+  end while (counts_after[1] == counts_before[1] && cycle - muted_at < LINK_RETRAIN_LIMIT);
+  if (counts_after[1] != counts_before[1] + 1)
+    fail($sformatf("host %0d: %0d retrains at the port after the silence, expected 1", host,
+                   counts_after[1] - counts_before[1]));
+  progress($sformatf("host %0d: the port retrained %0d cycles after the silence", host, cycle - muted_at));
+  `JPM_LINK_DO(host, speak_again())
+  link_wait_up(host, LINK_UP_CYCLES, waited);
+  link_wait_port_active(host, port);
+  wait_host_idle(host, 40000);
+  spec_host_traffic(host, 100);
+  spec_expect_session(host);
+
+  // Silence from the block: disable the port while it streams responses
+  spec_port_counts(host, counts_before);
+  flits = `JPM_LINK_GET(host, flits_received);
+  link_reads(host, 64);
+  while (`JPM_LINK_GET(host, flits_received) < flits + 4) @(posedge clk);
+  apb_write(link_reg(host, LINK_PORT_CTRL), 32'd0);
+  progress($sformatf("host %0d: port disabled with %0d requests in flight", host, model.outstanding[host]));
+  repeat (2 * TB_PHY_LATENCY + 200) @(posedge clk);
+  apb_write(link_reg(host, LINK_PORT_CTRL), LINK_CTRL_ENABLE);
+  link_wait_up(host, LINK_UP_CYCLES, waited);
+  link_wait_port_active(host, port);
+  wait_host_idle(host, 40000);
+  spec_port_counts(host, counts_after);
+  if (counts_after[2] != counts_before[2])
+    fail($sformatf("host %0d: %0d fail-stops across the disable", host, counts_after[2] - counts_before[2]));
+
+  // Traffic after both silences, then every request answered exactly once
+  run_traffic(4'b1111, 200, 50, 30);
+  drain_and_check();
+  spec_expect_session(host);
+endtask
+
 task automatic run_link_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -735,6 +819,7 @@ task automatic run_link_test(string name, output bit handled);
     "link_session": test_link_session();
     "link_starve": test_link_starve();
     "link_nak": test_link_nak();
+    "link_skew_silence": test_link_skew_silence();
     default: handled = 0;
   endcase
 endtask

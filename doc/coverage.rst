@@ -423,6 +423,36 @@ Some RTL files mark constant functions that run only at elaboration with
 Verilator's ``coverage_off`` and ``coverage_on`` comments. Those lines never
 reach the data and are not counted as exclusions.
 
+A cover bin that no input can reach is declared with ``ignore_bins`` in
+``dv/tb/jpm_tb_cover.sv``, with a comment above it, and the report leaves
+such bins out. One bin is excluded this way:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group and bin
+     - Reason
+   * - ``cg_error_record``: ``not_owner`` (code 4)
+     - See below
+
+Code 4 is raised when a request finds its host's entry valid with device
+extent ``x`` and the owner table does not show ``x`` owned by that host at
+that index. An entry becomes valid only through a MAP, which is accepted only
+for a CLEAN extent and an invalid entry, and which makes ``x`` OWNED by that
+host at that index at the same point of the host's request stream. While the
+entry stays valid, no command can move ``x``: ZERO needs a DIRTY extent, MAP
+needs a CLEAN extent and an invalid entry, and UNMAP needs the extent owned
+by the host and index named. The one UNMAP that is accepted invalidates the
+entry at the same point of the stream at which ``x`` becomes DRAINING, and
+requests that arrived before it still see ``x`` OWNED. A reset makes every
+extent DIRTY and every entry invalid. The owner table is held in flops, which
+no fault of the testbench reaches. A single-bit error in an extent-table word
+is corrected, and a double-bit error raises code 5 and writes the entry
+invalid. Only a word with three or more flipped bits could decode as another
+valid entry, and what it decodes to depends on the layout of the SECDED
+code, which the specification does not give, so no test can take the
+expected response from the specification.
+
 Results
 -------
 

@@ -453,7 +453,9 @@ module jpm_tb_cover
       bins range = {1};
       bins unmapped = {2};
       bins read_only = {3};
-      bins not_owner = {4};
+      // Left out, because the extent commands never leave a valid entry whose
+      // extent is not owned at that index (doc/coverage.rst, Exclusions)
+      ignore_bins not_owner = {4};
       bins table_double_bit = {5};
       bins memory_timeout = {6};
       bins axi_error = {7};

@@ -1051,6 +1051,7 @@ module tb_mem;
     for (int src = 0; src < NUM_SRC; src++) cfg.arb_weight[src] = 4'd2;
     if (!$value$plusargs("test=%s", test)) test = "rw";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("ready_pct=%d", ready_pct));
     for (int trk = 0; trk < TRK_IDS; trk++) trk_free.push_back(trk);
     for (int host = 0; host < NUM_HOSTS; host++) begin
       for (int slot = 0; slot < WDB_SLOTS; slot++) wdb_free[host].push_back(slot);

@@ -45,6 +45,7 @@ module tb_trk
   logic [NUM_HOSTS-1:0] req_ready;
   logic [NUM_HOSTS-1:0] drain_done;
   logic [NUM_HOSTS-1:0] fail_stop = '0;
+  cred_t [NUM_HOSTS-1:0] credit_room = '1;
   logic [NUM_HOSTS-1:0] host_busy;
   logic wb_valid = 1'b0;
   dline_t wb_dline = '0;
@@ -162,6 +163,7 @@ module tb_trk
       .o_req_ready        (req_ready),
       .o_drain_done       (drain_done),
       .i_fail_stop        (fail_stop),
+      .i_credit_room      (credit_room),
       .o_host_busy        (host_busy),
       .i_wb_valid         (wb_valid),
       .i_wb_dline         (wb_dline),
@@ -1108,6 +1110,7 @@ module tb_trk
   int fair_wait_streak[NUM_HOSTS];
   int fair_pointer[2] = '{0, 0};
   bit fair_refused_before = 1'b0;
+  bit fair_pool_full_before = 1'b0;
   bit fair_took_before[NUM_HOSTS];
   int fair_last_take = 0;
   int fair_passed[NUM_HOSTS];
@@ -1146,6 +1149,7 @@ module tb_trk
     bit admit[NUM_HOSTS];
     bit waiting[NUM_HOSTS];
     bit held_back[NUM_HOSTS];
+    bit no_room[NUM_HOSTS];
     int count[NUM_HOSTS];
     fair_class_e group[NUM_HOSTS];
     string reason[NUM_HOSTS];
@@ -1165,6 +1169,7 @@ module tb_trk
       offer[h] = req_valid[h] && !req[h].drain && !fail_stop[h];
       took[h] = offer[h] && req_ready[h];
       held_back[h] = fair_wait_streak[h] >= HOLD_BACK_CYCLES;
+      no_room[h] = count[h] - SHARE >= int'(credit_room[h]);
       admit[h] = group[h] == CLASS_RESERVED;
       waiting[h] = 1'b0;
       reason[h] = "";
@@ -1202,6 +1207,9 @@ module tb_trk
       end else if (held_back[h]) begin
         admit[h] = 1'b0;
         reason[h] = "held back";
+      end else if (no_room[h]) begin
+        admit[h] = 1'b0;
+        reason[h] = $sformatf("credit room of %0d", credit_room[h]);
       end else if (fair_refused_before) begin
         admit[h] = 1'b0;
         reason[h] = "a below-share host was refused in the cycle before";
@@ -1217,13 +1225,15 @@ module tb_trk
       end
     end
 
-    // A take the rule refuses is an error; an admitted request may wait only on a tracker taken by another host
+    // A take the rule refuses is an error. An admitted request may wait only when no tracker was
+    // free in the cycle before, or another host took one in this cycle or the one before.
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (took[h] && !admit[h]) begin
         fail($sformatf("host %0d took a tracker with a count of %0d that the rule refuses: %s", h, count[h],
                        reason[h]));
       end
       if (offer[h] && admit[h] && !took[h]) begin
+        if (fair_pool_full_before) waiting[h] = 1'b1;
         for (int g = 0; g < NUM_HOSTS; g++) if (g != h && (took[g] || fair_took_before[g])) waiting[h] = 1'b1;
       end
     end
@@ -1249,7 +1259,7 @@ module tb_trk
     for (int h = 0; h < NUM_HOSTS; h++) begin
       bit counts_here;
       counts_here = offer[h] && !took[h] && (group[h] == CLASS_BELOW ||
-                    group[h] == CLASS_ABOVE && count[h] < HOST_CAP && !held_back[h]);
+                    group[h] == CLASS_ABOVE && count[h] < HOST_CAP && !held_back[h] && !no_room[h]);
       if (!counts_here || group[h] != fair_passed_class[h]) fair_passed[h] = 0;
       fair_passed_class[h] = group[h];
       if (!counts_here) continue;
@@ -1290,6 +1300,7 @@ module tb_trk
       fair_took_before[h] = took[h];
     end
     fair_refused_before = below_refused;
+    fair_pool_full_before = count[0] + count[1] + count[2] + count[3] >= HOST_TRACKERS;
     fair_checked++;
   endfunction
 
@@ -1523,6 +1534,24 @@ module tb_trk
     end
     $display("[%0d] cap: hosts 0 and 1 hold %0d and %0d trackers", cycle, fair_held(0), fair_held(1));
     fair_end("cap: hosts 0 and 1");
+
+    // Host 0 alone, above its share by no more than its unused credits
+    fair_start("cap: host 0 with little credit room");
+    credit_room[0] <= 8'd20;
+    fair_reads(0, 220);
+    fair_settle("cap: credit room 20");
+    fair_expect(0, SHARE + 20, 0, "cap_room_20");
+    credit_room[0] <= 8'd40;
+    fair_settle("cap: credit room 40");
+    fair_expect(0, SHARE + 40, 0, "cap_room_40");
+    credit_room[0] <= 8'd0;
+    fair_release(0, 5);
+    fair_settle("cap: no credit room");
+    fair_expect(0, SHARE + 35, 0, "cap_room_0");
+    credit_room[0] <= '1;
+    fair_settle("cap: credit room restored");
+    fair_expect(0, HOST_CAP, 0, "cap_room_restored");
+    fair_end("cap: credit room");
 
     // Two hosts together split the pool and stay under the cap
     fair_start("cap: hosts 0 and 2 together");

@@ -683,6 +683,39 @@ The holes are:
      - Three UNMAPs ran, two with nothing in flight and one with a masked
        write. ``mem_reassign``, which unmaps under traffic, is left out
 
+The last CI run hit 114 of 128 points, the bins and the checkers' covers
+together. Each of its 14 holes now has a test that reaches it, except the
+excluded ``not_owner`` and the FIFO covers below, as single runs of the
+coverage build showed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hole
+     - Reached by
+   * - ``cg_link_up``: ``upper``
+     - ``gap_x4_upper``
+   * - ``cg_link_corner``: ``second_nak_in_host_replay``
+     - ``corner_replay_error``, in its case with the first ERROR lost
+   * - ``cg_bad_host``: ``flit_type``
+     - ``link_bad_host_malformed`` and its seeds, which no longer crash
+   * - ``cg_bad_host``: ``credit_overrun``, ``credit_return``, ``live_tag``
+     - ``link_bad_host_credits``, which now passes under Verilator
+   * - ``cg_port``: ``credits``, ``live_tag``
+     - ``link_bad_host_credits``
+   * - ``c_owned`` of ``jpm_dec_owner_check``
+     - ``dec_commands_low``, whose commands use device extents 0 to 7
+   * - ``c_held_merge`` of ``jpm_scrub_wbq_check``
+     - ``scrub_held_merge``
+
+``c_full_push_pop`` of the three FIFO checkers in ``tb_mem`` (``u_ar_fifo``
+and ``u_aw_fifo``, which share one point, ``u_w_fifo`` and ``u_zero_fifo``
+of the write response path) is still not reached, not even by ``mgr_rw_backpressure`` and
+``mgr_pwrite_backpressure``, which offer AXI ready in only 15% of the cycles.
+Whether a producer may push into a full FIFO in the cycle in which it pops
+is not stated by the specification, so the point is not excluded. The
+formal ``fifo`` cover task reaches it on the FIFO alone.
+
 Run time
 --------
 

@@ -698,10 +698,11 @@ coverage build showed:
    * - ``cg_link_corner``: ``second_nak_in_host_replay``
      - ``corner_replay_error``, in its case with the first ERROR lost
    * - ``cg_bad_host``: ``flit_type``
-     - ``link_bad_host_malformed_s41`` and ``_s42``, which no longer crash.
-       On seed 14 the flit leaves in the cycle after it was asked for, and
-       the monitor, which samples the agent's pending kind at the falling
-       edge, misses it
+     - ``link_bad_host_malformed`` and its seeds, which no longer crash. The
+       monitor now counts the malformed flits as the agent sends them. It
+       used to watch the agent's pending kind at the falling edge and missed
+       a flit sent in the cycle after it was asked for, so seed 14 reached
+       neither ``flit_type`` nor ``part_in_last_slot``
    * - ``cg_bad_host``: ``credit_overrun``, ``credit_return``, ``live_tag``
      - ``link_bad_host_credits``, which now passes under Verilator
    * - ``cg_port``: ``credits``, ``live_tag``

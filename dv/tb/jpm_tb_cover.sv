@@ -26,7 +26,8 @@ module jpm_tb_cover_link
     input int           i_replay_timeouts,
     input longint       i_lost_nak_cycle,
     input longint       i_credits_owed,
-    input int           i_malformed_pending,
+    input int           i_malformed_kind,
+    input int           i_malformed_sent,
     input logic         i_overrun_active,
     input logic         i_mark_next_flit,
     input logic         i_tag_reused,
@@ -155,7 +156,7 @@ module jpm_tb_cover_link
   int     timeouts_q;
   longint lost_nak_q;
   longint bursts_q;
-  int     malformed_q;
+  int     malformed_sent_q;
   bit     overrun_q;
   bit     mark_q;
   bit     tag_reused_q;
@@ -198,7 +199,7 @@ module jpm_tb_cover_link
     timeouts_q = i_replay_timeouts;
     lost_nak_q = i_lost_nak_cycle;
     bursts_q = i_bursts;
-    malformed_q = i_malformed_pending;
+    malformed_sent_q = i_malformed_sent;
     overrun_q = i_overrun_active;
     mark_q = i_mark_next_flit;
     tag_reused_q = i_tag_reused;
@@ -260,7 +261,7 @@ module jpm_tb_cover_link
       end
 
       // Misbehaviour of a bad host
-      if (malformed_q >= 0 && i_malformed_pending < 0) take_bad(malformed_q);
+      if (i_malformed_sent != malformed_sent_q) take_bad(i_malformed_kind);
       if (i_overrun_active && !overrun_q) take_bad(BAD_CREDIT_OVERRUN);
       if (i_mark_next_flit && !mark_q) take_bad(BAD_CREDIT_RETURN);
       if (i_tag_reused && !tag_reused_q) take_bad(BAD_LIVE_TAG);
@@ -721,7 +722,8 @@ bind jpm_tb_host jpm_tb_cover_link #(
     .i_replay_timeouts  (replay_timeouts),
     .i_lost_nak_cycle   (lost_nak_cycle),
     .i_credits_owed     ((sent_a - peer_ret_a) + (sent_b - peer_ret_b)),
-    .i_malformed_pending(malformed_pending),
+    .i_malformed_kind   (malformed_kind),
+    .i_malformed_sent   (malformed_sent),
     .i_overrun_active   (overrun_active),
     .i_mark_next_flit   (mark_next_flit),
     .i_tag_reused       (tag_reused),

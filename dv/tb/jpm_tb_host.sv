@@ -127,6 +127,8 @@ module jpm_tb_host
   int host_limit_b;
   bit hold;
   int malformed_pending;
+  int malformed_kind;
+  int malformed_sent;
   bit overrun_active;
   int overrun_extra;
   int overrun_sent;
@@ -574,6 +576,8 @@ module jpm_tb_host
     muted = 1'b0;
     mute_cycle = -1;
     pause_left = 0;
+    malformed_kind = -1;
+    malformed_sent = 0;
     if (!tb_crc_selftest(4)) $fatal(1, "table CRC-64 differs from the serial form");
     reset_agent();
     tx_lane_data = '0;
@@ -1210,6 +1214,8 @@ module jpm_tb_host
         if (malformed_pending >= 0) begin
           bad = malformed_pending;
           malformed_pending = -1;
+          malformed_kind = bad;
+          malformed_sent++;
           body = malformed_body(bad);
           new_data = 1'b1;
           bad_flit_pin = last_beat_pin();

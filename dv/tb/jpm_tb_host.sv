@@ -129,6 +129,8 @@ module jpm_tb_host
   bit acks_frozen;
   bit [7:0] frozen_ack;
   int malformed_pending;
+  int malformed_kind;
+  int malformed_sent;
   bit overrun_active;
   int overrun_extra;
   int overrun_sent;
@@ -584,6 +586,8 @@ module jpm_tb_host
     muted = 1'b0;
     mute_cycle = -1;
     pause_left = 0;
+    malformed_kind = -1;
+    malformed_sent = 0;
     if (!tb_crc_selftest(4)) $fatal(1, "table CRC-64 differs from the serial form");
     reset_agent();
     tx_lane_data = '0;
@@ -1224,6 +1228,8 @@ module jpm_tb_host
         if (malformed_pending >= 0) begin
           bad = malformed_pending;
           malformed_pending = -1;
+          malformed_kind = bad;
+          malformed_sent++;
           body = malformed_body(bad);
           new_data = 1'b1;
           bad_flit_pin = last_beat_pin();

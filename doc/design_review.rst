@@ -343,7 +343,7 @@ column says otherwise.
        it applies only while another host holds 1 to 95 trackers. A constant
        16 would also stop the second of two busy hosts at 152 in an idle
        pool, where ``trk_limits`` expects 168.
-     - ``trk_fair_headroom``, ``trk_limits``
+     - ``trk_fair_headroom``, ``trk_limits``, ``link_greedy_readers``
    * - 39
      - Two hosts at or above their share and one below it offer every cycle.
        With one pointer moved by both classes, host 0 loses every grant to
@@ -361,7 +361,8 @@ column says otherwise.
      - Low
      - The headroom is a constant, and the test subtracts the offers of hosts
        below their share and the earlier takes of hosts above it.
-     - ``trk_fair_headroom``, the ``trkalloc`` proof (``a_headroom``)
+     - ``trk_fair_headroom``, ``link_greedy_readers``, the ``trkalloc``
+       proof (``a_headroom``)
    * - 41
      - The reservation was stated on trackers held, but the rule works on a
        count that lags a free, so a host holding 11 can be refused.

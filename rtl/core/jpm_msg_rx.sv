@@ -308,7 +308,9 @@ module jpm_msg_rx
   // A flit commits only once the last one has written all its lines.
   assign write_base = write_left_r != '0 ? write_base_r : '0;
   assign write_left = commit ? stage_writes_r : write_left_r;
-  assign o_wdb_we = write_left != '0 && !i_stop;
+  // Hold the write enable low in reset, because in the first cycle of reset
+  // the counts still hold the values of the power-up state
+  assign o_wdb_we = i_rst_n && write_left != '0 && !i_stop;
   assign write_index = write_base < DATA_CNT_W'(LINES_PER_FLIT);
 
   always_comb begin

@@ -4,7 +4,8 @@ SYNTH_BUILD   ?= $(BUILD)/synth
 SYNTH_THREADS ?= 4
 SYNTH_UNITS   ?= jpm_port jpm_dec jpm_trk jpm_mem jpm_scrub jpm_csr
 SYNTH_PARAMS  ?= EXTENT_LOG2=28 DEVICE_LOG2=39
-SYNTH_SCRIPT   = gatesyn tools/synth.tcl
+SYNTH_CACHE   ?= $(abspath $(or $(BUILD),build))/synth-cache
+SYNTH_SCRIPT   = SYNTH_CACHE=$(SYNTH_CACHE) gatesyn tools/synth.tcl
 
 .PHONY: synth synth-units
 
@@ -219,7 +220,7 @@ $(NETSIM_TB_LIST): dv/tb/files.f
 $(NETSIM_BUILD)/jpm_top/jpm_top.v: $(RTL_FILES) syn/jpm_top.sdc tools/synth.tcl
 	@mkdir -p $(NETSIM_BUILD)/jpm_top
 	@echo "netsim: synthesizing jpm_top at $(NETSIM_PARAMS), log in $(NETSIM_BUILD)/synth.log"
-	gatesyn tools/synth.tcl jpm_top $(NETSIM_BUILD)/jpm_top $(NETSIM_THREADS) $(NETSIM_PARAMS) \
+	$(SYNTH_SCRIPT) jpm_top $(NETSIM_BUILD)/jpm_top $(NETSIM_THREADS) $(NETSIM_PARAMS) \
 	  > $(NETSIM_BUILD)/synth.log 2>&1; status=$$?; grep '^synth:\|FLOW-04' $(NETSIM_BUILD)/synth.log; exit $$status
 
 $(NETSIM_BUILD)/jpm_top_sim.v: $(NETSIM_BUILD)/jpm_top/jpm_top.v

@@ -73,6 +73,13 @@ foreach box $boxes {
 if {[llength $boxes] > 0} {
   lappend read_options -boxes_by_parameters
 }
+# Keep what each module builds to between runs
+#
+# The cache gives the same netlist, byte for byte, and lets a run after a
+# small edit take the unchanged units as they were.
+if {[info exists ::env(SYNTH_CACHE)] && $::env(SYNTH_CACHE) ne ""} {
+  set_build_cache $::env(SYNTH_CACHE)
+}
 read_rtl {*}$read_options {*}$sources
 
 # Keep the units apart for the area table

@@ -22,10 +22,12 @@ You run the whole measurement from the repository root with::
 
     make coverage
 
-CI runs it as its last step, after the mutants. The rule calls
-``scripts/run_coverage.py`` with the Verilator options held in
-``tools/coverage.mk``. It builds into ``build/coverage/obj``, keeps one
-folder per test with its log and data under ``build/coverage/run``, and
+CI starts it first and runs the other targets beside it, because its builds
+are the longest path of the run. The rule calls ``scripts/run_coverage.py``
+with the Verilator options held in ``tools/coverage.mk``, and that script hands
+the merged data to ``scripts/coverage_report.py``, which you can also run
+alone on a merged file. The runner builds into ``build/coverage/obj``, keeps
+one folder per test with its log and data under ``build/coverage/run``, and
 writes:
 
 .. list-table::
@@ -35,14 +37,17 @@ writes:
      - Contents
    * - ``build/coverage/report.txt``
      - The figures per file and per unit, the ten lowest files, the
-       exclusions, the cover points and their holes, the build and test
-       times, the tests that did not count, and every missed line and branch
+       exclusions, the cover points and their holes, and every missed line
+       and branch
    * - ``build/coverage/merged.dat``
      - The merged data, for ``verilator_coverage --annotate``
    * - ``build/coverage/merged.info``
      - The same data in lcov's format, which ``genhtml`` turns into pages
-   * - ``build/coverage/durations.json``
+   * - ``build/coverage/times.json``
      - The run time of each passing test, which orders the next run
+
+The build and run time of every build and test, the known issues left out
+and the tests that failed are printed as the run goes and at its end.
 
 These make variables change the run:
 
@@ -71,19 +76,21 @@ These make variables change the run:
 
    * - Option
      - Effect
-   * - ``--subset FILE``
-     - Runs only the tests named in ``FILE``, one a line
    * - ``--filter TEXT``
      - Runs only the tests whose name contains ``TEXT``
-   * - ``--skip-top TOP``
-     - Leaves out every test of the testbench top ``TOP``
    * - ``--build-slots N``
      - Builds at once, a quarter of ``COVERAGE_JOBS`` by default
    * - ``--timeout S``
-     - Stops a test after ``S`` seconds (900 by default)
+     - Stops a test after ``S`` seconds of wall time (3,600 by default)
 
-A second run reuses the builds whose sources have not changed, because
-Verilator skips a build whose inputs are identical.
+The C++ compiles go through ``ccache`` when it is installed, with its cache
+in ``build/coverage/ccache``. Every build compiles the same Verilator
+run-time files (about 20 s of processor), so only the first build of a run
+compiles them. A second run reuses the builds whose sources have not
+changed.
+
+The time limits are on wall time and are set for a run that shares two cores
+with the other CI targets. A test past its limit fails.
 
 The command exits with 1 when a build or a test fails, when a file of
 ``rtl/jpm.f`` is in no build that has a passing test, or when either figure
@@ -114,7 +121,8 @@ compiles the C++ files in, and for the compile. At most a quarter of
 compilers of the large builds fit in the memory of the machine. The
 builds start first, the largest first, and each test is queued as soon as
 its build is done, the longest first: by its time in the previous run where
-``durations.json`` has it, or else by its ``+max_cycles``. The free job
+``times.json`` has it, or else by its ``+max_cycles``, and a test with neither
+is taken as long. The free job
 slots run tests while the builds go on.
 
 Verilator inlines every task into its caller by default. The top-level tests
@@ -423,6 +431,36 @@ Some RTL files mark constant functions that run only at elaboration with
 Verilator's ``coverage_off`` and ``coverage_on`` comments. Those lines never
 reach the data and are not counted as exclusions.
 
+A cover bin that no input can reach is declared with ``ignore_bins`` in
+``dv/tb/jpm_tb_cover.sv``, with a comment above it, and the report leaves
+such bins out. One bin is excluded this way:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group and bin
+     - Reason
+   * - ``cg_error_record``: ``not_owner`` (code 4)
+     - See below
+
+Code 4 is raised when a request finds its host's entry valid with device
+extent ``x`` and the owner table does not show ``x`` owned by that host at
+that index. An entry becomes valid only through a MAP, which is accepted only
+for a CLEAN extent and an invalid entry, and which makes ``x`` OWNED by that
+host at that index at the same point of the host's request stream. While the
+entry stays valid, no command can move ``x``: ZERO needs a DIRTY extent, MAP
+needs a CLEAN extent and an invalid entry, and UNMAP needs the extent owned
+by the host and index named. The one UNMAP that is accepted invalidates the
+entry at the same point of the stream at which ``x`` becomes DRAINING, and
+requests that arrived before it still see ``x`` OWNED. A reset makes every
+extent DIRTY and every entry invalid. The owner table is held in flops, which
+no fault of the testbench reaches. A single-bit error in an extent-table word
+is corrected, and a double-bit error raises code 5 and writes the entry
+invalid. Only a word with three or more flipped bits could decode as another
+valid entry, and what it decodes to depends on the layout of the SECDED
+code, which the specification does not give, so no test can take the
+expected response from the specification.
+
 Results
 -------
 
@@ -652,6 +690,42 @@ The holes are:
    * - ``cg_unmap``: ``reads_or_full_writes``
      - Three UNMAPs ran, two with nothing in flight and one with a masked
        write. ``mem_reassign``, which unmaps under traffic, is left out
+
+The last CI run hit 114 of 128 points, the bins and the checkers' covers
+together. Each of its 14 holes now has a test that reaches it, except the
+excluded ``not_owner`` and the FIFO covers below, as single runs of the
+coverage build showed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hole
+     - Reached by
+   * - ``cg_link_up``: ``upper``
+     - ``gap_x4_upper``
+   * - ``cg_link_corner``: ``second_nak_in_host_replay``
+     - ``corner_replay_error``, in its case with the first ERROR lost
+   * - ``cg_bad_host``: ``flit_type``
+     - ``link_bad_host_malformed_s41`` and ``_s42``, which no longer crash.
+       On seed 14 the flit leaves in the cycle after it was asked for, and
+       the monitor, which samples the agent's pending kind at the falling
+       edge, misses it
+   * - ``cg_bad_host``: ``credit_overrun``, ``credit_return``, ``live_tag``
+     - ``link_bad_host_credits``, which now passes under Verilator
+   * - ``cg_port``: ``credits``, ``live_tag``
+     - ``link_bad_host_credits``
+   * - ``c_owned`` of ``jpm_dec_owner_check``
+     - ``dec_commands_low``, whose commands use device extents 0 to 7
+   * - ``c_held_merge`` of ``jpm_scrub_wbq_check``
+     - ``scrub_held_merge``
+
+``c_full_push_pop`` of the three FIFO checkers in ``tb_mem`` (``u_ar_fifo``
+and ``u_aw_fifo``, which share one point, ``u_w_fifo`` and ``u_zero_fifo``
+of the write response path) is still not reached, not even by ``mgr_rw_backpressure`` and
+``mgr_pwrite_backpressure``, which offer AXI ready in only 15% of the cycles.
+Whether a producer may push into a full FIFO in the cycle in which it pops
+is not stated by the specification, so the point is not excluded. The
+formal ``fifo`` cover task reaches it on the FIFO alone.
 
 Run time
 --------

@@ -53,16 +53,15 @@ module jpm_trk_ready
   logic [NUM_SRC-1:0][NUM_CLASSES-1:0] pick_room;
   logic [NUM_CLASSES-1:0][TRACKERS-1:0] pick_req;
   logic [NUM_CLASSES-1:0] pick_valid;
-  logic [NUM_CLASSES-1:0] pick_valid_r;
   logic [NUM_CLASSES-1:0][SRC_W-1:0] pick_src;
-  logic [NUM_CLASSES-1:0][SRC_W-1:0] pick_src_r;
+  logic [NUM_SRC-1:0][NUM_CLASSES-1:0] picked_r;
   logic [NUM_CLASSES-1:0] pop_valid;
   trk_idx_t [NUM_CLASSES-1:0] pop_id;
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
     for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_class
       assign push_a[s][k] = i_direct_valid[s] && i_direct_write[s] == (k == CLASS_WR);
-      assign push_b[s][k] = pick_valid_r[k] && pick_src_r[k] == SRC_W'(s) && !i_flush[s];
+      assign push_b[s][k] = picked_r[s][k] && !i_flush[s];
 
       jpm_trk_list #(
           .WIDTH($bits(issue_t)),
@@ -82,8 +81,7 @@ module jpm_trk_ready
       );
 
       // Keep room for a direct push in each of the next two cycles
-      assign occupied[s][k] = (CNT_W + 1)'(count[s][k]) +
-          (CNT_W + 1)'(pick_valid_r[k] && pick_src_r[k] == SRC_W'(s));
+      assign occupied[s][k] = (CNT_W + 1)'(count[s][k]) + (CNT_W + 1)'(picked_r[s][k]);
       assign o_room[s][k] = occupied[s][k] < (CNT_W + 1)'(LIST_DEPTH);
       assign pick_room[s][k] = occupied[s][k] <= (CNT_W + 1)'(LIST_DEPTH - 3);
     end
@@ -127,13 +125,17 @@ module jpm_trk_ready
       assign pick_src[k][b] = |(o_pick_grant[k] & src_bit);
     end
 
+    // Register the pick by source, so that the room check of the next pick
+    // starts at a register. That check heads the path through the 400-way
+    // pick into the tracker table.
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        pick_valid_r[k] <= 1'b0;
-      end else begin
-        pick_valid_r[k] <= pick_valid[k];
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (!i_rst_n) begin
+          picked_r[s][k] <= 1'b0;
+        end else begin
+          picked_r[s][k] <= pick_valid[k] && pick_src[k] == SRC_W'(s);
+        end
       end
-      pick_src_r[k] <= pick_src[k];
     end
 
     // Find the tracker that memory takes

@@ -972,7 +972,9 @@ reaches the retrain limit without a starve fail-stop.
 
 A port fail-stops within 64 cycles of the last beat of the offending flit at
 its pins, whether or not ``ENABLE`` has been cleared in the meantime. It
-stops transmitting, drops its queued requests and retires its requests. A
+stops transmitting, drops its queued requests and retires its requests. The
+lines of read responses that were already packed are still read from the
+read buffers, and their data dropped, so that their slots free as well. A
 restart through the registers is accepted once the host holds no request
 and no read buffer slot. It resets the port and brings the link up afresh. The other ports do not see a fail-stop.
 

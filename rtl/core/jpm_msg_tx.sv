@@ -224,11 +224,13 @@ module jpm_msg_tx
     egr_new.hdr = pack_hdr;
   end
 
+  // Keep reading the queued lines after a stop and drop their data, because
+  // the read is what frees the read buffer slot of a response already packed
   assign egr_issue = egr_empty ? egr_new : egr_head;
-  assign o_egr_valid = !i_stop && (!egr_empty || pack_line);
+  assign o_egr_valid = !egr_empty || pack_line;
   assign o_egr_port = egr_issue.port;
   assign o_egr_slot = egr_issue.slot;
-  assign egr_pop = !egr_empty && i_egr_ready && !i_stop;
+  assign egr_pop = !egr_empty && i_egr_ready;
   assign egr_push = pack_line && !(egr_empty && i_egr_ready);
 
   jpm_fifo #(
@@ -236,7 +238,7 @@ module jpm_msg_tx
       .DEPTH(EGR_DEPTH)
   ) u_egr_queue (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n && !i_stop),
+      .i_rst_n(i_rst_n),
       .i_push (egr_push),
       .i_data (egr_new),
       .o_full (egr_full),

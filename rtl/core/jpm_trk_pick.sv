@@ -21,28 +21,34 @@ module jpm_trk_pick #(
 
   logic [N-1:0] above_r;
   logic [N-1:0] masked;
+  logic [N-1:0] masked_fill;
+  logic [N-1:0] plain_fill;
   logic [N-1:0] masked_grant;
   logic [N-1:0] plain_grant;
-  logic [N-1:0] grant_r;
+  logic [N-1:0] beyond_r;
   logic grant_valid_r;
 
   // Prefer requests above the last grant. Both picks are made in parallel and
   // the pointer moves a cycle after the grant, which keeps it off the path.
   assign masked = i_req & above_r;
-  assign masked_grant = masked & ~(fill_up(masked) << 1);
-  assign plain_grant = i_req & ~(fill_up(i_req) << 1);
+  assign masked_fill = fill_up(masked) << 1;
+  assign plain_fill = fill_up(i_req) << 1;
+  assign masked_grant = masked & ~masked_fill;
+  assign plain_grant = i_req & ~plain_fill;
   assign o_grant = (|masked) ? masked_grant : plain_grant;
   assign o_valid = |i_req;
 
+  // Keep the positions above the grant from the fill of the pick itself, so
+  // that no second fill runs between the grant register and the pointer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       above_r <= '0;
       grant_valid_r <= 1'b0;
     end else begin
       grant_valid_r <= i_advance && o_valid;
-      if (grant_valid_r) above_r <= fill_up(grant_r) & ~grant_r;
+      if (grant_valid_r) above_r <= beyond_r;
     end
-    grant_r <= o_grant;
+    beyond_r <= (|masked) ? masked_fill : plain_fill;
   end
 
   // Assertions

@@ -268,6 +268,10 @@ task automatic spec_arm(spec_ram_e ram, int unit, int bank, bit [1023:0] pattern
   spec_flips_armed++;
   progress($sformatf("flip of %0d bits armed on %s %0d bank %0d address %0d", $countones(pattern), ram.name(), unit,
                      bank, address));
+`ifdef JPM_NETLIST
+  // Refuse the flip, because the netlist keeps no RAM model to reach
+  fail($sformatf("flip of %s %0d reaches into the RTL hierarchy and does not run on the netlist", ram.name(), unit));
+`else
   fork
     begin
       case (ram)
@@ -328,6 +332,7 @@ task automatic spec_arm(spec_ram_e ram, int unit, int bank, bit [1023:0] pattern
       endcase
     end
   join_none
+`endif
   @(posedge clk);
 endtask
 

@@ -208,13 +208,12 @@ NETSIM_TB_LIST  = $(NETSIM_BUILD)/tb_files.f
 
 # List the top-level testbench for the netlist
 #
-# The occupancy probe and the specification tests reach into the RTL hierarchy,
-# which the netlist does not keep, so dv/gate stands in for both. Its include
-# folder comes first, so that its tests_spec.svh is found before the one in
-# dv/tests.
+# The occupancy probe and the RAM flips of the specification tests reach into
+# the RTL hierarchy, which the netlist does not keep. dv/gate stands in for the
+# probe, and JPM_NETLIST turns each flip into a failure of its test.
 $(NETSIM_TB_LIST): dv/tb/files.f
 	@mkdir -p $(NETSIM_BUILD)
-	{ echo "+incdir+dv/gate/include"; sed 's#^dv/tb/jpm_tb_probe.sv$$#dv/gate/jpm_tb_probe.sv#' dv/tb/files.f; } > $@
+	{ echo "+define+JPM_NETLIST"; sed 's#^dv/tb/jpm_tb_probe.sv$$#dv/gate/jpm_tb_probe.sv#' dv/tb/files.f; } > $@
 	grep -qx 'dv/gate/jpm_tb_probe.sv' $@
 
 $(NETSIM_BUILD)/jpm_top/jpm_top.v: $(RTL_FILES) syn/jpm_top.sdc tools/synth.tcl

@@ -23,27 +23,32 @@ module jpm_trk_rsp
     output logic o_fire
 );
 
-  logic [HOST_TRACKERS-1:0] request;
+  logic [HOST_TRACKERS-1:0] pick_grant;
+  logic pick_any;
   logic pick_valid;
   logic pick_valid_r;
   logic room;
   logic queue_valid;
   logic [CNT_W-1:0] count;
 
-  // Pick only while the queue keeps room for every pick on its way
+  // Pick only while the queue keeps room for every pick on its way. The room
+  // gates the grant rather than the requests, so that it stays off the path
+  // through the pick, and the pointer holds while there is no room.
   assign room = 32'(count) + 32'(pick_valid_r) < RSP_DEPTH;
-  assign request = room ? i_pend : '0;
 
   jpm_trk_pick #(
       .N(HOST_TRACKERS)
   ) u_pick (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (request),
-      .i_advance(1'b1),
-      .o_valid  (pick_valid),
-      .o_grant  (o_grant)
+      .i_req    (i_pend),
+      .i_advance(room),
+      .o_valid  (pick_any),
+      .o_grant  (pick_grant)
   );
+
+  assign pick_valid = pick_any && room;
+  assign o_grant = room ? pick_grant : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -2,142 +2,243 @@
 """Check the figures of every laid-out block against the layout targets."""
 
 import argparse
+import math
 import os
 import re
 import sys
 
-RESULTS = "flow/reports/asap7/jpm/base"
+REPORTS = "flow/reports/asap7/jpm/base"
 LOGS = "flow/logs/asap7/jpm/base"
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
 MAX_CELLS = 40000
 
 
+class Missing(Exception):
+    """A report, or a line of one, that the check needs and can't read."""
+
+
+def read_lines(path, patterns):
+    """Match every non-blank line of a report against one of the patterns."""
+    if not os.path.isfile(path):
+        raise Missing(f"no report {path}")
+    found = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line.strip():
+                continue
+            for name, pattern in patterns:
+                match = re.fullmatch(pattern, line)
+                if match:
+                    found.append((name, match))
+                    break
+            else:
+                raise Missing(f"unparsed line {number} of {path}: {line[:80]!r}")
+    return found
+
+
+def slack(text):
+    """Read a slack, refusing a value that no timed path can give."""
+    value = float(text)
+    if not math.isfinite(value) or abs(value) >= 1e9:
+        raise Missing(f"slack {text} ps, so no path was timed")
+    return value
+
+
 def read_synthesis(folder):
-    """Return the estimated and the ideal-clock setup slack of synthesis."""
-    estimate = ideal = None
-    summary = os.path.join(folder, "synth.rpt")
-    if os.path.isfile(summary):
-        with open(summary) as handle:
-            text = handle.read()
-        found = re.search(r"^synth: setup slack, estimate, (-?\d+) ps", text, re.M)
-        if found:
-            estimate = int(found.group(1))
-        found = re.search(r"^synth: worst setup slack, ideal clock, (-?\d+) ps", text, re.M)
-        if found:
-            ideal = int(found.group(1))
-    return estimate, ideal
+    """Return the estimate, the ideal-clock slack and the cells of synthesis."""
+    lines = read_lines(os.path.join(folder, "synth.rpt"), (
+        ("estimate", r"synth: setup slack, estimate, (-?\d+) ps"),
+        ("ideal", r"synth: worst setup slack, ideal clock, (-?\d+) ps"),
+        ("cells", r"synth: cells (\d+)"),
+    ))
+    figures = {name: int(match.group(1)) for name, match in lines}
+    for name in ("estimate", "ideal", "cells"):
+        if name not in figures:
+            raise Missing(f"no {name} line in {folder}/synth.rpt")
+    return figures
 
 
-def count_cells(folder):
-    """Return the cells that the block would lay out, if synthesis has run."""
+def read_cut(folder):
+    """Return the cells of the part and the modules of the boxes cut out."""
+    lines = read_lines(os.path.join(folder, "net", "cut.rpt"), (
+        ("cells", r"cells (\d+)"),
+        ("boxes", r"boxes (\d+)"),
+        ("inputs", r"inputs (\d+)"),
+        ("outputs", r"outputs (\d+)"),
+        ("box", r"box (\S+) (\S+)"),
+    ))
     cells = None
-    for name, pattern in (("synth.rpt", r"^synth: cells (\d+)"), ("net/cut.rpt", r"^cells (\d+)")):
-        path = os.path.join(folder, name)
-        if os.path.isfile(path):
-            with open(path) as handle:
-                found = re.search(pattern, handle.read(), re.M)
-            if found:
-                cells = int(found.group(1))
-    return cells
+    count = None
+    boxes = []
+    for name, match in lines:
+        if name == "cells":
+            cells = int(match.group(1))
+        elif name == "boxes":
+            count = int(match.group(1))
+        elif name == "box":
+            boxes.append(re.sub(r"__[0-9a-f]+$", "", match.group(2)))
+    if cells is None or count != len(boxes):
+        raise Missing(f"the cut report of {folder} lacks its cell count or boxes")
+    return cells, boxes
 
 
 def read_layout(folder):
-    """Return the figures of one block, or the reason they can't be read."""
+    """Return the slack of each check at each corner and the net counts."""
+    lines = read_lines(os.path.join(folder, REPORTS, "6_layout.rpt"), (
+        ("corner", r"corner (\S+) setup (\S+) hold (\S+)"),
+        ("nets", r"nets (\d+) routed (\d+)"),
+        ("instances", r"instances (\d+)"),
+    ))
     figures = {}
-    report = os.path.join(folder, RESULTS, "6_layout.rpt")
-    if not os.path.isfile(report):
-        cells = count_cells(folder)
-        if cells is not None and cells > MAX_CELLS:
-            return None, f"{cells} cells, over the {MAX_CELLS} of one layout, so not laid out"
-        counts = []
-        route_log = os.path.join(folder, LOGS, "5_2_route.log")
-        if os.path.isfile(route_log):
-            with open(route_log) as handle:
-                counts = re.findall(r"Number of violations = (\d+)", handle.read())
-        if counts:
-            return None, f"no layout report, the router left {counts[-1]} DRC violations"
-        return None, "no layout report (the layout did not finish)"
-    with open(report) as handle:
-        for line in handle:
-            words = line.split()
-            if len(words) == 6 and words[0] == "corner":
-                figures[(words[1], "setup")] = float(words[3])
-                figures[(words[1], "hold")] = float(words[5])
-            elif len(words) == 4 and words[0] == "nets":
-                figures["nets"] = int(words[1])
-                figures["routed"] = int(words[3])
+    for name, match in lines:
+        if name == "corner":
+            figures[(match.group(1), "setup")] = slack(match.group(2))
+            figures[(match.group(1), "hold")] = slack(match.group(3))
+        elif name == "nets":
+            figures["nets"] = int(match.group(1))
+            figures["routed"] = int(match.group(2))
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             if (corner, check) not in figures:
-                return None, f"no {check} slack at {corner} in {report}"
+                raise Missing(f"no {check} slack at {corner} in {folder}/{REPORTS}/6_layout.rpt")
     if "nets" not in figures:
-        return None, f"no net count in {report}"
+        raise Missing(f"no net count in {folder}/{REPORTS}/6_layout.rpt")
+    return figures
 
-    # Count the violations that the router left
-    drc_report = os.path.join(folder, RESULTS, "5_route_drc.rpt")
-    if not os.path.isfile(drc_report):
-        return None, f"no router DRC report {drc_report}"
-    with open(drc_report) as handle:
-        figures["drc"] = sum(1 for line in handle if line.startswith("violation type"))
 
-    # Take the router's own last count too, in case the report was cut short
+def read_violations(folder):
+    """Return the router's DRC count, the larger of its report and its log."""
+    report = os.path.join(folder, REPORTS, "5_route_drc.rpt")
+    if not os.path.isfile(report):
+        raise Missing(f"no router DRC report {report}")
+    with open(report) as handle:
+        listed = sum(1 for line in handle if line.startswith("violation type"))
     route_log = os.path.join(folder, LOGS, "5_2_route.log")
-    counts = []
-    if os.path.isfile(route_log):
-        with open(route_log) as handle:
-            counts = re.findall(r"Number of violations = (\d+)", handle.read())
+    if not os.path.isfile(route_log):
+        raise Missing(f"no router log {route_log}")
+    with open(route_log) as handle:
+        counts = re.findall(r"Number of violations = (\d+)", handle.read())
     if not counts:
-        return None, f"no violation count in {route_log}"
-    figures["drc"] = max(figures["drc"], int(counts[-1]))
+        raise Missing(f"no violation count in {route_log}")
+    return max(listed, int(counts[-1]))
 
-    # Read the verdict of the equivalence checker
-    verdict = os.path.join(folder, "eq", "verdict")
-    figures["eq"] = "not run"
-    if os.path.isfile(verdict):
-        with open(verdict) as handle:
-            match = re.match(r"exit (\d+)", handle.readline())
-        code = match.group(1) if match else None
-        figures["eq"] = {"0": "equal", "1": "different", "2": "no answer"}.get(code, f"failed (exit {code})")
-    return figures, None
+
+def read_verdict(folder):
+    """Return the equivalence result, which is equal only for a proof."""
+    lines = read_lines(os.path.join(folder, "eq", "verdict"), (
+        ("exit", r"exit (\d+)"),
+        ("job", r"job (every state|from reset)"),
+        ("verdict", r".*\bVerdict: ([A-Z-]+) \(exit (\d+)\).*"),
+    ))
+    found = {name: match for name, match in lines}
+    if "exit" not in found or "job" not in found:
+        raise Missing(f"the verdict of {folder} lacks its exit or job line")
+    code = found["exit"].group(1)
+    job = found["job"].group(1)
+    if "verdict" not in found:
+        return f"no verdict (exit {code})", False
+    word = found["verdict"].group(1)
+    proved = code == "0" and word == "EQUIVALENT" and found["verdict"].group(2) == "0"
+    if proved:
+        return ("equal" if job == "every state" else "equal from reset"), True
+    names = {"NOT-EQUIVALENT": "different", "INCONCLUSIVE": "no answer"}
+    return f"{names.get(word, word.lower())} (exit {code})", False
+
+
+def check_block(block, folder, laid_out):
+    """Return the row of one block and the misses found in it."""
+    row = {"block": block}
+    misses = []
+    try:
+        synthesis = read_synthesis(folder)
+        row["estimate"] = synthesis["estimate"]
+        row["cells"] = synthesis["cells"]
+        if os.path.isfile(os.path.join(folder, "net", "cut.rpt")):
+            row["cells"], boxes = read_cut(folder)
+            for module in sorted(set(boxes)):
+                if module not in laid_out:
+                    misses.append(f"child {module} is cut out but no block lays it out")
+        if row["cells"] > MAX_CELLS:
+            misses.append(f"{row['cells']} cells, over the {MAX_CELLS} of one layout, so not laid out")
+            return row, misses
+        row.update(read_layout(folder))
+        row["drc"] = read_violations(folder)
+        row["eq"], proved = read_verdict(folder)
+    except Missing as problem:
+        misses.append(str(problem))
+        return row, misses
+    for corner in CORNERS:
+        for check in CHECKS:
+            if row[(corner, check)] < 0:
+                misses.append(f"{check} at {corner}")
+    if row["drc"] > 0:
+        misses.append("router DRC")
+    if row["routed"] < row["nets"]:
+        misses.append("unrouted nets")
+    if not proved:
+        misses.append("equivalence")
+    return row, misses
+
+
+def format_row(row):
+    """Lay out one row of the table, with a dash for a missing figure."""
+    def figure(key, width, form="{}"):
+        return f"{form.format(row[key]) if key in row else '-':>{width}}"
+    text = f"{row['block']:<18}" + figure("cells", 7) + figure("estimate", 10)
+    for corner in CORNERS:
+        for check in CHECKS:
+            text += figure((corner, check), 10, "{:.1f}")
+    text += figure("drc", 6)
+    routed = f"{row['routed']} of {row['nets']}" if "nets" in row else "-"
+    return text + f"{routed:>16}  {row.get('eq', '-')}"
+
+
+def write_table(path, rows):
+    """Write the rows as a reStructuredText list table."""
+    columns = ("Block", "Cells", "Synthesis (ps)", "WC setup (ps)", "WC hold (ps)",
+               "BC setup (ps)", "BC hold (ps)", "DRC", "Routed nets", "Equivalence")
+    with open(path, "w") as out:
+        out.write(".. list-table::\n   :header-rows: 1\n\n")
+        out.write("".join(f"   {'*' if i == 0 else ' '} - {name}\n" for i, name in enumerate(columns)))
+        for row in rows:
+            cells = [f"``{row['block']}``", f"{row['cells']:,}" if "cells" in row else "-",
+                     str(row.get("estimate", "-"))]
+            cells += [f"{row[(c, k)]:.1f}" if (c, k) in row else "-" for c in CORNERS for k in CHECKS]
+            cells.append(str(row.get("drc", "-")))
+            cells.append(f"{row['routed']:,} of {row['nets']:,}" if "nets" in row else "-")
+            cells.append(row.get("eq", "-"))
+            out.write("".join(f"   {'*' if i == 0 else ' '} - {text}\n" for i, text in enumerate(cells)))
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
+    parser.add_argument("--module", action="append", default=[], metavar="BLOCK=MODULE",
+                        help="the module of a block named otherwise")
+    parser.add_argument("--table", help="also write the figures as a reStructuredText table")
     parser.add_argument("blocks", nargs="+")
     args = parser.parse_args()
 
+    modules = dict(item.split("=", 1) for item in args.module)
+    laid_out = {modules.get(block, block) for block in args.blocks}
+
+    print(f"{'block':<18}{'cells':>7}{'synthesis':>10}"
+          + "".join(f"{corner + ' ' + check:>10}" for corner in CORNERS for check in CHECKS)
+          + f"{'DRC':>6}{'routed':>16}  equivalence")
+    rows = []
     failures = 0
-    header = f"{'block':<14}" + "".join(f"{c + ' ' + k:>11}" for c in CORNERS for k in ("setup", "hold"))
-    print(f"{'block':<17}{'synthesis':>10}" + header[14:] + f"{'DRC':>6}{'routed':>15}  equivalence")
     for block in args.blocks:
-        folder = os.path.join(args.build, block)
-        estimate, _ = read_synthesis(folder)
-        synthesis = f"{estimate:>10}" if estimate is not None else f"{'-':>10}"
-        figures, problem = read_layout(folder)
-        if problem:
-            print(f"{block:<17}{synthesis} FAIL {problem}")
+        row, misses = check_block(block, os.path.join(args.build, block), laid_out)
+        rows.append(row)
+        print(format_row(row))
+        if misses:
+            print(f"{'':<18}FAIL " + "; ".join(misses))
             failures += 1
-            continue
-        misses = []
-        row = f"{block:<17}{synthesis}"
-        for corner in CORNERS:
-            for check in ("setup", "hold"):
-                slack = figures[(corner, check)]
-                row += f"{slack:>11.1f}"
-                if slack < 0:
-                    misses.append(f"{check} at {corner}")
-        row += f"{figures['drc']:>6}{figures['routed']:>7} of {figures['nets']:<6}  {figures['eq']}"
-        if figures["drc"] > 0:
-            misses.append("router DRC")
-        if figures["routed"] < figures["nets"]:
-            misses.append("unrouted nets")
-        if figures["eq"] != "equal":
-            misses.append("equivalence")
-        print(row + ("" if not misses else "  FAIL " + ", ".join(misses)))
-        failures += bool(misses)
-    passed = len(args.blocks) - failures
-    print(f"{passed} passed, {failures} failed")
+    if args.table:
+        write_table(args.table, rows)
+    print(f"{len(args.blocks) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
 

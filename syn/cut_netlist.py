@@ -163,6 +163,8 @@ def main():
     with open(args.report, "w") as out:
         out.write(f"cells {len(cells)}\nboxes {len(boxes)}\n")
         out.write(f"inputs {len(inputs)}\noutputs {len(outputs)}\n")
+        for name, box in sorted(boxes.items()):
+            out.write(f"box {name} {box['type']}\n")
     print(f"cut: {part_module} has {len(inputs)} inputs and {len(outputs)} outputs")
     if not cells:
         print(f"cut: {args.top} keeps no cells of its own")

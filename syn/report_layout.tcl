@@ -32,10 +32,12 @@ puts $report_file "instances [llength [$block getInsts]]"
 close $report_file
 puts "layout: figures in $layout_report"
 
-# Keep the worst paths of each check for the failing cases
+# Keep the worst paths of each check apart from the figures
+set path_report [file join $::env(REPORTS_DIR) 6_layout_paths.rpt]
+close [open $path_report w]
 foreach corner $::env(CORNERS) {
-  report_checks -path_delay max -corner $corner -group_path_count 10 -format end >> $layout_report
-  report_checks -path_delay min -corner $corner -group_path_count 10 -format end >> $layout_report
-  report_checks -path_delay max -corner $corner -group_path_count 2 >> $layout_report
-  report_checks -path_delay min -corner $corner -group_path_count 2 >> $layout_report
+  report_checks -path_delay max -corner $corner -group_path_count 10 -format end >> $path_report
+  report_checks -path_delay min -corner $corner -group_path_count 10 -format end >> $path_report
+  report_checks -path_delay max -corner $corner -group_path_count 2 >> $path_report
+  report_checks -path_delay min -corner $corner -group_path_count 2 >> $path_report
 }

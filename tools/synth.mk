@@ -70,7 +70,9 @@ pnr:
 	$(MAKE) pnr-check
 
 pnr-check:
-	python3 scripts/check_layout.py --build $(LAYOUT_BUILD) $(LAYOUT_BLOCKS)
+	python3 scripts/check_layout.py --build $(LAYOUT_BUILD) --table $(LAYOUT_BUILD)/table.rst \
+	  $(foreach block,$(LAYOUT_BLOCKS),$(if $($(block)_MODULE),--module $(block)=$($(block)_MODULE))) \
+	  $(LAYOUT_BLOCKS)
 
 # Copy the cell libraries in the form the checker reads
 $(LAYOUT_BUILD)/lib/.done:
@@ -99,7 +101,7 @@ $(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v: $(RTL_FILES) syn/jpm_top
 	  sed -n -e '/FLOW-040/s/.* met with \([0-9]*\) ps to spare.*/synth: setup slack, estimate, \1 ps/p' \
 	    -e '/FLOW-040/s/.* missed by \([0-9]*\) ps.*/synth: setup slack, estimate, -\1 ps/p' \
 	    $(LAYOUT_BUILD)/$(1)/synth.log > $(LAYOUT_BUILD)/$(1)/synth.rpt; \
-	  grep '^synth: cells\|ideal clock' $(LAYOUT_BUILD)/$(1)/synth.log >> $(LAYOUT_BUILD)/$(1)/synth.rpt; \
+	  grep '^synth: cells \|^synth: worst setup slack, ideal clock' $(LAYOUT_BUILD)/$(1)/synth.log >> $(LAYOUT_BUILD)/$(1)/synth.rpt; \
 	  exit $$$$status
 
 # Cut the boxed children out of the netlist
@@ -169,18 +171,18 @@ $(LAYOUT_BUILD)/$(1)/eq/verdict: $(call block_results,$(1))/6_final.v
 	  echo "clock: ['i_clk']"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: $(or $($(1)_EQ_BUDGET),1800)"; } > $(LAYOUT_BUILD)/$(1)/eq/job.yaml
-	cd $(LAYOUT_BUILD)/$(1)/eq && if [ -n "$($(1)_EQ_FROM_RESET)" ]; then \
+	cd $(LAYOUT_BUILD)/$(1)/eq && job="every state"; if [ -n "$($(1)_EQ_FROM_RESET)" ]; then \
 	    echo "pnr: $(1) is proved from reset only" > eq.log; status=2; \
 	  else \
 	    eqcheck --config job.yaml > eq.log 2>&1; status=$$$$?; \
 	  fi; \
 	  if [ $$$$status -eq 2 ]; then \
-	    echo "pnr: no answer from every start state, so again from reset"; \
+	    echo "pnr: no answer from every start state, so again from reset"; job="from reset"; \
 	    { cat job.yaml; echo "reset: {i_rst_n: 0}"; echo "reset_cycles: 2"; \
 	      $(if $($(1)_EQ_UNSET),echo "unset_registers: $($(1)_EQ_UNSET)";) } > job_reset.yaml; \
 	    eqcheck --config job_reset.yaml > eq_reset.log 2>&1; status=$$$$?; cp eq_reset.log eq.log; \
 	  fi; \
-	  echo "exit $$$$status" > verdict.tmp; grep 'Verdict' eq.log >> verdict.tmp; \
+	  { echo "exit $$$$status"; echo "job $$$$job"; grep 'Verdict: ' eq.log; } > verdict.tmp; \
 	  mv verdict.tmp verdict; cat verdict
 
 endef

@@ -7,7 +7,7 @@
 # more than 40,000 cells in their own logic at full size, so both are laid out
 # at the reduced sizes set below.
 
-LAYOUT_BLOCKS ?= jpm_csr jpm_scrub jpm_top jpm_port jpm_lane jpm_lane_tx \
+LAYOUT_BLOCKS ?= jpm_csr jpm_scrub jpm_top jpm_port jpm_ltsm jpm_frx jpm_lane jpm_lane_tx \
                  jpm_ftx jpm_msg jpm_mem jpm_mem_port jpm_ecc jpm_mem_wrsp jpm_mem_idlist \
                  jpm_dec jpm_dec_host0 jpm_dec_host1 jpm_dec_host2 jpm_dec_host3 \
                  jpm_trk jpm_trk_alloc jpm_trk_check jpm_trk_ready jpm_trk_rsp \
@@ -15,7 +15,7 @@ LAYOUT_BLOCKS ?= jpm_csr jpm_scrub jpm_top jpm_port jpm_lane jpm_lane_tx \
 
 # Split the units past 40,000 cells
 jpm_top_CUT      = jpm_port jpm_dec jpm_trk jpm_mem jpm_scrub jpm_csr
-jpm_port_CUT     = jpm_lane jpm_ftx jpm_msg
+jpm_port_CUT     = jpm_lane jpm_ltsm jpm_frx jpm_ftx jpm_msg
 jpm_lane_CUT     = jpm_lane_tx
 jpm_mem_CUT      = jpm_mem_port
 jpm_mem_port_CUT = jpm_ecc jpm_mem_wrsp jpm_mem_idlist
@@ -46,15 +46,17 @@ jpm_dec_host3_UTILIZATION = 20
 jpm_top_PARAMS   = EXTENT_LOG2=28 DEVICE_LOG2=39
 jpm_scrub_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=39
 
-# Give the top-level glue, a handful of gates, a die of its own size
-jpm_top_DIE_AREA  = 0 0 40 40
-jpm_top_CORE_AREA = 2 2 38 38
+# Give the glue of the top and of a host port, a handful of gates each, a
+# die of its own size
+jpm_top_DIE_AREA   = 0 0 40 40
+jpm_top_CORE_AREA  = 2 2 38 38
+jpm_port_DIE_AREA  = 0 0 40 40
+jpm_port_CORE_AREA = 2 2 38 38
 
 # Leave room for the pins of the blocks with wide borders
 #
 # The pin placer needs about 0.1 um of die edge for each pin, so a block with
 # many pins for its area gets a lower utilization.
-jpm_port_UTILIZATION     = 30
 jpm_msg_UTILIZATION      = 30
 jpm_ecc_UTILIZATION      = 35
 jpm_mem_UTILIZATION      = 6

@@ -10,8 +10,8 @@
 LAYOUT_BLOCKS ?= jpm_csr jpm_scrub jpm_top jpm_port jpm_ltsm jpm_frx jpm_lane jpm_lane_tx \
                  jpm_ftx jpm_msg jpm_mem jpm_mem_port jpm_ecc jpm_mem_wrsp jpm_mem_idlist \
                  jpm_dec jpm_dec_host0 jpm_dec_host1 jpm_dec_host2 jpm_dec_host3 \
-                 jpm_trk jpm_trk_alloc jpm_trk_check jpm_trk_ready jpm_trk_rsp \
-                 jpm_trk_pick_ret
+                 jpm_trk jpm_trk_table jpm_trk_sweep jpm_trk_alloc jpm_trk_check jpm_trk_ready \
+                 jpm_trk_rsp jpm_trk_pick_ret
 
 # Split the units past 40,000 cells
 jpm_top_CUT      = jpm_port jpm_dec jpm_trk jpm_mem jpm_scrub jpm_csr
@@ -20,7 +20,8 @@ jpm_lane_CUT     = jpm_lane_tx
 jpm_mem_CUT      = jpm_mem_port
 jpm_mem_port_CUT = jpm_ecc jpm_mem_wrsp jpm_mem_idlist
 jpm_dec_CUT      = jpm_dec_host
-jpm_trk_CUT      = jpm_trk_alloc jpm_trk_check jpm_trk_ready jpm_trk_rsp jpm_trk_pick
+jpm_trk_CUT      = jpm_trk_table jpm_trk_sweep jpm_trk_alloc jpm_trk_check jpm_trk_ready \
+                   jpm_trk_rsp jpm_trk_pick
 
 # Lay out each host's decoder, which differ by the HOST parameter
 #
@@ -83,16 +84,23 @@ jpm_dec_UTILIZATION = 20
 # repairs.
 jpm_dec_HOLD_BUFFERS = 100
 
-# Lay out the tracker and its line check at a reduced size
+# Lay out the tracker, its table and its line check at a reduced size
 #
-# Their own logic grows with the tracker count and is far past 40,000 cells
-# at 400 trackers (about 435,000 and 108,000), so they are built with 24 host
+# The tracker table holds the state of every tracker and grows with their
+# count, like the line check, and both are far past 40,000 cells at 400
+# trackers (the tracker's own logic was about 435,000 cells before its table
+# was split out, the line check about 108,000). They are built with 24 host
 # and 4 internal trackers, with the reservation and cap scaled down. The
-# allocator and the ready lists are built at the same size as the tracker
-# that holds them. The response queue and the return pick fit at full size
-# and are laid out there.
+# table, the timeout sweep, the allocator and the ready lists are built at the
+# same size as the tracker that holds them, so that they match its boxes. The
+# response queue and the return pick fit at full size and are laid out there.
+#
+# The table is cut out of jpm_trk apart from the pickers that read it, because
+# the equivalence checker found no answer on the two together.
 TRK_REDUCED = HOST_TRACKERS=24 INT_TRACKERS=4 HOST_RESERVED=2 HOST_CAP=12
 jpm_trk_PARAMS       = $(TRK_REDUCED)
+jpm_trk_table_PARAMS = HOST_TRACKERS=24 INT_TRACKERS=4
+jpm_trk_sweep_PARAMS = HOST_TRACKERS=24 INT_TRACKERS=4
 jpm_trk_alloc_PARAMS = $(TRK_REDUCED)
 jpm_trk_check_PARAMS = TRACKERS=28
 jpm_trk_ready_PARAMS = TRACKERS=28

@@ -30,6 +30,7 @@ endif
 export PLACE_DENSITY    ?= 0.60
 
 # Hooks
+export LAYER_PARASITICS_FILE = $(syn_dir)/corner_modes.tcl
 export PRE_CTS_TCL           = $(syn_dir)/time_reset.tcl
 export POST_GLOBAL_ROUTE_TCL = $(syn_dir)/report_corners.tcl
 export POST_FINAL_REPORT_TCL = $(syn_dir)/report_layout.tcl

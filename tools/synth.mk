@@ -117,7 +117,7 @@ else
 endif
 
 # Place, route and fill the block
-$(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk syn/jpm_top.sdc syn/time_reset.tcl syn/report_layout.tcl syn/report_corners.tcl syn/hold_repair.tcl tools/align_ports.tcl $($(1)_POST_PDN)
+$(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk syn/jpm_top.sdc syn/corner_modes.tcl syn/time_reset.tcl syn/report_layout.tcl syn/report_corners.tcl syn/hold_repair.tcl tools/align_ports.tcl $($(1)_POST_PDN)
 	@cells=$$$$(sed -n 's/^synth: cells //p; s/^cells //p' $(LAYOUT_BUILD)/$(1)/synth.rpt $(LAYOUT_BUILD)/$(1)/net/cut.rpt 2>/dev/null | tail -n 1); \
 	  echo "pnr: $(1) has $$$$cells cells to lay out"; \
 	  test -n "$$$$cells" && test $$$$cells -le $(LAYOUT_MAX_CELLS) || \

@@ -58,11 +58,13 @@ jpm_port_CORE_AREA = 2 2 38 38
 #
 # The pin placer needs about 0.1 um of die edge for each pin, so a block with
 # many pins for its area gets a lower utilization.
-jpm_msg_UTILIZATION      = 30
-jpm_ecc_UTILIZATION      = 35
-jpm_mem_UTILIZATION      = 6
-jpm_mem_wrsp_UTILIZATION = 30
-jpm_mem_port_UTILIZATION = 12
+jpm_msg_UTILIZATION       = 30
+jpm_ecc_UTILIZATION       = 35
+jpm_mem_UTILIZATION       = 6
+jpm_mem_wrsp_UTILIZATION  = 30
+jpm_mem_port_UTILIZATION  = 12
+jpm_trk_table_UTILIZATION = 25
+jpm_trk_sweep_UTILIZATION = 8
 
 # Lay out the decoder at a reduced size
 #

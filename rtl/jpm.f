@@ -1,6 +1,7 @@
 rtl/pkg/jpm_pkg.sv
 rtl/core/jpm_ecc_pkg.sv
 rtl/core/jpm_mem_pkg.sv
+rtl/core/jpm_csr_pkg.sv
 rtl/core/jpm_trk_pkg.sv
 rtl/common/jpm_ram_1rw.sv
 rtl/common/jpm_ram_1r1w.sv
@@ -11,6 +12,9 @@ rtl/link/jpm_lane_pkg.sv
 rtl/link/jpm_lane_rx.sv
 rtl/link/jpm_lane_tx.sv
 rtl/link/jpm_lane.sv
+rtl/link/jpm_ltsm_train.sv
+rtl/link/jpm_ltsm_monitor.sv
+rtl/link/jpm_ltsm_record.sv
 rtl/link/jpm_ltsm.sv
 rtl/link/jpm_frx.sv
 rtl/link/jpm_ftx.sv
@@ -39,11 +43,17 @@ rtl/core/jpm_mem_idlist.sv
 rtl/core/jpm_mem_rrb.sv
 rtl/core/jpm_mem_rdtab.sv
 rtl/core/jpm_mem_wrsp.sv
+rtl/core/jpm_mem_issue.sv
+rtl/core/jpm_mem_wdata.sv
+rtl/core/jpm_mem_rdata.sv
 rtl/core/jpm_mem_port.sv
 rtl/core/jpm_mem.sv
 rtl/core/jpm_scrub_wbq.sv
 rtl/core/jpm_scrub.sv
 rtl/core/jpm_csr_errq.sv
+rtl/core/jpm_csr_regs.sv
+rtl/core/jpm_csr_ext.sv
+rtl/core/jpm_csr_count.sv
 rtl/core/jpm_csr.sv
 rtl/jpm_top.sv
 rtl/link/jpm_crc16.sv

@@ -3,9 +3,10 @@
 # Each block is laid out alone and must stay under 40,000 cells. A block is a
 # module (BLOCK_MODULE, by default the block's name) at its parameters, less
 # the children named in BLOCK_CUT, which are cut out with their pins turned
-# into ports and laid out as blocks of their own. jpm_dec and jpm_trk hold
-# more than 40,000 cells in their own logic at full size, so both are laid out
-# at the reduced sizes set below. The largest blocks come first, so that a
+# into ports and laid out as blocks of their own. jpm_dec and the tracker
+# table hold more than 40,000 cells in their own logic at full size, so they
+# and the tracker blocks around the table are laid out at the reduced sizes
+# set below. The largest blocks come first, so that a
 # parallel make pnr starts the longest layouts and proofs early.
 
 LAYOUT_BLOCKS ?= jpm_lane jpm_msg jpm_csr jpm_ftx jpm_dec jpm_mem_port jpm_frx jpm_mem_wdata \
@@ -63,8 +64,9 @@ jpm_msg_UTILIZATION       = 30
 jpm_ecc_UTILIZATION       = 35
 jpm_mem_UTILIZATION       = 6
 jpm_mem_wrsp_UTILIZATION  = 30
-jpm_mem_port_UTILIZATION  = 12
+jpm_mem_port_UTILIZATION  = 25
 jpm_mem_wdata_UTILIZATION = 12
+jpm_trk_UTILIZATION       = 10
 jpm_trk_table_UTILIZATION = 25
 jpm_trk_sweep_UTILIZATION = 6
 

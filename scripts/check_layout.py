@@ -8,6 +8,7 @@ import re
 import sys
 
 REPORTS = "flow/reports/asap7/jpm/base"
+RESULTS = "flow/results/asap7/jpm/base"
 LOGS = "flow/logs/asap7/jpm/base"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
@@ -132,6 +133,11 @@ def read_verdict(folder):
         ("job", r"job (every state|from reset)"),
         ("verdict", r".*\bVerdict: ([A-Z-]+) \(exit (\d+)\).*"),
     ))
+    routed = os.path.join(folder, RESULTS, "6_final.v")
+    if not os.path.isfile(routed):
+        raise Missing(f"no routed netlist {routed}")
+    if os.path.getmtime(os.path.join(folder, "eq", "verdict")) < os.path.getmtime(routed):
+        raise Missing(f"the verdict of {folder} is older than its routed netlist")
     found = {name: match for name, match in lines}
     if "exit" not in found or "job" not in found:
         raise Missing(f"the verdict of {folder} lacks its exit or job line")

@@ -80,16 +80,6 @@ jpm_trk_sweep_UTILIZATION = 6
 jpm_dec_PARAMS      = EXTENT_LOG2=28 DEVICE_LOG2=36 EXTENTS=256
 jpm_dec_UTILIZATION = 20
 
-# Give the decoder's hold repair a larger buffer budget
-#
-# Its 4,412 outputs (the owner table and the command feedthroughs) are short
-# paths that hold repair must pad at the fast corner. After the clock tree,
-# 4,472 ends missed hold, and the default cap of 20% of the cells stopped the
-# repair with 2,854 of them still failing. The budget is a percentage of the
-# cells, applied by syn/hold_repair.tcl at the clock tree and global routing
-# repairs.
-jpm_dec_HOLD_BUFFERS = 100
-
 # Lay out the tracker, its table and its line check at a reduced size
 #
 # The tracker table holds the state of every tracker and grows with their
@@ -115,13 +105,6 @@ jpm_trk_ready_PARAMS = TRACKERS=28
 jpm_trk_pick_ret_MODULE = jpm_trk_pick
 jpm_trk_pick_ret_PARAMS = N=400
 
-# Give the memory unit's hold repair a larger buffer budget
-#
-# Its 4,653 pins face the port clock, whose one latency pair spans the slow and
-# fast trees, so thousands of port paths need hold padding, and the default cap
-# of 20% of the cells stopped the repair with ends still failing.
-jpm_mem_HOLD_BUFFERS = 100
-
 # Reach the register file pins of jpm_msg along M4
 #
 # With vias allowed onto the pins, detailed routing stalled with violations
@@ -139,14 +122,6 @@ jpm_lane_EQ_FROM_RESET = 1
 jpm_lane_EQ_UNSET      = chosen_after_reset
 jpm_lane_EQ_BUDGET     = 3600
 
-# Give the message unit's hold repair a larger buffer budget
-#
-# Its ports to the link layer, the decoder and the memory unit face the port
-# clock, whose one latency pair spans the slow and fast trees, so most of its
-# port paths need hold padding beyond the default cap of 20% of the cells.
-jpm_msg_HOLD_BUFFERS = 100
-
-# Reach the register file pins of jpm_mem_port along M4, and give its hold repair a
-# larger buffer budget, for the same reasons as jpm_msg, whose macros they are
-jpm_mem_port_POST_PDN     = syn/macro_pin_guard.tcl
-jpm_mem_port_HOLD_BUFFERS = 100
+# Reach the register file pins of jpm_mem_port along M4, as in jpm_msg, whose
+# macros they are
+jpm_mem_port_POST_PDN = syn/macro_pin_guard.tcl

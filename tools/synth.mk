@@ -117,7 +117,7 @@ else
 endif
 
 # Place, route and fill the block
-$(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk syn/jpm_top.sdc syn/corner_modes.tcl syn/time_reset.tcl syn/report_layout.tcl syn/report_corners.tcl syn/hold_repair.tcl tools/align_ports.tcl $($(1)_POST_PDN)
+$(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk syn/jpm_top.sdc syn/corner_modes.tcl syn/time_reset.tcl syn/report_layout.tcl syn/report_corners.tcl tools/align_ports.tcl $($(1)_POST_PDN)
 	@cells=$$$$(sed -n 's/^synth: cells //p; s/^cells //p' $(LAYOUT_BUILD)/$(1)/synth.rpt $(LAYOUT_BUILD)/$(1)/net/cut.rpt 2>/dev/null | tail -n 1); \
 	  echo "pnr: $(1) has $$$$cells cells to lay out"; \
 	  test -n "$$$$cells" && test $$$$cells -le $(LAYOUT_MAX_CELLS) || \
@@ -135,7 +135,6 @@ $(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk s
 	    POST_FLOORPLAN_TCL=$(abspath tools/align_ports.tcl) \
 	    $(if $($(1)_UTILIZATION),CORE_UTILIZATION=$($(1)_UTILIZATION)) \
 	    $(if $($(1)_HOLD_MARGIN),HOLD_SLACK_MARGIN=$($(1)_HOLD_MARGIN)) \
-	    $(if $($(1)_HOLD_BUFFERS),HOLD_BUFFER_PERCENT=$($(1)_HOLD_BUFFERS) POST_CTS_TCL=$(abspath syn/hold_repair.tcl) PRE_GLOBAL_ROUTE_TCL=$(abspath syn/hold_repair.tcl)) \
 	    $(if $($(1)_DIE_AREA),DIE_AREA="$($(1)_DIE_AREA)" CORE_AREA="$($(1)_CORE_AREA)") \
 	    $(if $($(1)_POST_PDN),POST_PDN_TCL=$(abspath $($(1)_POST_PDN))) \
 	    $$$$target >> $(LAYOUT_BUILD)/$(1)/flow.log 2>&1 || { status=1; break; }; \

@@ -369,12 +369,12 @@ ASAP7 and one configuration (``syn/config.mk``) and constraint file
 (``syn/jpm_top.sdc``). A layout block is a module at its parameters with some
 of its children cut out, and each child that is cut out is a block of its
 own. ``syn/blocks.mk`` lists the blocks. Most blocks are laid out at full
-size. The decoder and the tracker hold more than 40,000 cells in their own
-logic, so they are laid out at reduced sizes through their parameters: the
-decoder and its host decoders with 256 extents (``EXTENTS``), and the tracker,
-its allocator, line check and ready lists with 24 host and 4 internal
-trackers, 2 reserved and at most 12 per host (``HOST_TRACKERS``,
-``INT_TRACKERS``, ``HOST_RESERVED``, ``HOST_CAP``).
+size. The decoder and the tracker table hold more than 40,000 cells in their
+own logic, so they are laid out at reduced sizes through their parameters:
+the decoder and its host decoders with 256 extents (``EXTENTS``), and the
+tracker, its table, timeout sweep, allocator, line check and ready lists with
+24 host and 4 internal trackers, 2 reserved and at most 12 per host
+(``HOST_TRACKERS``, ``INT_TRACKERS``, ``HOST_RESERVED``, ``HOST_CAP``).
 
 .. list-table::
    :header-rows: 1
@@ -389,21 +389,22 @@ trackers, 2 reserved and at most 12 per host (``HOST_TRACKERS``,
      - the unit
      - none
    * - ``jpm_port``
-     - ``jpm_port``, with the link state machine and flit receiver
-     - ``jpm_lane``, ``jpm_ftx``, ``jpm_msg``
+     - ``jpm_port``, the glue of a host port
+     - ``jpm_lane``, ``jpm_ltsm``, ``jpm_frx``, ``jpm_ftx``, ``jpm_msg``
    * - ``jpm_lane``
      - ``jpm_lane``
      - ``jpm_lane_tx``
-   * - ``jpm_lane_tx``, ``jpm_ftx``, ``jpm_msg``
-     - the module
+   * - ``jpm_ltsm``, ``jpm_frx``, ``jpm_lane_tx``, ``jpm_ftx``, ``jpm_msg``
+     - the module, with its own children inside
      - none
    * - ``jpm_mem``
      - ``jpm_mem``
      - ``jpm_mem_port``
    * - ``jpm_mem_port``
      - ``jpm_mem_port``, one layout for all four
-     - ``jpm_ecc``, ``jpm_mem_wrsp``, the read ID list (``jpm_mem_idlist``)
-   * - ``jpm_ecc``, ``jpm_mem_wrsp``, ``jpm_mem_idlist``
+     - ``jpm_ecc``, ``jpm_mem_wrsp``, ``jpm_mem_wdata``, the read ID list
+       (``jpm_mem_idlist``)
+   * - ``jpm_ecc``, ``jpm_mem_wrsp``, ``jpm_mem_wdata``, ``jpm_mem_idlist``
      - the module
      - none
    * - ``jpm_dec``
@@ -414,11 +415,12 @@ trackers, 2 reserved and at most 12 per host (``HOST_TRACKERS``,
      - none
    * - ``jpm_trk``
      - ``jpm_trk`` with 24 host and 4 internal trackers
-     - ``jpm_trk_alloc``, ``jpm_trk_check``, ``jpm_trk_ready``,
-       ``jpm_trk_rsp``, ``jpm_trk_pick``
-   * - ``jpm_trk_alloc``, ``jpm_trk_check``, ``jpm_trk_ready``
+     - ``jpm_trk_table``, ``jpm_trk_sweep``, ``jpm_trk_alloc``,
+       ``jpm_trk_check``, ``jpm_trk_ready``, ``jpm_trk_rsp``, ``jpm_trk_pick``
+   * - ``jpm_trk_table``, ``jpm_trk_sweep``, ``jpm_trk_alloc``,
+       ``jpm_trk_check``, ``jpm_trk_ready``
      - the module at the tracker's reduced size, one layout for each of the
-       repeated ones
+       repeated ones (the allocator with its share counter inside)
      - none
    * - ``jpm_trk_rsp``
      - the module at full size
@@ -428,28 +430,23 @@ trackers, 2 reserved and at most 12 per host (``HOST_TRACKERS``,
      - none
 
 At full size the own logic of ``jpm_dec`` (the 2,048-entry owner table) is
-about 174,000 cells, that of ``jpm_trk`` (the state of 400 trackers) about
-435,000, and ``jpm_trk_check`` alone 108,489, which is why these are reduced.
-The host decoders are about 18,400 cells each at full size, but there each
-takes the whole owner table as 34,816 input ports, and a full-size layout of
-one of them missed setup by 2,420 ps across its die and was stopped, so they
-are laid out with 256 extents too.
+about 174,000 cells, the tracker state of 400 trackers, now in
+``jpm_trk_table``, about 435,000, and ``jpm_trk_check`` alone 108,489, which
+is why these are reduced. The host decoders are about 18,400 cells each at
+full size, but there each takes the whole owner table as 34,816 input ports,
+and a full-size layout of one of them missed setup by 2,420 ps across its die
+and was stopped, so they are laid out with 256 extents too.
 
-The blocks with many short port paths (``jpm_msg``, ``jpm_mem``,
-``jpm_mem_port``, ``jpm_dec``) give hold repair a budget of as many buffers as
-the block has cells (``BLOCK_HOLD_BUFFERS`` in ``syn/blocks.mk``, applied by
-``syn/hold_repair.tcl`` after the clock tree and before global routing),
-where the flow stops at 20%. The reason is in `Constraints of a block`_: the
-port clock has one latency pair for both corners. ``jpm_msg`` and
-``jpm_mem_port`` also obstruct M5 over the pin columns of their register file
-macros (``syn/macro_pin_guard.tcl``), because vias dropped onto those pins left
-M4 spacing violations against the macros' supply rails.
+``jpm_msg`` and ``jpm_mem_port`` obstruct M5 over the pin columns of their
+register file macros (``syn/macro_pin_guard.tcl``), because vias dropped onto
+those pins left M4 spacing violations against the macros' supply rails.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 
 You need ``FLOW_HOME`` set as for synthesis. Each block is built in
-``build/layout/BLOCK``.
+``build/layout/BLOCK``. Start ``make pnr`` from an empty build folder, so that
+no report of an earlier run is read.
 
 .. list-table::
    :header-rows: 1
@@ -467,15 +464,26 @@ You need ``FLOW_HOME`` set as for synthesis. Each block is built in
    * - ``make eq-BLOCK``
      - Proves the routed block equal to its RTL
    * - ``make pnr-check``
-     - Reads the reports of every block, prints the table of figures and
-       fails if any figure misses or is missing
+     - Reads the reports of every block, prints the table of figures, writes
+       it as ``build/layout/table.rst`` and fails if any figure misses or is
+       missing
 
 A block passes when detailed routing has routed every signal net of two pins
 or more, the router reports no DRC violation, the worst setup and hold slack
 are zero or more at the slow (WC, 0.63 V, 100 C) and fast (BC, 0.77 V, 25 C)
 corners with extracted parasitics, and the routed netlist is proved equal to
-its RTL. ``scripts/check_layout.py`` makes these checks. A block whose report
-or verdict is missing fails.
+its RTL. ``scripts/check_layout.py`` makes these checks. It fails a block
+when:
+
+* a report is missing (the synthesis summary, the cut report, the layout
+  figures, the router's DRC report or log, or the equivalence verdict), or a
+  line of one of them is not understood;
+* the block holds more than 40,000 cells, and so was not laid out;
+* a child that it cuts out is not laid out by any block of the list;
+* a slack is negative, or is not a number that a timed path gives;
+* the router left a DRC violation or a net without wires;
+* the equivalence checker did not end with exit 0 and an ``EQUIVALENT``
+  verdict.
 
 Cutting a block
 ~~~~~~~~~~~~~~~
@@ -490,7 +498,7 @@ named after the box pin (``u_ecc_o_data_3``). Nets that run only between
 boxes, or from a port straight into a box, have no cell in the part and are
 left to the level above. The clock is a port of every part. The script also
 writes ``whole.v``, the module rebuilt from the part and the boxes, which the
-equivalence check reads.
+equivalence check reads, and lists the boxes in its report.
 
 Constraints of a block
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -513,19 +521,27 @@ an input register of ``jpm_msg`` met its neighbour's edge early by the
 440 ps insertion delay, and thousands of inputs failed hold that hold repair
 could not mend.
 
-The router keeps one latency pair for both corners. The early value is the
-earliest arrival at the fast corner and the late value the latest early
-arrival at the slow corner, so at the fast corner an output is captured about
-100 ps later than a real neighbour would capture it, and at the slow corner
-an input is launched that much earlier. Hold repair pads these paths, which
-is pessimistic, and the router has no latency per corner. The blocks with
-many such ports therefore get the larger hold buffer budget described above.
+Each corner is timed in a mode of its own, with the same constraints
+(``syn/corner_modes.tcl``, run each time the flow loads the design). A
+virtual clock has one latency in a mode, so with both corners in one mode the
+latency of ``port_clock`` ran from the earliest arrival of the fast tree to
+the latest of the slow tree. On ``jpm_mem_port`` that was 189 ps to 343 ps,
+where the fast tree alone spans 188 ps to 227 ps and the slow tree 323 ps to
+381 ps. Every port path then read well over 100 ps worse than it is, hold
+repair padded about 11,500 outputs at the fast corner, the rows near them
+filled up, and the routed block missed hold at the fast corner by 1.4 ps in
+three attempts. With a mode for each corner, the same block needs 311 hold
+buffers after the clock tree and meets hold at both corners. The scenes that
+the flow makes for its corners stay behind in a mode without constraints,
+where nothing is timed.
 
 The pin placer needs about 0.1 um of die edge for each pin, so the blocks
 with many pins for their area are placed at a lower core utilization than the
-50% of the others (``jpm_mem`` 6%, ``jpm_mem_port`` 12%, ``jpm_port`` and
-``jpm_msg`` 30%, ``jpm_ecc`` 35%). The top-level glue has a fixed die of
-40 um by 40 um.
+50% of the others (``jpm_mem`` and ``jpm_trk_sweep`` 6%, ``jpm_trk`` 10%,
+``jpm_mem_wdata`` 12%, ``jpm_dec`` and the host decoders 20%,
+``jpm_mem_port`` and ``jpm_trk_table`` 25%, ``jpm_msg`` and ``jpm_mem_wrsp``
+30%, ``jpm_ecc`` 35%). The top-level glue and the glue of a host port have a
+fixed die of 40 um by 40 um.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -850,6 +866,32 @@ fails the block.
 
 A cut block is proved with its children as boxes, and each child is proved in
 its own block, so together the proofs cover every module that was laid out.
+Where the checker found no answer on a block, the block was made smaller by
+cutting more children out, or the proof was taken from reset, as listed
+below. Every other block is proved from every start state, with the stages of
+its own synthesis as hints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - How the proof is decided
+   * - ``jpm_port``
+     - The link state machine and the flit receiver are cut out as
+       ``jpm_ltsm`` and ``jpm_frx``. With them inside, the checker gave no
+       answer from every start state nor from reset in three attempts. Each
+       of the three is now proved from every start state.
+   * - ``jpm_trk``
+     - The tracker table with its next-state logic and the timeout sweep are
+       cut out as ``jpm_trk_table`` and ``jpm_trk_sweep``, apart from the
+       pickers that read them. With the table inside, the checker gave no
+       answer in two attempts. Each of the three is now proved from every
+       start state.
+   * - ``jpm_lane``
+     - From reset only, with its unreset data registers (the windows of the
+       lane receivers) chosen after the reset is seen, and a budget of one
+       hour. From every start state the checker finds no relation between
+       the registers.
 On ``jpm_top`` the check was seen to fail when one AND gate of the routed
 part was changed into an OR gate.
 

@@ -9,18 +9,22 @@
 # set below. The largest blocks come first, so that a
 # parallel make pnr starts the longest layouts and proofs early.
 
-LAYOUT_BLOCKS ?= jpm_lane jpm_msg jpm_csr jpm_ftx jpm_dec jpm_mem_port jpm_frx jpm_mem_wdata \
+LAYOUT_BLOCKS ?= jpm_lane jpm_msg jpm_csr jpm_ftx jpm_dec jpm_mem_port jpm_frx \
                  jpm_trk_table jpm_trk jpm_ecc jpm_mem_wrsp jpm_trk_ready jpm_scrub jpm_trk_check \
                  jpm_mem jpm_mem_idlist jpm_trk_rsp jpm_trk_pick_ret jpm_lane_tx \
                  jpm_dec_host0 jpm_dec_host1 jpm_dec_host2 jpm_dec_host3 \
                  jpm_trk_alloc jpm_trk_sweep jpm_ltsm jpm_port jpm_top
 
 # Split the units past 40,000 cells
+#
+# The write data path (jpm_mem_wdata) stays inside jpm_mem_port. With it cut
+# out, the equivalence checker found no relation between the registers of the
+# rest from every start state, and ran out of its 30 minutes from reset.
 jpm_top_CUT      = jpm_port jpm_dec jpm_trk jpm_mem jpm_scrub jpm_csr
 jpm_port_CUT     = jpm_lane jpm_ltsm jpm_frx jpm_ftx jpm_msg
 jpm_lane_CUT     = jpm_lane_tx
 jpm_mem_CUT      = jpm_mem_port
-jpm_mem_port_CUT = jpm_ecc jpm_mem_wrsp jpm_mem_idlist jpm_mem_wdata
+jpm_mem_port_CUT = jpm_ecc jpm_mem_wrsp jpm_mem_idlist
 jpm_dec_CUT      = jpm_dec_host
 jpm_trk_CUT      = jpm_trk_table jpm_trk_sweep jpm_trk_alloc jpm_trk_check jpm_trk_ready \
                    jpm_trk_rsp jpm_trk_pick
@@ -64,8 +68,7 @@ jpm_msg_UTILIZATION       = 30
 jpm_ecc_UTILIZATION       = 35
 jpm_mem_UTILIZATION       = 6
 jpm_mem_wrsp_UTILIZATION  = 30
-jpm_mem_port_UTILIZATION  = 25
-jpm_mem_wdata_UTILIZATION = 12
+jpm_mem_port_UTILIZATION  = 12
 jpm_trk_UTILIZATION       = 10
 jpm_trk_table_UTILIZATION = 25
 jpm_trk_sweep_UTILIZATION = 6

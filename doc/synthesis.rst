@@ -401,10 +401,10 @@ tracker, its table, timeout sweep, allocator, line check and ready lists with
      - ``jpm_mem``
      - ``jpm_mem_port``
    * - ``jpm_mem_port``
-     - ``jpm_mem_port``, one layout for all four
-     - ``jpm_ecc``, ``jpm_mem_wrsp``, ``jpm_mem_wdata``, the read ID list
-       (``jpm_mem_idlist``)
-   * - ``jpm_ecc``, ``jpm_mem_wrsp``, ``jpm_mem_wdata``, ``jpm_mem_idlist``
+     - ``jpm_mem_port``, one layout for all four, with its issue, write data
+       and read response steps inside
+     - ``jpm_ecc``, ``jpm_mem_wrsp``, the read ID list (``jpm_mem_idlist``)
+   * - ``jpm_ecc``, ``jpm_mem_wrsp``, ``jpm_mem_idlist``
      - the module
      - none
    * - ``jpm_dec``
@@ -538,9 +538,9 @@ where nothing is timed.
 The pin placer needs about 0.1 um of die edge for each pin, so the blocks
 with many pins for their area are placed at a lower core utilization than the
 50% of the others (``jpm_mem`` and ``jpm_trk_sweep`` 6%, ``jpm_trk`` 10%,
-``jpm_mem_wdata`` 12%, ``jpm_dec`` and the host decoders 20%,
-``jpm_mem_port`` and ``jpm_trk_table`` 25%, ``jpm_msg`` and ``jpm_mem_wrsp``
-30%, ``jpm_ecc`` 35%). The top-level glue and the glue of a host port have a
+``jpm_mem_port`` 12%, ``jpm_dec`` and the host decoders 20%,
+``jpm_trk_table`` 25%, ``jpm_msg`` and ``jpm_mem_wrsp`` 30%, ``jpm_ecc``
+35%). The top-level glue and the glue of a host port have a
 fixed die of 40 um by 40 um.
 
 Layout results
@@ -892,6 +892,11 @@ its own synthesis as hints.
        lane receivers) chosen after the reset is seen, and a budget of one
        hour. From every start state the checker finds no relation between
        the registers.
+   * - ``jpm_mem_port``
+     - From every start state, with the write data path (``jpm_mem_wdata``)
+       inside. Cut out as a block of its own, that path was proved alone,
+       but the checker found no relation between the registers of the rest
+       from every start state and ran out of its 30 minutes from reset.
 On ``jpm_top`` the check was seen to fail when one AND gate of the routed
 part was changed into an OR gate.
 

@@ -126,6 +126,8 @@ module jpm_tb_host
   int host_limit_a;
   int host_limit_b;
   bit hold;
+  bit acks_frozen;
+  bit [7:0] frozen_ack;
   int malformed_pending;
   bit overrun_active;
   int overrun_extra;
@@ -170,6 +172,10 @@ module jpm_tb_host
   int rx_credit_drop_gap;
   longint rx_credit_drop_last;
   int rx_credit_drops;
+  int rx_error_drop_left;
+  bit rx_error_dropping;
+  int rx_error_drops;
+  int naks_in_replay;
 
   // Training state
   int rx_mode;
@@ -299,6 +305,12 @@ module jpm_tb_host
     credit_out_pin = -1;
   endfunction
 
+  // Keep sending the last ack from now on, as a host whose receiver has hung
+  function automatic void freeze_acks(input bit on);
+    acks_frozen = on;
+    frozen_ack = expected_seq - 8'd1;
+  endfunction
+
   // Queue a request, tags are managed by the caller
   function automatic void send(input tb_req_t request);
     request.t_issue = cycle;
@@ -344,6 +356,13 @@ module jpm_tb_host
     rx_ack_loss_left = count;
   endfunction
 
+  // Take the block's next ERROR header and the ones right after it, count in
+  // all, as CRC1 failures, so the agent rewinds on a later IGNORED
+  function automatic void drop_rx_error(input int count);
+    rx_error_drop_left = count;
+    rx_error_dropping = 1'b0;
+  endfunction
+
   // Break CRC1 of headers that return new credits, at least gap cycles apart
   function automatic void break_credit_headers(input int count, input int gap);
     credit_break_left = count;
@@ -376,6 +395,9 @@ module jpm_tb_host
     credit_breaks = 0;
     rx_credit_drop_left = 0;
     rx_credit_drops = 0;
+    rx_error_drop_left = 0;
+    rx_error_dropping = 1'b0;
+    rx_error_drops = 0;
   endfunction
 
   // Keep the partner off the link, sending and hearing nothing, as before it is powered
@@ -506,6 +528,7 @@ module jpm_tb_host
     idle_crc_errors = 0;
     naks_sent = 0;
     naks_received = 0;
+    naks_in_replay = 0;
     replay_timeouts = 0;
     resume_acked = 0;
     flits_sent = 0;
@@ -549,6 +572,8 @@ module jpm_tb_host
     host_limit_a = TB_HOST_CREDIT_MAX;
     host_limit_b = TB_HOST_CREDIT_MAX;
     hold = 1'b0;
+    acks_frozen = 1'b0;
+    frozen_ack = '0;
     gap_percent = 0;
     replay_timeout = TB_REPLAY_TIMEOUT;
     bucket_leak = TB_BUCKET_LEAK;
@@ -897,6 +922,15 @@ module jpm_tb_host
       end
       if (rx_replay_corrupt_skip > 0) rx_replay_corrupt_skip--;
     end
+    if (rx_error_drop_left > 0 && (rx_error_dropping || header.ack_status == TB_ACK_ERROR)) begin
+      rx_error_drop_left--;
+      rx_error_dropping = rx_error_drop_left > 0;
+      rx_error_drops++;
+      flit[30] = ~flit[30];
+      $display("[%0d] host %0d: header from the block with ack %0d and status %0d taken as a CRC1 failure", cycle,
+               HOST, header.ack_seq, header.ack_status);
+      return;
+    end
     if (rx_ack_loss_left > 0 && tb_seq_diff(header.ack_seq, rx_ack_loss_seq) < 4) begin
       rx_ack_loss_left--;
       rx_ack_losses++;
@@ -933,6 +967,7 @@ module jpm_tb_host
     ack_ptr = ack_seq + 8'd1;
     if (tb_seq_diff(tx_ptr, ack_ptr) > tb_seq_diff(tail_seq, ack_ptr)) tx_ptr = ack_ptr;
     if (status == TB_ACK_ERROR) begin
+      if (tx_ptr != tail_seq) naks_in_replay++;
       naks_received++;
       nak_cycle = cycle;
       tx_ptr = ack_ptr;
@@ -1148,6 +1183,10 @@ module jpm_tb_host
     tx_flit_pin = cycle + TB_PHY_LATENCY + pin_skew_cycles();
     header.ack_seq = expected_seq - 8'd1;
     header.ack_status = error_pending ? TB_ACK_ERROR : discard ? TB_ACK_IGNORED : TB_ACK_GOOD;
+    if (acks_frozen) begin
+      header.ack_seq = frozen_ack;
+      header.ack_status = TB_ACK_GOOD;
+    end
     if (error_pending) naks_sent++;
     error_pending = 1'b0;
     if (mark_next_flit) begin

@@ -44,8 +44,9 @@ module jpm_msg_tx
     output tag_t o_tag_clear,
 
     // Failures
-    output logic o_credit_return,
-    output logic o_starved
+    output logic  o_credit_return,
+    output logic  o_starved,
+    output cred_t o_credit_room
 );
 
   localparam int HDR_CNT_W = $clog2(SLOTS_PER_FLIT + 1);
@@ -114,7 +115,10 @@ module jpm_msg_tx
   // Starvation
   logic [TICK_W-1:0] tick_r;
   logic [15:0] starve_r;
-  logic credit_wait;
+  logic rsp_wait;
+  cred_t data_owed;
+  cred_t cpl_owed;
+  cred_t credit_room_r;
 
   // Check the host credit of the offered response
   always_comb begin
@@ -288,8 +292,10 @@ module jpm_msg_tx
     end
   end
 
-  // Count coarse ticks while the offered response waits on host credits
-  assign credit_wait = i_rsp_valid && i_link_active && !credit_ok;
+  // Count coarse ticks while the offered response waits to be packed. A host
+  // that stops acknowledging fills the replay buffer and stops the flit layer,
+  // so waiting on room counts as well as waiting on credits.
+  assign rsp_wait = i_rsp_valid && i_link_active && !(credit_ok && room);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -297,7 +303,7 @@ module jpm_msg_tx
       starve_r <= '0;
     end else begin
       tick_r <= tick_r + 1'b1;
-      if (!credit_wait || i_stop) begin
+      if (!rsp_wait || i_stop) begin
         starve_r <= '0;
       end else if (tick_r == '1 && starve_r != '1) begin
         starve_r <= starve_r + 1'b1;
@@ -306,6 +312,26 @@ module jpm_msg_tx
   end
 
   assign o_starved = i_starve_limit != '0 && starve_r >= i_starve_limit;
+
+  // Report the smaller of the unused read-data and completion credits, and
+  // none while the link is down
+  assign data_owed = cred_t'(data_sent_r - data_returned_r);
+  assign cpl_owed  = cred_t'(cpl_sent_r - cpl_returned_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_room_r <= '0;
+    end else if (!i_link_active || i_stop || data_owed >= i_partner_credit_b ||
+                 cpl_owed >= i_partner_credit_a) begin
+      credit_room_r <= '0;
+    end else if (i_partner_credit_b - data_owed < i_partner_credit_a - cpl_owed) begin
+      credit_room_r <= i_partner_credit_b - data_owed;
+    end else begin
+      credit_room_r <= i_partner_credit_a - cpl_owed;
+    end
+  end
+
+  assign o_credit_room = credit_room_r;
 
   // Assertions
   a_egr_room :

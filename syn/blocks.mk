@@ -115,6 +115,13 @@ jpm_trk_pick_ret_PARAMS = N=400
 # of the twelve macros. The hook obstructs M5 over each pin column.
 jpm_msg_POST_PDN = syn/macro_pin_guard.tcl
 
+# Keep 10 ps of hold slack in hand at the repairs of jpm_msg
+#
+# Hold repair aims at zero slack on the wires of global routing, and the
+# routed wires differ a little from them. After routing, an address pin of an
+# ingress register file was left 0.1 ps short of hold at the fast corner.
+jpm_msg_HOLD_MARGIN = 10
+
 # Prove jpm_lane from reset, with its unreset registers chosen after the reset
 #
 # From every start state the checker finds no relation between the registers,

@@ -132,6 +132,10 @@ jpm_lane_EQ_FROM_RESET = 1
 jpm_lane_EQ_UNSET      = chosen_after_reset
 jpm_lane_EQ_BUDGET     = 3600
 
-# Reach the register file pins of jpm_mem_port along M4, as in jpm_msg, whose
-# macros they are
+# Reach the register file pins of jpm_mem_port and jpm_mem_wrsp along M4, as
+# in jpm_msg, whose macros they are
+#
+# Without the guard, the router left 275 violations on jpm_mem_wrsp, all at
+# the pin column of its one register file.
 jpm_mem_port_POST_PDN = syn/macro_pin_guard.tcl
+jpm_mem_wrsp_POST_PDN = syn/macro_pin_guard.tcl

@@ -546,17 +546,14 @@ fixed die of 40 um by 40 um.
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below were measured by ``make eq-BLOCK`` for each block, the rules
-of ``make pnr``, two or three threads each, and read back by
-``scripts/check_layout.py`` as ``make pnr-check`` does. The synthesis column
-is the estimate of synthesis for the block with its children boxed. The layout
-columns are the worst slack of each check at each corner after detailed
-routing and fill, with parasitics extracted from the routed wires. The DRC
-column is the router's count of violations, and a net counts as routed when it
-has wires. ``jpm_top``, ``jpm_scrub``, ``jpm_lane_tx``, ``jpm_ecc`` and
-``jpm_mem_wrsp`` were laid out before the latest RTL changes, none of which
-touches them (the RAM wrappers changed only in their simulation models). Every
-other row was laid out from the RTL as it stands.
+The figures below come from one ``make pnr`` in an empty build folder, three
+blocks at a time with two threads each (``LAYOUT_JOBS=3 LAYOUT_THREADS=2``),
+read back by ``make pnr-check``. The synthesis column is the estimate of
+synthesis for the block with its children boxed. The layout columns are the
+worst slack of each check at each corner after detailed routing and fill,
+with parasitics extracted from the routed wires. The DRC column is the
+router's count of violations, and a net counts as routed when it has wires.
+The cells are those of the part that is laid out, without the cut children.
 
 .. list-table::
    :header-rows: 1
@@ -571,283 +568,318 @@ other row was laid out from the RTL as it stands.
      - DRC
      - Routed nets
      - Equivalence
-   * - ``jpm_top``
-     - 9
-     - 122
-     - 647.5
-     - 105.5
-     - 720.9
-     - 58.9
+   * - ``jpm_lane``
+     - 35,627
+     - 6
+     - 317.2
+     - 38.8
+     - 544.0
+     - 23.1
      - 0
-     - 46 of 46
+     - 40,036 of 40,036
+     - equal from reset
+   * - ``jpm_msg``
+     - 34,980
+     - 15
+     - 255.3
+     - 25.0
+     - 522.7
+     - 11.8
+     - 0
+     - 46,856 of 46,856
      - equal
    * - ``jpm_csr``
      - 31,690
      - 2
-     - 502.5
-     - 27.6
-     - 804.9
-     - 14.5
+     - 538.4
+     - 13.7
+     - 842.4
+     - 16.6
      - 0
-     - 40,197 of 40,197
-     - equal
-   * - ``jpm_scrub``
-     - 10,792
-     - 12
-     - 200.3
-     - 21.4
-     - 767.8
-     - 13.9
-     - 0
-     - 13,991 of 13,991
-     - equal
-   * - ``jpm_port``
-     - 20,980
-     - 9
-     - 203.9
-     - 20.9
-     - 591.5
-     - 11.7
-     - 0
-     - 35,571 of 35,571
-     - no answer
-   * - ``jpm_lane``
-     - 35,628
-     - 6
-     - 191.0
-     - 28.7
-     - 451.1
-     - 14.4
-     - 0
-     - 42,377 of 42,377
-     - equal from reset
-   * - ``jpm_lane_tx``
-     - 6,051
-     - 62
-     - 486.9
-     - 3.3
-     - 608.2
-     - 14.1
-     - 0
-     - 9,596 of 9,596
+     - 37,801 of 37,801
      - equal
    * - ``jpm_ftx``
      - 26,666
      - 10
-     - 232.1
-     - 25.3
-     - 493.5
-     - 13.6
+     - 300.8
+     - 37.6
+     - 629.2
+     - 10.2
      - 0
-     - 42,425 of 42,425
-     - equal
-   * - ``jpm_msg``
-     - 34,907
-     - 1
-     - 49.5
-     - 20.2
-     - 375.9
-     - 14.4
-     - 0
-     - 67,304 of 67,304
-     - equal
-   * - ``jpm_mem``
-     - 8,953
-     - 15
-     - 48.3
-     - 14.1
-     - 378.2
-     - 23.7
-     - 0
-     - 32,366 of 32,366
-     - equal
-   * - ``jpm_mem_port``
-     - 36,207
-     - 42
-     - 29.9
-     - 1.3
-     - 342.7
-     - -1.4
-     - 0
-     - 81,812 of 81,812
-     - equal
-   * - ``jpm_mem_idlist``
-     - 7,710
-     - 18
-     - 179.4
-     - 33.5
-     - 449.9
-     - 23.7
-     - 0
-     - 8,014 of 8,014
-     - equal
-   * - ``jpm_ecc``
-     - 13,368
-     - 38
-     - 648.2
-     - 37.3
-     - 973.6
-     - 11.9
-     - 0
-     - 25,664 of 25,664
-     - equal
-   * - ``jpm_mem_wrsp``
-     - 12,287
-     - 151
-     - 401.1
-     - 28.7
-     - 893.9
-     - 17.1
-     - 0
-     - 13,340 of 13,340
+     - 37,094 of 37,094
      - equal
    * - ``jpm_dec``
      - 21,178
      - 193
-     - 350.9
-     - 44.5
-     - 526.0
-     - 4.8
+     - 570.2
+     - 59.2
+     - 685.7
+     - 31.6
      - 0
-     - 47,786 of 47,786
+     - 27,926 of 27,926
      - equal
-   * - ``jpm_dec_host0``
-     - 4,153
-     - 1
-     - 295.6
-     - 33.4
-     - 528.7
-     - 19.3
+   * - ``jpm_mem_port``
+     - 36,207
+     - 42
+     - 82.2
+     - 15.4
+     - 429.5
+     - 12.2
      - 0
-     - 14,683 of 14,683
+     - 54,280 of 54,280
      - equal
-   * - ``jpm_dec_host1``
-     - 4,152
-     - 1
-     - 307.6
-     - 42.8
-     - 534.2
-     - 24.8
+   * - ``jpm_frx``
+     - 19,433
+     - 26
+     - 324.2
+     - 51.2
+     - 884.4
+     - 26.3
      - 0
-     - 14,599 of 14,599
+     - 24,244 of 24,244
      - equal
-   * - ``jpm_dec_host2``
-     - 4,463
-     - 7
-     - 362.2
-     - 44.4
-     - 537.0
-     - 19.7
+   * - ``jpm_trk_table``
+     - 14,581
+     - 8
+     - 705.1
+     - 10.1
+     - 1063.4
+     - 12.6
      - 0
-     - 14,776 of 14,776
-     - equal
-   * - ``jpm_dec_host3``
-     - 4,137
-     - 0
-     - 256.2
-     - 41.2
-     - 522.4
-     - 20.0
-     - 0
-     - 14,527 of 14,527
+     - 20,421 of 20,421
      - equal
    * - ``jpm_trk``
-     - 31,107
-     - 54
-     - 235.9
-     - 32.3
-     - 471.5
-     - 15.8
+     - 13,886
+     - -29
+     - 179.0
+     - 15.0
+     - 487.8
+     - 16.6
      - 0
-     - 45,191 of 45,191
-     - no answer
-   * - ``jpm_trk_alloc``
-     - 2,004
-     - 7
-     - 100.0
-     - 17.8
-     - 453.8
-     - 11.8
-     - 0
-     - 2,420 of 2,420
+     - 25,203 of 25,203
      - equal
-   * - ``jpm_trk_check``
-     - 9,547
-     - 272
-     - 354.2
-     - 31.5
-     - 562.0
-     - 10.8
+   * - ``jpm_ecc``
+     - 13,368
+     - 38
+     - 652.5
+     - 18.3
+     - 1051.7
+     - 12.9
      - 0
-     - 13,236 of 13,236
+     - 18,667 of 18,667
+     - equal
+   * - ``jpm_mem_wrsp``
+     - 16,685
+     - 35
+     - 612.7
+     - 43.4
+     - 1002.2
+     - 17.2
+     - 0
+     - 17,690 of 17,690
      - equal
    * - ``jpm_trk_ready``
      - 10,993
      - 4
-     - 32.5
-     - 20.0
-     - 376.4
-     - 13.0
+     - 124.0
+     - 52.3
+     - 452.5
+     - 25.6
      - 0
-     - 15,387 of 15,387
+     - 13,586 of 13,586
+     - equal
+   * - ``jpm_scrub``
+     - 10,825
+     - 19
+     - 237.6
+     - 16.7
+     - 858.3
+     - 16.3
+     - 0
+     - 12,980 of 12,980
+     - equal
+   * - ``jpm_trk_check``
+     - 9,547
+     - 272
+     - 416.3
+     - 34.2
+     - 611.0
+     - 26.2
+     - 0
+     - 13,084 of 13,084
+     - equal
+   * - ``jpm_mem``
+     - 8,953
+     - 15
+     - 187.2
+     - 43.4
+     - 494.5
+     - 20.9
+     - 0
+     - 16,149 of 16,149
+     - equal
+   * - ``jpm_mem_idlist``
+     - 7,710
+     - 18
+     - 257.9
+     - 64.4
+     - 521.8
+     - 23.7
+     - 0
+     - 7,965 of 7,965
      - equal
    * - ``jpm_trk_rsp``
      - 7,519
      - 2
-     - 41.7
-     - 28.0
-     - 393.4
-     - 15.0
+     - 58.1
+     - 52.8
+     - 427.8
+     - 26.4
      - 0
-     - 9,247 of 9,247
+     - 8,957 of 8,957
      - equal
    * - ``jpm_trk_pick_ret``
      - 6,971
      - 8
-     - 61.2
-     - 27.6
-     - 408.1
-     - 13.0
+     - 82.2
+     - 47.8
+     - 440.0
+     - 25.3
      - 0
-     - 8,439 of 8,439
+     - 8,307 of 8,307
+     - equal
+   * - ``jpm_lane_tx``
+     - 6,051
+     - 62
+     - 547.1
+     - 46.1
+     - 666.2
+     - 31.6
+     - 0
+     - 8,007 of 8,007
+     - equal
+   * - ``jpm_dec_host0``
+     - 4,153
+     - 1
+     - 349.5
+     - 41.9
+     - 619.7
+     - 20.5
+     - 0
+     - 14,028 of 14,028
+     - equal
+   * - ``jpm_dec_host1``
+     - 4,152
+     - 1
+     - 353.4
+     - 51.1
+     - 629.1
+     - 22.2
+     - 0
+     - 13,963 of 13,963
+     - equal
+   * - ``jpm_dec_host2``
+     - 4,463
+     - 7
+     - 344.9
+     - 37.8
+     - 631.4
+     - 20.4
+     - 0
+     - 14,250 of 14,250
+     - equal
+   * - ``jpm_dec_host3``
+     - 4,137
+     - 0
+     - 343.1
+     - 52.4
+     - 638.5
+     - 18.5
+     - 0
+     - 14,002 of 14,002
+     - equal
+   * - ``jpm_trk_alloc``
+     - 2,840
+     - 1
+     - 82.9
+     - 48.0
+     - 443.0
+     - 25.5
+     - 0
+     - 3,317 of 3,317
+     - equal
+   * - ``jpm_trk_sweep``
+     - 1,625
+     - 58
+     - 208.7
+     - 50.3
+     - 641.5
+     - 17.2
+     - 0
+     - 5,779 of 5,779
+     - equal
+   * - ``jpm_ltsm``
+     - 1,324
+     - 67
+     - 234.6
+     - 41.3
+     - 723.4
+     - 26.5
+     - 0
+     - 1,771 of 1,771
+     - equal
+   * - ``jpm_port``
+     - 9
+     - 222
+     - 668.7
+     - 74.6
+     - 728.6
+     - 46.1
+     - 0
+     - 45 of 45
+     - equal
+   * - ``jpm_top``
+     - 8
+     - 122
+     - 665.0
+     - 111.4
+     - 726.2
+     - 61.6
+     - 0
+     - 36 of 36
      - equal
 
-The blocks that miss are listed below with the best figure of each check.
+The run took 49 minutes on the RTL as it stands. Two blocks missed in it and
+were laid out a second time in the same tree before its closing check, and
+their rows above are from that second attempt:
 
 .. list-table::
    :header-rows: 1
 
    * - Block
-     - Miss
-     - Best figure and attempts
-   * - ``jpm_mem_port``
-     - Hold at the fast corner, by 1.4 ps, with the pin guard and the larger
-       hold budget
-     - BC hold -1.4 ps, three attempts. The first two stopped in detailed
-       routing with 1,748 and 3,324 router violations at the pins of the
-       register file macros, which the pin guard cleared.
-   * - ``jpm_port``
-     - Equivalence: the checker finds no relation between the registers from
-       every start state, and runs out of its budget from reset, also with
-       the unset registers chosen after the reset and 3,000 s
-     - No answer in three attempts on the previous RTL (before the retrain
-       cause change of ``jpm_ltsm``). The layout of the current RTL meets
-       every figure, and its equivalence check was not run.
-   * - ``jpm_trk``
-     - Equivalence at the reduced size: no answer from every start state, and
-       the budget ran out after 1,664 s from reset
-     - No answer, two attempts. The layout meets every figure.
+     - First attempt
+     - Change for the second attempt
+   * - ``jpm_msg``
+     - Hold at the fast corner missed by 0.1 ps at an address pin of an
+       ingress register file (every other figure met, proved equal)
+     - Hold repair keeps 10 ps of slack in hand (``HOLD_SLACK_MARGIN``)
+   * - ``jpm_mem_wrsp``
+     - The router left 275 violations at the pin column of its register
+       file, so extraction refused the layout and no figures were reported
+     - The pin guard of ``jpm_msg`` and ``jpm_mem_port``
 
-``jpm_lane`` is proved equal from reset only, with its unreset data registers
-(the lane receivers' windows) chosen after the reset is seen, because from
-every start state the checker finds no relation between the registers.
-``jpm_msg`` first routed clean with the pin guard but missed hold (WC
--24.8 ps, BC -72.3 ps) with hold repair at its buffer cap, and met every figure
-with the larger budget. ``jpm_mem`` missed hold in three attempts at the
-default budget (best WC -9.6 ps, BC -57.3 ps) and met every figure with the
-larger one. The hold budget is not free: ``jpm_dec`` took about 19,900 hold
-buffers, nearly one for each of its synthesized cells, to cover the latency
-pair that spans both corners.
+``jpm_lane`` is proved from reset only, as described in `Equivalence`_. Every
+other block is proved from every start state.
+
+Before each corner had a mode of its own, ``jpm_msg``, ``jpm_mem``,
+``jpm_mem_port`` and ``jpm_dec`` gave hold repair a budget of as many buffers
+as the block has cells, where the flow stops at 20%. ``jpm_dec`` then took
+about 19,900 hold buffers, and ``jpm_mem_port`` missed hold at the fast corner
+by 1.4 ps in three attempts (the first two also stopped in detailed routing
+with 1,748 and 3,324 violations at the register file pins, which the pin guard
+cleared). With the corner modes no block needs more than the default cap, and
+the layouts have fewer nets (``jpm_mem_port`` 54,280 where it had 81,812,
+``jpm_dec`` 27,926 where it had 47,786).
 
 Equivalence
 -----------
@@ -955,8 +987,5 @@ What was not run
   are the router's own.
 * The top-level assembly of the blocks was not laid out, so the wires between
   blocks and the nets that only pass through a level are not in any layout.
-* The decoder and the tracker were laid out at reduced sizes only, and the
-  full-size ready lists (400-way) were not laid out.
-* ``make pnr`` was not run as one command on one tree. Each block was built
-  with its own ``make synth-BLOCK pnr-BLOCK eq-BLOCK`` and read back with
-  ``scripts/check_layout.py``.
+* The decoder, the tracker and its table were laid out at reduced sizes only,
+  and the full-size ready lists (400-way) were not laid out.

@@ -369,12 +369,12 @@ ASAP7 and one configuration (``syn/config.mk``) and constraint file
 (``syn/jpm_top.sdc``). A layout block is a module at its parameters with some
 of its children cut out, and each child that is cut out is a block of its
 own. ``syn/blocks.mk`` lists the blocks. Most blocks are laid out at full
-size. The decoder and the tracker hold more than 40,000 cells in their own
-logic, so they are laid out at reduced sizes through their parameters: the
-decoder and its host decoders with 256 extents (``EXTENTS``), and the tracker,
-its allocator, line check and ready lists with 24 host and 4 internal
-trackers, 2 reserved and at most 12 per host (``HOST_TRACKERS``,
-``INT_TRACKERS``, ``HOST_RESERVED``, ``HOST_CAP``).
+size. The decoder and the tracker table hold more than 40,000 cells in their
+own logic, so they are laid out at reduced sizes through their parameters:
+the decoder and its host decoders with 256 extents (``EXTENTS``), and the
+tracker, its table, timeout sweep, allocator, line check and ready lists with
+24 host and 4 internal trackers, 2 reserved and at most 12 per host
+(``HOST_TRACKERS``, ``INT_TRACKERS``, ``HOST_RESERVED``, ``HOST_CAP``).
 
 .. list-table::
    :header-rows: 1
@@ -389,19 +389,20 @@ trackers, 2 reserved and at most 12 per host (``HOST_TRACKERS``,
      - the unit
      - none
    * - ``jpm_port``
-     - ``jpm_port``, with the link state machine and flit receiver
-     - ``jpm_lane``, ``jpm_ftx``, ``jpm_msg``
+     - ``jpm_port``, the glue of a host port
+     - ``jpm_lane``, ``jpm_ltsm``, ``jpm_frx``, ``jpm_ftx``, ``jpm_msg``
    * - ``jpm_lane``
      - ``jpm_lane``
      - ``jpm_lane_tx``
-   * - ``jpm_lane_tx``, ``jpm_ftx``, ``jpm_msg``
-     - the module
+   * - ``jpm_ltsm``, ``jpm_frx``, ``jpm_lane_tx``, ``jpm_ftx``, ``jpm_msg``
+     - the module, with its own children inside
      - none
    * - ``jpm_mem``
      - ``jpm_mem``
      - ``jpm_mem_port``
    * - ``jpm_mem_port``
-     - ``jpm_mem_port``, one layout for all four
+     - ``jpm_mem_port``, one layout for all four, with its issue, write data
+       and read response steps inside
      - ``jpm_ecc``, ``jpm_mem_wrsp``, the read ID list (``jpm_mem_idlist``)
    * - ``jpm_ecc``, ``jpm_mem_wrsp``, ``jpm_mem_idlist``
      - the module
@@ -414,11 +415,12 @@ trackers, 2 reserved and at most 12 per host (``HOST_TRACKERS``,
      - none
    * - ``jpm_trk``
      - ``jpm_trk`` with 24 host and 4 internal trackers
-     - ``jpm_trk_alloc``, ``jpm_trk_check``, ``jpm_trk_ready``,
-       ``jpm_trk_rsp``, ``jpm_trk_pick``
-   * - ``jpm_trk_alloc``, ``jpm_trk_check``, ``jpm_trk_ready``
+     - ``jpm_trk_table``, ``jpm_trk_sweep``, ``jpm_trk_alloc``,
+       ``jpm_trk_check``, ``jpm_trk_ready``, ``jpm_trk_rsp``, ``jpm_trk_pick``
+   * - ``jpm_trk_table``, ``jpm_trk_sweep``, ``jpm_trk_alloc``,
+       ``jpm_trk_check``, ``jpm_trk_ready``
      - the module at the tracker's reduced size, one layout for each of the
-       repeated ones
+       repeated ones (the allocator with its share counter inside)
      - none
    * - ``jpm_trk_rsp``
      - the module at full size
@@ -428,28 +430,23 @@ trackers, 2 reserved and at most 12 per host (``HOST_TRACKERS``,
      - none
 
 At full size the own logic of ``jpm_dec`` (the 2,048-entry owner table) is
-about 174,000 cells, that of ``jpm_trk`` (the state of 400 trackers) about
-435,000, and ``jpm_trk_check`` alone 108,489, which is why these are reduced.
-The host decoders are about 18,400 cells each at full size, but there each
-takes the whole owner table as 34,816 input ports, and a full-size layout of
-one of them missed setup by 2,420 ps across its die and was stopped, so they
-are laid out with 256 extents too.
+about 174,000 cells, the tracker state of 400 trackers, now in
+``jpm_trk_table``, about 435,000, and ``jpm_trk_check`` alone 108,489, which
+is why these are reduced. The host decoders are about 18,400 cells each at
+full size, but there each takes the whole owner table as 34,816 input ports,
+and a full-size layout of one of them missed setup by 2,420 ps across its die
+and was stopped, so they are laid out with 256 extents too.
 
-The blocks with many short port paths (``jpm_msg``, ``jpm_mem``,
-``jpm_mem_port``, ``jpm_dec``) give hold repair a budget of as many buffers as
-the block has cells (``BLOCK_HOLD_BUFFERS`` in ``syn/blocks.mk``, applied by
-``syn/hold_repair.tcl`` after the clock tree and before global routing),
-where the flow stops at 20%. The reason is in `Constraints of a block`_: the
-port clock has one latency pair for both corners. ``jpm_msg`` and
-``jpm_mem_port`` also obstruct M5 over the pin columns of their register file
-macros (``syn/macro_pin_guard.tcl``), because vias dropped onto those pins left
-M4 spacing violations against the macros' supply rails.
+``jpm_msg`` and ``jpm_mem_port`` obstruct M5 over the pin columns of their
+register file macros (``syn/macro_pin_guard.tcl``), because vias dropped onto
+those pins left M4 spacing violations against the macros' supply rails.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 
 You need ``FLOW_HOME`` set as for synthesis. Each block is built in
-``build/layout/BLOCK``.
+``build/layout/BLOCK``. Start ``make pnr`` from an empty build folder, so that
+no report of an earlier run is read.
 
 .. list-table::
    :header-rows: 1
@@ -467,15 +464,26 @@ You need ``FLOW_HOME`` set as for synthesis. Each block is built in
    * - ``make eq-BLOCK``
      - Proves the routed block equal to its RTL
    * - ``make pnr-check``
-     - Reads the reports of every block, prints the table of figures and
-       fails if any figure misses or is missing
+     - Reads the reports of every block, prints the table of figures, writes
+       it as ``build/layout/table.rst`` and fails if any figure misses or is
+       missing
 
 A block passes when detailed routing has routed every signal net of two pins
 or more, the router reports no DRC violation, the worst setup and hold slack
 are zero or more at the slow (WC, 0.63 V, 100 C) and fast (BC, 0.77 V, 25 C)
 corners with extracted parasitics, and the routed netlist is proved equal to
-its RTL. ``scripts/check_layout.py`` makes these checks. A block whose report
-or verdict is missing fails.
+its RTL. ``scripts/check_layout.py`` makes these checks. It fails a block
+when:
+
+* a report is missing (the synthesis summary, the cut report, the layout
+  figures, the router's DRC report or log, or the equivalence verdict), or a
+  line of one of them is not understood;
+* the block holds more than 40,000 cells, and so was not laid out;
+* a child that it cuts out is not laid out by any block of the list;
+* a slack is negative, or is not a number that a timed path gives;
+* the router left a DRC violation or a net without wires;
+* the equivalence checker did not end with exit 0 and an ``EQUIVALENT``
+  verdict.
 
 Cutting a block
 ~~~~~~~~~~~~~~~
@@ -490,7 +498,7 @@ named after the box pin (``u_ecc_o_data_3``). Nets that run only between
 boxes, or from a port straight into a box, have no cell in the part and are
 left to the level above. The clock is a port of every part. The script also
 writes ``whole.v``, the module rebuilt from the part and the boxes, which the
-equivalence check reads.
+equivalence check reads, and lists the boxes in its report.
 
 Constraints of a block
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -513,34 +521,39 @@ an input register of ``jpm_msg`` met its neighbour's edge early by the
 440 ps insertion delay, and thousands of inputs failed hold that hold repair
 could not mend.
 
-The router keeps one latency pair for both corners. The early value is the
-earliest arrival at the fast corner and the late value the latest early
-arrival at the slow corner, so at the fast corner an output is captured about
-100 ps later than a real neighbour would capture it, and at the slow corner
-an input is launched that much earlier. Hold repair pads these paths, which
-is pessimistic, and the router has no latency per corner. The blocks with
-many such ports therefore get the larger hold buffer budget described above.
+Each corner is timed in a mode of its own, with the same constraints
+(``syn/corner_modes.tcl``, run each time the flow loads the design). A
+virtual clock has one latency in a mode, so with both corners in one mode the
+latency of ``port_clock`` ran from the earliest arrival of the fast tree to
+the latest of the slow tree. On ``jpm_mem_port`` that was 189 ps to 343 ps,
+where the fast tree alone spans 188 ps to 227 ps and the slow tree 323 ps to
+381 ps. Every port path then read well over 100 ps worse than it is, hold
+repair padded about 11,500 outputs at the fast corner, the rows near them
+filled up, and the routed block missed hold at the fast corner by 1.4 ps in
+three attempts. With a mode for each corner, the same block needs 311 hold
+buffers after the clock tree and meets hold at both corners. The scenes that
+the flow makes for its corners stay behind in a mode without constraints,
+where nothing is timed.
 
 The pin placer needs about 0.1 um of die edge for each pin, so the blocks
 with many pins for their area are placed at a lower core utilization than the
-50% of the others (``jpm_mem`` 6%, ``jpm_mem_port`` 12%, ``jpm_port`` and
-``jpm_msg`` 30%, ``jpm_ecc`` 35%). The top-level glue has a fixed die of
-40 um by 40 um.
+50% of the others (``jpm_mem`` and ``jpm_trk_sweep`` 6%, ``jpm_trk`` 10%,
+``jpm_mem_port`` 12%, ``jpm_dec`` and the host decoders 20%,
+``jpm_trk_table`` 25%, ``jpm_msg`` and ``jpm_mem_wrsp`` 30%, ``jpm_ecc``
+35%). The top-level glue and the glue of a host port have a
+fixed die of 40 um by 40 um.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below were measured by ``make eq-BLOCK`` for each block, the rules
-of ``make pnr``, two or three threads each, and read back by
-``scripts/check_layout.py`` as ``make pnr-check`` does. The synthesis column
-is the estimate of synthesis for the block with its children boxed. The layout
-columns are the worst slack of each check at each corner after detailed
-routing and fill, with parasitics extracted from the routed wires. The DRC
-column is the router's count of violations, and a net counts as routed when it
-has wires. ``jpm_top``, ``jpm_scrub``, ``jpm_lane_tx``, ``jpm_ecc`` and
-``jpm_mem_wrsp`` were laid out before the latest RTL changes, none of which
-touches them (the RAM wrappers changed only in their simulation models). Every
-other row was laid out from the RTL as it stands.
+The figures below come from one ``make pnr`` in an empty build folder, three
+blocks at a time with two threads each (``LAYOUT_JOBS=3 LAYOUT_THREADS=2``),
+read back by ``make pnr-check``. The synthesis column is the estimate of
+synthesis for the block with its children boxed. The layout columns are the
+worst slack of each check at each corner after detailed routing and fill,
+with parasitics extracted from the routed wires. The DRC column is the
+router's count of violations, and a net counts as routed when it has wires.
+The cells are those of the part that is laid out, without the cut children.
 
 .. list-table::
    :header-rows: 1
@@ -555,283 +568,318 @@ other row was laid out from the RTL as it stands.
      - DRC
      - Routed nets
      - Equivalence
-   * - ``jpm_top``
-     - 9
-     - 122
-     - 647.5
-     - 105.5
-     - 720.9
-     - 58.9
+   * - ``jpm_lane``
+     - 35,627
+     - 6
+     - 317.2
+     - 38.8
+     - 544.0
+     - 23.1
      - 0
-     - 46 of 46
+     - 40,036 of 40,036
+     - equal from reset
+   * - ``jpm_msg``
+     - 34,980
+     - 15
+     - 255.3
+     - 25.0
+     - 522.7
+     - 11.8
+     - 0
+     - 46,856 of 46,856
      - equal
    * - ``jpm_csr``
      - 31,690
      - 2
-     - 502.5
-     - 27.6
-     - 804.9
-     - 14.5
+     - 538.4
+     - 13.7
+     - 842.4
+     - 16.6
      - 0
-     - 40,197 of 40,197
-     - equal
-   * - ``jpm_scrub``
-     - 10,792
-     - 12
-     - 200.3
-     - 21.4
-     - 767.8
-     - 13.9
-     - 0
-     - 13,991 of 13,991
-     - equal
-   * - ``jpm_port``
-     - 20,980
-     - 9
-     - 203.9
-     - 20.9
-     - 591.5
-     - 11.7
-     - 0
-     - 35,571 of 35,571
-     - no answer
-   * - ``jpm_lane``
-     - 35,628
-     - 6
-     - 191.0
-     - 28.7
-     - 451.1
-     - 14.4
-     - 0
-     - 42,377 of 42,377
-     - equal from reset
-   * - ``jpm_lane_tx``
-     - 6,051
-     - 62
-     - 486.9
-     - 3.3
-     - 608.2
-     - 14.1
-     - 0
-     - 9,596 of 9,596
+     - 37,801 of 37,801
      - equal
    * - ``jpm_ftx``
      - 26,666
      - 10
-     - 232.1
-     - 25.3
-     - 493.5
-     - 13.6
+     - 300.8
+     - 37.6
+     - 629.2
+     - 10.2
      - 0
-     - 42,425 of 42,425
-     - equal
-   * - ``jpm_msg``
-     - 34,907
-     - 1
-     - 49.5
-     - 20.2
-     - 375.9
-     - 14.4
-     - 0
-     - 67,304 of 67,304
-     - equal
-   * - ``jpm_mem``
-     - 8,953
-     - 15
-     - 48.3
-     - 14.1
-     - 378.2
-     - 23.7
-     - 0
-     - 32,366 of 32,366
-     - equal
-   * - ``jpm_mem_port``
-     - 36,207
-     - 42
-     - 29.9
-     - 1.3
-     - 342.7
-     - -1.4
-     - 0
-     - 81,812 of 81,812
-     - equal
-   * - ``jpm_mem_idlist``
-     - 7,710
-     - 18
-     - 179.4
-     - 33.5
-     - 449.9
-     - 23.7
-     - 0
-     - 8,014 of 8,014
-     - equal
-   * - ``jpm_ecc``
-     - 13,368
-     - 38
-     - 648.2
-     - 37.3
-     - 973.6
-     - 11.9
-     - 0
-     - 25,664 of 25,664
-     - equal
-   * - ``jpm_mem_wrsp``
-     - 12,287
-     - 151
-     - 401.1
-     - 28.7
-     - 893.9
-     - 17.1
-     - 0
-     - 13,340 of 13,340
+     - 37,094 of 37,094
      - equal
    * - ``jpm_dec``
      - 21,178
      - 193
-     - 350.9
-     - 44.5
-     - 526.0
-     - 4.8
+     - 570.2
+     - 59.2
+     - 685.7
+     - 31.6
      - 0
-     - 47,786 of 47,786
+     - 27,926 of 27,926
      - equal
-   * - ``jpm_dec_host0``
-     - 4,153
-     - 1
-     - 295.6
-     - 33.4
-     - 528.7
-     - 19.3
+   * - ``jpm_mem_port``
+     - 36,207
+     - 42
+     - 82.2
+     - 15.4
+     - 429.5
+     - 12.2
      - 0
-     - 14,683 of 14,683
+     - 54,280 of 54,280
      - equal
-   * - ``jpm_dec_host1``
-     - 4,152
-     - 1
-     - 307.6
-     - 42.8
-     - 534.2
-     - 24.8
+   * - ``jpm_frx``
+     - 19,433
+     - 26
+     - 324.2
+     - 51.2
+     - 884.4
+     - 26.3
      - 0
-     - 14,599 of 14,599
+     - 24,244 of 24,244
      - equal
-   * - ``jpm_dec_host2``
-     - 4,463
-     - 7
-     - 362.2
-     - 44.4
-     - 537.0
-     - 19.7
+   * - ``jpm_trk_table``
+     - 14,581
+     - 8
+     - 705.1
+     - 10.1
+     - 1063.4
+     - 12.6
      - 0
-     - 14,776 of 14,776
-     - equal
-   * - ``jpm_dec_host3``
-     - 4,137
-     - 0
-     - 256.2
-     - 41.2
-     - 522.4
-     - 20.0
-     - 0
-     - 14,527 of 14,527
+     - 20,421 of 20,421
      - equal
    * - ``jpm_trk``
-     - 31,107
-     - 54
-     - 235.9
-     - 32.3
-     - 471.5
-     - 15.8
+     - 13,886
+     - -29
+     - 179.0
+     - 15.0
+     - 487.8
+     - 16.6
      - 0
-     - 45,191 of 45,191
-     - no answer
-   * - ``jpm_trk_alloc``
-     - 2,004
-     - 7
-     - 100.0
-     - 17.8
-     - 453.8
-     - 11.8
-     - 0
-     - 2,420 of 2,420
+     - 25,203 of 25,203
      - equal
-   * - ``jpm_trk_check``
-     - 9,547
-     - 272
-     - 354.2
-     - 31.5
-     - 562.0
-     - 10.8
+   * - ``jpm_ecc``
+     - 13,368
+     - 38
+     - 652.5
+     - 18.3
+     - 1051.7
+     - 12.9
      - 0
-     - 13,236 of 13,236
+     - 18,667 of 18,667
+     - equal
+   * - ``jpm_mem_wrsp``
+     - 16,685
+     - 35
+     - 612.7
+     - 43.4
+     - 1002.2
+     - 17.2
+     - 0
+     - 17,690 of 17,690
      - equal
    * - ``jpm_trk_ready``
      - 10,993
      - 4
-     - 32.5
-     - 20.0
-     - 376.4
-     - 13.0
+     - 124.0
+     - 52.3
+     - 452.5
+     - 25.6
      - 0
-     - 15,387 of 15,387
+     - 13,586 of 13,586
+     - equal
+   * - ``jpm_scrub``
+     - 10,825
+     - 19
+     - 237.6
+     - 16.7
+     - 858.3
+     - 16.3
+     - 0
+     - 12,980 of 12,980
+     - equal
+   * - ``jpm_trk_check``
+     - 9,547
+     - 272
+     - 416.3
+     - 34.2
+     - 611.0
+     - 26.2
+     - 0
+     - 13,084 of 13,084
+     - equal
+   * - ``jpm_mem``
+     - 8,953
+     - 15
+     - 187.2
+     - 43.4
+     - 494.5
+     - 20.9
+     - 0
+     - 16,149 of 16,149
+     - equal
+   * - ``jpm_mem_idlist``
+     - 7,710
+     - 18
+     - 257.9
+     - 64.4
+     - 521.8
+     - 23.7
+     - 0
+     - 7,965 of 7,965
      - equal
    * - ``jpm_trk_rsp``
      - 7,519
      - 2
-     - 41.7
-     - 28.0
-     - 393.4
-     - 15.0
+     - 58.1
+     - 52.8
+     - 427.8
+     - 26.4
      - 0
-     - 9,247 of 9,247
+     - 8,957 of 8,957
      - equal
    * - ``jpm_trk_pick_ret``
      - 6,971
      - 8
-     - 61.2
-     - 27.6
-     - 408.1
-     - 13.0
+     - 82.2
+     - 47.8
+     - 440.0
+     - 25.3
      - 0
-     - 8,439 of 8,439
+     - 8,307 of 8,307
+     - equal
+   * - ``jpm_lane_tx``
+     - 6,051
+     - 62
+     - 547.1
+     - 46.1
+     - 666.2
+     - 31.6
+     - 0
+     - 8,007 of 8,007
+     - equal
+   * - ``jpm_dec_host0``
+     - 4,153
+     - 1
+     - 349.5
+     - 41.9
+     - 619.7
+     - 20.5
+     - 0
+     - 14,028 of 14,028
+     - equal
+   * - ``jpm_dec_host1``
+     - 4,152
+     - 1
+     - 353.4
+     - 51.1
+     - 629.1
+     - 22.2
+     - 0
+     - 13,963 of 13,963
+     - equal
+   * - ``jpm_dec_host2``
+     - 4,463
+     - 7
+     - 344.9
+     - 37.8
+     - 631.4
+     - 20.4
+     - 0
+     - 14,250 of 14,250
+     - equal
+   * - ``jpm_dec_host3``
+     - 4,137
+     - 0
+     - 343.1
+     - 52.4
+     - 638.5
+     - 18.5
+     - 0
+     - 14,002 of 14,002
+     - equal
+   * - ``jpm_trk_alloc``
+     - 2,840
+     - 1
+     - 82.9
+     - 48.0
+     - 443.0
+     - 25.5
+     - 0
+     - 3,317 of 3,317
+     - equal
+   * - ``jpm_trk_sweep``
+     - 1,625
+     - 58
+     - 208.7
+     - 50.3
+     - 641.5
+     - 17.2
+     - 0
+     - 5,779 of 5,779
+     - equal
+   * - ``jpm_ltsm``
+     - 1,324
+     - 67
+     - 234.6
+     - 41.3
+     - 723.4
+     - 26.5
+     - 0
+     - 1,771 of 1,771
+     - equal
+   * - ``jpm_port``
+     - 9
+     - 222
+     - 668.7
+     - 74.6
+     - 728.6
+     - 46.1
+     - 0
+     - 45 of 45
+     - equal
+   * - ``jpm_top``
+     - 8
+     - 122
+     - 665.0
+     - 111.4
+     - 726.2
+     - 61.6
+     - 0
+     - 36 of 36
      - equal
 
-The blocks that miss are listed below with the best figure of each check.
+The run took 49 minutes on the RTL as it stands. Two blocks missed in it and
+were laid out a second time in the same tree before its closing check, and
+their rows above are from that second attempt:
 
 .. list-table::
    :header-rows: 1
 
    * - Block
-     - Miss
-     - Best figure and attempts
-   * - ``jpm_mem_port``
-     - Hold at the fast corner, by 1.4 ps, with the pin guard and the larger
-       hold budget
-     - BC hold -1.4 ps, three attempts. The first two stopped in detailed
-       routing with 1,748 and 3,324 router violations at the pins of the
-       register file macros, which the pin guard cleared.
-   * - ``jpm_port``
-     - Equivalence: the checker finds no relation between the registers from
-       every start state, and runs out of its budget from reset, also with
-       the unset registers chosen after the reset and 3,000 s
-     - No answer in three attempts on the previous RTL (before the retrain
-       cause change of ``jpm_ltsm``). The layout of the current RTL meets
-       every figure, and its equivalence check was not run.
-   * - ``jpm_trk``
-     - Equivalence at the reduced size: no answer from every start state, and
-       the budget ran out after 1,664 s from reset
-     - No answer, two attempts. The layout meets every figure.
+     - First attempt
+     - Change for the second attempt
+   * - ``jpm_msg``
+     - Hold at the fast corner missed by 0.1 ps at an address pin of an
+       ingress register file (every other figure met, proved equal)
+     - Hold repair keeps 10 ps of slack in hand (``HOLD_SLACK_MARGIN``)
+   * - ``jpm_mem_wrsp``
+     - The router left 275 violations at the pin column of its register
+       file, so extraction refused the layout and no figures were reported
+     - The pin guard of ``jpm_msg`` and ``jpm_mem_port``
 
-``jpm_lane`` is proved equal from reset only, with its unreset data registers
-(the lane receivers' windows) chosen after the reset is seen, because from
-every start state the checker finds no relation between the registers.
-``jpm_msg`` first routed clean with the pin guard but missed hold (WC
--24.8 ps, BC -72.3 ps) with hold repair at its buffer cap, and met every figure
-with the larger budget. ``jpm_mem`` missed hold in three attempts at the
-default budget (best WC -9.6 ps, BC -57.3 ps) and met every figure with the
-larger one. The hold budget is not free: ``jpm_dec`` took about 19,900 hold
-buffers, nearly one for each of its synthesized cells, to cover the latency
-pair that spans both corners.
+``jpm_lane`` is proved from reset only, as described in `Equivalence`_. Every
+other block is proved from every start state.
+
+Before each corner had a mode of its own, ``jpm_msg``, ``jpm_mem``,
+``jpm_mem_port`` and ``jpm_dec`` gave hold repair a budget of as many buffers
+as the block has cells, where the flow stops at 20%. ``jpm_dec`` then took
+about 19,900 hold buffers, and ``jpm_mem_port`` missed hold at the fast corner
+by 1.4 ps in three attempts (the first two also stopped in detailed routing
+with 1,748 and 3,324 violations at the register file pins, which the pin guard
+cleared). With the corner modes no block needs more than the default cap, and
+the layouts have fewer nets (``jpm_mem_port`` 54,280 where it had 81,812,
+``jpm_dec`` 27,926 where it had 47,786).
 
 Equivalence
 -----------
@@ -850,6 +898,37 @@ fails the block.
 
 A cut block is proved with its children as boxes, and each child is proved in
 its own block, so together the proofs cover every module that was laid out.
+Where the checker found no answer on a block, the block was made smaller by
+cutting more children out, or the proof was taken from reset, as listed
+below. Every other block is proved from every start state, with the stages of
+its own synthesis as hints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - How the proof is decided
+   * - ``jpm_port``
+     - The link state machine and the flit receiver are cut out as
+       ``jpm_ltsm`` and ``jpm_frx``. With them inside, the checker gave no
+       answer from every start state nor from reset in three attempts. Each
+       of the three is now proved from every start state.
+   * - ``jpm_trk``
+     - The tracker table with its next-state logic and the timeout sweep are
+       cut out as ``jpm_trk_table`` and ``jpm_trk_sweep``, apart from the
+       pickers that read them. With the table inside, the checker gave no
+       answer in two attempts. Each of the three is now proved from every
+       start state.
+   * - ``jpm_lane``
+     - From reset only, with its unreset data registers (the windows of the
+       lane receivers) chosen after the reset is seen, and a budget of one
+       hour. From every start state the checker finds no relation between
+       the registers.
+   * - ``jpm_mem_port``
+     - From every start state, with the write data path (``jpm_mem_wdata``)
+       inside. Cut out as a block of its own, that path was proved alone,
+       but the checker found no relation between the registers of the rest
+       from every start state and ran out of its 30 minutes from reset.
 On ``jpm_top`` the check was seen to fail when one AND gate of the routed
 part was changed into an OR gate.
 
@@ -908,8 +987,5 @@ What was not run
   are the router's own.
 * The top-level assembly of the blocks was not laid out, so the wires between
   blocks and the nets that only pass through a level are not in any layout.
-* The decoder and the tracker were laid out at reduced sizes only, and the
-  full-size ready lists (400-way) were not laid out.
-* ``make pnr`` was not run as one command on one tree. Each block was built
-  with its own ``make synth-BLOCK pnr-BLOCK eq-BLOCK`` and read back with
-  ``scripts/check_layout.py``.
+* The decoder, the tracker and its table were laid out at reduced sizes only,
+  and the full-size ready lists (400-way) were not laid out.

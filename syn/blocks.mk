@@ -3,24 +3,31 @@
 # Each block is laid out alone and must stay under 40,000 cells. A block is a
 # module (BLOCK_MODULE, by default the block's name) at its parameters, less
 # the children named in BLOCK_CUT, which are cut out with their pins turned
-# into ports and laid out as blocks of their own. jpm_dec and jpm_trk hold
-# more than 40,000 cells in their own logic at full size, so both are laid out
-# at the reduced sizes set below.
+# into ports and laid out as blocks of their own. jpm_dec and the tracker
+# table hold more than 40,000 cells in their own logic at full size, so they
+# and the tracker blocks around the table are laid out at the reduced sizes
+# set below. The largest blocks come first, so that a
+# parallel make pnr starts the longest layouts and proofs early.
 
-LAYOUT_BLOCKS ?= jpm_csr jpm_scrub jpm_top jpm_port jpm_lane jpm_lane_tx \
-                 jpm_ftx jpm_msg jpm_mem jpm_mem_port jpm_ecc jpm_mem_wrsp jpm_mem_idlist \
-                 jpm_dec jpm_dec_host0 jpm_dec_host1 jpm_dec_host2 jpm_dec_host3 \
-                 jpm_trk jpm_trk_alloc jpm_trk_check jpm_trk_ready jpm_trk_rsp \
-                 jpm_trk_pick_ret
+LAYOUT_BLOCKS ?= jpm_lane jpm_msg jpm_csr jpm_ftx jpm_dec jpm_mem_port jpm_frx \
+                 jpm_trk_table jpm_trk jpm_ecc jpm_mem_wrsp jpm_trk_ready jpm_scrub jpm_trk_check \
+                 jpm_mem jpm_mem_idlist jpm_trk_rsp jpm_trk_pick_ret jpm_lane_tx \
+                 jpm_dec_host0 jpm_dec_host1 jpm_dec_host2 jpm_dec_host3 \
+                 jpm_trk_alloc jpm_trk_sweep jpm_ltsm jpm_port jpm_top
 
 # Split the units past 40,000 cells
+#
+# The write data path (jpm_mem_wdata) stays inside jpm_mem_port. With it cut
+# out, the equivalence checker found no relation between the registers of the
+# rest from every start state, and ran out of its 30 minutes from reset.
 jpm_top_CUT      = jpm_port jpm_dec jpm_trk jpm_mem jpm_scrub jpm_csr
-jpm_port_CUT     = jpm_lane jpm_ftx jpm_msg
+jpm_port_CUT     = jpm_lane jpm_ltsm jpm_frx jpm_ftx jpm_msg
 jpm_lane_CUT     = jpm_lane_tx
 jpm_mem_CUT      = jpm_mem_port
 jpm_mem_port_CUT = jpm_ecc jpm_mem_wrsp jpm_mem_idlist
 jpm_dec_CUT      = jpm_dec_host
-jpm_trk_CUT      = jpm_trk_alloc jpm_trk_check jpm_trk_ready jpm_trk_rsp jpm_trk_pick
+jpm_trk_CUT      = jpm_trk_table jpm_trk_sweep jpm_trk_alloc jpm_trk_check jpm_trk_ready \
+                   jpm_trk_rsp jpm_trk_pick
 
 # Lay out each host's decoder, which differ by the HOST parameter
 #
@@ -46,20 +53,25 @@ jpm_dec_host3_UTILIZATION = 20
 jpm_top_PARAMS   = EXTENT_LOG2=28 DEVICE_LOG2=39
 jpm_scrub_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=39
 
-# Give the top-level glue, a handful of gates, a die of its own size
-jpm_top_DIE_AREA  = 0 0 40 40
-jpm_top_CORE_AREA = 2 2 38 38
+# Give the glue of the top and of a host port, a handful of gates each, a
+# die of its own size
+jpm_top_DIE_AREA   = 0 0 40 40
+jpm_top_CORE_AREA  = 2 2 38 38
+jpm_port_DIE_AREA  = 0 0 40 40
+jpm_port_CORE_AREA = 2 2 38 38
 
 # Leave room for the pins of the blocks with wide borders
 #
 # The pin placer needs about 0.1 um of die edge for each pin, so a block with
 # many pins for its area gets a lower utilization.
-jpm_port_UTILIZATION     = 30
-jpm_msg_UTILIZATION      = 30
-jpm_ecc_UTILIZATION      = 35
-jpm_mem_UTILIZATION      = 6
-jpm_mem_wrsp_UTILIZATION = 30
-jpm_mem_port_UTILIZATION = 12
+jpm_msg_UTILIZATION       = 30
+jpm_ecc_UTILIZATION       = 35
+jpm_mem_UTILIZATION       = 6
+jpm_mem_wrsp_UTILIZATION  = 30
+jpm_mem_port_UTILIZATION  = 12
+jpm_trk_UTILIZATION       = 10
+jpm_trk_table_UTILIZATION = 25
+jpm_trk_sweep_UTILIZATION = 6
 
 # Lay out the decoder at a reduced size
 #
@@ -71,26 +83,23 @@ jpm_mem_port_UTILIZATION = 12
 jpm_dec_PARAMS      = EXTENT_LOG2=28 DEVICE_LOG2=36 EXTENTS=256
 jpm_dec_UTILIZATION = 20
 
-# Give the decoder's hold repair a larger buffer budget
+# Lay out the tracker, its table and its line check at a reduced size
 #
-# Its 4,412 outputs (the owner table and the command feedthroughs) are short
-# paths that hold repair must pad at the fast corner. After the clock tree,
-# 4,472 ends missed hold, and the default cap of 20% of the cells stopped the
-# repair with 2,854 of them still failing. The budget is a percentage of the
-# cells, applied by syn/hold_repair.tcl at the clock tree and global routing
-# repairs.
-jpm_dec_HOLD_BUFFERS = 100
-
-# Lay out the tracker and its line check at a reduced size
-#
-# Their own logic grows with the tracker count and is far past 40,000 cells
-# at 400 trackers (about 435,000 and 108,000), so they are built with 24 host
+# The tracker table holds the state of every tracker and grows with their
+# count, like the line check, and both are far past 40,000 cells at 400
+# trackers (the tracker's own logic was about 435,000 cells before its table
+# was split out, the line check about 108,000). They are built with 24 host
 # and 4 internal trackers, with the reservation and cap scaled down. The
-# allocator and the ready lists are built at the same size as the tracker
-# that holds them. The response queue and the return pick fit at full size
-# and are laid out there.
+# table, the timeout sweep, the allocator and the ready lists are built at the
+# same size as the tracker that holds them, so that they match its boxes. The
+# response queue and the return pick fit at full size and are laid out there.
+#
+# The table is cut out of jpm_trk apart from the pickers that read it, because
+# the equivalence checker found no answer on the two together.
 TRK_REDUCED = HOST_TRACKERS=24 INT_TRACKERS=4 HOST_RESERVED=2 HOST_CAP=12
 jpm_trk_PARAMS       = $(TRK_REDUCED)
+jpm_trk_table_PARAMS = HOST_TRACKERS=24 INT_TRACKERS=4
+jpm_trk_sweep_PARAMS = HOST_TRACKERS=24 INT_TRACKERS=4
 jpm_trk_alloc_PARAMS = $(TRK_REDUCED)
 jpm_trk_check_PARAMS = TRACKERS=28
 jpm_trk_ready_PARAMS = TRACKERS=28
@@ -99,19 +108,19 @@ jpm_trk_ready_PARAMS = TRACKERS=28
 jpm_trk_pick_ret_MODULE = jpm_trk_pick
 jpm_trk_pick_ret_PARAMS = N=400
 
-# Give the memory unit's hold repair a larger buffer budget
-#
-# Its 4,653 pins face the port clock, whose one latency pair spans the slow and
-# fast trees, so thousands of port paths need hold padding, and the default cap
-# of 20% of the cells stopped the repair with ends still failing.
-jpm_mem_HOLD_BUFFERS = 100
-
 # Reach the register file pins of jpm_msg along M4
 #
 # With vias allowed onto the pins, detailed routing stalled with violations
 # between the via enclosures and the macros' supply rails, all at the pin edge
 # of the twelve macros. The hook obstructs M5 over each pin column.
 jpm_msg_POST_PDN = syn/macro_pin_guard.tcl
+
+# Keep 10 ps of hold slack in hand at the repairs of jpm_msg
+#
+# Hold repair aims at zero slack on the wires of global routing, and the
+# routed wires differ a little from them. After routing, an address pin of an
+# ingress register file was left 0.1 ps short of hold at the fast corner.
+jpm_msg_HOLD_MARGIN = 10
 
 # Prove jpm_lane from reset, with its unreset registers chosen after the reset
 #
@@ -123,14 +132,10 @@ jpm_lane_EQ_FROM_RESET = 1
 jpm_lane_EQ_UNSET      = chosen_after_reset
 jpm_lane_EQ_BUDGET     = 3600
 
-# Give the message unit's hold repair a larger buffer budget
+# Reach the register file pins of jpm_mem_port and jpm_mem_wrsp along M4, as
+# in jpm_msg, whose macros they are
 #
-# Its ports to the link layer, the decoder and the memory unit face the port
-# clock, whose one latency pair spans the slow and fast trees, so most of its
-# port paths need hold padding beyond the default cap of 20% of the cells.
-jpm_msg_HOLD_BUFFERS = 100
-
-# Reach the register file pins of jpm_mem_port along M4, and give its hold repair a
-# larger buffer budget, for the same reasons as jpm_msg, whose macros they are
-jpm_mem_port_POST_PDN     = syn/macro_pin_guard.tcl
-jpm_mem_port_HOLD_BUFFERS = 100
+# Without the guard, the router left 275 violations on jpm_mem_wrsp, all at
+# the pin column of its one register file.
+jpm_mem_port_POST_PDN = syn/macro_pin_guard.tcl
+jpm_mem_wrsp_POST_PDN = syn/macro_pin_guard.tcl

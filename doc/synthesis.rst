@@ -849,7 +849,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 36 of 36
      - equal
 
-The run took 49 minutes on the RTL as it stands. Two blocks missed in it and
+The run took 49 minutes, on the RTL before the last fixes. Two blocks missed in it and
 were laid out a second time in the same tree before its closing check, and
 their rows above are from that second attempt:
 
@@ -867,6 +867,73 @@ their rows above are from that second attempt:
      - The router left 275 violations at the pin column of its register
        file, so extraction refused the layout and no figures were reported
      - The pin guard of ``jpm_msg`` and ``jpm_mem_port``
+
+Four blocks changed after that run, through two one-line fixes of the
+response packer (the write enable of the write data buffer held low in
+reset, and the queued egress reads kept after a fail-stop) and three timing
+fixes of the tracker's pickers that keep their behaviour. They were laid out
+again on the released RTL in a second tree, each with ``make eq-BLOCK``, and
+read back by ``make pnr-check``. ``jpm_msg`` ran there without the 10 ps
+hold margin and met hold at both corners without it. Their rows replace
+those of the table above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Synthesis (ps)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Routed nets
+     - Equivalence
+   * - ``jpm_msg``
+     - 35,016
+     - 12
+     - 209.2
+     - 34.8
+     - 498.5
+     - 14.0
+     - 0
+     - 46,934 of 46,934
+     - equal
+   * - ``jpm_trk_ready``
+     - 11,111
+     - 3
+     - 86.3
+     - 50.3
+     - 440.7
+     - 16.3
+     - 0
+     - 13,732 of 13,732
+     - equal
+   * - ``jpm_trk_rsp``
+     - 7,258
+     - 5
+     - 87.6
+     - 49.8
+     - 444.2
+     - 17.3
+     - 0
+     - 8,664 of 8,664
+     - equal
+   * - ``jpm_trk_pick_ret``
+     - 6,439
+     - 1
+     - 71.0
+     - 37.8
+     - 431.0
+     - 16.2
+     - 0
+     - 7,766 of 7,766
+     - equal
+
+So every block meets every figure on the released RTL, but not from one
+``make pnr`` command on one tree: 24 blocks come from the run above, two of
+them from a second attempt in the same tree, and four from the second tree.
 
 ``jpm_lane`` is proved from reset only, as described in `Equivalence`_. Every
 other block is proved from every start state.

@@ -35,6 +35,9 @@ Each run prints its summary as ``synth:`` lines and keeps its full log beside
 the netlist. The log holds the cell usage, the RAM macros, the 20 worst
 endpoints, the five worst paths in full, and the ten worst paths from register
 to register. ``SYNTH_THREADS`` sets the number of threads (4 by default).
+Every run keeps what each module builds to in ``build/synth-cache``
+(``SYNTH_CACHE``), and a later run takes the modules whose text and ports are
+unchanged from there. The netlist is the same with or without the cache.
 
 A run fails if the design holds a latch or a combinational loop, or if a
 memory array over 4,096 bits would be built from flops.
@@ -148,63 +151,76 @@ Results
 -------
 
 The full ``jpm_top`` was synthesized at full size with ``make synth`` on 4
-threads, five times in all. The latest run meets the clock with 5 ps to spare
-by the estimate, which times the whole block again with its own wires,
-because the units keep their hierarchy. It includes the registered APB
-address of ``jpm_csr``, the registered R channel ahead of the read ID lists,
-the registered frees of the read return buffer, the registered ready-list pop
-of ``jpm_trk``, the tracker size parameters at their full defaults, and the
-write select of the flit unpacker taken from its registers. Its latest path
-by the estimate runs inside ``jpm_ftx``, from the beat index of the flit
-builder into the write data of the replay buffer macro. The four runs before
-it missed by 346 ps, 42 ps, 103 ps and 8 ps, each on a different path, and
-each of those paths was changed in the RTL. The run that missed by 8 ps had
-its latest path from the read-request count of the flit unpacker through the
-credit check, which then selected the line to write, into the SECDED encoder
-of the write data buffer.
+threads. The estimate times the whole block again with its own wires, because
+the units keep their hierarchy. The table gives the four runs on the RTL with
+the fair share of the tracker pool and with ``jpm_trk``, ``jpm_mem``,
+``jpm_csr`` and ``jpm_ltsm`` split into files of their own. The first of them
+missed the clock by 142 ps, and each run after it measured one more change of
+the tracker (see `Worst paths`_). Five runs before these, on the RTL before
+the fair share and the splits, missed by 346 ps, 42 ps, 103 ps and 8 ps and
+then met the clock with 5 ps to spare.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - ``jpm_top``, latest run
-     - Previous run
-   * - Cells
-     - 1,875,554
-     - 1,877,913
-   * - Flops
-     - 274,455
-     - 274,455
-   * - Area (um\ :sup:`2`, with macros)
-     - 325,634
-     - 325,790
-   * - Setup slack, estimate (ps)
-     - 5
+   * - Commit
+     - Change measured
+     - Cells
+     - Flops
+     - Area (um\ :sup:`2`, with macros)
+     - Slack, estimate (ps)
+     - Slack, ideal clock (ps)
+     - Wall time (min)
+   * - ``964d0ad``
+     - Fair share and file splits
+     - 1,888,575
+     - 274,899
+     - 326,746
+     - -142
+     - -349
+     - 14
+   * - ``9482b45``
+     - Ready-list pick registered by source
+     - 1,872,828
+     - 274,915
+     - 325,456
+     - -3
+     - -362
+     - 8
+   * - ``6719dc1``
+     - Pick pointer from the fill of the pick
+     - 1,855,053
+     - 274,899
+     - 324,628
      - -8
-   * - Setup slack, ideal clock (ps)
-     - -181
-     - -273
-   * - Latches
-     - 0
-     - 0
-   * - Macros
-     - 12 fakeram7_256x256, 4 fakeram7_2048x39, 92 fakeregfile_128x64
-     - the same
+     - -264
+     - 11
+   * - ``1aa048a``
+     - Response pick gated at its grant
+     - 1,848,102
+     - 274,899
+     - 324,114
+     - 4
+     - -299
+     - 26
 
-With ideal clocks the latest run's worst endpoints (-181 ps to -159 ps) are
-the record registers of the error queue of each memory manager
-(``u_mem/g_port[0].u_port.u_err_queue.rec_r``), reached from the read
-register of the read return buffer macro through the SECDED decoder. The
-ideal-clock figure does not let a path gain the clock tree, and the estimate
-finds none of them late. In the run before, the worst endpoints with ideal
-clocks were tracker states of ``jpm_trk`` (``mstate_r``) reached from the
-registered read completion and the registered ready-list pop (-273 ps and
--271 ps). In the run before that, at -103 ps by the estimate, the latest path
-ran from the APB address through the register read multiplexer of
-``jpm_csr``, and with ideal clocks the worst endpoints were the read ID-list
-heads of ``jpm_mem`` from the AXI read ID (-401 ps), tracker state from the
-ready-list read pointers (-254 ps) and the read return buffer's free map from
-the packer's completion count (-231 ps). Each of these is registered now.
+Every run holds no latch and the same macros: 12 fakeram7_256x256, 4
+fakeram7_2048x39 and 92 fakeregfile_128x64. The wall times are those of a
+machine shared with other jobs, with the build cache of an earlier run (see
+`Running synthesis`_), and each run peaked at about 9 GB.
+
+The latest run, on commit ``1aa048a``, meets the clock with 4 ps to spare by
+the estimate. Its latest path runs inside ``jpm_ftx``, from the beat index of
+the flit builder into the write data of the replay buffer macro, as in the
+last run on the RTL before the fair share. With ideal clocks its worst
+endpoints (-299 ps to -270 ps) are tracker states of ``jpm_trk``
+(``u_table.mstate_r``), reached from the registered pick of a ready list
+(``picked_r``) through the 400-way pick. The ideal-clock figure does not let a
+path gain the clock tree, and the estimate finds none of them late. The
+worst ideal-clock endpoints of the three runs before it were the lane
+transmitter's output word (``u_lane.u_tx.data_r``, -349 ps), the entries of
+a ready list (-362 ps) and tracker states reached from the count of a ready
+list (-264 ps).
 
 Each unit was also synthesized alone with ``make synth-units``, at full size
 and from the same constraints, to show which unit holds which paths. There,
@@ -269,11 +285,13 @@ clock tree latency.
      - 14
      - none
 
-The ``jpm_trk``, ``jpm_mem`` and ``jpm_csr`` rows come from runs on the RTL
-as it stands, whose area was not recorded. The other rows come from earlier
-runs, before the replay fail-stop change of ``jpm_ftx``, the retrain cause of
-``jpm_ltsm`` and the write select of the flit unpacker, which the whole-block
-run above includes. No unit holds a latch or a combinational loop, and every
+The unit rows come from earlier runs, before the fair share of the tracker
+pool, the file splits and the tracker changes above, which the whole-block
+runs include. ``make synth-units`` was not run on the current RTL. The
+``jpm_trk``, ``jpm_mem`` and ``jpm_csr`` rows come from the runs after the
+registered ready-list pop, whose area was not recorded, and the other rows
+from runs before the replay fail-stop change of ``jpm_ftx``, the retrain cause
+of ``jpm_ltsm`` and the write select of the flit unpacker. No unit holds a latch or a combinational loop, and every
 RAM array over 4,096 bits is a macro. The ``jpm_csr`` netlist was proved equal to its RTL by
 ``make eq-jpm_csr``, with registers free to differ and the RTL allowed any
 power-up state.
@@ -321,6 +339,27 @@ completion, which is always the tracker's own. With both changes ``jpm_trk``
 meets the clock by the estimate with 26 ps to spare, and its row above is
 from that run. Its worst path with ideal clocks now runs from a registered
 read completion into the tracker state, at -195 ps.
+
+With the fair share of the tracker pool and the file splits, the whole block
+missed the clock by 142 ps by the estimate. The latest path ran from the
+registered pick of a ready list (``pick_valid_r`` of ``jpm_trk_ready``)
+through the room check of each source, the 400-way pick of the ready trackers
+and the tracker table into the tracker state (``mstate_r``). The pick is now
+registered by its source (``picked_r``), so the room check starts at a
+register. The next run missed by 3 ps in the pointer of the round-robin pick
+(``jpm_trk_pick``), which filled the registered one-hot grant again to find
+the positions above it. That fill is now taken from the pick itself and
+registered in place of the grant. The run after that missed by 8 ps from the count
+of a response queue (``jpm_trk_rsp``) through its room check, the 384-way pick
+of the pending responses and the encoder of the picked tracker number
+(``rpick_id_r``). The room now gates the grant and holds the pointer, instead
+of masking every request ahead of the pick. Each of these changes keeps the
+behaviour of its module cycle for cycle, and the tracker unit tests and
+``mem_smoke`` pass after each.
+
+With the three changes the whole block meets the clock by the estimate
+(`Results`_). They were measured in the whole block only, not by
+``make synth-units``.
 
 The other units meet the clock by the estimate. Their worst paths with ideal
 clocks are listed below. All but the ``jpm_trk`` paths start at unit input
@@ -873,37 +912,47 @@ unit tests, and every register starts unknown.
    * - ``make sim-netlist-reset``
      - Runs ``dv/gate/tb_gate_reset.sv``, which holds every input idle,
        asserts the reset for 16 cycles from unknown state and then fails on
-       any cycle of the next 200 in which a valid, ready, last, APB response
+       any cycle of the next 3,000 in which a valid, ready, last, APB response
        or interrupt output is unknown
 
-Both targets synthesize the netlist first if it is missing, into
-``build/netsim``. The netlist simulated has 1,740,609 cells and 268,052 flops;
-its synthesis took 34 minutes on three threads and 8.6 GB. The testbench reads
-a few internals of the RTL (the occupancy probe and the specification tests
-that flip RAM bits), so the netlist build swaps in the stand-ins of
-``dv/gate/``, which fail loudly if a test that needs them runs on the netlist.
+Both targets synthesize the netlist first if it is missing or older than the
+RTL, into ``build/netsim``. The occupancy probe reads internals of the RTL,
+so the netlist build swaps in the stand-in of ``dv/gate/``, which fails the
+test that prints the probe. The netlist build also defines ``JPM_NETLIST``,
+which turns each RAM flip of the specification tests into a failure of its
+test, because the flips reach into the RAM models of the RTL. The other
+helpers of the specification tests, which the gap and link tests share, are
+compiled as they are.
+
+The results below were measured on commit ``1aa048a``, the RTL of the latest
+whole-block run above. The netlist simulated has 1,744,582 cells and 268,451
+flops, and its synthesis took 15 minutes on four threads with the build
+cache, peaking at 9.0 GB.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Result
+     - Wall time
    * - ``make sim-netlist-reset``
      - Passes: no control output is unknown in any of the 3,000 cycles after
-       the reset, which cover the extent table initialization (3 minutes)
+       the reset, which cover the extent table initialization
+     - 1 minute
    * - ``make sim-netlist``
      - Passes ``mem_smoke``: the extent tables are ready at cycle 2,067, all
        four links train at x8 by cycle 2,381, and 23 of 23 responses are
-       correct (4 minutes)
+       correct
+     - 1.5 minutes
 
 What was not run
 ----------------
 
-* ``make sim-netlist`` ran ``mem_smoke`` only, on a netlist synthesized
-  before the last changes of this release (the registered APB address, R
-  channel, read buffer frees and ready-list pop, the tracker size
-  parameters, the replay fail-stop and the unpacker's write select). The
-  netlist was not synthesized and simulated again after them.
+* ``make sim-netlist`` ran ``mem_smoke`` only. The other top-level tests,
+  the specification tests among them, were not run on the netlist.
+* ``make synth-units`` and the layouts were not run again on the RTL of the
+  latest whole-block run, whose tracker changes touch ``jpm_trk_ready``,
+  ``jpm_trk_pick`` and ``jpm_trk_rsp``.
 * The layouts were not run through KLayout's DRC or an LVS. The DRC figures
   are the router's own.
 * The top-level assembly of the blocks was not laid out, so the wires between

@@ -920,9 +920,9 @@ RTL, into ``build/netsim``. The occupancy probe reads internals of the RTL,
 so the netlist build swaps in the stand-in of ``dv/gate/``, which fails the
 test that prints the probe. The netlist build also defines ``JPM_NETLIST``,
 which turns each RAM flip of the specification tests into a failure of its
-test, because the flips reach into the RAM models of the RTL. The other
-helpers of the specification tests, which the gap and link tests share, are
-compiled as they are.
+test, because the flips reach into the RAM models of the RTL. The other tasks
+and functions of the specification tests, which the gap and link tests share,
+are compiled as they are.
 
 The results below were measured on commit ``1aa048a``, the RTL of the latest
 whole-block run above. The netlist simulated has 1,744,582 cells and 268,451

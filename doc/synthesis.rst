@@ -948,6 +948,11 @@ cache, peaking at 9.0 GB.
 What was not run
 ----------------
 
+* The two RTL changes after commit ``1aa048a``, in ``jpm_msg_rx`` (the
+  write enable of the write data buffer held low in reset) and
+  ``jpm_msg_tx`` (the queued lines of packed responses read after a
+  fail-stop), were not synthesized at full size, and the netlist simulation
+  figures above do not include them.
 * ``make sim-netlist`` ran ``mem_smoke`` only. The other top-level tests,
   the specification tests among them, were not run on the netlist.
 * ``make synth-units`` and the layouts were not run again on the RTL of the

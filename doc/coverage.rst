@@ -402,7 +402,7 @@ reach, and none hides a gap of the tests:
      - 38 lines, 6 branches
      - They fill localparams, so they run at elaboration and never in
        simulation
-   * - ``jpm_trk_pick.sv``
+   * - ``jpm_trk.sv``
      - ``index_masks``
      - 5 lines
      - It fills the encoder masks, a localparam, at elaboration

@@ -1101,9 +1101,12 @@ What was not run
   figures above do not include them.
 * ``make sim-netlist`` ran ``mem_smoke`` only. The other top-level tests,
   the specification tests among them, were not run on the netlist.
-* ``make synth-units`` and the layouts were not run again on the RTL of the
-  latest whole-block run, whose tracker changes touch ``jpm_trk_ready``,
-  ``jpm_trk_pick`` and ``jpm_trk_rsp``.
+* ``make synth-units`` was not run again after the tracker changes of
+  ``jpm_trk_ready``, ``jpm_trk_pick`` and ``jpm_trk_rsp``. The layout blocks
+  that hold them were laid out again (`Layout results`_).
+* ``make pnr`` did not run as one command on one tree over the released RTL.
+  The layout figures combine one such run with four blocks laid out again
+  after the last fixes.
 * The layouts were not run through KLayout's DRC or an LVS. The DRC figures
   are the router's own.
 * The top-level assembly of the blocks was not laid out, so the wires between

@@ -911,7 +911,7 @@ Four blocks changed after that run, through two one-line fixes of the
 response packer (the write enable of the write data buffer held low in
 reset, and the queued egress reads kept after a fail-stop) and three timing
 fixes of the tracker's pickers that keep their behaviour. They were laid out
-again on the released RTL in a second tree, each with ``make eq-BLOCK``, and
+again on the final RTL in a second tree, each with ``make eq-BLOCK``, and
 read back by ``make pnr-check``. ``jpm_msg`` ran there without the 10 ps
 hold margin and met hold at both corners without it. Their rows replace
 those of the table above:
@@ -970,7 +970,7 @@ those of the table above:
      - 7,766 of 7,766
      - equal
 
-So every block meets every figure on the released RTL, but not from one
+So every block meets every figure on the final RTL, but not from one
 ``make pnr`` command on one tree: 24 blocks come from the run above, two of
 them from a second attempt in the same tree, and four from the second tree.
 
@@ -1104,7 +1104,7 @@ What was not run
 * ``make synth-units`` was not run again after the tracker changes of
   ``jpm_trk_ready``, ``jpm_trk_pick`` and ``jpm_trk_rsp``. The layout blocks
   that hold them were laid out again (`Layout results`_).
-* ``make pnr`` did not run as one command on one tree over the released RTL.
+* ``make pnr`` did not run as one command on one tree over the final RTL.
   The layout figures combine one such run with four blocks laid out again
   after the last fixes.
 * The layouts were not run through KLayout's DRC or an LVS. The DRC figures

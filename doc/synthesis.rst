@@ -1035,6 +1035,7 @@ its own synthesis as hints.
        inside. Cut out as a block of its own, that path was proved alone,
        but the checker found no relation between the registers of the rest
        from every start state and ran out of its 30 minutes from reset.
+
 On ``jpm_top`` the check was seen to fail when one AND gate of the routed
 part was changed into an OR gate.
 

@@ -1,5 +1,16 @@
 # Jinan-PMC build and test
 
+BUILD ?= build
+
+# Python environment of the scripts
+#
+# Every Python step runs in a virtual environment under the build folder,
+# because a system Python may be externally managed and refuse packages.
+BASE_PYTHON  ?= python3
+PYTHON_ENV   ?= $(abspath $(BUILD))/venv
+PYTHON       ?= $(PYTHON_ENV)/bin/python
+PYTHON_READY  = $(PYTHON_ENV)/.ready
+
 include tools/tools.mk
 include tools/synth.mk
 include scripts/cases.mk
@@ -8,7 +19,6 @@ include tools/coverage.mk
 
 .DEFAULT_GOAL := all
 
-BUILD   ?= build
 JOBS    ?= $(shell nproc)
 RTL_F    = rtl/jpm.f
 TOP      = jpm_top
@@ -16,7 +26,7 @@ TOP      = jpm_top
 # Units whose share of the mutant table runs in CI
 MUTANT_UNITS ?= lane,ltsm,frx,ftx,msg,dec,csr,scrub,trk,mem,ecc
 
-.PHONY: all lint lint-verilator lint-slang test elab model mutants clean
+.PHONY: all venv lint lint-verilator lint-slang test elab model mutants clean
 
 all: lint test elab
 
@@ -30,8 +40,18 @@ lint-slang:
 	@echo "lint: slang on $(TOP)"
 	$(SLANG) --top $(TOP) -f $(RTL_F) --error-limit=50
 
+# Make the Python environment from the pinned package list
+venv: $(PYTHON_READY)
+
+$(PYTHON_READY): scripts/requirements.txt
+	@echo "venv: making $(PYTHON_ENV) with $$($(BASE_PYTHON) --version 2>&1)"
+	rm -rf $(PYTHON_ENV)
+	$(BASE_PYTHON) -m venv $(PYTHON_ENV)
+	$(PYTHON) -m pip install --quiet --no-cache-dir --disable-pip-version-check -r scripts/requirements.txt
+	touch $@
+
 test: cases
-	python3 scripts/run_tests.py --sim "$(SIM)" --random-fmt "$(SIM_RANDOM_FMT)" --build $(BUILD)/test --jobs $(JOBS)
+	$(PYTHON) scripts/run_tests.py --sim "$(SIM)" --random-fmt "$(SIM_RANDOM_FMT)" --build $(BUILD)/test --jobs $(JOBS)
 
 elab:
 	@echo "elab: synthesis lint of $(TOP)"
@@ -41,8 +61,8 @@ elab:
 model:
 	$(MAKE) -C model
 
-mutants:
-	python3 scripts/mutants.py run --units $(MUTANT_UNITS) --sim "$(SIM) $(SIM_MUTANT_OPTS)" --build $(abspath $(BUILD))/mutants --jobs $(JOBS)
+mutants: $(PYTHON_READY)
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --sim "$(SIM) $(SIM_MUTANT_OPTS)" --build $(abspath $(BUILD))/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -13,6 +13,10 @@ import sys
 import threading
 import time
 
+# Put this Python first on the path, so that the script steps of each job
+# (python3 sva_single.py) run in the same environment as this runner
+ENV = dict(os.environ, PATH=os.path.dirname(sys.executable) + os.pathsep + os.environ.get("PATH", ""))
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 EQUIV = os.path.join(ROOT, "formal", "mutant", "equiv.py")
 
@@ -126,7 +130,7 @@ def run(item, build, timeout):
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
         process = subprocess.Popen(item["command"], cwd=item["folder"], stdout=log,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
+                                   stderr=subprocess.STDOUT, start_new_session=True, env=ENV)
         try:
             code = process.wait(timeout=timeout)
             result = "PASS" if code == 0 else f"FAIL (exit {code})"

@@ -14,11 +14,11 @@ cases: $(CASES_DIR)/double.txt
 	done
 	@echo "cases: committed ECC cases match the generator"
 
-$(CASES_DIR)/double.txt: scripts/gen_ecc_cases.py
+$(CASES_DIR)/double.txt: scripts/gen_ecc_cases.py $(PYTHON_READY)
 	@mkdir -p $(CASES_DIR)
 	$(PYTHON) scripts/gen_ecc_cases.py --out $(CASES_DIR) --double $@.tmp
 	mv $@.tmp $@
 
 # Rewrite the committed case files
-cases-update:
+cases-update: $(PYTHON_READY)
 	$(PYTHON) scripts/gen_ecc_cases.py --out dv/tests/cases/ecc

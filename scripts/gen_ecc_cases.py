@@ -11,7 +11,7 @@ import numpy as np
 try:
     import galois
 except ImportError:
-    sys.exit("gen_ecc_cases: the Python package galois is missing (python3 -m pip install galois)")
+    sys.exit("gen_ecc_cases: the Python package galois is missing (make venv installs it)")
 
 DEVICES = 10
 DATA_DEVICES = 8

@@ -42,7 +42,7 @@ COVERAGE_SKIP = --skip-test mem_reassign --skip-test mem_smoke_extent_1k
 
 coverage: cases
 	@command -v $(VERILATOR_COVERAGE) >/dev/null || { echo "coverage: $(VERILATOR_COVERAGE) not found"; exit 1; }
-	python3 scripts/run_coverage.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \
+	$(PYTHON) scripts/run_coverage.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \
 		--compile "$(COVERAGE_COMPILE)" --merge "$(VERILATOR_COVERAGE)" \
 		--seed-fmt "$(COVERAGE_SEED_FMT)" --random-fmt "$(COVERAGE_RANDOM_FMT)" \
 		--data-fmt "$(COVERAGE_DATA_FMT)" --known dv/known_issues.list \

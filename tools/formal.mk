@@ -13,6 +13,6 @@ YOSYS           ?= yosys
 # Run every task of every job and every mutant row held to be equivalent, each as its own
 # process, as many at once as the machine has cores. A task past its time limit fails, as
 # does any task that ends short of a pass.
-formal:
-	python3 formal/run.py --build $(FORMAL_BUILD) --parallel $(FORMAL_PARALLEL) \
+formal: $(PYTHON_READY)
+	$(PYTHON) formal/run.py --build $(FORMAL_BUILD) --parallel $(FORMAL_PARALLEL) \
 	  --timeout $(FORMAL_TIMEOUT) --sby $(SBY) --yosys $(YOSYS) $(FORMAL_JOBS)

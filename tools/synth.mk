@@ -70,8 +70,8 @@ pnr:
 	-$(MAKE) -k -j$(LAYOUT_JOBS) $(foreach block,$(LAYOUT_BLOCKS),eq-$(block))
 	$(MAKE) pnr-check
 
-pnr-check:
-	python3 scripts/check_layout.py --build $(LAYOUT_BUILD) --table $(LAYOUT_BUILD)/table.rst \
+pnr-check: $(PYTHON_READY)
+	$(PYTHON) scripts/check_layout.py --build $(LAYOUT_BUILD) --table $(LAYOUT_BUILD)/table.rst \
 	  $(foreach block,$(LAYOUT_BLOCKS),$(if $($(block)_MODULE),--module $(block)=$($(block)_MODULE))) \
 	  $(LAYOUT_BLOCKS)
 
@@ -106,12 +106,12 @@ $(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v: $(RTL_FILES) syn/jpm_top
 	  exit $$$$status
 
 # Cut the boxed children out of the netlist
-$(call block_netlist,$(1)): $(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v syn/cut_netlist.py $(LAYOUT_BUILD)/lib/.done
+$(call block_netlist,$(1)): $(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v syn/cut_netlist.py $(LAYOUT_BUILD)/lib/.done | $(PYTHON_READY)
 	@mkdir -p $(LAYOUT_BUILD)/$(1)/net
 ifneq ($($(1)_CUT),)
 	gatesyn json $(foreach lib,$(CELL_LIBS) $(MACRO_LIBS),--lib $(LAYOUT_BUILD)/lib/$(lib).lib) \
 	  --top $(call block_module,$(1)) -o $(LAYOUT_BUILD)/$(1)/net/$(1).json $$<
-	python3 syn/cut_netlist.py $(LAYOUT_BUILD)/$(1)/net/$(1).json --top $(call block_module,$(1)) \
+	$(PYTHON) syn/cut_netlist.py $(LAYOUT_BUILD)/$(1)/net/$(1).json --top $(call block_module,$(1)) \
 	  --part $$@ --whole $(LAYOUT_BUILD)/$(1)/net/whole.v --report $(LAYOUT_BUILD)/$(1)/net/cut.rpt
 else
 	cp $$< $$@

@@ -49,12 +49,22 @@ def load_exclusions(path):
         if not line or line.startswith("#"):
             continue
         fields = [field.strip() for field in line.split(" | ")]
-        if len(fields) != 5 or fields[3] not in ("line", "branch", "all") or not fields[4]:
-            sys.exit(f"{path}:{number}: expected 'files | from | to | line|branch|all | reason'")
+        if len(fields) != 5 or fields[3] not in ("line", "branch", "all", "cover") or not fields[4]:
+            sys.exit(f"{path}:{number}: expected 'files | from | to | line|branch|all|cover | reason'")
         rules.append({"where": f"{os.path.basename(path)}:{number}", "files": fields[0],
                       "from": fields[1], "to": fields[2], "kind": fields[3], "reason": fields[4],
-                      "lines": 0, "branches": 0})
+                      "lines": 0, "branches": 0, "points": {}})
     return rules
+
+
+def cover_rule(rules, path, name):
+    """The cover exclusion that names this point by its file, instance path and name."""
+    instance, _, point = name.rpartition(".")
+    for rule in rules:
+        if rule["kind"] == "cover" and fnmatch.fnmatch(path, rule["files"]) and \
+                instance == rule["from"] and point == rule["to"]:
+            return rule
+    return None
 
 
 def match_line(pattern, text, number):
@@ -112,6 +122,10 @@ def summarize(points, rtl_files, rules, root, built=frozenset()):
                 continue
             name = fields.get("h", fields.get("o", ""))
             key = (path, int(fields.get("l", 0)), name)
+            rule = cover_rule(rules, path, name)
+            if rule:
+                rule["points"][key] = rule["points"].get(key, 0) + count
+                continue
             cover[key] = cover.get(key, 0) + count
             continue
         if not path.startswith("rtl/"):
@@ -129,6 +143,8 @@ def summarize(points, rtl_files, rules, root, built=frozenset()):
         measured = path in lines or path in branches
         drop_lines, drop_branches = set(), set()
         for rule in rules:
+            if rule["kind"] == "cover":
+                continue
             region = excluded_lines(rule, path, root)
             if not region:
                 continue
@@ -194,7 +210,8 @@ def file_figures(row):
 
 
 def write_report(out, rows, cover, rules, details):
-    """Print the figures and write them to out; True when both meet the target."""
+    """Print the figures and write them to out; True when both meet the target and no
+    excluded cover point was hit."""
     def say(text=""):
         print(text, flush=True)
         out.write(text + "\n")
@@ -238,10 +255,21 @@ def write_report(out, rows, cover, rules, details):
     say()
     say("exclusions")
     for rule in rules:
-        say(f"  {rule['where']}: {rule['files']} excluded {rule['lines']} lines and "
-            f"{rule['branches']} branches ({rule['reason']})")
+        if rule["kind"] == "cover":
+            count = len(rule["points"])
+            say(f"  {rule['where']}: {rule['files']} excluded {count} cover "
+                f"point{'' if count == 1 else 's'} "
+                f"({rule['from']}.{rule['to']}: {rule['reason']})")
+        else:
+            say(f"  {rule['where']}: {rule['files']} excluded {rule['lines']} lines and "
+                f"{rule['branches']} branches ({rule['reason']})")
     if not rules:
         say("  none")
+
+    # Flag an excluded cover point that was hit, which disproves its exclusion
+    disproved = [(rule, key) for rule in rules for key, count in rule["points"].items() if count]
+    for rule, (path, line, name) in disproved:
+        say(f"  EXCLUDED BUT HIT {path}:{line} {name} ({rule['where']})")
 
     # List the cover points by group, then the holes
     say()
@@ -281,7 +309,10 @@ def write_report(out, rows, cover, rules, details):
     say(f"line coverage {percent(line_hit, line_total):.1f}%, "
         f"branch coverage {percent(branch_hit, branch_total):.1f}%, "
         f"{'target met' if met else 'TARGET NOT MET'}")
-    return met
+    if disproved:
+        say(f"EXCLUSION WRONG, {len(disproved)} excluded cover "
+            f"point{' was' if len(disproved) == 1 else 's were'} hit")
+    return met and not disproved
 
 
 def report(merged, out_path, built=(), exclusions="dv/coverage/exclusions.txt", details=True):

@@ -93,10 +93,11 @@ The time limits are on wall time and are set for a run that shares two cores
 with the other CI targets. A test past its limit fails.
 
 The command exits with 1 when a build or a test fails, when a file of
-``rtl/jpm.f`` is in no build that has a passing test, or when either figure
-is under the target. A test that fails and is listed in
-``dv/known_issues.list`` or in ``dv/coverage/known_issues.list`` is left out
-of the merge and named in the report, and does not fail the command. The
+``rtl/jpm.f`` is in no build that has a passing test, when either figure
+is under the target, or when an excluded cover point is hit. A test that
+fails and is listed in ``dv/known_issues.list`` or in
+``dv/coverage/known_issues.list`` is left out of the merge and named in the
+report, and does not fail the command. The
 second list holds the tests that fail only under Verilator, each with its
 reason. Cover point holes are listed and fail nothing.
 
@@ -461,6 +462,65 @@ valid entry, and what it decodes to depends on the layout of the SECDED
 code, which the specification does not give, so no test can take the
 expected response from the specification.
 
+The ``cover property`` statements of the checkers have no ``ignore_bins``,
+so such a point is excluded in ``dv/coverage/exclusions.txt`` with the kind
+``cover``. Its line names the checker's source, the instance path and the
+point, the last two exactly as the report prints them, so the same point of
+any other instance still counts. The report leaves an excluded point out of
+the cover figures, lists it with the exclusions, and fails the run when the
+point is hit, because that disproves the reason. Three points of the FIFO
+checker in ``tb_mem`` are excluded this way, each ``c_full_push_pop`` (a push
+and a pop while full):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance path
+     - Queues
+   * - ``tb_mem.u_dut.g_port[*_fifo.u_fifo_check``
+     - ``u_ar_fifo`` and ``u_aw_fifo`` of ``jpm_mem_issue``
+   * - ``tb_mem.u_dut.g_port[*].u_port.u_wdata.u_w_fifo.u_fifo_check``
+     - ``u_w_fifo`` of ``jpm_mem_wdata``
+   * - ``tb_mem.u_dut.g_port[*].u_port.u_wrsp.u_zero_fifo.u_fifo_check``
+     - ``u_zero_fifo`` of ``jpm_mem_wrsp``
+
+Verilator writes one point for all instances of a module with the same
+parameters, under the common part of their instance paths. ``u_ar_fifo`` and
+``u_aw_fifo`` have the same width and depth, so the eight address queues of
+the four ports share the first point, and the write data and zero-fill
+queues of the four ports have one point each. The FIFO of ``tb_common_fifo``
+is not named and still has to reach the point, as does any ``jpm_fifo`` that
+a testbench binds the checker to later.
+
+No input reaches a push into any of these queues while it is full:
+
+* The address queues. ``jpm_mem_issue`` offers a read to its arbiter only
+  while ``u_ar_fifo`` is not full, and a write only while ``u_aw_fifo`` is
+  not full. The arbiter grants only a source that requests, and the grant
+  is the push, in the same cycle. A full queue is therefore not pushed even
+  in a cycle in which AR or AW is accepted. This flow control is internal
+  to the unit and changes no order or value at the AXI ports.
+* The write data queue. ``jpm_mem_wdata`` counts each write from its issue
+  to its W handshake (``w_count_r``) and issues a write only while the count
+  is under ``W_DEPTH`` (6), the depth of ``u_w_fifo``. The beat of a write
+  is pushed exactly five cycles after its issue, through the three write
+  stages and the two encoder stages, and the W handshake that pops it also
+  decrements the count. The count is thus the number of beats in the queue
+  plus those in the five stages. In a cycle in which a beat is pushed, that
+  beat is still in the last stage, so the queue holds at most five beats.
+* The zero-fill answer queue. ``jpm_mem_issue`` counts each zero-fill write
+  from its issue to the pop of its answer (``zero_count_r``) and issues one
+  only while the count is under ``ZERO_MAX`` (16), the depth of
+  ``u_zero_fifo``. The answer is pushed two cycles after the B response of
+  that write, which comes after its issue, and the pop that removes it is
+  the same ``i_zero_pop`` that decrements the count. In a cycle in which an
+  answer is pushed, its write is counted and not yet in the queue, so the
+  queue holds at most 15 answers. This holds for a subordinate that sends
+  one B response for each accepted write, in order within an ID, as AXI4
+  requires.
+
+Reset clears the counts, the stages and the queues together.
+
 Results
 -------
 
@@ -692,9 +752,9 @@ The holes are:
        write. ``mem_reassign``, which unmaps under traffic, is left out
 
 The last CI run hit 114 of 128 points, the bins and the checkers' covers
-together. Each of its 14 holes now has a test that reaches it, except the
-excluded ``not_owner`` and the FIFO covers below, as single runs of the
-coverage build showed:
+together. Each of its 14 holes now has a test that reaches it, except
+``not_owner`` and the FIFO covers below, which are excluded, as single runs
+of the coverage build showed:
 
 .. list-table::
    :header-rows: 1
@@ -720,13 +780,15 @@ coverage build showed:
    * - ``c_held_merge`` of ``jpm_scrub_wbq_check``
      - ``scrub_held_merge``
 
-``c_full_push_pop`` of the three FIFO checkers in ``tb_mem`` (``u_ar_fifo``
-and ``u_aw_fifo``, which share one point, ``u_w_fifo`` and ``u_zero_fifo``
-of the write response path) is still not reached, not even by ``mgr_rw_backpressure`` and
+``c_full_push_pop`` of the three FIFO checker points in ``tb_mem``
+(``u_ar_fifo`` and ``u_aw_fifo``, which share one point, ``u_w_fifo`` and
+``u_zero_fifo``) was never reached, not even by ``mgr_rw_backpressure`` and
 ``mgr_pwrite_backpressure``, which offer AXI ready in only 15% of the cycles.
-Whether a producer may push into a full FIFO in the cycle in which it pops
-is not stated by the specification, so the point is not excluded. The
-formal ``fifo`` cover task reaches it on the FIFO alone.
+No input can reach it, and the three points are excluded (see Exclusions).
+The formal ``fifo`` cover task and ``common_fifo`` reach it on the FIFO
+alone, where the push is not gated. ``make coverage`` restricted to the
+``mgr_`` tests (``COVERAGE_OPTS=--filter mgr_``) reports the two ID-list
+checker points of ``tb_mem`` hit and the three FIFO points excluded.
 
 Run time
 --------

@@ -3,6 +3,7 @@
 localparam real FAIR_SHARE_TARGET = 0.95;
 localparam int FAIR_STARVE_TICKS = 8;
 localparam int FAIR_STARVE_READS = 320;
+localparam int FAIR_STARVE_CLEAN_WINDOWS = 16;
 
 `define JPM_FAIR_DO(h, call) \
   case (h) \
@@ -74,8 +75,10 @@ endtask
 
 // One host holds its read-data credits and offers enough reads to reach the
 // per-host cap, while the other three run unpaced reads and writes. The
-// reference is the same reads with credits returned, in two windows of the
-// length of the starved one.
+// reference is the same reads with credits returned, in clean windows of the
+// length of the starved one. Two windows that short differed by up to 1.5%
+// from the random traffic alone, so 16 are taken, alternating between two
+// sets whose totals must agree within 1%.
 task automatic test_fair_starve_one();
   /*verilator no_inline_task*/
   longint starved[4];
@@ -88,9 +91,15 @@ task automatic test_fair_starve_one();
   longint limit = FAIR_STARVE_TICKS * 256;
   int host = 1;
   int reads = FAIR_STARVE_READS;
+  int windows = FAIR_STARVE_CLEAN_WINDOWS;
   bit [3:0] others;
   void'($value$plusargs("starve_host=%d", host));
   void'($value$plusargs("starve_reads=%d", reads));
+  void'($value$plusargs("clean_windows=%d", windows));
+  if (windows < 2 || windows % 2 != 0) begin
+    fail($sformatf("%0d clean windows, which do not split into two equal sets", windows));
+    return;
+  end
   others = 4'hF & ~4'(1 << host);
   apb_write(LINK_STARVE_LIMIT, 32'(FAIR_STARVE_TICKS));
   link_bring_up(4'hF);
@@ -129,28 +138,37 @@ task automatic test_fair_starve_one();
   `JPM_FAIR_DO(host, hold_credits(0))
   model.abandon_host(host);
 
-  // The same reads with credits returned
+  // Repeat the same reads with credits returned
   link_wait_down(host, 2000);
   link_restart(host, 100000);
-  for (int pass = 0; pass < 2; pass++) begin
-    progress($sformatf("clean window %0d: host %0d sends %0d reads, %0d cycles", pass, host, reads, window));
-    fair_starve_window(host, reads, window, clean[pass]);
+  clean = '{default: '{default: 0}};
+  for (int pass = 0; pass < windows; pass++) begin
+    longint counts[4];
+    fair_starve_window(host, reads, window, counts);
     link_drain_hosts(4'(1 << host));
+    foreach (counts[h]) clean[pass % 2][h] += counts[h];
+    progress($sformatf("clean window %0d of %0d cycles: %0d, %0d, %0d and %0d responses to hosts 0 to 3", pass,
+                       window, counts[0], counts[1], counts[2], counts[3]));
   end
   link_stop_traffic();
   drain_and_check();
 
+  // A clean spread of 1% or more would hide a miss of the 95% target
   for (int h = 0; h < 4; h++) begin
     real clean_mean;
+    real spread;
     real share;
     if (!others[h]) continue;
-    clean_mean = real'(clean[0][h] + clean[1][h]) / 2.0;
+    clean_mean = real'(clean[0][h] + clean[1][h]) / real'(windows);
+    spread = fair_spread(clean[0][h], clean[1][h], real'(clean[0][h] + clean[1][h]) / 2.0);
     share = clean_mean > 0.0 ? real'(starved[h]) / clean_mean : 0.0;
-    progress($sformatf("host %0d: %0d responses in %0d cycles while host %0d starved, %0d and %0d clean", h,
-                       starved[h], window, host, clean[0][h], clean[1][h]));
-    measure($sformatf("fair_starve_one_clean_spread_host%0d", h), fair_spread(clean[0][h], clean[1][h], clean_mean),
-            "ratio", "none, printed as the noise");
+    progress($sformatf("host %0d: %0d responses in %0d cycles while host %0d starved, %0.1f a window clean", h,
+                       starved[h], window, host, clean_mean));
+    measure($sformatf("fair_starve_one_clean_spread_host%0d", h), spread, "ratio", "under 0.01");
     measure($sformatf("fair_starve_one_share_host%0d", h), share, "ratio", "at least 0.95");
+    if (spread >= 0.01)
+      fail($sformatf("host %0d: the two sets of clean windows differ by %0.3f, too much to measure the share", h,
+                     spread));
     if (share < FAIR_SHARE_TARGET)
       fail($sformatf("host %0d: throughput fell to %0.3f of the clean windows", h, share));
   end

@@ -305,8 +305,10 @@ module jpm_msg_rx
 
   // Write one line per cycle into the WDB
   // Select the line from the registers alone, so the credit check stays off the write data.
+  // The base register returns to zero with the last line of a flit, so the select needs
+  // no compare on the write count ahead of the SECDED encoder of the buffer.
   // A flit commits only once the last one has written all its lines.
-  assign write_base = write_left_r != '0 ? write_base_r : '0;
+  assign write_base = write_base_r;
   assign write_left = commit ? stage_writes_r : write_left_r;
   // Hold the write enable low in reset, because in the first cycle of reset
   // the counts still hold the values of the power-up state
@@ -338,9 +340,10 @@ module jpm_msg_rx
       write_base_r <= '0;
       write_left_r <= '0;
     end else if (i_stop) begin
+      write_base_r <= '0;
       write_left_r <= '0;
     end else begin
-      write_base_r <= write_left != '0 ? write_base + 1'b1 : write_base;
+      write_base_r <= write_left > DATA_CNT_W'(1) ? write_base + 1'b1 : '0;
       write_left_r <= write_left != '0 ? write_left - 1'b1 : '0;
     end
   end
@@ -351,6 +354,8 @@ module jpm_msg_rx
       i_flit_valid |-> !stage_valid_r && drain_left_r == '0 && write_left_r == '0);
   a_commit_after_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> write_left_r == '0);
+  a_write_base_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_left_r == '0 |-> write_base_r == '0);
   a_write_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wdb_we |-> write_index);
   a_reads_bounded :

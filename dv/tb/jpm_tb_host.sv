@@ -46,6 +46,8 @@ module jpm_tb_host
   logic [TB_LANES-1:0]                tx_lane_valid;
   logic [TB_LANES-1:0][TB_LANE_W-1:0] rx_lane_data;
   logic [TB_LANES-1:0]                rx_lane_valid;
+  logic [TB_LANES-1:0]                dut_tx_taken;
+  bit                                 dut_tx_ready;
 
   jpm_tb_phy u_phy_to_dut (
       .i_clk  (i_clk),
@@ -58,12 +60,14 @@ module jpm_tb_host
   jpm_tb_phy u_phy_from_dut (
       .i_clk  (i_clk),
       .i_data (i_dut_tx_data),
-      .i_valid(i_dut_tx_valid),
+      .i_valid(dut_tx_taken),
       .o_data (rx_lane_data),
       .o_valid(rx_lane_valid)
   );
 
-  assign o_dut_tx_phy_ready = 1'b1;
+  // The transmit PHY takes words only while it is ready
+  assign dut_tx_taken = dut_tx_ready ? i_dut_tx_valid : '0;
+  assign o_dut_tx_phy_ready = dut_tx_ready;
   assign o_dut_rx_phy_ready = 1'b1;
 
   // Status seen by the tests
@@ -144,7 +148,12 @@ module jpm_tb_host
   bit mute_pending;
   bit muted;
   longint mute_cycle;
+  tb_flit_t fill_flit;
+  int fill_word;
+  int fill_left;
+  bit fill_done;
   int pause_left;
+  int stall_left;
 
   // Faults aimed at replays, acks and credits
   int replay_corrupt_skip;
@@ -424,10 +433,17 @@ module jpm_tb_host
     pause_left = cycles;
   endfunction
 
+  // Hold the block's transmit PHY-ready low for a number of cycles from the next cycle on
+  function automatic void stall_block(input int cycles);
+    stall_left = cycles;
+  endfunction
+
   // Send again, starting with training blocks
   function automatic void speak_again();
     mute_pending = 1'b0;
     muted = 1'b0;
+    fill_left = 0;
+    fill_done = 1'b0;
     start_training();
     $display("[%0d] host %0d: sends again, training", cycle, HOST);
   endfunction
@@ -563,6 +579,8 @@ module jpm_tb_host
     crc1_run = 0;
     peer_limit_a = 0;
     peer_limit_b = 0;
+    fill_left = 0;
+    fill_done = 1'b0;
     reset_fault_knobs();
     fresh_link_state();
     start_training();
@@ -586,6 +604,8 @@ module jpm_tb_host
     muted = 1'b0;
     mute_cycle = -1;
     pause_left = 0;
+    stall_left = 0;
+    dut_tx_ready = 1'b1;
     malformed_kind = -1;
     malformed_sent = 0;
     if (!tb_crc_selftest(4)) $fatal(1, "table CRC-64 differs from the serial form");
@@ -781,12 +801,19 @@ module jpm_tb_host
     gather_beat(0, cycle - rx_pin_delay);
   endfunction
 
+  // Word of a lane at a bit position of its history, read on into the bits
+  // that arrived behind the newest word and wait in the PHY for the next one
+  function automatic bit [63:0] lane_word(input int lane, input int position);
+    bit [HISTORY_W+TB_MAX_SKEW-1:0] bits = {u_phy_from_dut.tail[lane], lane_history[lane]};
+    return bits[position+:TB_LANE_W];
+  endfunction
+
   // Gather a beat or half a beat from the lanes in use, reading ahead words past each read position
   function automatic void gather_beat(input int ahead, input longint pin_cycle);
     int logical_lanes = width == 8 ? 8 : 4;
     for (int logical = 0; logical < logical_lanes; logical++) begin
       int lane = tb_phys_lane(width == 8 ? logical : half * 4 + logical, skip_lane);
-      bit [63:0] word = lane_history[lane][lane_pos[lane]+TB_LANE_W*ahead+:TB_LANE_W];
+      bit [63:0] word = lane_word(lane, lane_pos[lane] + TB_LANE_W * ahead);
       if (width == 8) rx_flit[512*rx_word+64*logical+:64] = word;
       else rx_flit[256*rx_word+64*logical+:64] = word;
     end
@@ -798,16 +825,17 @@ module jpm_tb_host
   endfunction
 
   // Read the whole words that every lane in use already holds past its read
-  // position. The reads stay counted in rx_drained, so that the same words
-  // are skipped if the lanes come back, and a flit they leave incomplete
-  // waits for more words or is dropped by the retrain on the silence.
+  // position, counting the bits that its PHY holds behind the newest word.
+  // The reads stay counted in rx_drained, so that the same words are skipped
+  // if the lanes come back, and a flit they leave incomplete waits for more
+  // words or is dropped by the retrain on the silence.
   function automatic void drain_lanes();
     int logical_lanes = width == 8 ? 8 : 4;
     int held = HISTORY_W / TB_LANE_W;
     int start = rx_drained;
     for (int logical = 0; logical < logical_lanes; logical++) begin
       int lane = tb_phys_lane(width == 8 ? logical : half * 4 + logical, skip_lane);
-      int words = (HISTORY_W - TB_LANE_W - lane_pos[lane]) / TB_LANE_W;
+      int words = (HISTORY_W + u_phy_from_dut.tail_ui[lane] - TB_LANE_W - lane_pos[lane]) / TB_LANE_W;
       if (words < held) held = words;
     end
     while (rx_drained < held) begin
@@ -1445,20 +1473,42 @@ module jpm_tb_host
       return;
     end
     if (tx_word == 0) build_flit();
+    flit_words(tx_flit, tx_word, data, valid);
+    tx_word = (tx_word + 1) % (width == 8 ? 4 : 8);
+  endfunction
+
+  // Lane words of one cycle of a flit, a beat at x8 and half a beat at x4
+  function automatic void flit_words(input tb_flit_t flit, input int word, output bit [TB_LANES-1:0][63:0] data,
+                                     output bit [TB_LANES-1:0] valid);
+    data = '0;
+    valid = '0;
     if (width == 8) begin
       for (int logical = 0; logical < 8; logical++) begin
         int lane = tb_phys_lane(logical, skip_lane);
-        data[lane] = tx_flit[512*tx_word+64*logical+:64];
+        data[lane] = flit[512*word+64*logical+:64];
         valid[lane] = 1'b1;
       end
     end else begin
       for (int logical = 0; logical < 4; logical++) begin
         int lane = tb_phys_lane(half * 4 + logical, skip_lane);
-        data[lane] = tx_flit[256*tx_word+64*logical+:64];
+        data[lane] = flit[256*word+64*logical+:64];
         valid[lane] = 1'b1;
       end
     end
-    tx_word = (tx_word + 1) % (width == 8 ? 4 : 8);
+  endfunction
+
+  // IDLE flit with the current acks and credits, leaving every count and pending ack alone
+  function automatic tb_flit_t idle_flit();
+    tb_flit_hdr_t header = '0;
+    tb_flit_t body = '0;
+    header.kind = TB_FLIT_IDLE;
+    header.seq = tail_seq;
+    header.ack_seq = acks_frozen ? frozen_ack : expected_seq - 8'd1;
+    header.ack_status = discard && !acks_frozen ? TB_ACK_IGNORED : TB_ACK_GOOD;
+    header.credit_a = 8'(my_ret_a);
+    header.credit_b = 8'(my_ret_b);
+    for (int i = 2; i < TB_CRC2_LO / 32; i++) body[32*i+:32] = $urandom();
+    return tb_seal_flit(body, header);
   endfunction
 
   // Timers of the link layer
@@ -1496,7 +1546,7 @@ module jpm_tb_host
     if (active) begin
       dut_tx_active = 1'b1;
       quiet_cycles = 0;
-    end else if (dut_tx_active && ++quiet_cycles == QUIET_STOP) begin
+    end else if (dut_tx_active && dut_tx_ready && ++quiet_cycles == QUIET_STOP) begin
       dut_tx_active = 1'b0;
       dut_tx_stop_cycle = cycle - QUIET_STOP;
       $display("[%0d] host %0d: the block stopped transmitting in cycle %0d", cycle, HOST, dut_tx_stop_cycle);
@@ -1509,6 +1559,8 @@ module jpm_tb_host
     cycle++;
     if (!i_rst_n) begin
       reset_agent();
+      stall_left = 0;
+      dut_tx_ready <= 1'b1;
       tx_lane_data <= '0;
       tx_lane_valid <= '0;
     end else if (powered_off) begin
@@ -1518,12 +1570,25 @@ module jpm_tb_host
       watch_pins();
       receive_cycle();
 
-      // Fall silent only between flits, so the last flit sent is whole
-      if (mute_pending && (tx_mode == MODE_TRAIN || tx_word == 0)) begin
-        mute_pending = 1'b0;
-        muted = 1'b1;
-        mute_cycle = cycle;
-        $display("[%0d] host %0d: silent from now on", cycle, HOST);
+      // Fall silent only between flits, so the last flit sent is whole. A
+      // lane skewed toward the block holds the end of that flit in the cable
+      // until later bits push it out, so first send a word of an IDLE flit for
+      // each whole cycle of skew. That leaves the IDLE flit's first beat short
+      // on the most skewed lane, and the block never receives any of it.
+      if (mute_pending && fill_left == 0 && (tx_mode == MODE_TRAIN || tx_word == 0)) begin
+        if (tx_mode == MODE_FLITS && !fill_done && pin_skew_cycles() > 0) begin
+          fill_flit = idle_flit();
+          fill_word = 0;
+          fill_left = pin_skew_cycles();
+          $display("[%0d] host %0d: %0d words of an IDLE flit carry the skewed lanes' last bits before the silence",
+                   cycle, HOST, fill_left);
+        end else begin
+          mute_pending = 1'b0;
+          fill_done = 1'b0;
+          muted = 1'b1;
+          mute_cycle = cycle;
+          $display("[%0d] host %0d: silent from now on", cycle, HOST);
+        end
       end
       if (muted) begin
         data = '0;
@@ -1535,10 +1600,21 @@ module jpm_tb_host
       end else if (gap_percent > 0 && $urandom_range(99) < gap_percent) begin
         data = '0;
         valid = '0;
+      end else if (fill_left > 0) begin
+        flit_words(fill_flit, fill_word, data, valid);
+        fill_word++;
+        fill_left--;
+        fill_done = fill_left == 0;
       end else begin
         transmit_cycle(data, valid);
       end
       run_timers();
+      if (stall_left > 0) begin
+        stall_left--;
+        dut_tx_ready <= 1'b0;
+      end else begin
+        dut_tx_ready <= 1'b1;
+      end
       if (!link_up && rx_mode == MODE_FLITS && tx_mode == MODE_FLITS) begin
         link_up = 1'b1;
         $display("[%0d] host %0d: link up at x%0d, lane %0d skipped, bad lanes %b", cycle, HOST, width,

@@ -25,6 +25,17 @@ module jpm_tb_host_loop;
   bit [7:0] last_rsp_tag;
   longint last_rsp_pin;
 
+  // The four PHY models of the loop, two in each direction
+  localparam int CABLES = 4;
+  localparam int PAUSE_SHORTEST = 40;
+  localparam int PAUSE_LONGEST = 63;
+  bit [TB_LANE_W-1:0] cable_words[CABLES][TB_LANES][$];
+  bit [TB_LANE_W-1:0] cable_sent[CABLES][TB_LANES][2];
+  int cable_gap[CABLES];
+  int cable_pauses[CABLES][PAUSE_LONGEST+1];
+  longint cable_checked;
+  bit cable_check;
+
   always #1 clk = ~clk;
 
   jpm_tb_host #(
@@ -75,8 +86,8 @@ module jpm_tb_host_loop;
       if (response.t_rsp_pin <= response.t_req_pin) fail("response before its request");
       last_rsp_tag = response.tag;
       last_rsp_pin = response.t_rsp_pin;
-      if (test != "loop_gaps" && test != "loop_silence" && u_host.send_count[response.tag] == 1 &&
-          u_chip.send_count[response.tag] == 1 &&
+      if (test != "loop_gaps" && test != "loop_silence" && test != "loop_pause" &&
+          u_host.send_count[response.tag] == 1 && u_chip.send_count[response.tag] == 1 &&
           (u_chip.chip_req_pin[response.tag] != response.t_req_pin + (u_host.width == 8 ? 3 : 7) ||
           u_chip.chip_rsp_pin[response.tag] != response.t_rsp_pin))
         fail($sformatf("tag %0d pin cycles %0d and %0d, the chip side saw %0d and %0d", response.tag,
@@ -85,6 +96,55 @@ module jpm_tb_host_loop;
       busy[response.tag] = 1'b0;
       outstanding--;
       checked++;
+    end
+  end
+
+  // Each word that leaves a lane must be the next 64 bits of what entered it,
+  // behind the lane's skew in bits, and a word may leave only for a word put
+  // in, whatever the gaps. A cable starts out holding zeros.
+  function automatic void check_cable(input int cable, input int skew[TB_LANES],
+                                      input logic [TB_LANES-1:0][TB_LANE_W-1:0] in_data,
+                                      input logic [TB_LANES-1:0] in_valid,
+                                      input logic [TB_LANES-1:0][TB_LANE_W-1:0] out_data,
+                                      input logic [TB_LANES-1:0] out_valid);
+    if (|out_valid) begin
+      for (int lane = 0; lane < TB_LANES; lane++) begin
+        bit [3*TB_LANE_W-1:0] stream;
+        bit [TB_LANE_W-1:0] expected;
+        if (cable_words[cable][lane].size() == 0) begin
+          fail($sformatf("cable %0d lane %0d: a word left that was never put in", cable, lane));
+          continue;
+        end
+        stream = {cable_words[cable][lane].pop_front(), cable_sent[cable][lane][1], cable_sent[cable][lane][0]};
+        expected = stream[2*TB_LANE_W-skew[lane]+:TB_LANE_W];
+        if (out_data[lane] !== expected)
+          fail($sformatf("cable %0d lane %0d: word %h left where the stream holds %h", cable, lane, out_data[lane],
+                         expected));
+        cable_sent[cable][lane][0] = cable_sent[cable][lane][1];
+        cable_sent[cable][lane][1] = stream[3*TB_LANE_W-1:2*TB_LANE_W];
+      end
+      cable_checked++;
+    end
+    if (|in_valid) begin
+      for (int lane = 0; lane < TB_LANES; lane++) cable_words[cable][lane].push_back(in_data[lane]);
+      if (cable_gap[cable] >= PAUSE_SHORTEST && cable_gap[cable] <= PAUSE_LONGEST)
+        cable_pauses[cable][cable_gap[cable]]++;
+      cable_gap[cable] = 0;
+    end else begin
+      cable_gap[cable]++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (cable_check) begin
+      check_cable(0, u_host.u_phy_to_dut.skew, u_host.tx_lane_data, u_host.tx_lane_valid, host_to_chip_data,
+                  host_to_chip_valid);
+      check_cable(1, u_chip.u_phy_from_dut.skew, host_to_chip_data, u_chip.dut_tx_taken, u_chip.rx_lane_data,
+                  u_chip.rx_lane_valid);
+      check_cable(2, u_chip.u_phy_to_dut.skew, u_chip.tx_lane_data, u_chip.tx_lane_valid, chip_to_host_data,
+                  chip_to_host_valid);
+      check_cable(3, u_host.u_phy_from_dut.skew, chip_to_host_data, u_host.dut_tx_taken, u_host.rx_lane_data,
+                  u_host.rx_lane_valid);
     end
   end
 
@@ -158,6 +218,33 @@ module jpm_tb_host_loop;
     join_none
   endtask
 
+  // Pause each side once for every length from 40 to 63 cycles, in random order
+  task automatic pause_sweep();
+    int lengths[$];
+    for (int n = PAUSE_SHORTEST; n <= PAUSE_LONGEST; n++) begin
+      lengths.push_back(n);
+      lengths.push_back(-n);
+    end
+    lengths.shuffle();
+    foreach (lengths[i]) begin
+      repeat ($urandom_range(300, 100)) @(posedge clk);
+      if (lengths[i] > 0) u_host.pause(lengths[i]);
+      else u_chip.pause(-lengths[i]);
+      repeat (lengths[i] > 0 ? lengths[i] : -lengths[i]) @(posedge clk);
+    end
+    $display("[%0d] %0d pauses done", u_host.cycle, lengths.size());
+  endtask
+
+  // Each cable must have carried a pause of every length
+  function automatic void check_pauses();
+    for (int cable = 0; cable < CABLES; cable++) begin
+      string missing = "";
+      for (int n = PAUSE_SHORTEST; n <= PAUSE_LONGEST; n++)
+        if (cable_pauses[cable][n] == 0) missing = {missing, $sformatf(" %0d", n)};
+      if (missing != "") fail($sformatf("cable %0d carried no pause of%s cycles", cable, missing));
+    end
+  endfunction
+
   // The chip side falls silent right after the flit with a read response,
   // which the host must still receive whole, at the pin cycle the chip side gave
   task automatic final_silence();
@@ -198,6 +285,20 @@ module jpm_tb_host_loop;
       u_chip.u_phy_from_dut.set_skew(lane, $urandom_range(TB_MAX_SKEW, 0));
     end
 
+    // Give one lane in use the largest skew and another none
+    if (test == "loop_pause") begin
+      int slow = $urandom_range(7, 0);
+      int fast = (slow + $urandom_range(7, 1)) % 8;
+      u_host.u_phy_from_dut.set_skew(slow, TB_MAX_SKEW);
+      u_host.u_phy_from_dut.set_skew(fast, 0);
+      u_chip.u_phy_from_dut.set_skew(fast, TB_MAX_SKEW);
+      u_chip.u_phy_from_dut.set_skew(slow, 0);
+      $display("lane %0d at %0d UI toward the host and lane %0d toward the chip", slow, TB_MAX_SKEW, fast);
+    end
+
+    // Check the cables wherever no lane fault or bit error changes the words
+    cable_check = test == "loop_basic" || test == "loop_gaps" || test == "loop_silence" || test == "loop_pause";
+
     if (test == "loop_gaps") begin
       u_host.set_gaps(5);
       u_chip.set_gaps(5);
@@ -221,9 +322,30 @@ module jpm_tb_host_loop;
       join_none
     end
     if (test == "loop_silence") random_pauses();
-    traffic(test == "loop_basic" ? 400 : test == "loop_noise" ? 20000 : 1500, 64);
+    if (test == "loop_pause") begin
+      pausing = 1'b1;
+      fork
+        begin
+          pause_sweep();
+          pausing = 1'b0;
+        end
+        while (pausing) traffic(100, 64);
+      join
+    end else begin
+      traffic(test == "loop_basic" ? 400 : test == "loop_noise" ? 20000 : 1500, 64);
+    end
     drain(30000);
     pausing = 1'b0;
+    if (test == "loop_pause") begin
+      if (u_host.retrains != 0 || u_chip.retrains != 0 || u_host.crc_errors != 0 || u_chip.crc_errors != 0 ||
+          u_host.naks_sent != 0 || u_chip.naks_sent != 0 || u_host.replay_timeouts != 0 ||
+          u_chip.replay_timeouts != 0)
+        fail($sformatf("pauses gave %0d and %0d retrains, %0d and %0d CRC errors, %0d and %0d ERROR acks, %s",
+                       u_host.retrains, u_chip.retrains, u_host.crc_errors, u_chip.crc_errors, u_host.naks_sent,
+                       u_chip.naks_sent, $sformatf("%0d and %0d replay timeouts", u_host.replay_timeouts,
+                                                   u_chip.replay_timeouts)));
+      check_pauses();
+    end
     if (test == "loop_silence") begin
       if (u_host.retrains != 0 || u_chip.retrains != 0 || u_host.crc_errors != 0 || u_chip.crc_errors != 0)
         fail($sformatf("pauses gave %0d and %0d retrains, %0d and %0d CRC errors", u_host.retrains,
@@ -234,6 +356,7 @@ module jpm_tb_host_loop;
       fail($sformatf("link at x%0d with lane %0d skipped", u_host.width, u_host.skip_lane));
     if (test == "loop_x4" && u_host.width != 4) fail("link not at x4");
 
+    if (cable_check) $display("%0d cycles of lane words checked on the four cables", cable_checked);
     $display("checked %0d, sent %0d flits, replayed %0d, CRC errors %0d, retrains %0d, naks %0d, timeouts %0d",
              checked, u_host.flits_sent, u_host.flits_replayed, u_host.crc_errors, u_host.retrains,
              u_host.naks_received, u_host.replay_timeouts);

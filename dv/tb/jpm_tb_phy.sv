@@ -31,10 +31,16 @@ module jpm_tb_phy
   longint flipped_bits;
 
   bit [HISTORY*TB_LANE_W-1:0] history[TB_LANES];
-  bit [TB_LANES-1:0] last_lanes;
-  int quiet;
   bit [TB_LANES-1:0][TB_LANE_W-1:0] data_pipe[LATENCY];
   bit [TB_LANES-1:0] valid_pipe[LATENCY];
+  bit word_pipe[LATENCY];
+  bit [TB_MAX_SKEW-1:0] tail_pipe[LATENCY][TB_LANES];
+  int tail_ui_pipe[LATENCY][TB_LANES];
+
+  // Bits of each lane that arrived behind the last word presented, bit 0
+  // first. They leave only at the front of the lane's next word.
+  bit [TB_MAX_SKEW-1:0] tail[TB_LANES];
+  int tail_ui[TB_LANES];
 
   initial begin
     for (int lane = 0; lane < TB_LANES; lane++) begin
@@ -45,15 +51,20 @@ module jpm_tb_phy
       burst_left[lane] = 0;
       flip_pending[lane] = 1'b0;
       history[lane] = '0;
+      tail[lane] = '0;
+      tail_ui[lane] = 0;
     end
     for (int stage = 0; stage < LATENCY; stage++) begin
       data_pipe[stage] = '0;
       valid_pipe[stage] = '0;
+      word_pipe[stage] = 1'b0;
+      for (int lane = 0; lane < TB_LANES; lane++) begin
+        tail_pipe[stage][lane] = '0;
+        tail_ui_pipe[stage][lane] = 0;
+      end
     end
     bursts = 0;
     flipped_bits = 0;
-    last_lanes = '0;
-    quiet = LATENCY;
   end
 
   function automatic void set_skew(input int lane, input int ui);
@@ -117,29 +128,15 @@ module jpm_tb_phy
     return mask;
   endfunction
 
-  // Send the bits that skewed lanes still hold once the input has been silent
-  // for as long as the cable is. The words that carry them go into the gap
-  // slots right behind the last word, which are still in the cable, so every
-  // bit arrives after its own skew. Each lane is filled up with zeros, as if
-  // one or two more words had been sent, and the most skewed lane in use ends
-  // short of a whole zero word, so a receiver never reads one.
-  function automatic void flush_tail();
-    int most = 0;
-    int words;
-    for (int lane = 0; lane < TB_LANES; lane++) if (last_lanes[lane] && skew[lane] > most) most = skew[lane];
-    words = (most + TB_LANE_W - 1) / TB_LANE_W;
-    for (int word = 0; word < words; word++) begin
-      int stage = LATENCY - 1 - word;
-      data_pipe[stage] = '0;
-      valid_pipe[stage] = '0;
-      for (int lane = 0; lane < TB_LANES; lane++) begin
-        history[lane] = {TB_LANE_W'(0), history[lane][HISTORY*TB_LANE_W-1:TB_LANE_W]};
-        if (!last_lanes[lane]) continue;
-        data_pipe[stage][lane] = history[lane][(HISTORY-1)*TB_LANE_W-skew[lane]+:TB_LANE_W];
-        valid_pipe[stage][lane] = 1'b1;
-        impair(lane, data_pipe[stage][lane], valid_pipe[stage][lane]);
-      end
-    end
+  // Bits a lane holds behind its newest word, with a stuck fault applied
+  function automatic bit [TB_MAX_SKEW-1:0] held_bits(input int lane);
+    bit [TB_MAX_SKEW-1:0] bits = TB_MAX_SKEW'(history[lane] >> (HISTORY * TB_LANE_W - skew[lane]));
+    case (stuck[lane])
+      STUCK_ZERO, STUCK_INVALID: bits = '0;
+      STUCK_ONE: bits = TB_MAX_SKEW'((TB_MAX_SKEW'(1) << skew[lane]) - 1);
+      default: ;
+    endcase
+    return bits;
   endfunction
 
   // Stuck lanes, bit errors and a pending flip on one presented lane word
@@ -161,9 +158,9 @@ module jpm_tb_phy
   endfunction
 
   // Skew, faults and errors, then the fixed latency. A cycle with no valid
-  // lane is a gap, which carries no word and leaves the skew history alone.
-  // A pause shorter than the cable therefore holds the tail of a skewed
-  // lane's last word until the next word, and a longer one flushes it.
+  // lane is a gap, which carries no word and leaves the skew history alone,
+  // so a skewed lane keeps the end of its last word over a pause of any
+  // length and sends it at the front of the next word.
   always @(posedge i_clk) begin
     bit [TB_LANES-1:0][TB_LANE_W-1:0] data;
     bit [TB_LANES-1:0] valid;
@@ -172,30 +169,32 @@ module jpm_tb_phy
     valid = '0;
     gap = 1'b1;
     for (int lane = 0; lane < TB_LANES; lane++) if (i_valid[lane] === 1'b1) gap = 1'b0;
+    for (int stage = LATENCY - 1; stage > 0; stage--) begin
+      data_pipe[stage] = data_pipe[stage-1];
+      valid_pipe[stage] = valid_pipe[stage-1];
+      word_pipe[stage] = word_pipe[stage-1];
+      tail_pipe[stage] = tail_pipe[stage-1];
+      tail_ui_pipe[stage] = tail_ui_pipe[stage-1];
+    end
     for (int lane = 0; lane < TB_LANES && !gap; lane++) begin
       history[lane] = {i_data[lane], history[lane][HISTORY*TB_LANE_W-1:TB_LANE_W]};
       data[lane] = history[lane][(HISTORY-1)*TB_LANE_W-skew[lane]+:TB_LANE_W];
       valid[lane] = i_valid[lane] === 1'b1;
       impair(lane, data[lane], valid[lane]);
-    end
-    for (int stage = LATENCY - 1; stage > 0; stage--) begin
-      data_pipe[stage] = data_pipe[stage-1];
-      valid_pipe[stage] = valid_pipe[stage-1];
+      tail_pipe[0][lane] = held_bits(lane);
+      tail_ui_pipe[0][lane] = skew[lane];
     end
     data_pipe[0] = data;
     valid_pipe[0] = valid;
+    word_pipe[0] = !gap;
 
-    // Track the run of gaps since the last word and the lanes it was sent on
-    if (!gap) begin
-      quiet = 0;
-      last_lanes = i_valid;
-    end else if (quiet < LATENCY) begin
-      quiet++;
-      if (quiet == LATENCY) flush_tail();
-    end
-
+    // Present the oldest stage, and the bits behind it if it carries a word
     o_data <= data_pipe[LATENCY-1];
     o_valid <= valid_pipe[LATENCY-1];
+    if (word_pipe[LATENCY-1]) begin
+      tail <= tail_pipe[LATENCY-1];
+      tail_ui <= tail_ui_pipe[LATENCY-1];
+    end
   end
 
 endmodule

@@ -808,6 +808,170 @@ task automatic test_link_skew_silence();
   spec_expect_session(host);
 endtask
 
+// ---------------------------------------------------------------------------
+// Pauses at the largest skew
+
+localparam int LINK_PAUSE_SHORTEST = 40;
+localparam int LINK_PAUSE_LONGEST = 63;
+localparam int LINK_PAUSE_SPACING_MIN = 120;
+localparam int LINK_PAUSE_SPACING_MAX = 320;
+localparam bit [11:0] LINK_PORT_ATTEMPTS = 12'h00C;
+localparam int LINK_PORT_COUNTERS = 8;
+
+// Gap runs at the input of each host's two cables, toward the block (0) and from it (1)
+bit link_gap_watch;
+int link_gap_hits[HOSTS][2][LINK_PAUSE_LONGEST+1];
+int link_gap_longer[HOSTS][2];
+
+// Port counters from TRAIN_ATTEMPTS to FAIL_STOPS
+task automatic link_port_counters(int host, output bit [31:0] counts[LINK_PORT_COUNTERS]);
+  for (int k = 0; k < LINK_PORT_COUNTERS; k++) apb_read(link_reg(host, LINK_PORT_ATTEMPTS + 12'(4 * k)), counts[k]);
+endtask
+
+// Agent counts that a clean link keeps
+function automatic void link_agent_counters(int host, output longint counts[8]);
+  counts[0] = `JPM_LINK_GET(host, crc_errors);
+  counts[1] = `JPM_LINK_GET(host, idle_crc_errors);
+  counts[2] = `JPM_LINK_GET(host, naks_sent);
+  counts[3] = `JPM_LINK_GET(host, naks_received);
+  counts[4] = `JPM_LINK_GET(host, replay_timeouts);
+  counts[5] = `JPM_LINK_GET(host, flits_replayed);
+  counts[6] = `JPM_LINK_GET(host, rx_replayed);
+  counts[7] = `JPM_LINK_GET(host, retrains) + `JPM_LINK_GET(host, train_failures);
+endfunction
+
+// Count the lengths of the runs of cycles in which no lane enters a cable
+task automatic link_watch_gaps(int host);
+  int run[2] = '{0, 0};
+  while (link_gap_watch) begin
+    bit word[2];
+    @(posedge clk);
+    word[0] = |`JPM_LINK_GET(host, tx_lane_valid);
+    word[1] = |`JPM_LINK_GET(host, dut_tx_taken);
+    for (int side = 0; side < 2; side++) begin
+      if (!word[side]) begin
+        run[side]++;
+      end else if (run[side] > 0) begin
+        if (run[side] > LINK_PAUSE_LONGEST) link_gap_longer[host][side]++;
+        else link_gap_hits[host][side][run[side]]++;
+        run[side] = 0;
+      end
+    end
+  end
+endtask
+
+// Pause each side once for every length, in random order, with flits between
+task automatic link_pause_sweep(int host);
+  int lengths[$];
+  for (int n = LINK_PAUSE_SHORTEST; n <= LINK_PAUSE_LONGEST; n++) begin
+    lengths.push_back(n);
+    lengths.push_back(-n);
+  end
+  lengths.shuffle();
+  foreach (lengths[i]) begin
+    repeat ($urandom_range(LINK_PAUSE_SPACING_MAX, LINK_PAUSE_SPACING_MIN)) @(posedge clk);
+    if (lengths[i] > 0) `JPM_LINK_DO(host, pause(lengths[i]))
+    else `JPM_LINK_DO(host, stall_block(-lengths[i]))
+    repeat (lengths[i] > 0 ? lengths[i] : -lengths[i]) @(posedge clk);
+  end
+  progress($sformatf("host %0d: %0d pauses done", host, lengths.size()));
+endtask
+
+// Every host has one lane in use at 96 UI of skew and another at none, in
+// both directions, and the other lanes at random. While reads and writes run,
+// the host pauses its lanes, and stalls the block's through its transmit
+// PHY-ready, once for every length from 40 to 63 cycles. Flits follow each
+// pause without a retrain. The pauses must leave no CRC error, ERROR ack,
+// replay, retrain or record on either side, and the scoreboard checks every
+// response.
+task automatic test_link_skew_pause();
+  /*verilator no_inline_task*/
+  bit [31:0] port_before[HOSTS][LINK_PORT_COUNTERS];
+  bit [31:0] port_after[LINK_PORT_COUNTERS];
+  longint agent_before[HOSTS][8];
+  longint agent_after[8];
+  string port_names[LINK_PORT_COUNTERS] = '{"training attempts", "CRC1 errors", "CRC2 errors", "IDLE CRC errors",
+                                            "ERROR acks", "replays", "retrains", "fail-stops"};
+  string agent_names[8] = '{"CRC errors", "IDLE CRC errors", "ERROR acks sent", "ERROR acks received",
+                            "replay timeouts", "replayed flits", "replayed flits received", "retrains"};
+
+  // Set the skew of every lane in both directions
+  for (int h = 0; h < HOSTS; h++) begin
+    int slow = $urandom_range(7);
+    int fast = (slow + $urandom_range(7, 1)) % 8;
+    for (int lane = 0; lane < TB_LANES; lane++)
+      `JPM_LINK_DO(h, set_skew(lane, lane == slow ? TB_MAX_SKEW : lane == fast ? 0 : $urandom_range(TB_MAX_SKEW)))
+    progress($sformatf("host %0d: lane %0d at %0d UI of skew, lane %0d at none, the others at random", h, slow,
+                       TB_MAX_SKEW, fast));
+  end
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 2);
+  run_traffic(4'b1111, 100, 50, 30);
+  drain_and_check();
+
+  // Take the counts once the links carry traffic
+  spec_clear_all_records();
+  for (int h = 0; h < HOSTS; h++) begin
+    link_port_counters(h, port_before[h]);
+    link_agent_counters(h, agent_before[h]);
+    for (int side = 0; side < 2; side++) begin
+      link_gap_longer[h][side] = 0;
+      for (int n = 0; n <= LINK_PAUSE_LONGEST; n++) link_gap_hits[h][side][n] = 0;
+    end
+  end
+
+  // Pause every host in both directions under traffic
+  link_gap_watch = 1;
+  for (int h = 0; h < HOSTS; h++) begin
+    automatic int host = h;
+    fork
+      link_watch_gaps(host);
+    join_none
+  end
+  link_start_traffic(4'b1111, 1000000, 50, 30);
+  fork
+    link_pause_sweep(0);
+    link_pause_sweep(1);
+    link_pause_sweep(2);
+    link_pause_sweep(3);
+  join
+  repeat (200) @(posedge clk);
+  link_gap_watch = 0;
+  link_stop_traffic();
+  drain_and_check();
+
+  // Check that every length reached the cable input in both directions
+  for (int h = 0; h < HOSTS; h++) begin
+    for (int side = 0; side < 2; side++) begin
+      string missing = "";
+      for (int n = LINK_PAUSE_SHORTEST; n <= LINK_PAUSE_LONGEST; n++)
+        if (link_gap_hits[h][side][n] == 0) missing = {missing, $sformatf(" %0d", n)};
+      if (missing != "")
+        fail($sformatf("host %0d: no pause %s the block of%s cycles", h, side == 0 ? "toward" : "from", missing));
+      if (link_gap_longer[h][side] != 0)
+        fail($sformatf("host %0d: %0d pauses %s the block longer than %0d cycles", h, link_gap_longer[h][side],
+                       side == 0 ? "toward" : "from", LINK_PAUSE_LONGEST));
+    end
+  end
+
+  // Check the port counters, the agents' counts and the record queues
+  for (int h = 0; h < HOSTS; h++) begin
+    link_port_counters(h, port_after);
+    for (int k = 0; k < LINK_PORT_COUNTERS; k++)
+      if (port_after[k] != port_before[h][k])
+        fail($sformatf("host %0d: the port's %s went from %0d to %0d over the pauses", h, port_names[k],
+                       port_before[h][k], port_after[k]));
+    link_agent_counters(h, agent_after);
+    for (int k = 0; k < 8; k++)
+      if (agent_after[k] != agent_before[h][k])
+        fail($sformatf("host %0d: the agent's %s went from %0d to %0d over the pauses", h, agent_names[k],
+                       agent_before[h][k], agent_after[k]));
+    spec_expect_session(h);
+  end
+  for (int queue = 0; queue <= ERRQ_GLOBAL; queue++) spec_expect_no_records(queue, "pauses at 96 UI of skew");
+  progress("every pause length from 40 to 63 cycles passed in both directions of every host");
+endtask
+
 task automatic run_link_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -820,6 +984,7 @@ task automatic run_link_test(string name, output bit handled);
     "link_starve": test_link_starve();
     "link_nak": test_link_nak();
     "link_skew_silence": test_link_skew_silence();
+    "link_skew_pause": test_link_skew_pause();
     default: handled = 0;
   endcase
 endtask

@@ -26,31 +26,10 @@ module tb_lane_phy
   logic [LANES-1:0][WORD-1:0] line_data[LATENCY];
   logic line_valid[LATENCY];
   logic [LANES-1:0] line_lanes[LATENCY];
-  logic [LANES-1:0] last_lanes;
-  int quiet;
 
-  // Send the bits that skewed lanes still hold once nothing has been taken
-  // for as long as the cable is. The words that carry them go into the empty
-  // slots right behind the last word, which are still in the cable, so every
-  // bit arrives after its own skew. Each lane is filled up with zeros, and the
-  // most skewed lane ends short of a whole zero word.
-  function automatic void flush_tail();
-    int most = 0;
-    int words;
-    for (int l = 0; l < LANES; l++) if (last_lanes[l] && skew[l] > most) most = skew[l];
-    words = (most + WORD - 1) / WORD;
-    for (int w = 0; w < words; w++) begin
-      int stage = LATENCY - 1 - w;
-      for (int l = 0; l < LANES; l++) begin
-        history[l] = {WORD'(0), history[l][4*WORD-1:WORD]};
-        line_data[stage][l] = history[l][3*WORD-skew[l]+:WORD];
-      end
-      line_valid[stage] = 1'b1;
-      line_lanes[stage] = last_lanes;
-    end
-  endfunction
-
-  // Shift taken words into the bit history and down the cable, then impair them
+  // Shift taken words into the bit history and down the cable, then impair them. A cycle
+  // in which nothing is taken leaves the history alone, so a skewed lane holds the end of
+  // its last word over a pause of any length and sends it at the front of its next word.
   always @(posedge clk) begin
     logic taken;
     logic [LANES-1:0][WORD-1:0] skewed;
@@ -60,8 +39,6 @@ module tb_lane_phy
     int hits;
     if (!rst_n) begin
       history = '0;
-      last_lanes = '0;
-      quiet = LATENCY;
       for (int i = 0; i < LATENCY; i++) begin
         line_valid[i] = 1'b0;
         line_lanes[i] = '0;
@@ -84,15 +61,6 @@ module tb_lane_phy
       line_data[0] = skewed;
       line_valid[0] = taken;
       line_lanes[0] = i_valid;
-
-      // Count the cycles since the last word taken
-      if (taken) begin
-        quiet = 0;
-        last_lanes = i_valid;
-      end else if (quiet < LATENCY) begin
-        quiet++;
-        if (quiet == LATENCY) flush_tail();
-      end
 
       hits = 0;
       for (int l = 0; l < LANES; l++) begin

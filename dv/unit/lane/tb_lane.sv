@@ -113,6 +113,7 @@ module tb_lane;
   logic [LANES-1:0] transient_in = '0;
   bit lost_out = 0;
   bit gaps;
+  bit pause_partner = 0;
   logic rx_phy_ready = 1'b1;
 
   jpm_lane u_lane (
@@ -240,7 +241,7 @@ module tb_lane;
   // Stall the PHYs at random when asked
   always @(posedge clk) begin
     tx_ready <= !gaps || ($urandom_range(0, 9) != 0);
-    partner_tx_ready <= !gaps || ($urandom_range(0, 9) != 0);
+    partner_tx_ready <= !pause_partner && (!gaps || ($urandom_range(0, 9) != 0));
   end
 
   // Hold the chip's transmit PHY from the cycle the chip enters GO, when asked, so its GO
@@ -471,6 +472,48 @@ module tb_lane;
     end
   end
 
+  // Follow the partner's flits beat by beat when asked, on an x8 link with the spare skipped
+  bit follow_beats = 0;
+  int sent_beats = 0;
+  int got_beats = 0;
+  int beat_errors = 0;
+  int quiet_run = 0;
+  bit [63:0] quiet_runs_seen = '0;
+
+  // Count the beats the partner's PHY takes, and the runs of cycles in which it takes nothing
+  always @(posedge clk) begin
+    flit_words_t flit;
+    logic [7:0][WORD-1:0] beat;
+    if (rst_n && follow_beats) begin
+      if (partner_tx_ready && |partner_tx_valid) begin
+        flit = make_flit(DIR_TO_CHIP, 8'(sent_beats / 4), marker_fill);
+        for (int i = 0; i < 8; i++) beat[i] = partner_tx_data[physical_of(i, 8)];
+        if (beat == flit[(sent_beats%4)*8+:8]) sent_beats++;
+        if (sent_beats > 0 && quiet_run < 64) quiet_runs_seen[quiet_run] = 1'b1;
+        quiet_run = 0;
+      end else if (sent_beats > 0) begin
+        quiet_run++;
+      end
+    end
+  end
+
+  // Check each beat the chip receives against the next beat the partner sends
+  always @(posedge clk) begin
+    flit_words_t flit;
+    if (rst_n && follow_beats && rx_beat_valid) begin
+      flit = make_flit(DIR_TO_CHIP, 8'(got_beats / 4), marker_fill);
+      if (rx_beat == flit[(got_beats%4)*8+:8] && rx_beat_sof == (got_beats % 4 == 0)) begin
+        got_beats++;
+      end else begin
+        beat_errors++;
+        if (beat_errors <= 8) begin
+          $display("%t CHECK FAILED: beat %0d of flit %0d expected, lane 0 word %h arrived", $time,
+                   got_beats % 4, got_beats / 4, rx_beat[63:0]);
+        end
+      end
+    end
+  end
+
   // Measure latency from pins to beats and back
   int rx_pin_cycle[$];
   logic [63:0] rx_pin_word[$];
@@ -608,6 +651,7 @@ module tb_lane;
     int first;
     int dead2;
     int second;
+    int sent_before;
     fail_reason_e expect_reason;
 
     if (!$value$plusargs("test=%s", test)) test = "x8_skew";
@@ -646,8 +690,6 @@ module tb_lane;
       if ($test$plusargs("wide_skew")) skew_in[l] = l < 4 ? 0 : 192;
       skew_out[l] = 0;
     end
-    $display("skew in UI: %0d %0d %0d %0d %0d %0d %0d %0d %0d", skew_in[0], skew_in[1], skew_in[2],
-             skew_in[3], skew_in[4], skew_in[5], skew_in[6], skew_in[7], skew_in[8]);
 
     case (test)
       "dead": stuck = dead_mask(dead, dead2, -1);
@@ -660,6 +702,11 @@ module tb_lane;
         lenient = 1;
       end
       "gaps": gaps = 1;
+      "pause": begin
+        // Alternate the largest skew the specification allows with none
+        for (int l = 0; l < LANES; l++) skew_in[l] = l % 2 == 0 ? SKEW_LIMIT : 0;
+        follow_beats = 1;
+      end
       "revive": begin
         stuck = dead_mask(3, -1, -1);
         marker_fill = 1;
@@ -686,6 +733,8 @@ module tb_lane;
       "map_exit": stuck = dead_mask(1, 3, 7);
       default: ;
     endcase
+    $display("skew in UI: %0d %0d %0d %0d %0d %0d %0d %0d %0d", skew_in[0], skew_in[1], skew_in[2],
+             skew_in[3], skew_in[4], skew_in[5], skew_in[6], skew_in[7], skew_in[8]);
 
     rst_n = 0;
     wait_cycles(10);
@@ -886,6 +935,35 @@ module tb_lane;
           end else begin
             check(records.size() == 0, "no record");
           end
+        end
+        "pause": begin
+          // Pause the partner once for every length from 40 to 63 cycles, anywhere in a flit
+          traffic(1000, 1);
+          for (int length = 40; length <= 63; length++) begin
+            wait_cycles($urandom_range(0, 7));
+            sent_before = sent_beats;
+            @(negedge clk);
+            pause_partner = 1;
+            wait_cycles(length);
+            @(negedge clk);
+            pause_partner = 0;
+            wait_cycles(200);
+            $display("%t pause of %0d cycles: %0d beats sent before it, %0d received by now", $time,
+                     length, sent_before, got_beats);
+            check(got_beats >= sent_before, $sformatf(
+                  "every beat sent before the pause of %0d cycles arrives", length));
+          end
+          traffic(2000, 1);
+          for (int length = 40; length <= 63; length++) begin
+            check(quiet_runs_seen[length], $sformatf("a pause of %0d cycles at the partner's PHY",
+                                                     length));
+          end
+          $display("%t beats: %0d sent, %0d received, %0d unexpected", $time, sent_beats, got_beats,
+                   beat_errors);
+          check(beat_errors == 0, "every beat arrives once, in order, on its logical lanes");
+          check(got_beats > 3000 && sent_beats - got_beats < 64, "the beats keep flowing");
+          check(retrain_count == 0 && u_partner.retrains == 0, "no retrain");
+          check(records.size() == 0, "no record");
         end
         "fail_input": begin
           traffic(1000, 1);

@@ -7,6 +7,7 @@ package tb_lane_pkg;
   localparam int BEAT_WORDS = 8;
   localparam int FLIT_WORDS = 32;
   localparam logic [63:0] MARKER = 64'h9E37_79B9_7F4A_7C15;
+  localparam int SKEW_LIMIT = 96;
 
   // Control word states
   localparam int CS_TRAIN = 0;

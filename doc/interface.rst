@@ -697,6 +697,23 @@ read is uncorrectable, the line is written poisoned and the write completes
 with ERROR. A corrected read returns corrected data with OK, adds a record,
 and the line is written back by the scrub engine.
 
+The scrub engine walks the lines of OWNED and CLEAN extents, one patrol read
+every ``SCRUB_INTERVAL`` cycles while ``SCRUB_CTRL`` enables it. A corrected
+patrol read or host read asks for a write-back of its line. The requests wait
+in a queue of 16 lines, where a request for a line already queued merges with
+it, and a request that finds the queue full is dropped and counted in
+``SCRUB_DROPS``, so the queue never holds up a read. Each write-back takes one
+of the 16 internal trackers and runs as a partial write with no byte enabled,
+which writes the corrected line under the line lock. Its own read raises no
+further write-back.
+
+A write-back is checked against the owner table in the cycle it takes its
+tracker, and it is dropped and counted in ``SCRUB_DROPS`` unless its extent
+is OWNED or CLEAN then. A zero-fill starts only when no internal tracker
+targets its extent. Both checks are made in the same pipeline stage, so a
+write-back queued before an UNMAP never writes old data over the zeros that
+the next owner reads.
+
 Ordering
 --------
 

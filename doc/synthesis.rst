@@ -152,13 +152,15 @@ Results
 
 The full ``jpm_top`` was synthesized at full size with ``make synth`` on 4
 threads. The estimate times the whole block again with its own wires, because
-the units keep their hierarchy. The table gives the four runs on the RTL with
+the units keep their hierarchy. The table gives the runs on the RTL with
 the fair share of the tracker pool and with ``jpm_trk``, ``jpm_mem``,
 ``jpm_csr`` and ``jpm_ltsm`` split into files of their own. The first of them
-missed the clock by 142 ps, and each run after it measured one more change of
-the tracker (see `Worst paths`_). Five runs before these, on the RTL before
+missed the clock by 142 ps, and each run after it measured one more change
+(see `Worst paths`_). Five runs before these, on the RTL before
 the fair share and the splits, missed by 346 ps, 42 ps, 103 ps and 8 ps and
-then met the clock with 5 ps to spare.
+then met the clock with 5 ps to spare. The estimate prints whole
+picoseconds, and the last two rows give the slack of its latest path to a
+tenth.
 
 .. list-table::
    :header-rows: 1
@@ -203,24 +205,48 @@ then met the clock with 5 ps to spare.
      - 4
      - -299
      - 26
+   * - ``9f08eb1``
+     - Write enable of the write data buffer held low in reset, egress reads
+       kept after a fail-stop
+     - 1,847,937
+     - 274,899
+     - 324,057
+     - -0.4
+     - -266
+     - 6
+   * - ``ce6141a``
+     - Write base of the flit unpacker back to zero with the last line
+     - 1,846,128
+     - 274,899
+     - 323,746
+     - 0.2
+     - -377
+     - 12
 
 Every run holds no latch and the same macros: 12 fakeram7_256x256, 4
 fakeram7_2048x39 and 92 fakeregfile_128x64. The wall times are those of a
 machine shared with other jobs, with the build cache of an earlier run (see
 `Running synthesis`_), and each run peaked at about 9 GB.
 
-The latest run, on commit ``1aa048a``, meets the clock with 4 ps to spare by
-the estimate. Its latest path runs inside ``jpm_ftx``, from the beat index of
-the flit builder into the write data of the replay buffer macro, as in the
-last run on the RTL before the fair share. With ideal clocks its worst
-endpoints (-299 ps to -270 ps) are tracker states of ``jpm_trk``
-(``u_table.mstate_r``), reached from the registered pick of a ready list
-(``picked_r``) through the 400-way pick. The ideal-clock figure does not let a
-path gain the clock tree, and the estimate finds none of them late. The
-worst ideal-clock endpoints of the three runs before it were the lane
-transmitter's output word (``u_lane.u_tx.data_r``, -349 ps), the entries of
-a ready list (-362 ps) and tracker states reached from the count of a ready
-list (-264 ps).
+The latest run, on commit ``ce6141a``, which holds the final RTL, meets the
+clock by the estimate with 0.2 ps to spare. Its latest path runs from the
+write base of the flit unpacker (``u_msg.u_rx.write_base_r``) through the
+line select and the SECDED encoder of the write data buffer into the write
+data of its macro, and the next runs inside ``jpm_ftx``, from the beat index
+of the flit builder into the write data of the replay buffer macro, with
+1.9 ps to spare. The run before it, on ``9f08eb1``, missed by 0.4 ps on the
+same path, where the select still compared the write count with zero (see
+`Worst paths`_). With ideal clocks the worst endpoints of the latest run
+(-377 ps to -361 ps) are the read address queue of a memory port and the pop
+of a tracker ready list, both reached from the fail flag of another port's
+link state machine (``u_ltsm.u_train.fail_r``), which fans out to every unit
+that retires that port's work. The ideal-clock figure does not let a path
+gain the clock tree or buffering, and the estimate finds none of these late.
+The run on ``9f08eb1`` had its worst ideal-clock endpoint in the count of a
+ready list (-266 ps), and the runs before it in tracker states reached from
+the registered pick of a ready list (-299 ps), the lane transmitter's output
+word (``u_lane.u_tx.data_r``, -349 ps), the entries of a ready list (-362 ps)
+and tracker states reached from the count of a ready list (-264 ps).
 
 Each unit was also synthesized alone with ``make synth-units``, at full size
 and from the same constraints, to show which unit holds which paths. There,
@@ -357,9 +383,25 @@ of masking every request ahead of the pick. Each of these changes keeps the
 behaviour of its module cycle for cycle, and the tracker unit tests and
 ``mem_smoke`` pass after each.
 
-With the three changes the whole block meets the clock by the estimate
+With the three changes the whole block met the clock by the estimate
 (`Results`_). They were measured in the whole block only, not by
 ``make synth-units``.
+
+Two one-line fixes of the message unit followed (the write enable of the
+write data buffer held low in reset, and the queued egress reads kept after
+a fail-stop), and the next run missed by 0.4 ps from the write count of the
+flit unpacker (``write_left_r``) into the write data of the buffer macro.
+The line to write was selected by the write base only while the count was
+nonzero, so the count's compare sat ahead of a select that fans out to 576
+data and mask bits and then the buffer's SECDED encoder. The write base
+register now returns to zero with the last line of a flit, which makes the
+compare unnecessary, and an assertion (``a_write_base_idle``) checks that
+the base is zero whenever no line is left to write. The unit tests and every
+top-level test pass with the change, and the whole block meets the clock by
+the estimate with 0.2 ps to spare. That margin is thin, and the replay
+buffer path of ``jpm_ftx`` is within 2 ps of the clock as well. Registering
+the write port of each buffer would give both paths a cycle of their own at
+the cost of one cycle of write latency, and was not done.
 
 The other units meet the clock by the estimate. Their worst paths with ideal
 clocks are listed below. All but the ``jpm_trk`` paths start at unit input
@@ -1071,10 +1113,10 @@ test, because the flips reach into the RAM models of the RTL. The other tasks
 and functions of the specification tests, which the gap and link tests share,
 are compiled as they are.
 
-The results below were measured on commit ``1aa048a``, the RTL of the latest
-whole-block run above. The netlist simulated has 1,744,582 cells and 268,451
-flops, and its synthesis took 15 minutes on four threads with the build
-cache, peaking at 9.0 GB.
+The results below were measured on commit ``ce6141a``, the final RTL and
+that of the latest whole-block run above. The netlist simulated has 1,740,041
+cells and 268,451 flops, and its synthesis took 7 minutes on four threads
+with the build cache, peaking at 8.5 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1095,11 +1137,6 @@ cache, peaking at 9.0 GB.
 What was not run
 ----------------
 
-* The two RTL changes after commit ``1aa048a``, in ``jpm_msg_rx`` (the
-  write enable of the write data buffer held low in reset) and
-  ``jpm_msg_tx`` (the queued lines of packed responses read after a
-  fail-stop), were not synthesized at full size, and the netlist simulation
-  figures above do not include them.
 * ``make sim-netlist`` ran ``mem_smoke`` only. The other top-level tests,
   the specification tests among them, were not run on the netlist.
 * ``make synth-units`` was not run again after the tracker changes of

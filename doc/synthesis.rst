@@ -627,14 +627,17 @@ fixed die of 40 um by 40 um.
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below come from one ``make pnr`` in an empty build folder, three
-blocks at a time with two threads each (``LAYOUT_JOBS=3 LAYOUT_THREADS=2``),
-read back by ``make pnr-check``. The synthesis column is the estimate of
-synthesis for the block with its children boxed. The layout columns are the
-worst slack of each check at each corner after detailed routing and fill,
-with parasitics extracted from the routed wires. The DRC column is the
-router's count of violations, and a net counts as routed when it has wires.
-The cells are those of the part that is laid out, without the cut children.
+The figures below come from one ``make pnr`` in an empty build folder on
+commit ``ce6141a``, which holds the final RTL, three blocks at a time with
+two threads each (``LAYOUT_JOBS=3 LAYOUT_THREADS=2``), read back by its own
+``make pnr-check``. Every block met every figure at its first attempt, and
+the run took 42 minutes on 8 cores that it shared with test runs. The
+synthesis column is the estimate of synthesis for the block with its
+children boxed. The layout columns are the worst slack of each check at each
+corner after detailed routing and fill, with parasitics extracted from the
+routed wires. The DRC column is the router's count of violations, and a net
+counts as routed when it has wires. The cells are those of the part that is
+laid out, without the cut children.
 
 .. list-table::
    :header-rows: 1
@@ -660,14 +663,14 @@ The cells are those of the part that is laid out, without the cut children.
      - 40,036 of 40,036
      - equal from reset
    * - ``jpm_msg``
-     - 34,980
-     - 15
-     - 255.3
-     - 25.0
-     - 522.7
-     - 11.8
+     - 35,127
+     - 35
+     - 175.8
+     - 26.7
+     - 486.9
+     - 8.6
      - 0
-     - 46,856 of 46,856
+     - 46,644 of 46,644
      - equal
    * - ``jpm_csr``
      - 31,690
@@ -760,14 +763,14 @@ The cells are those of the part that is laid out, without the cut children.
      - 17,690 of 17,690
      - equal
    * - ``jpm_trk_ready``
-     - 10,993
-     - 4
-     - 124.0
-     - 52.3
-     - 452.5
-     - 25.6
+     - 11,111
+     - 3
+     - 86.3
+     - 50.3
+     - 440.7
+     - 16.3
      - 0
-     - 13,586 of 13,586
+     - 13,732 of 13,732
      - equal
    * - ``jpm_scrub``
      - 10,825
@@ -810,24 +813,24 @@ The cells are those of the part that is laid out, without the cut children.
      - 7,965 of 7,965
      - equal
    * - ``jpm_trk_rsp``
-     - 7,519
-     - 2
-     - 58.1
-     - 52.8
-     - 427.8
-     - 26.4
+     - 7,258
+     - 5
+     - 87.6
+     - 49.8
+     - 444.2
+     - 17.3
      - 0
-     - 8,957 of 8,957
+     - 8,664 of 8,664
      - equal
    * - ``jpm_trk_pick_ret``
-     - 6,971
-     - 8
-     - 82.2
-     - 47.8
-     - 440.0
-     - 25.3
+     - 6,439
+     - 1
+     - 71.0
+     - 37.8
+     - 431.0
+     - 16.2
      - 0
-     - 8,307 of 8,307
+     - 7,766 of 7,766
      - equal
    * - ``jpm_lane_tx``
      - 6,051
@@ -930,94 +933,20 @@ The cells are those of the part that is laid out, without the cut children.
      - 36 of 36
      - equal
 
-The run took 49 minutes, on the RTL before the last fixes. Two blocks missed in it and
-were laid out a second time in the same tree before its closing check, and
-their rows above are from that second attempt:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Block
-     - First attempt
-     - Change for the second attempt
-   * - ``jpm_msg``
-     - Hold at the fast corner missed by 0.1 ps at an address pin of an
-       ingress register file (every other figure met, proved equal)
-     - Hold repair keeps 10 ps of slack in hand (``HOLD_SLACK_MARGIN``)
-   * - ``jpm_mem_wrsp``
-     - The router left 275 violations at the pin column of its register
-       file, so extraction refused the layout and no figures were reported
-     - The pin guard of ``jpm_msg`` and ``jpm_mem_port``
-
-Four blocks changed after that run, through two one-line fixes of the
-response packer (the write enable of the write data buffer held low in
-reset, and the queued egress reads kept after a fail-stop) and three timing
-fixes of the tracker's pickers that keep their behaviour. They were laid out
-again on the final RTL in a second tree, each with ``make eq-BLOCK``, and
-read back by ``make pnr-check``. ``jpm_msg`` ran there without the 10 ps
-hold margin and met hold at both corners without it. Their rows replace
-those of the table above:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Block
-     - Cells
-     - Synthesis (ps)
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-     - DRC
-     - Routed nets
-     - Equivalence
-   * - ``jpm_msg``
-     - 35,016
-     - 12
-     - 209.2
-     - 34.8
-     - 498.5
-     - 14.0
-     - 0
-     - 46,934 of 46,934
-     - equal
-   * - ``jpm_trk_ready``
-     - 11,111
-     - 3
-     - 86.3
-     - 50.3
-     - 440.7
-     - 16.3
-     - 0
-     - 13,732 of 13,732
-     - equal
-   * - ``jpm_trk_rsp``
-     - 7,258
-     - 5
-     - 87.6
-     - 49.8
-     - 444.2
-     - 17.3
-     - 0
-     - 8,664 of 8,664
-     - equal
-   * - ``jpm_trk_pick_ret``
-     - 6,439
-     - 1
-     - 71.0
-     - 37.8
-     - 431.0
-     - 16.2
-     - 0
-     - 7,766 of 7,766
-     - equal
-
-So every block meets every figure on the final RTL, but not from one
-``make pnr`` command on one tree: 24 blocks come from the run above, two of
-them from a second attempt in the same tree, and four from the second tree.
+An earlier run of the same command on commit ``9f08eb1``, the RTL before the
+last change of the flit unpacker, also passed on all 28 blocks at their first
+attempt, and gave the same figures for every block but ``jpm_msg`` (WC setup
+209.2 ps, hold 34.8 ps, BC setup 498.5 ps, hold 14.0 ps there). The flow
+gives the same layout for the same netlist and settings.
 
 ``jpm_lane`` is proved from reset only, as described in `Equivalence`_. Every
-other block is proved from every start state.
+other block is proved from every start state. The synthesis estimate of
+``jpm_trk`` misses by 29 ps with its children boxed. Its latest path runs
+from an output of the boxed tracker table (``o_host``) through the wake
+logic back into an input of the table (``i_wake``), and both ends are timed
+with the budget of a unit port. The routed block, timed the same way, meets
+setup with 179 ps to spare at the slow corner, and the whole-block estimate
+above finds no path of ``jpm_trk`` late.
 
 Before each corner had a mode of its own, ``jpm_msg``, ``jpm_mem``,
 ``jpm_mem_port`` and ``jpm_dec`` gave hold repair a budget of as many buffers
@@ -1140,11 +1069,9 @@ What was not run
 * ``make sim-netlist`` ran ``mem_smoke`` only. The other top-level tests,
   the specification tests among them, were not run on the netlist.
 * ``make synth-units`` was not run again after the tracker changes of
-  ``jpm_trk_ready``, ``jpm_trk_pick`` and ``jpm_trk_rsp``. The layout blocks
-  that hold them were laid out again (`Layout results`_).
-* ``make pnr`` did not run as one command on one tree over the final RTL.
-  The layout figures combine one such run with four blocks laid out again
-  after the last fixes.
+  ``jpm_trk_ready``, ``jpm_trk_pick`` and ``jpm_trk_rsp``, nor after the
+  change of the flit unpacker. The layout blocks that hold them were laid
+  out on the final RTL (`Layout results`_).
 * The layouts were not run through KLayout's DRC or an LVS. The DRC figures
   are the router's own.
 * The top-level assembly of the blocks was not laid out, so the wires between

@@ -274,6 +274,9 @@ The chip fail-stops the port when a host sends more messages of a class
 than its limit allows, or returns more credits of a class than the chip has
 sent messages of that class.
 
+Shared extents add a third class, C, in each direction, and grow the write
+data buffer to 112 slots (see `Class C credits`_).
+
 Reliable delivery
 -----------------
 
@@ -670,6 +673,9 @@ UNMAP, the host's accesses to that index get ERROR, the extent drains, is
 zero-filled, and becomes CLEAN, so the next owner reads zeros until it
 writes.
 
+Shared extents add the owner-table state SHARED and its commands (see
+`Membership`_).
+
 Memory and ECC
 --------------
 
@@ -703,7 +709,8 @@ Ordering
 Requests of one host to one line take effect in arrival order, so a read
 returns the data of the last write of that host to that line before it.
 Requests to different lines, and responses, have no order. Hosts never
-share a line.
+share a line of a private extent. Lines of shared extents are ordered as
+described under `Shared extents`_.
 
 Tracker pool
 ------------
@@ -712,7 +719,8 @@ Every request that reaches the tracker unit, an error request included, holds
 a host tracker from the cycle it is taken until its response has been packed
 into a flit. The block has 384 host trackers, shared by the four hosts, and 16
 internal trackers that only carry scrub write-backs and are not part of the
-rules below.
+rules below. Shared extents add 8 eviction and 8 sweep trackers, which are
+not part of them either, so the table holds 416 (see `Internal trackers`_).
 
 The rules of this section are stated at the ports of the tracker unit
 (``jpm_trk``), where its own testbench checks them. At the block's pins they
@@ -1156,7 +1164,8 @@ and is never read from them, so a pattern waits for the next entry that
 queues behind another. The queue takes up to two requests a cycle and
 passes on one, so flits that carry several requests each will queue some
 of them. A response table word is the slot number, and the device line
-address sits in its low 33 bits.
+address sits in its low 33 bits. Shared extents add the filter slices and
+grow the write data buffer to 112 words (see `Memories`_).
 
 Reset
 -----
@@ -1181,6 +1190,747 @@ Idle read latency is measured from the first beat of the request's flit at
 the receive pins to the last beat of the data's flit at the transmit pins,
 less the cycles from the AR handshake to the R handshake. The limit is 48
 cycles.
+
+Shared extents
+--------------
+
+A shared extent is a device extent that two to four hosts map at the same
+time and may cache. The block keeps their copies coherent with a snoop
+filter, which records every host that may hold a line of a shared extent
+and invalidates the copies of other hosts (back-invalidation) when a host
+needs the line. Private extents, described in the sections above, keep their
+behaviour, latency and throughput exactly.
+
+This version of the RTL does not implement shared extents. This section
+specifies them ahead of their RTL, and ``VERSION`` will read a minor version
+of 1 or more in a block that implements them. Until then the block treats
+the new fields and messages as the released specification says:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Outcome in this version
+   * - ``SHARED`` bit of ``EXT_CMD``
+     - Ignored, so a MAP with it set runs as a private MAP. It is refused
+       unless the extent is CLEAN
+   * - Registers added for shared extents
+     - Not decoded. An access answers ``PSLVERR`` and a write is dropped
+   * - New bits of existing registers
+     - Read zero, and writes to them are ignored
+   * - Opcodes 4 to 7 from a host
+     - Malformed. The port fail-stops with ``REASON`` malformed flit
+   * - Nonzero ``credit_c`` in a flit header from a host
+     - Malformed, as a nonzero reserved field
+   * - Control word bits 47:41 from a host
+     - Ignored. The block sends zero in them
+   * - BI_SNP
+     - Never sent
+
+You must therefore read ``VERSION`` before you map a shared extent, because
+this version would map it as a private one.
+
+Membership
+^^^^^^^^^^
+
+The owner table gains one state, SHARED, which points to an entry of the
+shared-extent table. That table has 64 entries, held in flops, and each entry
+holds the device extent, a member mask with one bit per host, and for each
+member its host extent index, its rights (read-write or read-only) and a
+LEAVING flag. The other owner-table states and the private commands are
+unchanged.
+
+.. list-table:: Commands on shared extents
+   :header-rows: 1
+
+   * - Command
+     - Accepted when
+     - Effect
+   * - MAP with ``SHARED``
+     - The host's entry is invalid, and either the extent is CLEAN and a
+       shared-extent table entry is free, or the extent is SHARED and the
+       host is not in its member mask
+     - The host becomes a member at its index and with its rights, at the
+       command's point in its request stream. A CLEAN extent becomes
+       SHARED with this host as its only member
+   * - UNMAP of a member
+     - The extent is SHARED and the host is a member at that index that is
+       not LEAVING
+     - The member is LEAVING from the command's point in its request stream.
+       Its leave then runs as described below
+   * - ZERO, MAP without ``SHARED``
+     - As released, so never on a SHARED extent, which is neither DIRTY nor
+       CLEAN
+     - As released
+
+MAP is refused while the host is in the member mask, LEAVING included, so a
+host holds at most one place in an extent. UNMAP needs no flag, because the
+owner table tells a private owner from a member. A member's host extent entry
+stays valid, with its rights, until its leave ends.
+
+A leave runs in three steps:
+
+#. Drain. Every request of the host that arrived before the UNMAP retires,
+   as for a private UNMAP.
+#. Sweep. The block reads the filter and takes a sweep tracker for every
+   entry of the extent that names the host. Each sweep tracker acts at the
+   head of its line's chain by the rule table below, so the host is
+   snooped and its dirty data reaches memory.
+#. End. When the last sweep tracker of the leave retires, the host leaves
+   the member mask and its extent entry becomes invalid. If it was the last
+   member, the shared-extent table entry is freed and the extent goes to
+   ZEROING, and on to CLEAN as after a private UNMAP.
+
+A host has at most one drain or leave in progress. An UNMAP of a host whose
+previous UNMAP or leave has not ended stays busy until it has.
+
+Translation of a request to a shared extent passes when the host is a
+member at this index and the request is allowed by the table below. A
+request that fails gets an ERROR response and a record, as any translation
+failure, and never reaches the filter.
+
+.. list-table:: Requests of a member
+   :header-rows: 1
+
+   * - Member
+     - RD_REQ
+     - RD_OWN, WR_FULL, WR_PART
+     - WB
+   * - Read-write
+     - Allowed
+     - Allowed
+     - Allowed
+   * - Read-only
+     - Allowed
+     - ERROR, record code 3
+     - ERROR, record code 3
+   * - Read-write, LEAVING
+     - ERROR, record code 18
+     - ERROR, record code 18
+     - Allowed, and handled by the rule table
+   * - Read-only, LEAVING
+     - ERROR, record code 18
+     - ERROR, record code 18
+     - ERROR, record code 3
+
+A host that is not a member fails translation as for a private extent that
+it does not own. RD_OWN and WB to a private extent of the host are handled
+as RD_REQ and WR_FULL, so a host can use one cache protocol for all its
+memory.
+
+Shared-extent messages
+^^^^^^^^^^^^^^^^^^^^^^
+
+Five messages are added. They use the message header slot of the released
+messages, with the snoop id in the tag field where a snoop is named. The
+status field and the reserved field are zero in all of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Message
+     - Direction
+     - Bits 11:4
+     - Bits 63:24
+     - Data
+     - Credit class
+   * - 4
+     - RD_OWN, read for an exclusive copy
+     - host to chip
+     - tag
+     - host line address
+     - no
+     - chip class A
+   * - 5
+     - WB, write-back of an exclusive line
+     - host to chip
+     - tag
+     - host line address
+     - yes, full line
+     - chip class B
+   * - 6
+     - BI_RSP, the host no longer holds the line and had no dirty data
+     - host to chip
+     - snoop id
+     - zero
+     - no
+     - chip class C
+   * - 7
+     - BI_RSP_DATA, the same with the dirty line
+     - host to chip
+     - snoop id
+     - zero
+     - yes, full line
+     - chip class C
+   * - 10
+     - BI_SNP, invalidate the line
+     - chip to host
+     - snoop id
+     - host line address of the snooped host
+     - no
+     - host class C
+
+Each of them takes one header slot. RD_OWN is answered by RD_DATA and WB by
+CPL, with the host's tag and the live-tag rule of the released requests. On
+a shared line, RD_REQ reads for a shared copy, and WR_FULL and WR_PART are
+uncached writes. BI_RSP and BI_RSP_DATA take no tag and get no response.
+A BI_SNP names the line by the snooped host's own address, at that host's
+extent index.
+
+With shared extents a host may send opcodes 0 to 7, and every other rule of
+the released message set applies to the new messages as well. A
+host-to-chip DATA flit is then malformed when it carries an opcode above 7,
+a BI_RSP or BI_RSP_DATA with a nonzero address field, or more than three
+data-bearing messages, where WB and BI_RSP_DATA count with WR_FULL and
+WR_PART.
+
+Class C credits
+^^^^^^^^^^^^^^^
+
+Snoops and their answers travel in a third credit class, C, in each
+direction. The flit header returns class-C credits in bits taken from its
+reserved field:
+
+.. list-table:: Flit header bits 47:36 with shared extents
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 43:36
+     - credit_c
+     - Cumulative credits returned, class C
+   * - 47:44
+     - reserved
+     - Zero. A nonzero value is malformed
+
+The other header fields are unchanged, and CRC1, which covers header bits
+47:0, covers ``credit_c``. The counts are cumulative modulo 256 and start at
+zero on a first bring-up, as in classes A and B.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Messages
+     - Limit
+     - Returned by the receiver
+   * - Chip class C
+     - BI_RSP, BI_RSP_DATA
+     - 16 per host, one per snoop data slot
+     - For BI_RSP when the chip takes it from the flit. For BI_RSP_DATA
+       when its data is read from the buffer for the last time, or when the
+       data is dropped
+   * - Host class C
+     - BI_SNP
+     - The host's snoop limit, 1 to 128
+     - When the host chooses, once it has taken the BI_SNP
+
+The limits are exchanged in the training control word, in bits 47:41, which
+the released word leaves reserved:
+
+.. list-table:: Control word bits 47:41 with shared extents
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 47:41
+     - credit_c: the limit the sender grants in class C, less one
+
+The chip sends 15, which grants 16. A host sends its snoop limit less one,
+so 0 to 127 grant 1 to 128. A partner built to the released specification
+sends zero there, which reads as a limit of one. Such a host cannot answer a
+snoop, so you must never make it a member of a shared extent. If you do,
+its first snoop goes unanswered and the snoop timeout fail-stops its port.
+
+The chip fail-stops the port, with ``REASON`` credits, when a host has more
+class-C messages outstanding than 16, or returns more class-C credits than
+the chip has sent BI_SNP messages. The chip also holds at most 32 snoops
+outstanding per host (the snoop table below), so a snoop limit above 32
+acts as 32.
+
+Host obligations
+^^^^^^^^^^^^^^^^
+
+A host partner must keep the following rules, and the testbench's host
+partner keeps them with a cache model. The block relies on them for
+coherence between the hosts, and it checks only the ones named under
+`Coherence errors`_.
+
+A host holds each line of a shared extent in one of three states: I
+(invalid), S (shared, clean) or E (exclusive, clean or dirty). It may
+read S and E lines from its cache and write E lines there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Host's state
+     - It may send
+   * - I, with no read of the line outstanding
+     - RD_REQ (for S) or RD_OWN (for E). WR_FULL or WR_PART as an uncached
+       write
+   * - S
+     - RD_OWN to move to E, which returns the data again. It may also drop
+       the line silently
+   * - E clean
+     - Drop the line silently
+   * - E dirty
+     - WB, after which it holds the line I
+
+A line with a read outstanding counts as held, so the host sends no second
+read and no uncached write of it until the RD_DATA arrives. The host keeps
+the data of every WB until the WB's CPL arrives. After a first bring-up of
+its link the host holds no line of a shared extent, and it drops any it held
+without writing them back.
+
+The host answers every BI_SNP by the first row of this table that applies,
+whatever its own requests are waiting for:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Host's state of the line when the BI_SNP is taken
+     - Answer
+     - Afterwards
+   * - A WB of the line waits for its CPL
+     - BI_RSP_DATA with the saved WB data
+     - I. The data is kept until the CPL
+   * - E dirty
+     - BI_RSP_DATA with the line
+     - I
+   * - I, S or E clean, with no read outstanding
+     - BI_RSP
+     - I
+   * - A read (RD_REQ or RD_OWN) of the line outstanding
+     - BI_RSP
+     - I until the RD_DATA arrives, which the host then installs as the
+       read asked
+
+A host must act on the messages of a flit in slot order, so that an RD_DATA
+or CPL is taken before a BI_SNP that follows it. It must send each answer
+within 1,024 cycles of receiving the flit that carried the BI_SNP, not
+counting cycles in which it holds no chip class-C credit or its flit layer
+is not running. It never lets a message of class A or B that waits for
+credits hold up a class-C message, and never waits for a chip response
+before it answers a snoop. It never drops a dirty line, and it never sends
+BI_RSP_DATA for a line that it held only as S.
+
+The snoop filter
+^^^^^^^^^^^^^^^^
+
+The filter is held in four slices, one per AXI port, and device line bits 3:2
+select the slice as they select the port. Each slice is inclusive of every
+line of a shared extent that any host may hold. Lines of private extents
+never enter the filter.
+
+.. list-table:: Filter parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``FILTER_SETS``
+     - 512
+     - Sets per slice, a power of two from 1 to 512
+   * - ``FILTER_WAYS``
+     - 8
+     - Ways per set, 1 to 8
+
+With the defaults the filter holds 16,384 lines, which is 1 MiB of cached
+shared lines. The set of a line is its port line address (the device line
+address with bits 3:2 removed) modulo ``FILTER_SETS``, and the tag is the
+rest of the port line address. Each way holds a tag, a holder mask with one
+bit per host, an exclusive flag, an evicting flag and a valid bit, with
+SECDED over the way.
+
+A tracker of a shared line uses the filter only when it reaches the head of
+its line's chain. Because the chain already orders every access to a line,
+the order in which trackers of a line pass the filter is the chip's order
+for that line. At the head the tracker enters its slice's coherence queue
+instead of the memory ready list. The slice takes trackers from its queue in
+order, starts at most one lookup per cycle, and in one pass reads the set,
+applies the rule table below, and writes the set back with the entry's
+final state, before any snoop of that lookup is sent. A lookup takes three
+cycles from its start to its write. A lookup whose set is still being
+looked up waits, with the trackers behind it, and starts no earlier than the
+cycle after that set's write. There is no bypass.
+
+Every lookup writes its set back, corrected where a way had a single-bit
+error. The slice also looks up one set in turn every 1,024 cycles, changing
+no entry, so that a set that no tracker reads is still corrected.
+
+A tracker of a line of a shared extent wakes the next tracker of its line
+only when its memory work has ended and its response, if it has one, has
+been packed into a flit. The next tracker therefore passes the filter only
+after that response is on its way to the host. On a private line the next
+tracker is still woken when the memory work ends.
+
+Rule table
+^^^^^^^^^^
+
+This table is the whole coherence rule of the block. A holder is a host
+named in the entry's holder mask, and an E entry has one holder with the
+exclusive flag set. An entry that is evicting and has no holder counts as no
+entry for its own line and as taken for every other line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 16 26 26
+
+   * - Request at the head
+     - Filter shows
+     - Snoops sent to
+     - Entry afterwards
+     - Memory
+   * - RD_REQ
+     - No entry
+     - None
+     - Requester S, in a free way or a victim's way
+     - Read
+   * - RD_REQ
+     - Sharers only, or the requester E
+     - None
+     - Requester added as a sharer. E by the requester becomes S
+     - Read
+   * - RD_REQ
+     - Another host E
+     - That host
+     - Requester the only sharer
+     - Snoop data, then read
+   * - RD_OWN
+     - No entry, or the requester the only holder
+     - None
+     - Requester E
+     - Read
+   * - RD_OWN
+     - Other holders
+     - Every holder but the requester
+     - Requester E
+     - Snoop data, then read
+   * - WR_FULL, WR_PART
+     - No entry
+     - None
+     - No entry
+     - Write
+   * - WR_FULL, WR_PART
+     - Any holder
+     - Every holder, the requester included
+     - Freed
+     - Snoop data, then the write. A partial write merges over the new line
+   * - WB
+     - The requester E
+     - None
+     - Freed
+     - Write, CPL with OK
+   * - WB
+     - Anything else
+     - None
+     - Unchanged
+     - Nothing. The WB is stale and gets CPL with OK
+   * - Eviction
+     - Holders
+     - Every holder
+     - Freed, and the way handed to the tracker that waits for it
+     - Snoop data
+   * - Eviction
+     - No holder
+     - None
+     - The way handed to the tracker that waits for it
+     - None
+   * - Sweep
+     - The swept host among the holders
+     - The swept host, unless its port is fail-stopped
+     - Swept host removed, freed when no holder is left
+     - Snoop data
+   * - Sweep
+     - The swept host not a holder
+     - None
+     - Unchanged
+     - None
+
+"Snoop data" means that the tracker, once every snoop it sent is answered,
+writes any data of a BI_RSP_DATA to memory as a full line through the write
+path, from the snooped host's buffer, and issues its own operation only
+after that write's B response. A read then reads memory as usual, a partial
+write merges over the line just written, and a full write overwrites it.
+The snoop of a host whose port is fail-stopped counts as answered at once
+without data. If that host held the line E, the tracker writes the line
+poisoned, in place of snoop data, and raises record code 19. Its own
+operation follows, so a read gets POISON and a full write makes the line
+good again.
+
+Victims and reservation
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A lookup that must record a holder for a line that has no entry takes an
+invalid way of its set. When every way is valid, it chooses a victim among
+the ways that are not evicting, by a pointer of the slice that advances at
+every choice. Which way is chosen is not specified. The slice marks the
+victim way evicting and reserved for the waiting tracker, writes the set,
+and asks for an eviction tracker on the victim's line. The waiting tracker
+holds the head of its own line's chain and waits. When every way of the set
+is evicting, the tracker waits outside the queue, still at the head of its
+line, and is looked up again when an eviction of that set ends.
+
+The eviction tracker joins the victim line's chain like any other tracker,
+so it acts only after every earlier tracker of that line has retired. A
+tracker of the victim line that reaches the head before it uses the
+evicting way as the line's entry. If such a tracker frees the entry, the way
+keeps its tag and stays evicting and reserved, no other line may take it,
+and a later tracker of the victim line installs the line in that same way.
+A tracker of the victim line therefore never needs an eviction of its own.
+When the eviction tracker acts, the slice installs the waiting tracker's
+line in the reserved way with the waiting tracker's own result from the
+table, and the waiting tracker goes on to memory.
+
+Internal trackers
+^^^^^^^^^^^^^^^^^
+
+Coherence adds 16 internal trackers to the 16 of the scrub engine, in two
+pools that never lend to each other: 8 eviction trackers and 8 sweep
+trackers. The tracker table therefore has 416 entries, 384 host trackers
+and 32 internal ones, and the line compare covers all 416. An eviction
+tracker never waits for another eviction, so evictions always progress, and
+a sweep tracker waits only on chains whose heads can take eviction
+trackers. A lookup that needs an eviction tracker while all 8 are taken
+waits for one, and so does a sweep that needs a sweep tracker. The memory
+timeout of a tracker covers its memory operations as in the released block,
+and not its wait for snoop answers, which the snoop timeout bounds.
+
+The scrub engine patrols SHARED extents as it patrols OWNED and CLEAN ones,
+and keeps a write-back whose extent is SHARED. Its patrol reads and
+write-backs do not use the filter, because they only write back the value
+that memory already holds, but a write-back still joins its line's chain.
+
+Snoops
+^^^^^^
+
+A lookup that sends snoops records in its tracker which hosts it snoops and
+how many answers it waits for. Each host has a snoop table of 32 entries,
+held in flops, and the snoop id of a BI_SNP is the index of its entry, so
+ids 32 to 255 are never outstanding. An entry names the waiting tracker and
+whether the snooped host was E. The snoops of one host are sent in the
+order of the lookups that decided them, each when the host's snoop table
+has a free entry and the chip holds a host class-C credit. A lookup never
+waits for snoop table space.
+
+A BI_RSP clears its entry and counts down its tracker. A BI_RSP_DATA does
+the same and leaves its line in a snoop data slot of that host's write
+data buffer, which holds 16 snoop data slots beside its 96 write slots, so
+112 in all. The snoop data stays there until the waiting tracker writes it
+to memory. Snoop answers never wait behind requests or responses and take no
+tracker, so no chain of waits passes through a host.
+
+Order
+^^^^^
+
+These are the outcomes that a host may rely on wherever its requests and
+snoops meet on one line of a shared extent. Requests to different lines
+have no order, as for private extents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Requests of several hosts to one line
+     - They take effect in the order in which their trackers pass the
+       filter, which is the order of the line's chain. The requests of one
+       host keep their arrival order, and the interleaving of hosts is
+       free. Every read returns the data of the last write before it in
+       that order, where a write is an uncached write, a WB that is not
+       stale, snoop data or a poisoned line
+   * - RD_DATA or CPL of a request, and a BI_SNP of the same line decided
+       after it
+     - The host receives the RD_DATA or CPL first, in an earlier flit or an
+       earlier slot of the same flit
+   * - A BI_SNP reaches a host while its own read of the line is
+       outstanding
+     - The snoop was decided before that read. The host answers as the
+       host obligations say, and the read, which passes the filter after
+       the snoop, returns data that holds every write before it
+   * - A WB crosses a BI_SNP of its line
+     - The host answers BI_RSP_DATA from the saved WB data. The WB passes
+       the filter later, finds the host no longer E, is dropped and gets
+       CPL with OK. A stale WB never overwrites newer data
+   * - An uncached write by a host that holds the line
+     - Every holder is snooped, the writer included, and the writer gets
+       its BI_SNP after the CPL of any earlier request of that line
+   * - Snoops of one host
+     - They are sent in the order decided. The host may answer them in any
+       order
+   * - Holders of a line
+     - At every lookup, a line has one E holder and no other holder, or
+       any number of S holders
+   * - Which hosts are snooped
+     - Only members of the line's extent, LEAVING members included. Snoop
+       data is written only to the line that its snoop named
+
+Coherence errors
+^^^^^^^^^^^^^^^^
+
+A fail-stop in this table is the port fail-stop of `Errors and
+containment`_. One that a flit causes comes within 64 cycles of the last
+beat of that flit at the receive pins. When one flit gives several of the
+causes in this table, ``REASON`` names the one that comes first in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Outcome
+   * - New message malformed (see Shared-extent messages), nonzero header
+       bits 47:44
+     - Fail-stop, ``REASON`` malformed flit
+   * - Class-C credit overrun, or class-C credit return beyond the BI_SNPs
+       sent
+     - Fail-stop, ``REASON`` credits
+   * - BI_RSP or BI_RSP_DATA whose snoop id is not outstanding at that host
+     - Fail-stop, ``REASON`` snoop id
+   * - BI_RSP_DATA for a snoop of a host that was a sharer, not E
+     - The data is dropped. Fail-stop, ``REASON`` snoop data
+   * - Snoop unanswered past ``SNOOP_TIMEOUT``
+     - Fail-stop of the snooped port, ``REASON`` snoop timeout
+   * - A BI_SNP waits to be packed past ``STARVE_LIMIT``
+     - Fail-stop, ``REASON`` starved
+   * - A lookup would snoop a host whose port is fail-stopped
+     - The snoop counts as answered at once without data. If the host was
+       E, the line is written poisoned before the tracker's own operation,
+       record code 19
+   * - A member's port fail-stops
+     - Its outstanding and unsent snoops complete without data, and a
+       tracker whose snoop went to it as the E holder writes the line
+       poisoned before its own operation, record code 19. A sweep of the
+       host follows, as below
+   * - A requester's port fail-stops before its response is packed
+     - A tracker that has not yet passed the filter is cancelled and never
+       uses it. One that has passed it waits for its snoops, writes any
+       snoop data and carries out its own memory operation, so that a WB
+       whose entry it freed still reaches memory. It then passes the filter
+       once more to remove any grant it recorded for its host, and retires
+       without a response. No poison is written, because the host never
+       received the line
+   * - WB from a host that the filter does not show E
+     - Dropped, CPL with OK, counted in ``COH_STALE_WBS``. This is a normal
+       race, not an error
+   * - RD_OWN, WR_FULL, WR_PART or WB from a read-only member
+     - ERROR response, record code 3
+   * - Any request but WB from a LEAVING member
+     - ERROR response, record code 18
+   * - Double-bit error in a filter way
+     - Coherence is lost, as below, record code 20
+
+Answers that arrive in flits accepted before the flit that causes a
+fail-stop are used as usual, so snoop data already received is written. The timer of each outstanding
+snoop counts ticks of 256 cycles of a free-running counter from the cycle its
+BI_SNP is packed. A tick counts only while the snooped port's flit layer
+runs, as for the starve timer, and the chip holds fewer than 16 of that
+host's class-C messages whose credits it has not returned, so that neither a
+retrain nor a slow snoop data write can fail-stop a healthy member. When
+every tick counts, the port fail-stops between (``SNOOP_TIMEOUT`` - 1) x 256
++ 1 and ``SNOOP_TIMEOUT`` x 256 cycles after the BI_SNP is packed. A
+second starve timer, with the rules and the limit of the first, measures the
+BI_SNP at the head of the port's class-C queue, which waits only for a host
+class-C credit or room in the flit layer. While a member's port is DISABLED,
+or trains without reaching GO, its snoops wait without a time limit, and so
+do the other hosts' accesses to the lines that it holds.
+
+A fail-stop sweep works like the sweep of a leave. It reads every set of
+every slice, takes a sweep tracker for every entry that names the failed
+host in any shared extent, and edits no entry itself. Sweeps run one at a
+time, in the order in which they were started. Each sweep tracker, at the
+head of its line's chain, removes the host and writes the line poisoned if
+the host was E, because the host's latest value was lost. A line granted E to a host that
+fails is therefore poisoned even if the host never wrote it. A grant that a
+tracker of the failed host records after the sweep has read its set is
+removed by that tracker itself, as the table says. A sweep reads a set in a
+cycle in which the slice starts no lookup, and takes priority over lookups in
+one cycle of every 16, and its reads take no part in the same-set wait. A
+restart of the port is accepted only once its sweep and every sweep tracker
+of the sweep have retired and its write data buffer holds no snoop data that
+waits to be written (``COH_BUSY`` in ``PORT_RESTART``). The host's
+memberships are configuration and survive the fail-stop.
+
+A double-bit error in a filter way loses the record of which line the way
+held and who holds it, so the block stops giving any coherent answer. From
+the lookup that finds the error, every tracker of a shared line that reaches
+a slice gets an ERROR response (RD_DATA with ERROR, or CPL with ERROR and
+nothing written), sends no snoop and changes no entry. Eviction and sweep
+trackers retire at once, and leaves end after their drain. Snoops already
+sent are answered and their data written as usual. ``LOST`` in
+``COH_STATUS`` is set, MAP with ``SHARED`` is refused, and hosts must treat
+the data of their shared extents as lost. Once every member of every shared
+extent has left, the block writes every way of the filter invalid, which
+takes ``FILTER_SETS`` cycles, and clears ``LOST``.
+
+A double-bit error in a snoop data slot writes the line poisoned, with
+record code 10, and the tracker's own operation follows. A memory timeout or
+AXI error of a snoop data write or a poison write ends the tracker as an
+error of its own operation would, with record code 6 or 7.
+
+Figures
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Target
+   * - Private extents
+     - Every figure of the released block, unchanged
+   * - Idle read of a shared line that needs no snoop, measured as the
+       idle read
+     - At most 48 cycles
+   * - Four hosts reading lines of shared extents, no snoops
+     - At least 80% of the memory models' bandwidth
+   * - Filter lookups
+     - One per cycle per slice
+   * - Shared lines beyond the filter's 16,384, every read a miss with a
+       clean victim held by one host
+     - At least 0.07 lines per cycle for the block
+
+Beyond the filter's reach every new shared line costs an eviction. An
+eviction tracker is busy for about one snoop round trip, 105 cycles with the
+testbench PHY (40 cycles each way) and a host that answers at once, so the 8
+eviction trackers give about 8 / 105 = 0.076 evictions per cycle, which the
+target rounds down to 0.07. A dirty victim also waits for its snoop data
+write, and then the rate falls to about half.
+
+Memories
+^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Each
+     - Instance under ``jpm_top``
+     - Words x bits
+     - Double-bit error
+   * - Snoop filter
+     - slice
+     - ``u_coh.g_slice[p].u_slice.u_ram``
+     - 512 x 288
+     - Coherence lost, record code 20
+   * - Write data buffer
+     - port
+     - ``g_port[h].u_port.u_msg.u_wdb.u_ram``
+     - 112 x 587
+     - As released. A snoop data slot writes the line poisoned
+
+The filter size is that of the default parameters. A filter word is one
+set of ``FILTER_WAYS`` ways, and way ``w`` takes bits ``[Bw+B-1:Bw]``, where
+``B`` is 36 at 512 sets (29 bits of way and 7 check bits) and one more for
+every halving of ``FILTER_SETS``, because the tag grows. Each way is a
+SECDED code word of its own, so a flip of two bits in one way is a
+double-bit error, and a flip of one bit in each of two ways is two
+single-bit errors. A set is read once per lookup, per patrol lookup and per
+sweep read, and a lookup writes it back corrected. Write data buffer words 96 to 111 are the
+snoop data slots and are read once, when their data is written to memory.
 
 Registers
 ---------

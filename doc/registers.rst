@@ -659,3 +659,211 @@ memory that corrected in that cycle.
    * - Global
      - ``8 + p``
      - Write response table of AXI port ``p``
+
+Shared extents
+--------------
+
+The fields and registers of this section serve shared extents, which the
+interface specification describes under Shared extents. This version of the
+RTL does not implement them. The registers below are not decoded, so an
+access to one answers ``PSLVERR`` and a write to it is dropped, and the new
+fields of existing registers read zero and ignore writes. ``SHARED`` in
+``EXT_CMD`` is therefore ignored, and a MAP with it set runs as a private
+MAP. A block that implements shared extents reads a minor version of 1 or
+more in ``VERSION``, and you must check it before you map a shared extent.
+
+.. list-table:: Fields added to existing registers
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``EXT_CMD``
+     - 2
+     - ``SHARED``
+     - With ``OP`` MAP, map the host as a member of a shared extent. Other
+       operations ignore it
+   * - ``EXT_STATUS``
+     - 6
+     - ``SHARED``
+     - ``SHARED`` of the last command written
+   * - ``EXT_STATE``
+     - 2:0
+     - ``STATE``
+     - 5 SHARED
+   * - ``EXT_STATE``
+     - 27:24
+     - ``MEMBERS``
+     - Member mask of a SHARED extent, one bit per host
+   * - ``EXT_STATE``
+     - 31:28
+     - ``LEAVING``
+     - Members of a SHARED extent that are LEAVING
+   * - ``PORT_STATUS``
+     - 7:4
+     - ``REASON``
+     - 12 snoop id, 13 snoop data, 14 snoop timeout
+   * - ``PORT_RESTART``
+     - 7
+     - ``COH_BUSY``
+     - The restart was refused because a sweep of the host is running or
+       its write data buffer holds snoop data not yet written
+
+``HOST``, ``INDEX`` and ``RW`` of ``EXT_STATE`` read zero in SHARED.
+
+.. list-table:: Registers added
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x030 to 0x03C
+     - ``EXT_MEMBER0`` to ``EXT_MEMBER3``
+     - RO
+     - 0
+     - Member ``h`` of the extent in ``EXT_QUERY``, in register ``h``: 0
+       ``MEMBER``, 1 ``LEAVING``, 2 ``RW``, 18:8 ``INDEX``, the host
+       extent index
+   * - 0x04C
+     - ``SNOOP_TIMEOUT``
+     - RW
+     - 16
+     - 15:0 limit on an unanswered snoop, in ticks of 256 cycles. 0 turns
+       it off
+   * - 0x0B4
+     - ``SRAM_SEC_FILTER``
+     - RO
+     - 0
+     - Single-bit corrections in the snoop filter slices
+   * - 0x0C0
+     - ``COH_STATUS``
+     - RO
+     - 0
+     - 6:0 ``SHARED_ENTRIES``, entries of the shared-extent table in use.
+       8 ``LOST``: coherence was lost after a filter double-bit error. 9
+       ``CLEARING``: the filter is being written invalid
+   * - 0x0C4
+     - ``COH_EVICTIONS``
+     - RO
+     - 0
+     - Eviction trackers taken
+   * - 0x0C8
+     - ``COH_POISONS``
+     - RO
+     - 0
+     - Lines written poisoned because their E holder's port fail-stopped
+
+``EXT_MEMBERh`` is current in any transfer after the one that writes
+``EXT_QUERY``, and reads zero unless the extent is SHARED and host ``h`` is
+in its member mask. A ``SNOOP_TIMEOUT`` of 0 lets a member that never
+answers hold the lines it holds for good, so you should keep it nonzero.
+
+Host ``h`` (0 to 3) also has a block of coherence registers at ``0x300 +
+0x10h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0
+     - ``COH_HOST_STATUS``
+     - RO
+     - 0
+     - 5:0 ``SNOOPS``, snoops of the host outstanding. 15:8
+       ``SNOOP_LIMIT``, the class-C limit that the host granted at its last
+       bring-up, 1 to 128, or 0 before the first. 16 ``SWEEP``: a sweep of
+       the host is running. 17 ``SNOOP_DATA``: its write data buffer holds
+       snoop data not yet written
+   * - 0x4
+     - ``COH_SNOOPS``
+     - RO
+     - 0
+     - BI_SNP messages sent to the host
+   * - 0x8
+     - ``COH_SNOOP_DATA``
+     - RO
+     - 0
+     - BI_RSP_DATA messages taken from the host
+   * - 0xC
+     - ``COH_STALE_WBS``
+     - RO
+     - 0
+     - WB messages of the host dropped as stale
+
+.. list-table:: Commands on shared extents
+   :header-rows: 1
+
+   * - Command
+     - Arguments
+     - Accepted when
+     - Done when
+   * - MAP with ``SHARED``
+     - all four
+     - Entry ``EXT_INDEX`` of host ``EXT_HOST`` is invalid, and either the
+       extent is CLEAN and a shared-extent table entry is free, or the
+       extent is SHARED and the host is not in its member mask
+     - The entry is written, the extent is SHARED and the host is a member
+   * - UNMAP of a member
+     - ``EXT_HOST``, ``EXT_INDEX``, ``EXT_DEV``
+     - The extent is SHARED and the host is a member at that index that is
+       not LEAVING
+     - The member is LEAVING
+
+To share device extent ``x`` between hosts, zero it and poll for CLEAN as
+for a private extent. Then, for each host ``h`` with entry ``i``, write
+``h``, ``i`` and the rights to ``EXT_HOST``, ``EXT_INDEX`` and ``EXT_RW``,
+write 0x6 to ``EXT_CMD`` (MAP with ``SHARED``), and poll ``EXT_STATUS``
+until ``BUSY`` is low. ``RESULT`` must read OK.
+
+To take a member out, write 3 to ``EXT_CMD`` (UNMAP) with its arguments.
+``LEAVING`` of ``EXT_MEMBERh`` then reads 1 until the member's drain and
+sweep have ended, when ``MEMBER`` reads 0. After the last member has left,
+the extent reads ZEROING while it is zero-filled and CLEAN after that. A
+host's next UNMAP stays busy until its leave has ended.
+
+Shared extents add three record codes. Code 3 is also raised for an RD_OWN
+or WB of a read-only member, and code 15 of the global queue has one bit for
+each filter slice.
+
+.. list-table:: Record codes added
+   :header-rows: 1
+
+   * - ``CODE``
+     - Meaning
+     - Queue
+     - Address
+   * - 18
+     - Request of a LEAVING member other than WB
+     - Host
+     - Host line address
+   * - 19
+     - Line written poisoned because its E holder's port fail-stopped
+     - Global
+     - Device line address
+   * - 20
+     - Snoop filter double-bit error, coherence lost
+     - Global
+     - Set in bits 8:0, slice in bits 11:10
+
+.. list-table:: Code 15 address bits added
+   :header-rows: 1
+
+   * - Queue
+     - Bit
+     - Memory
+   * - Global
+     - ``12 + p``, 0 to 3
+     - Snoop filter slice ``p``
+
+Translation raises code 18 with the host tag. The filter slices raise codes
+19 and 20 with tag zero, and their records enter the global queue after
+those of the scrub engine and before code 15, slice 0 first. The
+interrupts follow the queues as before, so shared extents add no interrupt
+output.

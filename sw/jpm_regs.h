@@ -270,4 +270,72 @@
 #define JPM_RETRAIN_CAUSE_TIMEOUT   3u
 #define JPM_RETRAIN_CAUSE_SILENCE   4u
 
+/* Shared extents: fields of existing registers */
+#define JPM_EXT_CMD_SHARED_MASK         0x00000004u
+#define JPM_EXT_CMD_SHARED_SHIFT        2
+#define JPM_EXT_STATUS_SHARED_MASK      0x00000040u
+#define JPM_EXT_STATUS_SHARED_SHIFT     6
+#define JPM_EXT_STATE_MEMBERS_MASK      0x0F000000u
+#define JPM_EXT_STATE_MEMBERS_SHIFT     24
+#define JPM_EXT_STATE_LEAVING_MASK      0xF0000000u
+#define JPM_EXT_STATE_LEAVING_SHIFT     28
+#define JPM_XS_SHARED                   5u
+#define JPM_PORT_RESTART_COH_BUSY_MASK  0x00000080u
+#define JPM_PORT_RESTART_COH_BUSY_SHIFT 7
+#define JPM_FS_SNOOP_ID                 12u
+#define JPM_FS_SNOOP_DATA               13u
+#define JPM_FS_SNOOP_TIMEOUT            14u
+#define JPM_VERSION_MINOR_SHARED        1u /* first minor version with shared extents */
+
+/* Shared extents: members of the queried extent */
+#define JPM_EXT_MEMBER(h)               (0x030u + 0x4u * (h))
+#define JPM_EXT_MEMBER_MEMBER_MASK      0x00000001u
+#define JPM_EXT_MEMBER_MEMBER_SHIFT     0
+#define JPM_EXT_MEMBER_LEAVING_MASK     0x00000002u
+#define JPM_EXT_MEMBER_LEAVING_SHIFT    1
+#define JPM_EXT_MEMBER_RW_MASK          0x00000004u
+#define JPM_EXT_MEMBER_RW_SHIFT         2
+#define JPM_EXT_MEMBER_INDEX_MASK       0x0007FF00u
+#define JPM_EXT_MEMBER_INDEX_SHIFT      8
+
+/* Shared extents: settings, status and counters */
+#define JPM_SNOOP_TIMEOUT               0x04Cu
+#define JPM_SNOOP_TIMEOUT_MASK          0x0000FFFFu
+#define JPM_SNOOP_TIMEOUT_RESET         16u
+#define JPM_SRAM_SEC_FILTER             0x0B4u
+#define JPM_COH_STATUS                  0x0C0u
+#define JPM_COH_STATUS_SHARED_ENTRIES_MASK  0x0000007Fu
+#define JPM_COH_STATUS_SHARED_ENTRIES_SHIFT 0
+#define JPM_COH_STATUS_LOST_MASK        0x00000100u
+#define JPM_COH_STATUS_LOST_SHIFT       8
+#define JPM_COH_STATUS_CLEARING_MASK    0x00000200u
+#define JPM_COH_STATUS_CLEARING_SHIFT   9
+#define JPM_COH_EVICTIONS               0x0C4u
+#define JPM_COH_POISONS                 0x0C8u
+
+/* Shared extents: one block of 0x10 per host */
+#define JPM_COH_HOST_BASE(h)            (0x300u + 0x10u * (h))
+#define JPM_COH_HOST_STATUS(h)          (JPM_COH_HOST_BASE(h) + 0x0u)
+#define JPM_COH_HOST_STATUS_SNOOPS_MASK       0x0000003Fu
+#define JPM_COH_HOST_STATUS_SNOOPS_SHIFT      0
+#define JPM_COH_HOST_STATUS_SNOOP_LIMIT_MASK  0x0000FF00u
+#define JPM_COH_HOST_STATUS_SNOOP_LIMIT_SHIFT 8
+#define JPM_COH_HOST_STATUS_SWEEP_MASK        0x00010000u
+#define JPM_COH_HOST_STATUS_SWEEP_SHIFT       16
+#define JPM_COH_HOST_STATUS_SNOOP_DATA_MASK   0x00020000u
+#define JPM_COH_HOST_STATUS_SNOOP_DATA_SHIFT  17
+#define JPM_COH_SNOOPS(h)               (JPM_COH_HOST_BASE(h) + 0x4u)
+#define JPM_COH_SNOOP_DATA(h)           (JPM_COH_HOST_BASE(h) + 0x8u)
+#define JPM_COH_STALE_WBS(h)            (JPM_COH_HOST_BASE(h) + 0xCu)
+
+/* Shared extents: record codes and their address fields */
+#define JPM_ER_LEAVING              18u
+#define JPM_ER_COH_POISON           19u
+#define JPM_ER_FILTER_ECC           20u
+#define JPM_ER_SEC_GLOB_FILTER(p)   (0x1000u << (p))
+#define JPM_ER_SET_MASK             0x000001FFu
+#define JPM_ER_SET_SHIFT            0
+#define JPM_ER_SLICE_MASK           0x00000C00u
+#define JPM_ER_SLICE_SHIFT          10
+
 #endif

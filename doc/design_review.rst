@@ -549,3 +549,185 @@ column says otherwise.
        silent partner's last flit, about 132,000 with late locks, and the
        retrain events of a partner that comes back before each timeout.
      - None (text only)
+
+Shared extents
+--------------
+
+The plan for shared extents with back-invalidation coherence was reviewed
+once before design work, by a reader who had only the requirements, the
+architecture, the specification of the released block and the plan. Each
+fault in rows S1 to S5 was shown with a concrete case and has been fixed in
+the plan, and rows S6 to S10 are the lesser points of the same reading.
+Rows S11 to S16 were found while the plan was written into the
+specification. Every fix is part of the specification (Shared extents).
+The Murphi models and tests named in the last column are not written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - S1
+     - Host A sends RD_OWN X and then WR_PART X before the data returns. The
+       RD_OWN makes A exclusive, the write then finds A the only holder,
+       snoops nobody and frees the entry, and A installs the old line as
+       exclusive with no entry. B's RD_OWN then also gets X exclusive, so
+       two hosts write the line, and A's later WB is dropped as stale.
+     - High
+     - An uncached write snoops every holder, the requester included, and
+       that snoop reaches A after its RD_DATA. A host counts a line with a
+       read outstanding as held and writes uncached only lines it does not
+       hold.
+     - The coherence message model (``make model``),
+       ``coh_own_then_partial`` (RD_OWN then WR_PART of one line by one
+       host) and ``coh_read_then_full`` (RD_REQ then WR_FULL)
+   * - S2
+     - Member A holds X exclusive and dirty and fail-stops while B's RD_REQ
+       X waits in X's chain. A sweep that edits the filter directly removes
+       A first, so B finds no entry and reads the old value with OK. A full
+       write of C queued ahead of the poison write is overwritten with
+       poison, and poison writes behind misses can take every internal
+       tracker.
+     - High
+     - The sweep edits no entry. It takes a sweep tracker for every entry
+       that names the failed host, which at the head of the line's chain
+       removes the host and poisons the line if the host was exclusive. A
+       lookup that would snoop a fail-stopped host counts the snoop as
+       answered without data and first poisons the line if that host was
+       exclusive.
+     - The coherence message model with a crash, ``coh_crash_exclusive``
+       (use case 7 with a read and a full write of the crashed host's
+       exclusive line already queued)
+   * - S3
+     - After the UNMAP of member A, A evicts its dirty exclusive line X and
+       sends WB X, which gets ERROR as an access after the UNMAP. A frees
+       its saved data, the leave sweep's snoop is answered clean, and the
+       other members read the old value.
+     - High
+     - The member is LEAVING until its leave ends. Its WB to the extent is
+       still handled by the rule table, and every other access gets ERROR.
+       The leave sweep also runs through sweep trackers.
+     - ``coh_leave_writeback`` (use case 8 with write-backs sent after the
+       UNMAP)
+   * - S4
+     - Way 3 of a full set holds V and becomes the victim for X's miss.
+       B's WB V, ahead of the eviction tracker, frees the entry, and C's
+       RD_REQ Y of the same set installs Y in the freed way. The eviction
+       tracker then installs X over Y and loses C's copy, and D gets Y
+       exclusive while C reads a stale copy. Keeping the way reserved but
+       making V's next reader miss again deadlocks once every eviction
+       tracker is taken.
+     - High
+     - A freed victim way stays evicting and reserved, no other line may
+       take it, and a tracker of the victim line that reaches the head
+       before the eviction tracker installs the line in that way again.
+       Eviction and sweep trackers are two pools that never lend to each
+       other.
+     - The filter pipeline model (``make model``), ``coh_one_set`` (the
+       filter reduced to one set, so that write-backs, evictions and misses
+       meet on one set)
+   * - S5
+     - Nearly every shared read writes its set back, and a filter RAM with
+       one port does a read or a write per cycle, so a slice manages 0.5
+       lookups per cycle against the 0.67 lines per cycle that 80% of a
+       memory port needs.
+     - High
+     - The filter RAM reads one set and writes another in every cycle.
+     - ``coh_measure`` (four hosts reading shared lines)
+   * - S6
+     - A member's link retrains for 2,000 cycles while a snoop of it waits,
+       and a snoop timer that ran through the retrain fail-stops a healthy
+       member.
+     - Low
+     - The snoop timer counts only while the snooped port's flit layer
+       runs, as the starve timer does.
+     - ``coh_snoop_retrain``
+   * - S7
+     - A snoop limit of 128 does not fit the seven free bits of the
+       training control word.
+     - Low
+     - The control word carries the limit less one, and a released partner
+       that sends zero reads as a limit of one.
+     - ``coh_snoop_limit`` (bring-up with limits 1 and 128, and with a
+       partner that sends zero)
+   * - S8
+     - Beyond the filter's 16,384 lines every new shared line needs an
+       eviction, and no rate was given, so no test could fail.
+     - Low
+     - The specification states 0.07 lines per cycle for the block, from 8
+       eviction trackers and a snoop round trip of about 105 cycles.
+     - ``coh_evict_rate``
+   * - S9
+     - A requester fail-stops after its RD_OWN has recorded it exclusive but
+       before its RD_DATA is packed. Poisoning the line, as for a lost
+       exclusive holder, destroys a value that no host changed.
+     - Low
+     - The tracker removes its own grant at the head of its line and
+       retires without a response.
+     - The coherence message model with a crash, ``coh_requester_crash``
+   * - S10
+     - A MAP of a host that is still LEAVING the same extent gives it a
+       second place, and the end of the old leave then removes the new
+       membership.
+     - Low
+     - MAP is refused while the host is in the member mask, LEAVING
+       included.
+     - ``coh_map_leaving``
+   * - S11
+     - Host A's RD_OWN X reads memory, and its R response wakes B's RD_REQ
+       X, as a private chain does. B's lookup finds A exclusive and sends a
+       BI_SNP in class C, which passes A's RD_DATA while that waits for A's
+       read-data credits. A answers BI_RSP as for a read outstanding and
+       then installs the line exclusive, while the filter records only B.
+     - High
+     - A tracker of a shared line wakes the next tracker of its line only
+       once its response has been packed, so a BI_SNP decided after a
+       request always follows that request's response.
+     - The coherence message model, ``coh_own_credit_hold`` (A withholds
+       read-data credits while B reads the line)
+   * - S12
+     - A host has answered 16 snoops with data while a memory port holds
+       AWREADY low, so the chip returns none of its class-C credits. The
+       host cannot answer its next snoop, and a snoop timer that counts
+       through the wait fail-stops a healthy host.
+     - Medium
+     - The snoop timer also stops while the host holds no chip class-C
+       credit.
+     - ``coh_snoop_credit_wait``
+   * - S13
+     - Member A's WB X passes the filter, which frees A's exclusive entry,
+       and A's port fail-stops before the write is issued. A fail-stop
+       cancels unissued work, so the line falls back to an older value, and
+       no sweep poisons it because the entry is gone.
+     - High
+     - A tracker that has passed the filter carries out its memory
+       operation whatever happens to its requester's port.
+     - The coherence message model with a crash, ``coh_requester_crash``
+   * - S14
+     - A member fail-stops after answering a snoop with data that is still
+       in its write data buffer, and its restart resets the buffer before
+       another host's tracker has written that data to memory.
+     - High
+     - A restart also waits until the host's buffer holds no snoop data
+       (``COH_BUSY``).
+     - ``coh_restart_snoop_data``
+   * - S15
+     - A double-bit error in a filter way loses its tag and holders. B's
+       read of that line then misses and returns the old value with OK, and
+       A's WB of its dirty copy is dropped as stale.
+     - Medium
+     - Coherence is declared lost. Every later shared access gets ERROR
+       until every member has left, and the filter is then cleared.
+     - ``coh_filter_dbe``
+   * - S16
+     - A member whose port has ``ENABLE`` cleared, or whose training
+       timeout is off, never has its snoops timed out, so the other hosts'
+       accesses to the lines it holds wait without limit.
+     - Medium
+     - None. Counting that time would fail-stop a member that software
+       paused on purpose. The specification states the wait.
+     - None (text only)

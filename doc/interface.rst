@@ -1466,17 +1466,17 @@ read S and E lines from its cache and write E lines there.
    :header-rows: 1
 
    * - Host's state
-     - It may send
+     - What the host may do with the line
    * - I, with no read of the line outstanding
-     - RD_REQ (for S) or RD_OWN (for E). WR_FULL or WR_PART as an uncached
-       write
+     - Send RD_REQ (for S) or RD_OWN (for E), or write it uncached with
+       WR_FULL or WR_PART
    * - S
-     - RD_OWN to move to E, which returns the data again. It may also drop
-       the line silently
+     - Send RD_OWN to move to E, which returns the data again, or drop the
+       line silently
    * - E clean
      - Drop the line silently
    * - E dirty
-     - WB, after which it holds the line I
+     - Send WB, after which it holds the line I
 
 A line with a read outstanding counts as held, so the host sends no second
 read and no uncached write of it until the RD_DATA arrives. The host keeps
@@ -1627,7 +1627,8 @@ entry for its own line and as taken for every other line.
      - Anything else
      - None
      - Unchanged
-     - Nothing. The WB is stale and gets CPL with OK
+     - Nothing. The WB is stale, frees its write slot and returns its
+       credit, and gets CPL with OK
    * - Eviction
      - Holders
      - Every holder
@@ -1719,8 +1720,9 @@ A BI_RSP clears its entry and counts down its tracker. A BI_RSP_DATA does
 the same and leaves its line in a snoop data slot of that host's write
 data buffer, which holds 16 snoop data slots beside its 96 write slots, so
 112 in all. The snoop data stays there until the waiting tracker writes it
-to memory. Snoop answers never wait behind requests or responses and take no
-tracker, so no chain of waits passes through a host.
+to memory. A BI_SNP never waits behind a response that waits for host
+credits, and snoop answers never wait behind requests and take no tracker,
+so no chain of waits passes through a host.
 
 Order
 ^^^^^

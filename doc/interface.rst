@@ -1177,7 +1177,9 @@ the reset of the AXI interfaces of all four memory controllers, because the
 write channel carries no ID and a write split by a reset cannot be matched
 again. After reset the block writes every extent-table entry invalid, which
 takes 2048 cycles, before any port trains. Registers can be read and
-written during that time, and extent commands wait for it.
+written during that time, and extent commands wait for it. A block with
+shared extents also clears its snoop filter in that time (see `The snoop
+filter`_).
 
 A port restart resets only that port's lanes, training, flit layer and
 message logic. The extent tables, the owner table and other hosts are
@@ -1276,10 +1278,20 @@ A leave runs in three steps:
    entry of the extent that names the host. Each sweep tracker acts at the
    head of its line's chain by the rule table below, so the host is
    snooped and its dirty data reaches memory.
-#. End. When the last sweep tracker of the leave retires, the host leaves
-   the member mask and its extent entry becomes invalid. If it was the last
-   member, the shared-extent table entry is freed and the extent goes to
-   ZEROING, and on to CLEAN as after a private UNMAP.
+#. End. The leave ends once the last sweep tracker of the leave has
+   retired and no snoop of the host on a line of the extent waits to be
+   sent, waits for its answer, or has left snoop data that is not yet
+   written. The host then leaves the member mask and its extent entry
+   becomes invalid. If it was the last member, the shared-extent table
+   entry is freed and the extent goes to ZEROING. Its zero-fill starts only
+   when no tracker on a line of the extent is left, and the extent then
+   goes on to CLEAN as after a private UNMAP.
+
+The end waits for snoops as well as for the sweep because a snoop that a
+lookup decided before the sweep read the set no longer shows in the filter.
+Sent after the leave, it would reach a host that is no longer a member, and
+whose write-back of that line now fails translation, so its dirty data
+would be lost.
 
 A host has at most one drain or leave in progress. An UNMAP of a host whose
 previous UNMAP or leave has not ended stays busy until it has.
@@ -1484,6 +1496,20 @@ the data of every WB until the WB's CPL arrives. After a first bring-up of
 its link the host holds no line of a shared extent, and it drops any it held
 without writing them back.
 
+The host installs the data of an RD_DATA only when its status is OK. After
+RD_DATA with ERROR or POISON it holds the line I, whatever it held before,
+and it may then write the line only uncached, so a partial write keeps the
+poison and a full write makes the line good again. The filter may still
+record the host as a holder, which costs no more than a snoop answered with
+BI_RSP. A host that cached such a line would later write it back or answer
+a snoop with it as good data, because WB and BI_RSP_DATA carry no poison.
+
+When coherence has been lost (see `Coherence errors`_), every host must drop
+every line of its shared extents, without writing it back, before you unmap
+any member. The block sends no snoop while coherence is lost and clears the
+filter once the last member has left, so a line still cached after that
+would be held with no record of it in the filter.
+
 The host answers every BI_SNP by the first row of this table that applies,
 whatever its own requests are waiting for:
 
@@ -1544,27 +1570,42 @@ rest of the port line address. Each way holds a tag, a holder mask with one
 bit per host, an exclusive flag, an evicting flag and a valid bit, with
 SECDED over the way.
 
-A tracker of a shared line uses the filter only when it reaches the head of
-its line's chain. Because the chain already orders every access to a line,
-the order in which trackers of a line pass the filter is the chip's order
-for that line. At the head the tracker enters its slice's coherence queue
-instead of the memory ready list. The slice takes trackers from its queue in
-order, starts at most one lookup per cycle, and in one pass reads the set,
-applies the rule table below, and writes the set back with the entry's
-final state, before any snoop of that lookup is sent. A lookup takes three
-cycles from its start to its write. A lookup whose set is still being
-looked up waits, with the trackers behind it, and starts no earlier than the
-cycle after that set's write. There is no bypass.
+After reset the block writes every way of every slice invalid, one set per
+cycle, while it writes the extent tables, so the filter is clear before
+``INIT_DONE`` rises. ``CLEARING`` in ``COH_STATUS`` reads 1 meanwhile.
+
+A tracker of a shared line uses the filter only when the trackers ahead of
+it in its line's chain let it, as described below. Because the chain already
+orders every access to a line, the order in which trackers of a line pass
+the filter is the chip's order for that line. The tracker enters its slice's
+coherence queue instead of the memory ready list. The slice takes trackers
+from its queue in order, starts at most one lookup per cycle, and in one
+pass reads the set, applies the rule table below, and writes the set back
+with the entry's final state, before any snoop of that lookup is sent. A
+lookup takes three cycles from its start to its write. A lookup whose set is
+still being looked up waits, with the trackers behind it, and starts no
+earlier than the cycle after that set's write. There is no bypass.
+
+A tracker has passed the filter once its lookup has written the set, and so
+has a tracker whose lookup reserved a victim and that waits for the
+eviction. A tracker that waits outside the queue because every way of its
+set is evicting has not passed it.
+
+A tracker of a line of a shared extent enters the queue only when every
+tracker ahead of it in the line's chain has ended its memory work and has
+packed its response, if it has one, or retired without one. Every response
+of the line is then on its way to its host before a later lookup can snoop
+that host. One exception lets several hosts read a line at once. An RD_REQ
+whose row of the rule table sends no snoop lets an RD_REQ right behind it in
+the chain enter the queue as soon as it has recorded its own requester in
+the filter. The entry then has no E holder, so the second lookup sends no
+snoop either, and with no write between them the two reads return the same
+data. On a private line the next tracker is still woken when the memory work
+ends.
 
 Every lookup writes its set back, corrected where a way had a single-bit
 error. The slice also looks up one set in turn every 1,024 cycles, changing
 no entry, so that a set that no tracker reads is still corrected.
-
-A tracker of a line of a shared extent wakes the next tracker of its line
-only when its memory work has ended and its response, if it has one, has
-been packed into a flit. The next tracker therefore passes the filter only
-after that response is on its way to the host. On a private line the next
-tracker is still woken when the memory work ends.
 
 Rule table
 ^^^^^^^^^^
@@ -1657,9 +1698,10 @@ after that write's B response. A read then reads memory as usual, a partial
 write merges over the line just written, and a full write overwrites it.
 The snoop of a host whose port is fail-stopped counts as answered at once
 without data. If that host held the line E, the tracker writes the line
-poisoned, in place of snoop data, and raises record code 19. Its own
-operation follows, so a read gets POISON and a full write makes the line
-good again.
+poisoned, in place of snoop data. The tracker that writes the poison raises
+record code 19 when the write's B response arrives with OKAY, and nothing
+else raises it. Its own operation follows, so a read gets POISON and a full
+write makes the line good again.
 
 Victims and reservation
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -1668,11 +1710,17 @@ A lookup that must record a holder for a line that has no entry takes an
 invalid way of its set. When every way is valid, it chooses a victim among
 the ways that are not evicting, by a pointer of the slice that advances at
 every choice. Which way is chosen is not specified. The slice marks the
-victim way evicting and reserved for the waiting tracker, writes the set,
-and asks for an eviction tracker on the victim's line. The waiting tracker
-holds the head of its own line's chain and waits. When every way of the set
-is evicting, the tracker waits outside the queue, still at the head of its
-line, and is looked up again when an eviction of that set ends.
+victim way evicting and reserved for the waiting tracker and writes the set,
+and the lookup ends there whether or not an eviction tracker is free. The
+waiting tracker leaves the queue, keeping its place in its own line's chain,
+and asks for an eviction tracker on the victim's line. Free eviction
+trackers go to the waiting trackers in the order in which their lookups
+ended, and lookups of several slices that end in one cycle are taken in
+slice order. A lookup never waits for an eviction tracker, because the
+trackers it would wait for can sit behind it in its slice's queue, or behind
+trackers that do. When every way of the set is evicting, the tracker waits
+outside the queue, keeping its place in its line's chain, and is looked up
+again when an eviction of that set ends.
 
 The eviction tracker joins the victim line's chain like any other tracker,
 so it acts only after every earlier tracker of that line has retired. A
@@ -1690,12 +1738,11 @@ Internal trackers
 
 Coherence adds 16 internal trackers to the 16 of the scrub engine, in two
 pools that never lend to each other: 8 eviction trackers and 8 sweep
-trackers. The tracker table therefore has 416 entries, 384 host trackers
-and 32 internal ones, and the line compare covers all 416. An eviction
-tracker never waits for another eviction, so evictions always progress, and
-a sweep tracker waits only on chains whose heads can take eviction
-trackers. A lookup that needs an eviction tracker while all 8 are taken
-waits for one, and so does a sweep that needs a sweep tracker. The memory
+trackers. The tracker table therefore has 416 entries, 384 host trackers and
+32 internal ones, and the line compare covers all 416. An eviction tracker
+never waits for another eviction, so evictions always progress, and a sweep
+tracker waits only on chains whose heads can take eviction trackers. A sweep
+that needs a sweep tracker while all 8 are taken waits for one. The memory
 timeout of a tracker covers its memory operations as in the released block,
 and not its wait for snoop answers, which the snoop timeout bounds.
 
@@ -1808,13 +1855,14 @@ causes in this table, ``REASON`` names the one that comes first in it.
        poisoned before its own operation, record code 19. A sweep of the
        host follows, as below
    * - A requester's port fail-stops before its response is packed
-     - A tracker that has not yet passed the filter is cancelled and never
-       uses it. One that has passed it waits for its snoops, writes any
-       snoop data and carries out its own memory operation, so that a WB
-       whose entry it freed still reaches memory. It then passes the filter
-       once more to remove any grant it recorded for its host, and retires
-       without a response. No poison is written, because the host never
-       received the line
+     - A tracker that has not yet passed the filter (see `The snoop
+       filter`_) is cancelled and never uses it. One that has passed it
+       waits for its eviction if it reserved a victim, waits for its snoops,
+       writes any snoop data and carries out its own memory operation, so
+       that a WB whose entry it freed still reaches memory. It then passes
+       the filter once more to remove any grant it recorded for its host,
+       and retires without a response. No poison is written, because the
+       host never received the line
    * - WB from a host that the filter does not show E
      - Dropped, CPL with OK, counted in ``COH_STALE_WBS``. This is a normal
        race, not an error
@@ -1860,18 +1908,27 @@ A double-bit error in a filter way loses the record of which line the way
 held and who holds it, so the block stops giving any coherent answer. From
 the lookup that finds the error, every tracker of a shared line that reaches
 a slice gets an ERROR response (RD_DATA with ERROR, or CPL with ERROR and
-nothing written), sends no snoop and changes no entry. Eviction and sweep
-trackers retire at once, and leaves end after their drain. Snoops already
-sent are answered and their data written as usual. ``LOST`` in
-``COH_STATUS`` is set, MAP with ``SHARED`` is refused, and hosts must treat
-the data of their shared extents as lost. Once every member of every shared
-extent has left, the block writes every way of the filter invalid, which
-takes ``FILTER_SETS`` cycles, and clears ``LOST``.
+nothing written), sends no snoop and changes no entry. A tracker that waits
+for an eviction gets its ERROR response at once, and eviction and sweep
+trackers retire at once. Snoops already sent are answered and their data
+written as usual, and a leave needs no sweep but still ends only when its
+drain is done and the host's snoops on the extent have ended, as in the End
+step of a leave. ``LOST`` in ``COH_STATUS`` is set, MAP with ``SHARED`` is
+refused, and hosts must treat the data of their shared extents as lost and
+drop their lines, as the host obligations require. Once every member of
+every shared extent has left, the block writes every way of the filter
+invalid, which takes ``FILTER_SETS`` cycles, and clears ``LOST``.
 
-A double-bit error in a snoop data slot writes the line poisoned, with
-record code 10, and the tracker's own operation follows. A memory timeout or
-AXI error of a snoop data write or a poison write ends the tracker as an
-error of its own operation would, with record code 6 or 7.
+A snoop data write that times out or gets an AXI error response raises
+record code 6 or 7, and the tracker then writes the line poisoned in its
+place, because the snooped host no longer holds the data and memory may
+still hold an older value. The poison write is issued only once the B
+response of the failed write has arrived, which after a timeout can be much
+later, so that it cannot be overtaken by the failed write. A double-bit
+error in a snoop data slot writes the line poisoned in the same way, with
+record code 10. Either way the tracker's own operation follows. A poison
+write that times out or gets an AXI error response raises code 6 or 7 and
+ends the tracker as an error of its own operation would.
 
 Figures
 ^^^^^^^
@@ -1887,8 +1944,10 @@ Figures
    * - Idle read of a shared line that needs no snoop, measured as the
        idle read
      - At most 48 cycles
-   * - Four hosts reading lines of shared extents, no snoops
-     - At least 80% of the memory models' bandwidth
+   * - Four hosts reading lines of shared extents with RD_REQ only, so
+       that no snoop is sent, once with each host on lines of its own and
+       once with all four reading the same lines in the same order
+     - At least 80% of the memory models' bandwidth in each run
    * - Filter lookups
      - One per cycle per slice
    * - Shared lines beyond the filter's 16,384, every read a miss with a
@@ -1923,16 +1982,32 @@ Memories
      - ``g_port[h].u_port.u_msg.u_wdb.u_ram``
      - 112 x 587
      - As released. A snoop data slot writes the line poisoned
+   * - Extent table
+     - host
+     - ``u_dec.g_host[h].u_host.u_table``
+     - 2048 x 19
+     - As released, unless the shared-extent table shows the host as a
+       member at that index. The entry is then rebuilt from the
+       shared-extent table and written back, and the request is translated
+       with it. Record code 5
 
-The filter size is that of the default parameters. A filter word is one
-set of ``FILTER_WAYS`` ways, and way ``w`` takes bits ``[Bw+B-1:Bw]``, where
-``B`` is 36 at 512 sets (29 bits of way and 7 check bits) and one more for
-every halving of ``FILTER_SETS``, because the tag grows. Each way is a
-SECDED code word of its own, so a flip of two bits in one way is a
-double-bit error, and a flip of one bit in each of two ways is two
-single-bit errors. A set is read once per lookup, per patrol lookup and per
-sweep read, and a lookup writes it back corrected. Write data buffer words 96 to 111 are the
-snoop data slots and are read once, when their data is written to memory.
+The filter size is that of the default parameters. A filter word is one set
+of ``FILTER_WAYS`` ways, and way ``w`` takes bits ``[Bw+B-1:Bw]``, where
+``B`` is 45 - log2(``FILTER_SETS``), so 36 at 512 sets. A way holds a tag of
+31 - log2(``FILTER_SETS``) bits, 7 bits of holder mask and flags, and 7
+check bits. The tag is sized for the 31-bit port line address of the default
+device whatever ``DEVICE_LOG2`` is, and its upper bits are zero in a smaller
+device, so ``B`` depends on ``FILTER_SETS`` alone. Each way is a SECDED code
+word of its own, so a flip of two bits in one way is a double-bit error, and
+a flip of one bit in each of two ways is two single-bit errors. A set is
+read once per lookup, per patrol lookup and per sweep read, and a lookup
+writes it back corrected. Write data buffer words 96 to 111 are the snoop
+data slots and are read once, when their data is written to memory.
+
+A member's extent-table entry is rebuilt, by a translation or by the
+background sweep, because writing it invalid would fail the member's
+write-backs while the filter still records it as a holder, and its dirty
+lines would be lost.
 
 Registers
 ---------

@@ -298,7 +298,7 @@ Scrub engine
      - RO
      - 0
      - Write-back requests dropped because the queue was full or the
-       extent was no longer OWNED or CLEAN
+       extent was no longer OWNED, CLEAN or SHARED
 
 Internal memory errors
 ----------------------
@@ -761,6 +761,9 @@ more in ``VERSION``, and you must check it before you map a shared extent.
 in its member mask. A ``SNOOP_TIMEOUT`` of 0 lets a member that never
 answers hold the lines it holds for good, so you should keep it nonzero.
 
+After reset the filter is written invalid within the 2,048 cycles before
+``INIT_DONE`` rises, and ``CLEARING`` reads 1 while that runs.
+
 Host ``h`` (0 to 3) also has a block of coherence registers at ``0x300 +
 0x10h``.
 
@@ -823,14 +826,15 @@ write 0x6 to ``EXT_CMD`` (MAP with ``SHARED``), and poll ``EXT_STATUS``
 until ``BUSY`` is low. ``RESULT`` must read OK.
 
 To take a member out, write 3 to ``EXT_CMD`` (UNMAP) with its arguments.
-``LEAVING`` of ``EXT_MEMBERh`` then reads 1 until the member's drain and
-sweep have ended, when ``MEMBER`` reads 0. After the last member has left,
-the extent reads ZEROING while it is zero-filled and CLEAN after that. A
-host's next UNMAP stays busy until its leave has ended.
+``LEAVING`` of ``EXT_MEMBERh`` then reads 1 until the member's leave has
+ended, when ``MEMBER`` reads 0. After the last member has left, the extent
+reads ZEROING while it is zero-filled and CLEAN after that. A host's next
+UNMAP stays busy until its leave has ended.
 
 Shared extents add three record codes. Code 3 is also raised for an RD_OWN
-or WB of a read-only member, and code 15 of the global queue has one bit for
-each filter slice.
+or WB of a read-only member, code 5 also when a member's extent-table entry
+is rebuilt from the shared-extent table instead of written invalid, and
+code 15 of the global queue has one bit for each filter slice.
 
 .. list-table:: Record codes added
    :header-rows: 1
@@ -862,8 +866,12 @@ each filter slice.
      - ``12 + p``, 0 to 3
      - Snoop filter slice ``p``
 
-Translation raises code 18 with the host tag. The filter slices raise codes
-19 and 20 with tag zero, and their records enter the global queue after
-those of the scrub engine and before code 15, slice 0 first. The
-interrupts follow the queues as before, so shared extents add no interrupt
-output.
+Translation raises code 18 with the host tag. The filter slices raise code
+20. The tracker unit raises code 19, and codes 6 and 7 for eviction and
+sweep trackers, which have no host. All of these go to the global queue
+with tag zero. They enter it after the records of the scrub engine and
+before code 15, those of the slices first, slice 0 first, and those of the
+tracker unit last. The tracker unit passes on one of them a cycle and holds
+up to 8 more, and a record that finds those 8 places taken is dropped and
+counted as for a memory manager. The interrupts follow the queues as
+before, so shared extents add no interrupt output.

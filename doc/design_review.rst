@@ -559,7 +559,11 @@ architecture, the specification of the released block and the plan. Each
 fault in rows S1 to S5 was shown with a concrete case and has been fixed in
 the plan, and rows S6 to S10 are the lesser points of the same reading.
 Rows S11 to S16 were found while the plan was written into the
-specification. Every fix is part of the specification (Shared extents).
+specification. The specification of shared extents was then read in the
+same way, with only the requirements, the specification and the change.
+Every case in rows S17 to S28 held against that text, and rows S26 to S28
+are contradictions and gaps in the text rather than faults of the design. Every fix is part of the specification (Shared
+extents) or of the register map.
 The Murphi models and tests named in the last column are not written yet.
 
 .. list-table::
@@ -731,3 +735,164 @@ The Murphi models and tests named in the last column are not written yet.
      - None. Counting that time would fail-stop a member that software
        paused on purpose. The specification states the wait.
      - None (text only)
+   * - S17
+     - Slice 0's queue holds lookups X1 to X20. X1 to X8 each reserve a
+       victim and take the 8 eviction trackers, which reach the heads of
+       their victim lines and queue behind X20. X9 needs a victim, finds no
+       eviction tracker free and waits at the head of the queue, so no
+       eviction ends and every shared access of the slice hangs. A tracker
+       of a victim line that sits behind X9 in the queue and ahead of the
+       eviction tracker in its line's chain hangs the slice in the same way
+       without any backlog.
+     - High
+     - A lookup that reserves a victim ends whether or not an eviction
+       tracker is free. The waiting tracker leaves the queue and asks for
+       one, and free eviction trackers go to the waiting trackers in the
+       order of their lookups.
+     - ``model/coh_filter.m`` run with fewer eviction trackers than waiting
+       misses, ``coh_evict_backlog`` (the filter reduced to one set, more
+       misses than eviction trackers, and trackers of the victim lines
+       ahead of their eviction trackers)
+   * - S18
+     - Members A and B. A holds L exclusive and dirty, and B's RD_OWN L
+       records B, removes A and sends a BI_SNP that waits for A's class-C
+       credit. A is unmapped, the sweep finds no entry that names A, and
+       the leave ends. A's WB L then fails translation, A drops the data and
+       answers the BI_SNP with BI_RSP, and B reads the old value. If A's
+       index is first mapped to another extent, A answers from that
+       extent's line and its data is written into L. If A was the last
+       member, the zero-fill can run before a snoop data write.
+     - High
+     - A leave ends only when no snoop of the host on a line of the extent
+       waits to be sent, waits for its answer or has left snoop data that
+       is not yet written. After the last member's leave the zero-fill
+       starts only when no tracker on a line of the extent is left.
+     - ``model/coh_msg.m`` run with a leave, ``coh_leave_snoop_pending``
+       (UNMAP while a snoop of the member waits for a class-C credit, with
+       a WB after the UNMAP, a new mapping of the index, and the last
+       member leaving)
+   * - S19
+     - Line L is poisoned. A's RD_OWN L records A exclusive and returns
+       POISON, and no rule stops A installing the line, writing 8 bytes of
+       it and writing it back. A WB carries no poison, so B then reads 56
+       poisoned bytes as good data. After an RD_OWN answered with ERROR, A's
+       write-back puts its own garbage over a good line.
+     - High
+     - Host obligation: after RD_DATA with ERROR or POISON the host holds
+       the line I and writes it only uncached, so a partial write keeps the
+       poison. WB and BI_RSP_DATA need no poison status, because a host
+       never holds a bad line.
+     - ``coh_poison_read`` (RD_REQ and RD_OWN of a poisoned line and of a
+       line whose read times out, then a partial write by the reader and a
+       read by another host)
+   * - S20
+     - Member A holds L exclusive and dirty when the extent-table sweep
+       finds a double-bit error in A's entry and writes it invalid. A stays
+       a member and the filter still shows it exclusive. A's WB L fails
+       translation and A drops the data, and B then reads the old value as
+       good data.
+     - High
+     - A member's entry with a double-bit error is rebuilt from the
+       shared-extent table and written back, and the request that found the
+       error is translated with the rebuilt entry.
+     - ``coh_table_dbe_member`` (a double-bit error forced in a member's
+       entry, found once by a WB and once by the sweep)
+   * - S21
+     - An eviction tracker snoops A, which answers BI_RSP_DATA, and the
+       snoop data write gets an AXI error response. The eviction tracker
+       has no host, so no one sees an error, and B then reads the old value
+       as good data. A host tracker in the same case answers its own
+       requester with ERROR, and later readers still read the old value as
+       good. The queue for the record of an eviction or sweep tracker is
+       not given.
+     - High
+     - A snoop data write that times out or gets an error response raises
+       code 6 or 7, and the line is then written poisoned once the failed
+       write's B response has arrived. Records of eviction and sweep
+       trackers go to the global queue.
+     - ``coh_snoop_write_error`` (AXI error and timeout on the snoop data
+       write of an eviction tracker and of a host tracker, then reads by
+       other hosts)
+   * - S22
+     - A holds L exclusive and dirty when a filter double-bit error sets
+       ``LOST``. The leaves end after their drain without a snoop, the
+       filter is cleared and ``LOST`` clears. The extent is then shared
+       again by A at the same index and by B. A still caches L, B's RD_OWN
+       L gets it exclusive as well, and A's later WB is dropped as stale.
+     - Medium
+     - Host obligation: once coherence is lost, every host drops every line
+       of its shared extents without writing it back, before any member is
+       unmapped.
+     - ``coh_lost_rejoin`` (``LOST`` with dirty lines cached, the recovery,
+       and the extent shared again)
+   * - S23
+     - A's RD_OWN L1 reserves a victim and waits for the eviction when A's
+       port fail-stops. Whether the tracker has passed the filter is not
+       defined. If it is cancelled, the eviction either installs a grant to
+       A after the fail-stop sweep has read that set, which A's next
+       fail-stop turns into poison over good data, or leaves the way
+       evicting and reserved for no tracker, and a set full of such ways
+       stops every miss to it.
+     - Medium
+     - A tracker whose lookup reserved a victim has passed the filter. It
+       waits for the eviction, and its second pass removes the grant. A
+       tracker that waits outside the queue because every way of its set is
+       evicting has not passed it and is cancelled.
+     - ``model/coh_filter.m`` run with a crash,
+       ``coh_requester_crash_victim`` (the filter reduced to one set, and
+       the requester fail-stops while its tracker waits for an eviction)
+   * - S24
+     - Nothing writes the filter after reset, and its RAM powers up with
+       any contents. The first lookup reads garbage, so a double-bit error
+       sets ``LOST`` for good, and a random valid way can snoop a host that
+       is not a member.
+     - High
+     - After reset the block writes every way invalid, one set per cycle,
+       before ``INIT_DONE`` rises, with ``CLEARING`` set meanwhile.
+     - ``coh_reset_filter`` (random initial state, and a shared access in
+       the first cycle after ``INIT_DONE``)
+   * - S25
+     - Four hosts read the same shared lines in step. A tracker of a shared
+       line lets the next one look up only after its response is packed,
+       so the four reads of a line run one after another and a tracker
+       lives about 2.5 t, where t is the time from its wake to its pack. At
+       0.67 lines per cycle a host needs 1.67 t trackers against its share
+       of 96, so t must stay under 57 cycles and the memory latency under
+       about 40, while the memory models take 60 to 150. The figure did not
+       say whether the hosts read the same lines.
+     - Medium
+     - An RD_REQ that sends no snoop lets the RD_REQ behind it in the chain
+       look up as soon as it has recorded its requester, so reads of one
+       line overlap. Every other tracker still waits until every response
+       ahead of it is packed, because only a read behind a read can know
+       before its lookup that it will neither snoop nor write. The figure
+       is measured with the hosts on lines of their own and on the same
+       lines.
+     - ``coh_measure`` (both workloads), ``model/coh_filter.m`` run with
+       overlapping reads of one line
+   * - S26
+     - ``SCRUB_DROPS`` counts write-backs dropped because their extent is
+       no longer OWNED or CLEAN, while the specification keeps the
+       write-backs of SHARED extents.
+     - Low
+     - ``SCRUB_DROPS`` names OWNED, CLEAN or SHARED.
+     - ``coh_scrub_shared`` (a corrected read of a shared line is written
+       back and not counted as dropped)
+   * - S27
+     - The specification has the tracker that writes the poison raise code
+       19, and the register map has the filter slices raise it, so neither
+       the source nor the time of the record is defined.
+     - Low
+     - The tracker that writes the poison raises code 19 when the write's
+       B response arrives with OKAY. The slices raise only code 20.
+     - ``coh_crash_exclusive``, which checks the code 19 records against
+       the lines written poisoned
+   * - S28
+     - The filter way width is given as 36 bits at 512 sets, which holds
+       only for the default device, so at the test sizes a testbench cannot
+       place its bit flips in one way or in two.
+     - Low
+     - The tag is sized for the default device whatever ``DEVICE_LOG2`` is,
+       so a way takes 45 - log2(``FILTER_SETS``) bits.
+     - ``coh_filter_dbe`` at the test sizes (two bits flipped in one way,
+       and one bit in each of two ways)

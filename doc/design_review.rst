@@ -549,3 +549,350 @@ column says otherwise.
        silent partner's last flit, about 132,000 with late locks, and the
        retrain events of a partner that comes back before each timeout.
      - None (text only)
+
+Shared extents
+--------------
+
+The plan for shared extents with back-invalidation coherence was reviewed
+once before design work, by a reader who had only the requirements, the
+architecture, the specification of the released block and the plan. Each
+fault in rows S1 to S5 was shown with a concrete case and has been fixed in
+the plan, and rows S6 to S10 are the lesser points of the same reading.
+Rows S11 to S16 were found while the plan was written into the
+specification. The specification of shared extents was then read in the
+same way, with only the requirements, the specification and the change.
+Every case in rows S17 to S28 held against that text, and rows S26 to S28
+are contradictions and gaps in the text rather than faults of the design. Every fix is part of the specification (Shared
+extents) or of the register map.
+The Murphi models and tests named in the last column are not written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - S1
+     - Host A sends RD_OWN X and then WR_PART X before the data returns. The
+       RD_OWN makes A exclusive, the write then finds A the only holder,
+       snoops nobody and frees the entry, and A installs the old line as
+       exclusive with no entry. B's RD_OWN then also gets X exclusive, so
+       two hosts write the line, and A's later WB is dropped as stale.
+     - High
+     - An uncached write snoops every holder, the requester included, and
+       that snoop reaches A after its RD_DATA. A host counts a line with a
+       read outstanding as held and writes uncached only lines it does not
+       hold.
+     - The coherence message model (``make model``),
+       ``coh_own_then_partial`` (RD_OWN then WR_PART of one line by one
+       host) and ``coh_read_then_full`` (RD_REQ then WR_FULL)
+   * - S2
+     - Member A holds X exclusive and dirty and fail-stops while B's RD_REQ
+       X waits in X's chain. A sweep that edits the filter directly removes
+       A first, so B finds no entry and reads the old value with OK. A full
+       write of C queued ahead of the poison write is overwritten with
+       poison, and poison writes behind misses can take every internal
+       tracker.
+     - High
+     - The sweep edits no entry. It takes a sweep tracker for every entry
+       that names the failed host, which at the head of the line's chain
+       removes the host and poisons the line if the host was exclusive. A
+       lookup that would snoop a fail-stopped host counts the snoop as
+       answered without data and first poisons the line if that host was
+       exclusive.
+     - The coherence message model with a crash, ``coh_crash_exclusive``
+       (use case 7 with a read and a full write of the crashed host's
+       exclusive line already queued)
+   * - S3
+     - After the UNMAP of member A, A evicts its dirty exclusive line X and
+       sends WB X, which gets ERROR as an access after the UNMAP. A frees
+       its saved data, the leave sweep's snoop is answered clean, and the
+       other members read the old value.
+     - High
+     - The member is LEAVING until its leave ends. Its WB to the extent is
+       still handled by the rule table, and every other access gets ERROR.
+       The leave sweep also runs through sweep trackers.
+     - ``coh_leave_writeback`` (use case 8 with write-backs sent after the
+       UNMAP)
+   * - S4
+     - Way 3 of a full set holds V and becomes the victim for X's miss.
+       B's WB V, ahead of the eviction tracker, frees the entry, and C's
+       RD_REQ Y of the same set installs Y in the freed way. The eviction
+       tracker then installs X over Y and loses C's copy, and D gets Y
+       exclusive while C reads a stale copy. Keeping the way reserved but
+       making V's next reader miss again deadlocks once every eviction
+       tracker is taken.
+     - High
+     - A freed victim way stays evicting and reserved, no other line may
+       take it, and a tracker of the victim line that reaches the head
+       before the eviction tracker installs the line in that way again.
+       Eviction and sweep trackers are two pools that never lend to each
+       other.
+     - The filter pipeline model (``make model``), ``coh_one_set`` (the
+       filter reduced to one set, so that write-backs, evictions and misses
+       meet on one set)
+   * - S5
+     - Nearly every shared read writes its set back, and a filter RAM with
+       one port does a read or a write per cycle, so a slice manages 0.5
+       lookups per cycle against the 0.67 lines per cycle that 80% of a
+       memory port needs.
+     - High
+     - The filter RAM reads one set and writes another in every cycle.
+     - ``coh_measure`` (four hosts reading shared lines)
+   * - S6
+     - A member's link retrains for 2,000 cycles while a snoop of it waits,
+       and a snoop timer that ran through the retrain fail-stops a healthy
+       member.
+     - Low
+     - The snoop timer counts only while the snooped port's flit layer
+       runs, as the starve timer does.
+     - ``coh_snoop_retrain``
+   * - S7
+     - A snoop limit of 128 does not fit the seven free bits of the
+       training control word.
+     - Low
+     - The control word carries the limit less one, and a released partner
+       that sends zero reads as a limit of one.
+     - ``coh_snoop_limit`` (bring-up with limits 1 and 128, and with a
+       partner that sends zero)
+   * - S8
+     - Beyond the filter's 16,384 lines every new shared line needs an
+       eviction, and no rate was given, so no test could fail.
+     - Low
+     - The specification states 0.07 lines per cycle for the block, from 8
+       eviction trackers and a snoop round trip of about 105 cycles.
+     - ``coh_evict_rate``
+   * - S9
+     - A requester fail-stops after its RD_OWN has recorded it exclusive but
+       before its RD_DATA is packed. Poisoning the line, as for a lost
+       exclusive holder, destroys a value that no host changed.
+     - Low
+     - The tracker removes its own grant at the head of its line and
+       retires without a response.
+     - The coherence message model with a crash, ``coh_requester_crash``
+   * - S10
+     - A MAP of a host that is still LEAVING the same extent gives it a
+       second place, and the end of the old leave then removes the new
+       membership.
+     - Low
+     - MAP is refused while the host is in the member mask, LEAVING
+       included.
+     - ``coh_map_leaving``
+   * - S11
+     - Host A's RD_OWN X reads memory, and its R response wakes B's RD_REQ
+       X, as a private chain does. B's lookup finds A exclusive and sends a
+       BI_SNP in class C, which passes A's RD_DATA while that waits for A's
+       read-data credits. A answers BI_RSP as for a read outstanding and
+       then installs the line exclusive, while the filter records only B.
+     - High
+     - A tracker of a shared line wakes the next tracker of its line only
+       once its response has been packed, so a BI_SNP decided after a
+       request always follows that request's response.
+     - The coherence message model, ``coh_own_credit_hold`` (A withholds
+       read-data credits while B reads the line)
+   * - S12
+     - A host has answered 16 snoops with data while a memory port holds
+       AWREADY low, so the chip returns none of its class-C credits. The
+       host cannot answer its next snoop, and a snoop timer that counts
+       through the wait fail-stops a healthy host.
+     - Medium
+     - The snoop timer also stops while the host holds no chip class-C
+       credit.
+     - ``coh_snoop_credit_wait``
+   * - S13
+     - Member A's WB X passes the filter, which frees A's exclusive entry,
+       and A's port fail-stops before the write is issued. A fail-stop
+       cancels unissued work, so the line falls back to an older value, and
+       no sweep poisons it because the entry is gone.
+     - High
+     - A tracker that has passed the filter carries out its memory
+       operation whatever happens to its requester's port.
+     - The coherence message model with a crash, ``coh_requester_crash``
+   * - S14
+     - A member fail-stops after answering a snoop with data that is still
+       in its write data buffer, and its restart resets the buffer before
+       another host's tracker has written that data to memory.
+     - High
+     - A restart also waits until the host's buffer holds no snoop data
+       (``COH_BUSY``).
+     - ``coh_restart_snoop_data``
+   * - S15
+     - A double-bit error in a filter way loses its tag and holders. B's
+       read of that line then misses and returns the old value with OK, and
+       A's WB of its dirty copy is dropped as stale.
+     - Medium
+     - Coherence is declared lost. Every later shared access gets ERROR
+       until every member has left, and the filter is then cleared.
+     - ``coh_filter_dbe``
+   * - S16
+     - A member whose port has ``ENABLE`` cleared, or whose training
+       timeout is off, never has its snoops timed out, so the other hosts'
+       accesses to the lines it holds wait without limit.
+     - Medium
+     - None. Counting that time would fail-stop a member that software
+       paused on purpose. The specification states the wait.
+     - None (text only)
+   * - S17
+     - Slice 0's queue holds lookups X1 to X20. X1 to X8 each reserve a
+       victim and take the 8 eviction trackers, which reach the heads of
+       their victim lines and queue behind X20. X9 needs a victim, finds no
+       eviction tracker free and waits at the head of the queue, so no
+       eviction ends and every shared access of the slice hangs. A tracker
+       of a victim line that sits behind X9 in the queue and ahead of the
+       eviction tracker in its line's chain hangs the slice in the same way
+       without any backlog.
+     - High
+     - A lookup that reserves a victim ends whether or not an eviction
+       tracker is free. The waiting tracker leaves the queue and asks for
+       one, and free eviction trackers go to the waiting trackers in the
+       order of their lookups.
+     - ``model/coh_filter.m`` run with fewer eviction trackers than waiting
+       misses, ``coh_evict_backlog`` (the filter reduced to one set, more
+       misses than eviction trackers, and trackers of the victim lines
+       ahead of their eviction trackers)
+   * - S18
+     - Members A and B. A holds L exclusive and dirty, and B's RD_OWN L
+       records B, removes A and sends a BI_SNP that waits for A's class-C
+       credit. A is unmapped, the sweep finds no entry that names A, and
+       the leave ends. A's WB L then fails translation, A drops the data and
+       answers the BI_SNP with BI_RSP, and B reads the old value. If A's
+       index is first mapped to another extent, A answers from that
+       extent's line and its data is written into L. If A was the last
+       member, the zero-fill can run before a snoop data write.
+     - High
+     - A leave ends only when no snoop of the host on a line of the extent
+       waits to be sent, waits for its answer or has left snoop data that
+       is not yet written. After the last member's leave the zero-fill
+       starts only when no tracker on a line of the extent is left.
+     - ``model/coh_msg.m`` run with a leave, ``coh_leave_snoop_pending``
+       (UNMAP while a snoop of the member waits for a class-C credit, with
+       a WB after the UNMAP, a new mapping of the index, and the last
+       member leaving)
+   * - S19
+     - Line L is poisoned. A's RD_OWN L records A exclusive and returns
+       POISON, and no rule stops A installing the line, writing 8 bytes of
+       it and writing it back. A WB carries no poison, so B then reads 56
+       poisoned bytes as good data. After an RD_OWN answered with ERROR, A's
+       write-back puts its own garbage over a good line.
+     - High
+     - Host obligation: after RD_DATA with ERROR or POISON the host holds
+       the line I and writes it only uncached, so a partial write keeps the
+       poison. WB and BI_RSP_DATA need no poison status, because a host
+       never holds a bad line.
+     - ``coh_poison_read`` (RD_REQ and RD_OWN of a poisoned line and of a
+       line whose read times out, then a partial write by the reader and a
+       read by another host)
+   * - S20
+     - Member A holds L exclusive and dirty when the extent-table sweep
+       finds a double-bit error in A's entry and writes it invalid. A stays
+       a member and the filter still shows it exclusive. A's WB L fails
+       translation and A drops the data, and B then reads the old value as
+       good data.
+     - High
+     - A member's entry with a double-bit error is rebuilt from the
+       shared-extent table and written back, and the request that found the
+       error is translated with the rebuilt entry.
+     - ``coh_table_dbe_member`` (a double-bit error forced in a member's
+       entry, found once by a WB and once by the sweep)
+   * - S21
+     - An eviction tracker snoops A, which answers BI_RSP_DATA, and the
+       snoop data write gets an AXI error response. The eviction tracker
+       has no host, so no one sees an error, and B then reads the old value
+       as good data. A host tracker in the same case answers its own
+       requester with ERROR, and later readers still read the old value as
+       good. The queue for the record of an eviction or sweep tracker is
+       not given.
+     - High
+     - A snoop data write that times out or gets an error response raises
+       code 6 or 7, and the line is then written poisoned once the failed
+       write's B response has arrived. Records of eviction and sweep
+       trackers go to the global queue.
+     - ``coh_snoop_write_error`` (AXI error and timeout on the snoop data
+       write of an eviction tracker and of a host tracker, then reads by
+       other hosts)
+   * - S22
+     - A holds L exclusive and dirty when a filter double-bit error sets
+       ``LOST``. The leaves end after their drain without a snoop, the
+       filter is cleared and ``LOST`` clears. The extent is then shared
+       again by A at the same index and by B. A still caches L, B's RD_OWN
+       L gets it exclusive as well, and A's later WB is dropped as stale.
+     - Medium
+     - Host obligation: once coherence is lost, every host drops every line
+       of its shared extents without writing it back, before any member is
+       unmapped.
+     - ``coh_lost_rejoin`` (``LOST`` with dirty lines cached, the recovery,
+       and the extent shared again)
+   * - S23
+     - A's RD_OWN L1 reserves a victim and waits for the eviction when A's
+       port fail-stops. Whether the tracker has passed the filter is not
+       defined. If it is cancelled, the eviction either installs a grant to
+       A after the fail-stop sweep has read that set, which A's next
+       fail-stop turns into poison over good data, or leaves the way
+       evicting and reserved for no tracker, and a set full of such ways
+       stops every miss to it.
+     - Medium
+     - A tracker whose lookup reserved a victim has passed the filter. It
+       waits for the eviction, and its second pass removes the grant. A
+       tracker that waits outside the queue because every way of its set is
+       evicting has not passed it and is cancelled.
+     - ``model/coh_filter.m`` run with a crash,
+       ``coh_requester_crash_victim`` (the filter reduced to one set, and
+       the requester fail-stops while its tracker waits for an eviction)
+   * - S24
+     - Nothing writes the filter after reset, and its RAM powers up with
+       any contents. The first lookup reads garbage, so a double-bit error
+       sets ``LOST`` for good, and a random valid way can snoop a host that
+       is not a member.
+     - High
+     - After reset the block writes every way invalid, one set per cycle,
+       before ``INIT_DONE`` rises, with ``CLEARING`` set meanwhile.
+     - ``coh_reset_filter`` (random initial state, and a shared access in
+       the first cycle after ``INIT_DONE``)
+   * - S25
+     - Four hosts read the same shared lines in step. A tracker of a shared
+       line lets the next one look up only after its response is packed,
+       so the four reads of a line run one after another and a tracker
+       lives about 2.5 t, where t is the time from its wake to its pack. At
+       0.67 lines per cycle a host needs 1.67 t trackers against its share
+       of 96, so t must stay under 57 cycles and the memory latency under
+       about 40, while the memory models take 60 to 150. The figure did not
+       say whether the hosts read the same lines.
+     - Medium
+     - An RD_REQ that sends no snoop lets the RD_REQ behind it in the chain
+       look up as soon as it has recorded its requester, so reads of one
+       line overlap. Every other tracker still waits until every response
+       ahead of it is packed, because only a read behind a read can know
+       before its lookup that it will neither snoop nor write. The figure
+       is measured with the hosts on lines of their own and on the same
+       lines.
+     - ``coh_measure`` (both workloads), ``model/coh_filter.m`` run with
+       overlapping reads of one line
+   * - S26
+     - ``SCRUB_DROPS`` counts write-backs dropped because their extent is
+       no longer OWNED or CLEAN, while the specification keeps the
+       write-backs of SHARED extents.
+     - Low
+     - ``SCRUB_DROPS`` names OWNED, CLEAN or SHARED.
+     - ``coh_scrub_shared`` (a corrected read of a shared line is written
+       back and not counted as dropped)
+   * - S27
+     - The specification has the tracker that writes the poison raise code
+       19, and the register map has the filter slices raise it, so neither
+       the source nor the time of the record is defined.
+     - Low
+     - The tracker that writes the poison raises code 19 when the write's
+       B response arrives with OKAY. The slices raise only code 20.
+     - ``coh_crash_exclusive``, which checks the code 19 records against
+       the lines written poisoned
+   * - S28
+     - The filter way width is given as 36 bits at 512 sets, which holds
+       only for the default device, so at the test sizes a testbench cannot
+       place its bit flips in one way or in two.
+     - Low
+     - The tag is sized for the default device whatever ``DEVICE_LOG2`` is,
+       so a way takes 45 - log2(``FILTER_SETS``) bits.
+     - ``coh_filter_dbe`` at the test sizes (two bits flipped in one way,
+       and one bit in each of two ways)

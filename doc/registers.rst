@@ -298,7 +298,8 @@ Scrub engine
      - RO
      - 0
      - Write-back requests dropped because the queue was full or the
-       extent was no longer OWNED, CLEAN or SHARED
+       extent was no longer OWNED or CLEAN (or SHARED, in a block that
+       implements shared extents)
 
 Internal memory errors
 ----------------------

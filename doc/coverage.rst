@@ -524,17 +524,25 @@ Reset clears the counts, the stages and the queues together.
 Results
 -------
 
-The latest run, ``make coverage`` in a clean clone of the repository as CI
-runs it, covered 255 passing tests, with the eleven ``gap_*`` tests added
-since the figures further down. It measured 1,815 of 1,820 lines (99.7%) and
-1,187 of 1,194 branches (99.4%), with ``jpm_port`` at 6 of 6 lines and 2 of 2
-branches, and hit 107 of the 115 bins of ``jpm_tb_cover.sv``. Its holes are
-the upper half at x4, a second ERROR during a host replay, the credit
-overrun, credit return and live tag bins of ``cg_bad_host``, record code
-``not_owner``, and the fail-stop reasons credits and live tag. It took
-12 minutes 54 seconds on 8 cores, 70 minutes of processor, with
-``tb_top`` built in 368 seconds. ``link_bad_host_credits`` and
-``link_starve_cap`` failed as listed and were left out.
+The latest run was the ``make coverage`` of the 2-core CI run of commit
+``303d179``, in a clean clone. It ran 282 tests in 23 builds, and
+``link_starve_one_s73`` failed as listed and was left out. It measured 1,908
+of 1,908 lines (100.0%) and 1,206 of 1,213 branches (99.4%), with the top at
+6 of 6 lines and 2 of 2 branches, and hit 127 of the 127 cover points that
+are not excluded. It took 57 minutes 34 seconds on two cores shared with the
+other targets.
+
+An earlier run, in a clean clone of the repository as CI runs it, covered
+255 passing tests, with the eleven ``gap_*`` tests added since the figures
+further down. It measured 1,815 of 1,820 lines (99.7%) and 1,187 of 1,194
+branches (99.4%), with ``jpm_port`` at 6 of 6 lines and 2 of 2 branches, and
+hit 107 of the 115 bins of ``jpm_tb_cover.sv``. Its holes were the upper
+half at x4, a second ERROR during a host replay, the credit overrun, credit
+return and live tag bins of ``cg_bad_host``, record code ``not_owner``, and
+the fail-stop reasons credits and live tag, and tests added since reach
+them. It took 12 minutes 54 seconds on 8 cores, 70 minutes of processor,
+with ``tb_top`` built in 368 seconds. ``link_bad_host_credits`` and
+``link_starve_cap`` failed as listed then and were left out.
 
 The top-level tests pass under Verilator only when the APB driver leaves an
 idle cycle between back-to-back transfers. Verilator 5.052 keeps the earlier

@@ -539,8 +539,8 @@ branches (99.4%), with ``jpm_port`` at 6 of 6 lines and 2 of 2 branches, and
 hit 107 of the 115 bins of ``jpm_tb_cover.sv``. Its holes were the upper
 half at x4, a second ERROR during a host replay, the credit overrun, credit
 return and live tag bins of ``cg_bad_host``, record code ``not_owner``, and
-the fail-stop reasons credits and live tag, and tests added since reach
-them. It took 12 minutes 54 seconds on 8 cores, 70 minutes of processor,
+the fail-stop reasons credits and live tag. Tests added since reach all of
+them but ``not_owner``, which is now excluded. It took 12 minutes 54 seconds on 8 cores, 70 minutes of processor,
 with ``tb_top`` built in 368 seconds. ``link_bad_host_credits`` and
 ``link_starve_cap`` failed as listed then and were left out.
 

@@ -525,7 +525,7 @@ Results
 -------
 
 The latest run was the ``make coverage`` of the 2-core CI run of commit
-``303d179``, in a clean clone. It ran 282 tests in 23 builds, and
+``62f0279``, in a clean clone. It ran 282 tests in 23 builds, and
 ``link_starve_one_s73`` failed as listed and was left out. It measured 1,908
 of 1,908 lines (100.0%) and 1,206 of 1,213 branches (99.4%), with the top at
 6 of 6 lines and 2 of 2 branches, and hit 127 of the 127 cover points that

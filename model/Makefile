@@ -1,4 +1,4 @@
-# Murphi models of the replay protocol and the tracker pipeline
+# Murphi protocol models
 
 BUILD  ?= ../build/model
 MODELS := $(wildcard *.m)

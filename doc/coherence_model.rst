@@ -56,14 +56,15 @@ tracker joins the chain of the victim line. A sweep tracker joins the chain
 of each line whose entry names the failed or leaving host.
 
 A fail-stop drops the host's cache and links, cancels its trackers that have
-not taken their filter step, completes its snoops without data and starts
-the sweep. A host that has failed restarts once no tracker of it is left and
-the sweep has run. A leave is an UNMAP in the host's request stream. The
-host drains, the sweep runs, and the host leaves the member mask. After the
-last member leaves, the extent is zero-filled and shared again. A host that
-has restarted or left stays idle, because the model has checked by then
-that no entry names it and no tracker or snoop of it is left, and from there
-on it would only repeat the states of the first mode.
+not taken their filter step (one that waits for an eviction included),
+completes its snoops without data and starts the sweep. A host that has
+failed restarts once no tracker of it is left and the sweep has run. A leave
+is an UNMAP in the host's request stream. The host drains, the sweep runs,
+and the host leaves the member mask. After the last member leaves, the
+extent is zero-filled and shared again. A host that has restarted or left
+stays idle, because the model has checked by then that no entry names it and
+no tracker or snoop of it is left, and from there on it would only repeat
+the states of the first mode.
 
 The model starts in one of three modes:
 
@@ -106,9 +107,10 @@ its response, and a host sends a request or answers a snoop.
 The eviction tracker makes two passes through the queue. The first snoops
 the victim's holders and frees the entry, which stays evicting and reserved.
 The second installs the waiting tracker's line with its grant. A read that
-misses and cannot evict, because every way is evicting or the eviction
-tracker is busy, leaves the queue and waits in its tracker until an eviction
-of the set ends.
+misses and finds every way evicting leaves the queue and waits in its
+tracker until an eviction of the set ends. A read that misses while the one
+eviction tracker is busy waits in the same way, where the specification
+reserves a victim and has the tracker wait for a free eviction tracker.
 
 Hosts send RD_REQ and RD_OWN from I and WB, store, drop clean lines and
 answer snoops. A response reaches the host as it is packed, which keeps it
@@ -346,15 +348,15 @@ Host 0's RD_OWN of line 1 takes its filter step, which records host 0 E and
 snoops host 1. The leave sweep then finds no entry that names host 1, and
 host 1 leaves the member mask while the snoop is still on its way and the
 line is still in its cache. The fix is that the leave also waits for every
-snoop of the extent to the host.
+snoop of the host on a line of the extent.
 
 A leave with a write-back in flight. Both hosts leave. Host 1 holds line 1
 dirty after its UNMAP and writes it back. The WB, taken after the UNMAP,
 frees the entry but has not yet written, the drain ends because the WB came
 after the marker, and the sweep finds no entry. Host 1 leaves as the last
 member and zero-fill starts, and the WB's write would land over the zeros.
-The fix is that the leave waits until the host holds no tracker of the
-extent.
+The fix is that the leave waits until the host holds no tracker on a line
+of the extent.
 
 A miss that cannot evict. Host 0 holds line 0 exclusive in the only way.
 Host 0's RD_OWN of line 2 makes line 0 the victim, and the eviction tracker
@@ -375,42 +377,45 @@ Decisions
 These rules were settled while writing the models, and the specification
 states them:
 
-* A write-back whose filter step freed its host's E entry writes its line
-  even when its host fail-stops before the CPL is packed, and its write
-  buffer slot is kept until then.
-* A leaving host leaves the member mask only when the last of its sweep
-  trackers has retired, no snoop of a line of the extent to it is
-  outstanding, and it holds no tracker of the extent, write-backs taken while
-  it was LEAVING included. Zero-fill after the last member waits for the
-  same.
-* A read that misses and finds no way to evict, because every way of its set
-  is evicting or no eviction tracker is free, leaves the coherence queue and
-  waits in its tracker. It is queued again when an eviction of its set ends.
-  It never holds the queue, because the eviction tracker that it waits for
-  needs the queue too.
-* A lookup of a set issues its read no earlier than the cycle after that
-  set's last write, because the filter RAM returns old data for a read in
-  the cycle of a write. There is no bypass.
-* The eviction tracker goes through the coherence queue twice. Its first
-  pass snoops the victim's holders and frees the entry, which stays evicting
-  and reserved. After the snoop data is written, its second pass installs
-  the waiting tracker's line in that way with the waiting tracker's grant
-  (a sharer for RD_REQ, E for RD_OWN) and resumes it, and the waiting
-  tracker goes to memory with no lookup of its own. Written as an empty
-  entry, the way could be evicted again by a tracker of the victim line
-  before the waiting tracker records itself. If the waiting tracker's host
-  has failed, the second pass frees the way instead.
+* A WB whose filter step freed its host's E entry writes its line even when
+  its host fail-stops before the CPL is packed, and keeps its write data
+  slot until that write.
+* A leave ends only when the last of its sweep trackers has retired, no
+  snoop of the host on a line of the extent waits to be sent, waits for its
+  answer or has left snoop data that is not yet written, and the host holds
+  no tracker on a line of the extent, write-backs taken while it was
+  LEAVING included. After the last member's leave, the zero-fill starts only
+  when no tracker on a line of the extent is left.
+* A read that misses and finds every way of its set evicting leaves the
+  coherence queue and waits in its tracker, and is looked up again when an
+  eviction of that set ends. A read that reserves a victim while no eviction
+  tracker is free leaves the queue as well and waits for one. Neither holds
+  the queue, because the eviction tracker that it waits for needs the queue
+  too.
+* A lookup of a set starts no earlier than the cycle after that set's
+  write, because the filter RAM returns the old set for a read in the cycle
+  of a write to it. There is no bypass.
+* The eviction tracker passes the coherence queue twice. Its first pass
+  snoops the victim's holders and frees the entry, and the way stays
+  evicting and reserved. Once the snoop data is written, its second pass
+  installs the waiting tracker's line in that way with the waiting
+  tracker's grant (a sharer for RD_REQ, E for RD_OWN), and the waiting
+  tracker goes to memory without a lookup of its own. Handed over empty,
+  the way could be evicted again by a tracker of the victim line before the
+  waiting tracker recorded itself. If the waiting tracker's host has
+  fail-stopped, the second pass frees the way instead.
 * A tracker keeps, with each snoop it sends, whether the filter recorded that
   host E. By the time the answer arrives the entry holds the new state, so
-  the check of BI_RSP_DATA and the poison of a failed E holder use the
+  the check of BI_RSP_DATA and the poison of a fail-stopped E holder use the
   tracker's copy.
-* A tracker whose host fail-stops before its filter step retires at the head
-  of its chain without a filter step. One that has taken it drops its grant
-  as the specification says.
-* A host applies every response it received before a snoop before it
-  answers that snoop. The model's host takes the messages of the chip in
-  arrival order, and the order of RD_DATA ahead of a later snoop is what
-  keeps a stale copy out of its cache.
+* A tracker whose host fail-stops before it has passed the filter, one that
+  waits for an eviction included, is cancelled and retires at the head of
+  its chain without a lookup. One that has passed it drops its grant as the
+  specification says.
+* A host applies every RD_DATA and CPL that it received before a BI_SNP
+  before it answers that BI_SNP. The model's host takes the messages of the
+  chip in arrival order, and the order of RD_DATA ahead of a later snoop is
+  what keeps a stale copy out of its cache.
 
 Tests from the counterexamples
 ------------------------------
@@ -482,8 +487,11 @@ The pipeline model has one set, so the same-set stall holds every lookup
 and no two lookups overlap. It has no uncached writes, no upgrade from S to
 E, no fail-stop, no leave and no sweep. An uncached write frees an entry as
 a write-back does, and the message model covers the rest. With one way and
-one eviction tracker, two evictions are never in flight at once. Two ways
-were tried on an earlier version of the model, with one tracker per host,
-and that run did not finish within five minutes. The throughput of the filter
+one eviction tracker, two evictions are never in flight at once, and a
+miss never reserves a victim while it waits for an eviction tracker.
+Neither model lets a read behind a read of the same line look up before the
+first has packed its response, so the overlap of such reads is not checked.
+Two ways were tried on an earlier version of the model, with one tracker per
+host, and that run did not finish within five minutes. The throughput of the filter
 RAM, which must read one set and write another in every cycle, is not
 measured here. The four-host bandwidth test covers it.

@@ -557,14 +557,16 @@ The plan for shared extents with back-invalidation coherence was reviewed
 once before design work, by a reader who had only the requirements, the
 architecture, the specification of the released block and the plan. Each
 fault in rows S1 to S5 was shown with a concrete case and has been fixed in
-the plan, and rows S6 to S10 are the lesser points of the same reading.
-Rows S11 to S16 were found while the plan was written into the
-specification. The specification of shared extents was then read in the
-same way, with only the requirements, the specification and the change.
-Every case in rows S17 to S28 held against that text, and rows S26 to S28
-are contradictions and gaps in the text rather than faults of the design. Every fix is part of the specification (Shared
-extents) or of the register map.
-The Murphi models and tests named in the last column are not written yet.
+the plan, and rows S6 to S10 are the lesser points of the same reading. Rows
+S11 to S16 were found while the plan was written into the specification. The
+specification of shared extents was then read in the same way, with only the
+requirements, the specification and the change. Every case in rows S17 to
+S28 held against that text, and rows S26 to S28 are contradictions and gaps
+in the text rather than faults of the design. Rows S29 to S31 are faults
+that the Murphi models of the protocol found and that no earlier row covers.
+Every fix is part of the specification (Shared extents) or of the register
+map. The models are written and run (``doc/coherence_model.rst``), and the
+tests named in the last column are not written yet.
 
 .. list-table::
    :header-rows: 1
@@ -586,8 +588,8 @@ The Murphi models and tests named in the last column are not written yet.
        that snoop reaches A after its RD_DATA. A host counts a line with a
        read outstanding as held and writes uncached only lines it does not
        hold.
-     - The coherence message model (``make model``),
-       ``coh_own_then_partial`` (RD_OWN then WR_PART of one line by one
+     - ``model/coh_msg.m``, ``coh_model_read_then_partial``,
+       ``coh_model_own_then_partial``, ``coh_own_then_partial`` (RD_OWN then WR_PART of one line by one
        host) and ``coh_read_then_full`` (RD_REQ then WR_FULL)
    * - S2
      - Member A holds X exclusive and dirty and fail-stops while B's RD_REQ
@@ -603,8 +605,8 @@ The Murphi models and tests named in the last column are not written yet.
        lookup that would snoop a fail-stopped host counts the snoop as
        answered without data and first poisons the line if that host was
        exclusive.
-     - The coherence message model with a crash, ``coh_crash_exclusive``
-       (use case 7 with a read and a full write of the crashed host's
+     - ``model/coh_msg.m`` run with a crash, ``coh_model_crash_queued``,
+       ``coh_crash_exclusive`` (use case 7 with a read and a full write of the crashed host's
        exclusive line already queued)
    * - S3
      - After the UNMAP of member A, A evicts its dirty exclusive line X and
@@ -615,7 +617,8 @@ The Murphi models and tests named in the last column are not written yet.
      - The member is LEAVING until its leave ends. Its WB to the extent is
        still handled by the rule table, and every other access gets ERROR.
        The leave sweep also runs through sweep trackers.
-     - ``coh_leave_writeback`` (use case 8 with write-backs sent after the
+     - ``model/coh_msg.m`` run with a leave, ``coh_model_leave_writeback``,
+       ``coh_leave_writeback`` (use case 8 with write-backs sent after the
        UNMAP)
    * - S4
      - Way 3 of a full set holds V and becomes the victim for X's miss.
@@ -631,7 +634,9 @@ The Murphi models and tests named in the last column are not written yet.
        before the eviction tracker installs the line in that way again.
        Eviction and sweep trackers are two pools that never lend to each
        other.
-     - The filter pipeline model (``make model``), ``coh_one_set`` (the
+     - ``model/coh_msg.m`` and ``model/coh_filter.m``,
+       ``coh_model_victim_reinstall``, ``coh_model_victim_steal``,
+       ``coh_one_set`` (the
        filter reduced to one set, so that write-backs, evictions and misses
        meet on one set)
    * - S5
@@ -672,7 +677,7 @@ The Murphi models and tests named in the last column are not written yet.
      - Low
      - The tracker removes its own grant at the head of its line and
        retires without a response.
-     - The coherence message model with a crash, ``coh_requester_crash``
+     - ``model/coh_msg.m`` run with a crash, ``coh_requester_crash``
    * - S10
      - A MAP of a host that is still LEAVING the same extent gives it a
        second place, and the end of the old leave then removes the new
@@ -691,7 +696,7 @@ The Murphi models and tests named in the last column are not written yet.
      - A tracker of a shared line wakes the next tracker of its line only
        once its response has been packed, so a BI_SNP decided after a
        request always follows that request's response.
-     - The coherence message model, ``coh_own_credit_hold`` (A withholds
+     - ``model/coh_msg.m``, ``coh_own_credit_hold`` (A withholds
        read-data credits while B reads the line)
    * - S12
      - A host has answered 16 snoops with data while a memory port holds
@@ -710,7 +715,8 @@ The Murphi models and tests named in the last column are not written yet.
      - High
      - A tracker that has passed the filter carries out its memory
        operation whatever happens to its requester's port.
-     - The coherence message model with a crash, ``coh_requester_crash``
+     - ``model/coh_msg.m`` run with a crash, ``coh_model_crash_writeback``,
+       ``coh_requester_crash``
    * - S14
      - A member fail-stops after answering a snoop with data that is still
        in its write data buffer, and its restart resets the buffer before
@@ -749,8 +755,9 @@ The Murphi models and tests named in the last column are not written yet.
        tracker is free. The waiting tracker leaves the queue and asks for
        one, and free eviction trackers go to the waiting trackers in the
        order of their lookups.
-     - ``model/coh_filter.m`` run with fewer eviction trackers than waiting
-       misses, ``coh_evict_backlog`` (the filter reduced to one set, more
+     - ``model/coh_filter.m``, in which a miss that cannot evict leaves the
+       queue (its one eviction tracker never has a backlog),
+       ``coh_evict_backlog`` (the filter reduced to one set, more
        misses than eviction trackers, and trackers of the victim lines
        ahead of their eviction trackers)
    * - S18
@@ -767,7 +774,8 @@ The Murphi models and tests named in the last column are not written yet.
        waits to be sent, waits for its answer or has left snoop data that
        is not yet written. After the last member's leave the zero-fill
        starts only when no tracker on a line of the extent is left.
-     - ``model/coh_msg.m`` run with a leave, ``coh_leave_snoop_pending``
+     - ``model/coh_msg.m`` run with a leave, ``coh_model_leave_snoop``,
+       ``coh_leave_snoop_pending``
        (UNMAP while a snoop of the member waits for a class-C credit, with
        a WB after the UNMAP, a new mapping of the index, and the last
        member leaving)
@@ -834,11 +842,11 @@ The Murphi models and tests named in the last column are not written yet.
        evicting and reserved for no tracker, and a set full of such ways
        stops every miss to it.
      - Medium
-     - A tracker whose lookup reserved a victim has passed the filter. It
-       waits for the eviction, and its second pass removes the grant. A
-       tracker that waits outside the queue because every way of its set is
-       evicting has not passed it and is cancelled.
-     - ``model/coh_filter.m`` run with a crash,
+     - A tracker that waits for an eviction, or waits outside the queue
+       because every way of its set is evicting, has not passed the filter
+       and is cancelled. The eviction tracker's second pass then frees the
+       reserved way instead of installing the line.
+     - ``model/coh_msg.m`` run with a crash,
        ``coh_requester_crash_victim`` (the filter reduced to one set, and
        the requester fail-stops while its tracker waits for an eviction)
    * - S24
@@ -868,8 +876,8 @@ The Murphi models and tests named in the last column are not written yet.
        before its lookup that it will neither snoop nor write. The figure
        is measured with the hosts on lines of their own and on the same
        lines.
-     - ``coh_measure`` (both workloads), ``model/coh_filter.m`` run with
-       overlapping reads of one line
+     - ``coh_measure`` (both workloads). Neither model overlaps reads of
+       one line
    * - S26
      - ``SCRUB_DROPS`` counts write-backs dropped because their extent is
        no longer OWNED or CLEAN, while the specification keeps the
@@ -896,3 +904,37 @@ The Murphi models and tests named in the last column are not written yet.
        so a way takes 45 - log2(``FILTER_SETS``) bits.
      - ``coh_filter_dbe`` at the test sizes (two bits flipped in one way,
        and one bit in each of two ways)
+   * - S29
+     - Both hosts leave. Host 1 holds line 1 dirty after its UNMAP and
+       writes it back. The WB, taken after the UNMAP, frees the entry but
+       has not yet written, the drain ends because the WB came after the
+       UNMAP, and the sweep finds no entry. Host 1 leaves as the last member
+       with the write still to come, and a zero-fill started at the end of
+       the leave would be overwritten by it.
+     - Low
+     - A leave ends only when the host also holds no tracker on a line of
+       the extent, write-backs taken while it was LEAVING included. The
+       zero-fill wait of S18 already kept this case from losing data.
+     - ``model/coh_msg.m`` run with a leave,
+       ``coh_model_leave_last_writeback``
+   * - S30
+     - One set of one way holds line 0, which host 0's RD_OWN of line 2
+       makes the victim. Its eviction tracker joins line 0's chain behind
+       host 1's RD_REQ of line 0. Host 1's RD_REQ of line 1 then misses,
+       finds the only way evicting and retries at the head of the coherence
+       queue. The read of line 0 waits behind it in the queue and the
+       eviction tracker behind that read, so nothing completes.
+     - High
+     - A miss that finds every way of its set evicting leaves the queue,
+       keeping its place in its line's chain, and is looked up again when
+       an eviction of that set ends.
+     - ``model/coh_filter.m``, ``coh_model_all_ways_evicting``
+   * - S31
+     - Host 1's lookup of line 1 writes its set in the cycle in which host
+       0's lookup of line 0 reads it, and the filter RAM returns the set as
+       it was. Host 0's lookup finds the way free, installs line 0 over line
+       1 and drops host 1's entry, so host 1 holds line 1 with no record.
+     - High
+     - A lookup starts no earlier than the cycle after its set's write,
+       with no bypass.
+     - ``model/coh_filter.m``, ``coh_model_same_set_back_to_back``

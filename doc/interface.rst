@@ -1295,20 +1295,23 @@ A leave runs in three steps:
    entry of the extent that names the host. Each sweep tracker acts at the
    head of its line's chain by the rule table below, so the host is
    snooped and its dirty data reaches memory.
-#. End. The leave ends once the last sweep tracker of the leave has
-   retired and no snoop of the host on a line of the extent waits to be
-   sent, waits for its answer, or has left snoop data that is not yet
-   written. The host then leaves the member mask and its extent entry
-   becomes invalid. If it was the last member, the shared-extent table
+#. End. The leave ends once the last sweep tracker of the leave has retired,
+   no snoop of the host on a line of the extent waits to be sent, waits for
+   its answer, or has left snoop data that is not yet written, and the host
+   holds no tracker on a line of the extent, write-backs taken while it was
+   LEAVING included. The host then leaves the member mask and its extent
+   entry becomes invalid. If it was the last member, the shared-extent table
    entry is freed and the extent goes to ZEROING. Its zero-fill starts only
-   when no tracker on a line of the extent is left, and the extent then
-   goes on to CLEAN as after a private UNMAP.
+   when no tracker on a line of the extent is left, and the extent then goes
+   on to CLEAN as after a private UNMAP.
 
 The end waits for snoops as well as for the sweep because a snoop that a
 lookup decided before the sweep read the set no longer shows in the filter.
 Sent after the leave, it would reach a host that is no longer a member, and
 whose write-back of that line now fails translation, so its dirty data
-would be lost.
+would be lost. The end waits for the host's own trackers because a
+write-back taken while LEAVING may free its entry before the sweep reads the
+set, and its write must still reach memory before the zero-fill.
 
 A host has at most one drain or leave in progress. An UNMAP of a host whose
 previous UNMAP or leave has not ended stays busy until it has.
@@ -1550,14 +1553,14 @@ whatever its own requests are waiting for:
      - I until the RD_DATA arrives, which the host then installs as the
        read asked
 
-A host must act on the messages of a flit in slot order, so that an RD_DATA
-or CPL is taken before a BI_SNP that follows it. It must send each answer
-within 1,024 cycles of receiving the flit that carried the BI_SNP, not
-counting cycles in which it holds no chip class-C credit or its flit layer
-is not running. It never lets a message of class A or B that waits for
-credits hold up a class-C message, and never waits for a chip response
-before it answers a snoop. It never drops a dirty line, and it never sends
-BI_RSP_DATA for a line that it held only as S.
+A host must apply every RD_DATA and CPL that it received before a BI_SNP, in
+an earlier flit or an earlier slot of the same flit, before it answers that
+BI_SNP. It must send each answer within 1,024 cycles of receiving the flit
+that carried the BI_SNP, not counting cycles in which it holds no chip
+class-C credit or its flit layer is not running. It never lets a message of
+class A or B that waits for credits hold up a class-C message, and never
+waits for a chip response before it answers a snoop. It never drops a dirty
+line, and it never sends BI_RSP_DATA for a line that it held only as S.
 
 The snoop filter
 ^^^^^^^^^^^^^^^^
@@ -1601,12 +1604,15 @@ pass reads the set, applies the rule table below, and writes the set back
 with the entry's final state, before any snoop of that lookup is sent. A
 lookup takes three cycles from its start to its write. A lookup whose set is
 still being looked up waits, with the trackers behind it, and starts no
-earlier than the cycle after that set's write. There is no bypass.
+earlier than the cycle after that set's write, because the filter RAM
+returns the old set for a read in the cycle of a write to it. There is no
+bypass.
 
-A tracker has passed the filter once its lookup has written the set, and so
-has a tracker whose lookup reserved a victim and that waits for the
-eviction. A tracker that waits outside the queue because every way of its
-set is evicting has not passed it.
+A tracker has passed the filter once its lookup has written the set with its
+own result, which for a tracker that reserved a victim is when the eviction
+tracker's second pass installs its line. A tracker that waits for an
+eviction, or waits outside the queue because every way of its set is
+evicting, has not passed it.
 
 A tracker of a line of a shared extent enters the queue only when every
 tracker ahead of it in the line's chain has ended its memory work and has
@@ -1687,15 +1693,21 @@ entry for its own line and as taken for every other line.
      - Unchanged
      - Nothing. The WB is stale, frees its write slot and returns its
        credit, and gets CPL with OK
-   * - Eviction
+   * - Eviction, first pass
      - Holders
      - Every holder
-     - Freed, and the way handed to the tracker that waits for it
+     - Freed, and the way stays evicting and reserved
      - Snoop data
-   * - Eviction
+   * - Eviction, first pass
      - No holder
      - None
-     - The way handed to the tracker that waits for it
+     - Unchanged, evicting and reserved
+     - None
+   * - Eviction, second pass
+     - The reserved way
+     - None
+     - The waiting tracker's line, with that tracker's own result from this
+       table. Freed instead if the waiting tracker's host has fail-stopped
      - None
    * - Sweep
      - The swept host among the holders
@@ -1746,9 +1758,17 @@ evicting way as the line's entry. If such a tracker frees the entry, the way
 keeps its tag and stays evicting and reserved, no other line may take it,
 and a later tracker of the victim line installs the line in that same way.
 A tracker of the victim line therefore never needs an eviction of its own.
-When the eviction tracker acts, the slice installs the waiting tracker's
-line in the reserved way with the waiting tracker's own result from the
-table, and the waiting tracker goes on to memory.
+
+The eviction tracker passes its slice's coherence queue twice. Its first
+pass snoops the victim's holders and frees the entry, and the way stays
+evicting and reserved. Once its snoop data is written, the eviction tracker
+enters the queue again, and its second pass installs the waiting tracker's
+line in the reserved way with the waiting tracker's grant (a sharer for
+RD_REQ, E for RD_OWN). The waiting tracker then goes on to memory without a
+lookup of its own. The way is not handed over empty, because a tracker of the
+victim line could then evict it again before the waiting tracker recorded
+itself. If the waiting tracker's host has fail-stopped, the second pass
+frees the way instead, and the waiting tracker retires as a cancelled one.
 
 Internal trackers
 ^^^^^^^^^^^^^^^^^
@@ -1775,10 +1795,12 @@ A lookup that sends snoops records in its tracker which hosts it snoops and
 how many answers it waits for. Each host has a snoop table of 32 entries,
 held in flops, and the snoop id of a BI_SNP is the index of its entry, so
 ids 32 to 255 are never outstanding. An entry names the waiting tracker and
-whether the snooped host was E. The snoops of one host are sent in the
-order of the lookups that decided them, each when the host's snoop table
-has a free entry and the chip holds a host class-C credit. A lookup never
-waits for snoop table space.
+whether the filter recorded the snooped host E. The check of a BI_RSP_DATA
+and the poison of a fail-stopped E holder use this copy, because by the time
+the answer comes the entry already holds its new state. The snoops of one
+host are sent in the order of the lookups that decided them, each when the
+host's snoop table has a free entry and the chip holds a host class-C
+credit. A lookup never waits for snoop table space.
 
 A BI_RSP clears its entry and counts down its tracker. A BI_RSP_DATA does
 the same and leaves its line in a snoop data slot of that host's write
@@ -1873,13 +1895,16 @@ causes in this table, ``REASON`` names the one that comes first in it.
        host follows, as below
    * - A requester's port fail-stops before its response is packed
      - A tracker that has not yet passed the filter (see `The snoop
-       filter`_) is cancelled and never uses it. One that has passed it
-       waits for its eviction if it reserved a victim, waits for its snoops,
-       writes any snoop data and carries out its own memory operation, so
-       that a WB whose entry it freed still reaches memory. It then passes
-       the filter once more to remove any grant it recorded for its host,
-       and retires without a response. No poison is written, because the
-       host never received the line
+       filter`_) is cancelled. It makes no lookup and retires without a
+       response once it is at the head of its line's chain. If it waits for
+       an eviction, the eviction tracker's second pass frees the reserved
+       way. One that has passed the filter waits for its snoops, writes any
+       snoop data and carries out its own memory operation, so that a WB
+       whose entry it freed still reaches memory. Such a WB keeps its write
+       data slot until the write has read the data from it. The tracker
+       then passes the filter once more to remove any grant it recorded for
+       its host, and retires without a response. No poison is written,
+       because the host never received the line
    * - WB from a host that the filter does not show E
      - Dropped, CPL with OK, counted in ``COH_STALE_WBS``. This is a normal
        race, not an error

@@ -463,6 +463,10 @@ module jpm_dec_host
   assign owner_match = cmd_owner.state == XS_OWNED && cmd_owner.host == i_cmd.host &&
       cmd_owner.index == i_cmd.index;
 
+  // The shared flag is not used by this version
+  logic unused_cmd;
+  assign unused_cmd = i_cmd.shared;
+
   always_comb begin
     cmd_state_nxt = cmd_state_r;
     case (cmd_state_r)

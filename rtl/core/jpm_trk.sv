@@ -190,7 +190,7 @@ module jpm_trk
   trk_idx_t [NUM_ALLOC-1:0] lane_id;
   dline_t [NUM_ALLOC-1:0] lane_dline;
   issue_kind_e [NUM_ALLOC-1:0] lane_kind;
-  logic [NUM_ALLOC-1:0][1:0] lane_op;
+  req_op_e [NUM_ALLOC-1:0] lane_op;
   tag_t [NUM_ALLOC-1:0] lane_tag;
   wdb_idx_t [NUM_ALLOC-1:0] lane_wdb;
 

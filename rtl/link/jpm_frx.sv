@@ -135,7 +135,7 @@ module jpm_frx
 
   assign crc1_ok = crc1_calc == header.crc1;
   assign malformed = header.ftype > FT_DATA || header.ack_status > ACK_IGNORED
-      || header.reserved != '0;
+      || header.reserved != '0 || header.credit_c != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

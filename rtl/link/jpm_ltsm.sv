@@ -58,7 +58,8 @@ module jpm_ltsm
     i_cfg.replay_timeout,
     i_cfg.scrub_enable,
     i_cfg.scrub_interval,
-    i_cfg.port_enable
+    i_cfg.port_enable,
+    i_cfg.snoop_timeout
   };
 
   // Views shared by the state machine, monitors and records

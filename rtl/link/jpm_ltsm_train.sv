@@ -123,7 +123,7 @@ module jpm_ltsm_train
 
   // Sink the control word fields that the lane receiver checks
   logic unused_inputs;
-  assign unused_inputs = ^{i_rx_ctl.crc, i_rx_ctl.reserved, i_rx_ctl.lane};
+  assign unused_inputs = ^{i_rx_ctl.crc, i_rx_ctl.credit_c, i_rx_ctl.lane};
 
   assign retrain_go = i_retrain_go;
   assign attempt_fail = i_attempt_fail;

@@ -42,10 +42,14 @@ package jpm_pkg;
   // Credits the chip grants each host
   localparam int RDREQ_CREDITS = 128;
   localparam int WRREQ_CREDITS = 96;
+  localparam int SNOOP_CREDITS = 16;  // class C, one per snoop data slot
 
   // Request path
   localparam int WDB_SLOTS = WRREQ_CREDITS;
+  localparam int WDB_SNOOP_SLOTS = SNOOP_CREDITS;
+  localparam int WDB_WORDS = WDB_SLOTS + WDB_SNOOP_SLOTS;  // snoop data in words 96 to 111
   localparam int WDB_IDX_W = 7;
+  localparam int SNOOP_SLOT_W = 4;
   localparam int INGRESS_DEPTH = RDREQ_CREDITS + WRREQ_CREDITS;
   localparam int EXT_NUM = 2048;
   localparam int EXT_IDX_W = 11;
@@ -58,6 +62,10 @@ package jpm_pkg;
   localparam int TRK_ID_W = 9;
   localparam int TRK_RESERVED = 12;
   localparam int TRK_HOST_MAX = 192;
+  localparam int SCRUB_TRK = 16;
+  localparam int EVICT_TRK = 8;
+  localparam int SWEEP_TRK = 8;
+  localparam int COH_TRK = EVICT_TRK + SWEEP_TRK;
   localparam int TIMEOUT_TICK = 256;  // cycles per coarse timeout tick
 
   // Memory side
@@ -72,6 +80,16 @@ package jpm_pkg;
   localparam int RRB_READ_LAT = 2;  // egress request to data at the packer
   localparam int ECC_ENC_LAT = 2;
   localparam int ECC_DEC_LAT = 3;
+
+  // Shared extents
+  localparam int SHX_ENTRIES = 64;
+  localparam int SHX_IDX_W = 6;
+  localparam int SNOOP_IDS = 32;  // snoop table entries per host
+  localparam int SNOOP_ID_W = 5;
+  localparam int FILTER_SETS_MAX = 512;
+  localparam int FILTER_WAYS_MAX = 8;
+  localparam int FILTER_WAY_W = 3;
+  localparam int PLINE_W = DLINE_W - 2;  // port line address, device line bits 3:2 removed
 
   // APB
   localparam int APB_ADDR_W = 12;
@@ -89,6 +107,10 @@ package jpm_pkg;
   typedef logic [WDB_IDX_W-1:0] wdb_idx_t;
   typedef logic [RRB_IDX_W-1:0] rrb_idx_t;
   typedef logic [EXT_IDX_W-1:0] ext_idx_t;
+  typedef logic [SHX_IDX_W-1:0] shx_idx_t;
+  typedef logic [SNOOP_ID_W-1:0] snoop_id_t;
+  typedef logic [SNOOP_SLOT_W-1:0] snoop_slot_t;
+  typedef logic [NUM_HOSTS-1:0] host_mask_t;
 
   // Flit header, flit bits 63:0
   typedef enum logic [1:0] {
@@ -104,7 +126,8 @@ package jpm_pkg;
 
   typedef struct packed {
     logic [15:0] crc1;
-    logic [11:0] reserved;
+    logic [3:0]  reserved;
+    cred_t       credit_c;
     cred_t       credit_b;
     cred_t       credit_a;
     logic [1:0]  ack_status;
@@ -119,8 +142,13 @@ package jpm_pkg;
     OP_RD_REQ  = 4'd1,
     OP_WR_FULL = 4'd2,
     OP_WR_PART = 4'd3,
+    OP_RD_OWN  = 4'd4,
+    OP_WB      = 4'd5,
+    OP_BI_RSP  = 4'd6,
+    OP_BI_RSP_DATA = 4'd7,
     OP_CPL     = 4'd8,
-    OP_RD_DATA = 4'd9
+    OP_RD_DATA = 4'd9,
+    OP_BI_SNP  = 4'd10
   } msg_op_e;
 
   typedef enum logic [1:0] {
@@ -156,7 +184,7 @@ package jpm_pkg;
 
   typedef struct packed {
     logic [15:0]          crc;
-    logic [6:0]           reserved;
+    logic [6:0]           credit_c;  // class C limit less one
     cred_t                credit_b;
     cred_t                credit_a;
     seq_t                 next_seq;
@@ -199,14 +227,19 @@ package jpm_pkg;
     FS_REPLAY_ECC    = 4'd8,
     FS_SEQUENCE      = 4'd9,
     FS_SESSION       = 4'd10,
-    FS_INGRESS_ECC   = 4'd11
+    FS_INGRESS_ECC   = 4'd11,
+    FS_SNOOP_ID      = 4'd12,
+    FS_SNOOP_DATA    = 4'd13,
+    FS_SNOOP_TIMEOUT = 4'd14
   } fail_reason_e;
 
   // Request kinds after unpacking
-  typedef enum logic [1:0] {
-    REQ_RD      = 2'd0,
-    REQ_WR_FULL = 2'd1,
-    REQ_WR_PART = 2'd2
+  typedef enum logic [2:0] {
+    REQ_RD      = 3'd0,
+    REQ_WR_FULL = 3'd1,
+    REQ_WR_PART = 3'd2,
+    REQ_RD_OWN  = 3'd3,
+    REQ_WB      = 3'd4
   } req_op_e;
 
   // jpm_msg RX to jpm_dec, one host
@@ -223,12 +256,17 @@ package jpm_pkg;
     DE_UNMAPPED  = 3'd2,
     DE_READONLY  = 3'd3,
     DE_OWNER     = 3'd4,
-    DE_TABLE_ECC = 3'd5
+    DE_TABLE_ECC = 3'd5,
+    DE_LEAVING   = 3'd6
   } dec_err_e;
 
   // jpm_dec to jpm_trk, one host. A drain marker carries the extent in dline's upper bits.
+  // RD_OWN and WB reach the trackers only on a shared line, and shx names its
+  // shared-extent entry.
   typedef struct packed {
     logic     drain;
+    logic     shared;
+    shx_idx_t shx;
     req_op_e  op;
     tag_t     tag;
     dline_t   dline;
@@ -250,8 +288,9 @@ package jpm_pkg;
     dline_t      dline;
     wdb_idx_t    wdb_slot;
     rrb_idx_t    rrb_slot;  // IK_PWRITE: where the old line waits
-    logic        poison;    // IK_PWRITE: the read was uncorrectable
+    logic        poison;    // IK_PWRITE: the read was uncorrectable. IK_WRITE: write poison, no data
     logic        writeback; // no host data, the mask is empty
+    logic [HOST_W-1:0] wdb_host;  // IK_WRITE: write data buffer to fetch from
   } issue_t;
 
   // jpm_mem completions to jpm_trk
@@ -308,7 +347,8 @@ package jpm_pkg;
     XS_ZEROING  = 3'd1,
     XS_CLEAN    = 3'd2,
     XS_OWNED    = 3'd3,
-    XS_DRAINING = 3'd4
+    XS_DRAINING = 3'd4,
+    XS_SHARED   = 3'd5   // index holds the shared-extent entry
   } ext_state_e;
 
   typedef struct packed {
@@ -331,6 +371,7 @@ package jpm_pkg;
     ext_idx_t          index;
     ext_idx_t          dev;
     logic              rw;
+    logic              shared;
   } ext_cmd_t;
 
   typedef enum logic [1:0] {
@@ -358,7 +399,10 @@ package jpm_pkg;
     ER_SCRUB_DROP   = 5'd14,
     ER_SRAM_SEC     = 5'd15,
     ER_RSP_ECC      = 5'd16,
-    ER_RRB_ECC      = 5'd17
+    ER_RRB_ECC      = 5'd17,
+    ER_LEAVING      = 5'd18,
+    ER_COH_POISON   = 5'd19,
+    ER_FILTER_ECC   = 5'd20
   } err_code_e;
 
   typedef struct packed {
@@ -374,6 +418,7 @@ package jpm_pkg;
     lane_cfg_t            lanes;
     logic [NUM_LANES-1:0] bad_lanes;
     logic                 session; // holds link-layer state
+    logic [7:0]           snoop_limit;  // host class C limit, 0 before the first bring-up
   } link_status_t;
 
   typedef struct packed {
@@ -403,7 +448,84 @@ package jpm_pkg;
     logic        scrub_enable;
     logic [15:0] scrub_interval;  // cycles between patrol reads
     logic [NUM_HOSTS-1:0] port_enable;
+    logic [15:0] snoop_timeout;   // coarse ticks, 0 turns it off
   } cfg_t;
+
+  // Shared-extent table entry, held in jpm_dec
+  typedef struct packed {
+    logic                            valid;
+    ext_idx_t                        dev;
+    host_mask_t                      member;
+    host_mask_t                      leaving;
+    host_mask_t                      rw;
+    ext_idx_t [NUM_HOSTS-1:0]        index;  // each member's host extent index
+  } shx_entry_t;
+
+  // Coherence lookups, jpm_trk to one filter slice of jpm_coh
+  typedef enum logic [2:0] {
+    CK_RD_REQ  = 3'd0,
+    CK_RD_OWN  = 3'd1,
+    CK_WRITE   = 3'd2,  // WR_FULL or WR_PART
+    CK_WB      = 3'd3,
+    CK_EVICT1  = 3'd4,  // eviction tracker, first pass on the victim line
+    CK_EVICT2  = 3'd5,  // eviction tracker, second pass installs the waiting line
+    CK_SWEEP   = 3'd6,
+    CK_UNGRANT = 3'd7   // cancelled requester removes its own grant
+  } coh_kind_e;
+
+  typedef struct packed {
+    trk_id_t                 trk;
+    coh_kind_e               kind;
+    logic [HOST_W-1:0]       host;       // requester, or the swept host
+    dline_t                  dline;      // the line looked up, the victim for CK_EVICT*
+    shx_idx_t                shx;        // shared-extent entry of dline
+    logic [FILTER_WAY_W-1:0] way;        // CK_EVICT*: the reserved way
+    trk_id_t                 wait_trk;   // CK_EVICT2: the tracker that waits for the way
+    logic [HOST_W-1:0]       wait_host;
+    logic                    wait_own;   // the waiting tracker asked for E
+    logic                    wait_cancel; // its host has fail-stopped, free the way
+    dline_t                  wait_dline;
+  } coh_req_t;
+
+  typedef enum logic [2:0] {
+    CR_GO     = 3'd0,  // no snoop, go on with the memory operation
+    CR_SNOOP  = 3'd1,  // snoops sent, wait for every answer
+    CR_STALE  = 3'd2,  // stale WB, CPL with OK and nothing written
+    CR_VICTIM = 3'd3,  // victim way reserved, ask for an eviction tracker
+    CR_FULL   = 3'd4,  // every way evicting, look up again after an eviction ends
+    CR_ERROR  = 3'd5   // coherence lost, ERROR response
+  } coh_res_e;
+
+  typedef struct packed {
+    trk_id_t                 trk;
+    coh_res_e                res;
+    host_mask_t              snoop;      // hosts snooped
+    host_mask_t              poison;     // snooped hosts already fail-stopped while E
+    dline_t                  victim;     // CR_VICTIM
+    logic [FILTER_WAY_W-1:0] way;        // CR_VICTIM
+  } coh_rsp_t;
+
+  // Snoop answers, jpm_coh to jpm_trk
+  typedef struct packed {
+    trk_id_t           trk;
+    logic              data;    // BI_RSP_DATA, the line waits in a snoop data slot
+    logic [HOST_W-1:0] host;
+    snoop_slot_t       slot;
+    logic              poison;  // answered for a fail-stopped E holder, write poison
+  } snoop_done_t;
+
+  // BI_SNP, jpm_coh to one packer
+  typedef struct packed {
+    snoop_id_t id;
+    haddr_t    addr;
+  } snoop_t;
+
+  // BI_RSP and BI_RSP_DATA, one unpacker to jpm_coh
+  typedef struct packed {
+    tag_t        id;
+    logic        data;
+    snoop_slot_t slot;
+  } snoop_ans_t;
 
   // SECDED check width for a data width: Hamming bits plus overall parity
   function automatic int secded_check_w(input int data_w);

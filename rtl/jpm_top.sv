@@ -4,7 +4,9 @@ module jpm_top
   import jpm_pkg::*;
 #(
     parameter int EXTENT_LOG2 = 28,
-    parameter int DEVICE_LOG2 = 39
+    parameter int DEVICE_LOG2 = 39,
+    parameter int FILTER_SETS = 512,
+    parameter int FILTER_WAYS = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -457,5 +459,14 @@ module jpm_top
       .o_irq_host       (o_irq_host),
       .o_irq_global     (o_irq_global)
   );
+
+  // Assertions
+  if (FILTER_SETS < 1 || FILTER_SETS > FILTER_SETS_MAX || (FILTER_SETS & (FILTER_SETS - 1)) != 0)
+  begin : g_filter_sets_check
+    $error("FILTER_SETS must be a power of two from 1 to %0d", FILTER_SETS_MAX);
+  end
+  if (FILTER_WAYS < 1 || FILTER_WAYS > FILTER_WAYS_MAX) begin : g_filter_ways_check
+    $error("FILTER_WAYS must be from 1 to %0d", FILTER_WAYS_MAX);
+  end
 
 endmodule

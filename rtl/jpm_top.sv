@@ -383,8 +383,9 @@ module jpm_top
   );
 
   jpm_scrub #(
-      .EXTENT_LOG2(EXTENT_LOG2),
-      .DEVICE_LOG2(DEVICE_LOG2)
+      .EXTENT_LOG2 (EXTENT_LOG2),
+      .DEVICE_LOG2 (DEVICE_LOG2),
+      .INT_TRACKERS(INT_TRK)
   ) u_scrub (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),

@@ -3,8 +3,9 @@
 module jpm_scrub
   import jpm_pkg::*;
 #(
-    parameter int EXTENT_LOG2 = 28,
-    parameter int DEVICE_LOG2 = 39
+    parameter int EXTENT_LOG2  = 28,
+    parameter int DEVICE_LOG2  = 39,
+    parameter int INT_TRACKERS = SCRUB_TRK + COH_TRK
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,11 +40,11 @@ module jpm_scrub
     input dline_t [NUM_AXI-1:0] i_wb_dline,
 
     // Write-backs on internal trackers
-    output logic                 o_wb_valid,
-    output dline_t               o_wb_dline,
-    input  logic                 i_wb_ready,
-    input  logic   [INT_TRK-1:0] i_int_busy,
-    input  dline_t [INT_TRK-1:0] i_int_dline,
+    output logic                      o_wb_valid,
+    output dline_t                    o_wb_dline,
+    input  logic                      i_wb_ready,
+    input  logic   [INT_TRACKERS-1:0] i_int_busy,
+    input  dline_t [INT_TRACKERS-1:0] i_int_dline,
 
     output logic     [31:0] o_patrol_count,
     output logic     [31:0] o_writeback_count,
@@ -209,7 +210,7 @@ module jpm_scrub
     end
   end
 
-  assign own_ok = i_own.state == XS_OWNED || i_own.state == XS_CLEAN;
+  assign own_ok = i_own.state inside {XS_OWNED, XS_CLEAN, XS_SHARED};
 
   // Check a write-back against the owner state of the previous cycle. A write-back
   // that passes stays visible to the zero-fill start until jpm_trk shows its tracker.
@@ -266,11 +267,12 @@ module jpm_scrub
     end
   end
 
-  // Start a zero-fill only when no write-back that passed its check can still write
+  // Start a zero-fill only when no write-back that passed its check can still write, and no
+  // internal tracker of any pool holds a line of the extent
   always_comb begin
     zero_conflict = (check_valid_r && line_ext(check_dline_r) == zero_ext_r) ||
         (out_valid_r && line_ext(out_dline_r) == zero_ext_r);
-    for (int tracker = 0; tracker < INT_TRK; tracker++) begin
+    for (int tracker = 0; tracker < INT_TRACKERS; tracker++) begin
       if (i_int_busy[tracker] && line_ext(i_int_dline[tracker]) == zero_ext_r) begin
         zero_conflict = 1'b1;
       end
@@ -365,7 +367,7 @@ module jpm_scrub
     end
   end
 
-  // Patrol one line every interval, walking the lines of OWNED and CLEAN extents
+  // Patrol one line every interval, walking the lines of OWNED, CLEAN and SHARED extents
   assign patrol_port = patrol_dline_r[PORT_W+1:2];
   assign patrol_fire = |patrol_load;
 

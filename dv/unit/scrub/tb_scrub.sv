@@ -13,6 +13,7 @@ module tb_scrub
   localparam int EXT_LINES = 1 << LINE_OFF_W;
   localparam int FILL_LIMIT = 20_000 + 4 * EXT_LINES;
   localparam int WATCHDOG_CYCLES = 200_000 + 2 * FILL_LIMIT;
+  localparam int INT_TRACKERS = SCRUB_TRK + COH_TRK;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -35,8 +36,8 @@ module tb_scrub
   logic wb_valid;
   dline_t wb_dline;
   logic wb_ready = 1'b0;
-  logic [INT_TRK-1:0] int_busy = '0;
-  dline_t [INT_TRK-1:0] int_dline = '0;
+  logic [INT_TRACKERS-1:0] int_busy = '0;
+  dline_t [INT_TRACKERS-1:0] int_dline = '0;
   logic [31:0] patrol_count;
   logic [31:0] writeback_count;
   logic [31:0] drop_count;
@@ -54,7 +55,7 @@ module tb_scrub
   dline_t corrected_lines[$];
   dline_t show_line_q[$];
   int show_cycle_q[$];
-  int release_cycle[INT_TRK];
+  int release_cycle[SCRUB_TRK];
   bit ready_random = 1'b1;
   bit wb_ready_random = 1'b0;
   bit hold_wb = 1'b0;
@@ -162,11 +163,7 @@ module tb_scrub
         end else begin
           patrol_q.push_back(scr_req[p].dline);
           patrol_cycle_q.push_back(cycle);
-          if (owner_state[line_ext(
-                  scr_req[p].dline
-              )] != XS_OWNED && owner_state[line_ext(
-                  scr_req[p].dline
-              )] != XS_CLEAN)
+          if (!(owner_state[line_ext(scr_req[p].dline)] inside {XS_OWNED, XS_CLEAN, XS_SHARED}))
             fail($sformatf(
                  "patrol read of extent %0d in state %0d",
                  line_ext(
@@ -209,7 +206,7 @@ module tb_scrub
   // Take a write-back only with a free tracker, as jpm_trk does
   always @(negedge clk) begin
     wb_ready <= !hold_wb && (!wb_ready_random || $urandom_range(0, 2) != 0) &&
-        $countones(int_busy) + show_cycle_q.size() < INT_TRK - 2;
+        $countones(int_busy[SCRUB_TRK-1:0]) + show_cycle_q.size() < SCRUB_TRK - 2;
   end
 
   always @(posedge clk) begin
@@ -223,13 +220,13 @@ module tb_scrub
   end
 
   always @(negedge clk) begin
-    for (int slot = 0; slot < INT_TRK - 1; slot++) begin
+    for (int slot = 0; slot < SCRUB_TRK - 1; slot++) begin
       if (int_busy[slot] && release_cycle[slot] <= cycle) int_busy[slot] = 1'b0;
     end
     while (show_cycle_q.size() != 0 && show_cycle_q[0] <= cycle) begin
       int slot;
       slot = -1;
-      for (int index = 0; index < INT_TRK - 1; index++) begin
+      for (int index = 0; index < SCRUB_TRK - 1; index++) begin
         if (!int_busy[index] && slot < 0) slot = index;
       end
       if (slot < 0) begin
@@ -566,6 +563,79 @@ module tb_scrub
     if (writeback_count != handed_q.size()) fail("write-back count wrong");
   endtask
 
+  // Shared extents are patrolled and written back like owned ones, and a zero-fill waits
+  // for the eviction and sweep trackers as for the scrub trackers
+  task automatic test_shared();
+    dline_t lines[$];
+    int kept;
+    int shared_patrols;
+    int cycles;
+    int busy_until;
+    int drops_before;
+    int probe[4] = '{SCRUB_TRK, SCRUB_TRK + EVICT_TRK - 1, SCRUB_TRK + EVICT_TRK, INT_TRACKERS - 1};
+    foreach (owner_state[extent]) begin
+      owner_state[extent] = extent % 3 == 0 ? XS_SHARED : (extent % 3 == 1 ? XS_DIRTY : XS_OWNED);
+    end
+    $display("patrol walks SHARED extents and skips DIRTY ones");
+    wb_ready_random = 1'b1;
+    cfg.scrub_interval = 16'd20;
+    cfg.scrub_enable = 1'b1;
+    repeat (3000) @(negedge clk);
+    cfg.scrub_enable = 1'b0;
+    repeat (100) @(negedge clk);
+    shared_patrols = 0;
+    foreach (patrol_q[number]) begin
+      if (owner_state[line_ext(patrol_q[number])] == XS_SHARED) shared_patrols++;
+    end
+    $display("%0d patrol reads, %0d of them on SHARED extents", patrol_q.size(), shared_patrols);
+    if (shared_patrols == 0) fail("no patrol read of a SHARED extent");
+    foreach (corrected_lines[number]) begin
+      bit found;
+      found = 1'b0;
+      foreach (handed_q[index]) if (handed_q[index] == corrected_lines[number]) found = 1'b1;
+      if (!found) fail($sformatf("corrected line %0h not written back", corrected_lines[number]));
+    end
+
+    $display("write-backs of SHARED extents are kept, those of DIRTY ones dropped");
+    handed_q.delete();
+    handed_cycle.delete();
+    drops_before = int'(drop_count);
+    for (int offset = 0; offset < 6; offset++) lines.push_back(line_of(300, offset));
+    for (int offset = 0; offset < 4; offset++) lines.push_back(line_of(301, offset));
+    send_writebacks(lines);
+    repeat (200) @(negedge clk);
+    kept = 0;
+    foreach (handed_q[number]) begin
+      if (line_ext(handed_q[number]) == 300) kept++;
+      else fail($sformatf("write-back of line %0h in state %0d passed", handed_q[number],
+                          owner_state[line_ext(handed_q[number])]));
+    end
+    if (kept != 6) fail($sformatf("%0d of 6 write-backs of the SHARED extent kept", kept));
+    if (int'(drop_count) - drops_before != 4) fail("write-backs of the DIRTY extent not dropped");
+
+    // First and last eviction tracker, first and last sweep tracker
+    foreach (probe[number]) begin
+      automatic int tracker = probe[number];
+      $display("zero-fill waits for internal tracker %0d on the extent", tracker);
+      @(negedge clk);
+      int_busy[tracker] = 1'b1;
+      int_dline[tracker] = line_of(303, tracker);
+      busy_until = cycle + 120;
+      fork
+        begin
+          repeat (120) @(negedge clk);
+          int_busy[tracker] = 1'b0;
+        end
+        begin
+          owner_state[303] = XS_ZEROING;
+          first_zero_cycle = -1;
+          zero_fill(303, cycles);
+        end
+      join
+      if (first_zero_cycle < busy_until) fail("zero-fill started under a busy tracker");
+    end
+  endtask
+
   // Reset in the middle of a zero-fill and of write-backs
   task automatic test_reset();
     dline_t lines[$];
@@ -635,6 +705,7 @@ module tb_scrub
       "patrol": test_patrol();
       "reset":  test_reset();
       "rate":   test_rate();
+      "shared": test_shared();
       default:  fail({"unknown test ", test_name});
     endcase
     finish_test();

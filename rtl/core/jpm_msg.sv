@@ -14,6 +14,7 @@ module jpm_msg
     input logic  i_link_fresh,
     input cred_t i_partner_credit_a,  // host's completion credit limit
     input cred_t i_partner_credit_b,  // host's read-data credit limit
+    input cred_t i_partner_credit_c,  // host's snoop limit
 
     // Released flits from jpm_frx
     input logic       i_flit_valid,
@@ -21,6 +22,7 @@ module jpm_msg
     input logic       i_hdr_valid,
     input cred_t      i_hdr_credit_a,
     input cred_t      i_hdr_credit_b,
+    input cred_t      i_hdr_credit_c,
 
     // Flit bodies to jpm_ftx
     output logic       o_flit_valid,
@@ -28,11 +30,30 @@ module jpm_msg
     input  logic       i_flit_ready,
     output cred_t      o_credit_a,    // read-request credits returned
     output cred_t      o_credit_b,    // write-request credits returned
+    output cred_t      o_credit_c,    // chip class-C credits returned
 
     // Requests to jpm_dec
     output logic     o_req_valid,
     output ing_req_t o_req,
     input  logic     i_req_ready,
+
+    // Snoop answers to jpm_coh
+    output logic       o_snoop_ans_valid,
+    output snoop_ans_t o_snoop_ans,
+    output logic       o_snoop_ans_pending,
+
+    // BI_SNP from jpm_coh
+    input  logic   i_snoop_valid = 1'b0,
+    input  snoop_t i_snoop = '0,
+    output logic   o_snoop_ready,
+
+    // Snoop data slots freed without a read
+    input logic        i_snoop_drop_valid = 1'b0,
+    input snoop_slot_t i_snoop_drop_slot = '0,
+
+    // Fail-stop requests of jpm_coh
+    input logic       i_coh_fail = 1'b0,
+    input logic [3:0] i_coh_reason = '0,
 
     // WDB slots freed without a read
     input logic     i_wdb_release_valid,
@@ -64,7 +85,10 @@ module jpm_msg
     output logic  [3:0] o_fail_reason,
     output logic        o_sram_sec,
     output logic        o_ingress_sec,
-    output cred_t       o_credit_room
+    output cred_t       o_credit_room,
+    output logic        o_flit_running,
+    output logic        o_snoop_credit_full,
+    output logic        o_snoop_data_held
 );
 
   logic fresh_r;
@@ -74,6 +98,7 @@ module jpm_msg
   fail_reason_e reason_r;
   cred_t credit_a_r;
   cred_t credit_b_r;
+  cred_t credit_c_r;
 
   // Free list and WDB
   wdb_idx_t [LINES_PER_FLIT-1:0] free_slot;
@@ -84,6 +109,9 @@ module jpm_msg
   line_t wdb_line;
   mask_t wdb_mask;
   logic [1:0] freed;
+  snoop_slot_t [LINES_PER_FLIT-1:0] snoop_free_slot;
+  logic [1:0] snoop_alloc_count;
+  logic [1:0] snoop_freed;
 
   // Ingress
   logic [1:0] push;
@@ -119,17 +147,24 @@ module jpm_msg
       .i_flit_valid     (i_flit_valid),
       .i_flit           (i_flit),
       .i_credit_a       (credit_a_r),
+      .i_credit_c       (credit_c_r),
       .i_tag_clear_valid(tag_clear_valid),
       .i_tag_clear      (tag_clear),
       .i_free_slot      (free_slot),
       .i_free_count     (free_count),
       .o_alloc_count    (alloc_count),
+      .i_snoop_free_slot(snoop_free_slot),
+      .o_snoop_alloc_count(snoop_alloc_count),
       .o_wdb_we         (wdb_we),
       .o_wdb_slot       (wdb_slot),
       .o_wdb_line       (wdb_line),
       .o_wdb_mask       (wdb_mask),
       .o_push           (push),
       .o_push_req       (push_req),
+      .o_ans_valid      (o_snoop_ans_valid),
+      .o_ans            (o_snoop_ans),
+      .o_ans_pending    (o_snoop_ans_pending),
+      .o_credit_c_full  (o_snoop_credit_full),
       .o_malformed      (rx_malformed),
       .o_credit_overrun (rx_credit_overrun),
       .o_live_tag       (rx_live_tag)
@@ -141,6 +176,12 @@ module jpm_msg
       .o_free_slot    (free_slot),
       .o_free_count   (free_count),
       .i_alloc_count  (alloc_count),
+      .o_snoop_free_slot(snoop_free_slot),
+      .i_snoop_alloc_count(snoop_alloc_count),
+      .i_snoop_drop_valid(i_snoop_drop_valid),
+      .i_snoop_drop_slot(i_snoop_drop_slot),
+      .o_snoop_freed  (snoop_freed),
+      .o_snoop_held   (o_snoop_data_held),
       .i_wr_valid     (wdb_we),
       .i_wr_slot      (wdb_slot),
       .i_wr_line      (wdb_line),
@@ -179,15 +220,20 @@ module jpm_msg
       .i_link_active     (i_link_active),
       .i_partner_credit_a(i_partner_credit_a),
       .i_partner_credit_b(i_partner_credit_b),
+      .i_partner_credit_c(i_partner_credit_c),
       .i_hdr_valid       (i_hdr_valid),
       .i_hdr_credit_a    (i_hdr_credit_a),
       .i_hdr_credit_b    (i_hdr_credit_b),
+      .i_hdr_credit_c    (i_hdr_credit_c),
       .o_flit_valid      (o_flit_valid),
       .o_flit            (o_flit),
       .i_flit_ready      (i_flit_ready),
       .i_rsp_valid       (i_rsp_valid),
       .i_rsp             (i_rsp),
       .o_rsp_ready       (o_rsp_ready),
+      .i_snoop_valid     (i_snoop_valid),
+      .i_snoop           (i_snoop),
+      .o_snoop_ready     (o_snoop_ready),
       .o_egr_valid       (o_egr_valid),
       .o_egr_port        (o_egr_port),
       .o_egr_slot        (o_egr_slot),
@@ -202,21 +248,27 @@ module jpm_msg
       .o_credit_room     (o_credit_room)
   );
 
-  // Return read credits as requests leave, write credits as slots free
+  // Return read credits as requests leave, write credits as slots free, and class-C
+  // credits as a BI_RSP is taken or a snoop data slot frees
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || fresh) begin
       credit_a_r <= '0;
       credit_b_r <= '0;
+      credit_c_r <= '0;
     end else begin
-      if (o_req_valid && i_req_ready && o_req.op == REQ_RD) begin
+      if (o_req_valid && i_req_ready && (o_req.op == REQ_RD || o_req.op == REQ_RD_OWN)) begin
         credit_a_r <= credit_a_r + 1'b1;
       end
       credit_b_r <= credit_b_r + CRED_W'(freed);
+      credit_c_r <= credit_c_r + CRED_W'(o_snoop_ans_valid && !o_snoop_ans.data) +
+          CRED_W'(snoop_freed);
     end
   end
 
   assign o_credit_a = credit_a_r;
   assign o_credit_b = credit_b_r;
+  assign o_credit_c = credit_c_r;
+  assign o_flit_running = i_link_active;
 
   // Hold the first failure until the port is reset
   always_ff @(posedge i_clk) begin
@@ -225,13 +277,15 @@ module jpm_msg
       reason_r <= FS_NONE;
     end else if (!fail_r) begin
       fail_r <= rx_malformed || rx_credit_overrun || rx_live_tag || tx_credit_return ||
-          tx_starved || ingress_ded;
+          i_coh_fail || tx_starved || ingress_ded;
       if (rx_malformed) begin
         reason_r <= FS_MALFORMED;
       end else if (rx_credit_overrun || tx_credit_return) begin
         reason_r <= FS_CREDIT;
       end else if (rx_live_tag) begin
         reason_r <= FS_LIVE_TAG;
+      end else if (i_coh_fail) begin
+        reason_r <= fail_reason_e'(i_coh_reason);
       end else if (tx_starved) begin
         reason_r <= FS_STARVED;
       end else if (ingress_ded) begin
@@ -253,6 +307,11 @@ module jpm_msg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fail_stop |-> !o_req_valid);
   a_no_rsp_after_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fail_stop |-> !o_rsp_ready);
+  a_coh_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_coh_fail |-> i_coh_reason inside {FS_SNOOP_ID, FS_SNOOP_DATA, FS_SNOOP_TIMEOUT});
+  a_snoop_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fail_stop |-> !o_snoop_ready);
   a_pack_when_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_ready |-> i_link_active);
 

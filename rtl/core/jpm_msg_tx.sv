@@ -11,11 +11,13 @@ module jpm_msg_tx
     input logic         i_link_active,
     input cred_t        i_partner_credit_a,
     input cred_t        i_partner_credit_b,
+    input cred_t        i_partner_credit_c,  // snoop limit, 1 to 128
 
     // Credits the host returns
     input logic  i_hdr_valid,
     input cred_t i_hdr_credit_a,
     input cred_t i_hdr_credit_b,
+    input cred_t i_hdr_credit_c,
 
     // Flit bodies
     output logic       o_flit_valid,
@@ -29,6 +31,11 @@ module jpm_msg_tx
     input  rsp_t i_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic o_rsp_ready,
+
+    // BI_SNP from jpm_coh
+    input  logic   i_snoop_valid,
+    input  snoop_t i_snoop,
+    output logic   o_snoop_ready,
 
     // Egress reads
     output logic           o_egr_valid,
@@ -86,14 +93,21 @@ module jpm_msg_tx
   cred_t data_sent_r;
   cred_t cpl_returned_r;
   cred_t data_returned_r;
+  cred_t snoop_sent_r;
+  cred_t snoop_returned_r;
   logic credit_ok;
   logic over_a;
   logic over_b;
+  logic over_c;
 
   // Packing
   logic room;
   logic pack;
   logic pack_line;
+  logic snoop_take;
+  logic snoop_pack;
+  logic [HDR_IDX_W-1:0] snoop_hdr;
+  msg_hdr_t snoop_msg;
   logic send;
   logic seal;
   logic [HDR_IDX_W-1:0] pack_hdr;
@@ -115,7 +129,9 @@ module jpm_msg_tx
   // Starvation
   logic [TICK_W-1:0] tick_r;
   logic [15:0] starve_r;
+  logic [15:0] snoop_starve_r;
   logic rsp_wait;
+  logic snoop_wait;
   cred_t data_owed;
   cred_t cpl_owed;
   cred_t credit_room_r;
@@ -129,11 +145,23 @@ module jpm_msg_tx
     end
   end
 
-  // Pack one response per cycle into the filling buffer
-  assign room = hdr_count_r[fill_r] < HDR_CNT_W'(SLOTS_PER_FLIT) &&
+  // Pack a snoop whenever the host holds a class-C credit and a header slot is free.
+  // It never waits for a response, and takes the last free slot before one.
+  assign o_snoop_ready = i_rst_n && i_link_active && !i_stop &&
+      cred_t'(snoop_sent_r - snoop_returned_r) < i_partner_credit_c &&
+      hdr_count_r[fill_r] < HDR_CNT_W'(SLOTS_PER_FLIT);
+  assign snoop_take = i_snoop_valid && o_snoop_ready;
+
+  // Pack one response per cycle into the filling buffer, ahead of a snoop of the same cycle.
+  // Ready means the response is in the buffer, so every snoop handed over later lands
+  // in a later slot of this flit or in a later flit.
+  assign room = HDR_CNT_W'(hdr_count_r[fill_r] + HDR_CNT_W'(snoop_take)) <
+      HDR_CNT_W'(SLOTS_PER_FLIT) &&
       (!i_rsp.is_data || line_count_r[fill_r] < LINE_CNT_W'(LINES_PER_FLIT));
   assign o_rsp_ready = i_rst_n && i_link_active && !i_stop && credit_ok && room;
   assign pack = i_rsp_valid && o_rsp_ready;
+  assign snoop_pack = snoop_take;
+  assign snoop_hdr = HDR_IDX_W'(hdr_count_r[fill_r] + HDR_CNT_W'(pack));
   assign pack_line = pack && i_rsp.is_data && i_rsp.has_line;
   assign pack_hdr = HDR_IDX_W'(hdr_count_r[fill_r]);
   assign pack_index = LINE_IDX_W'(line_count_r[fill_r]);
@@ -145,6 +173,13 @@ module jpm_msg_tx
     pack_msg.opcode = i_rsp.is_data ? OP_RD_DATA : OP_CPL;
     pack_msg.tag = i_rsp.tag;
     pack_msg.status = i_rsp.status;
+  end
+
+  always_comb begin
+    snoop_msg = '0;
+    snoop_msg.opcode = OP_BI_SNP;
+    snoop_msg.tag = tag_t'(i_snoop.id);
+    snoop_msg.addr = i_snoop.addr;
   end
 
   // Hand the sealed buffer over once its lines are in, and seal the filling one as
@@ -159,7 +194,7 @@ module jpm_msg_tx
       o_flit.data[line] = LINE_CNT_W'(line) < line_count_r[!fill_r] ? line_r[!fill_r][line] : '0;
     end
   end
-  assign seal = !i_stop && (!sealed_r || send) && (hdr_count_r[fill_r] != '0 || pack);
+  assign seal = !i_stop && (!sealed_r || send) && (hdr_count_r[fill_r] != '0 || pack || snoop_pack);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_stop) begin
@@ -177,13 +212,18 @@ module jpm_msg_tx
         line_count_r[!fill_r] <= '0;
       end
 
-      // Add the response
+      // Add the response, then the snoop
       if (pack) begin
         hdr_r[fill_r][pack_hdr] <= pack_msg;
-        hdr_count_r[fill_r] <= hdr_count_r[fill_r] + 1'b1;
         if (i_rsp.is_data) begin
           line_count_r[fill_r] <= line_count_r[fill_r] + 1'b1;
         end
+      end
+      if (snoop_pack) begin
+        hdr_r[fill_r][snoop_hdr] <= snoop_msg;
+      end
+      if (pack || snoop_pack) begin
+        hdr_count_r[fill_r] <= hdr_count_r[fill_r] + HDR_CNT_W'(pack) + HDR_CNT_W'(snoop_pack);
       end
 
       // Take arriving lines, poison changes the status
@@ -270,7 +310,9 @@ module jpm_msg_tx
       cred_t'(i_hdr_credit_a - cpl_returned_r) > cred_t'(cpl_sent_r - cpl_returned_r);
   assign over_b = i_hdr_valid &&
       cred_t'(i_hdr_credit_b - data_returned_r) > cred_t'(data_sent_r - data_returned_r);
-  assign o_credit_return = over_a || over_b;
+  assign over_c = i_hdr_valid &&
+      cred_t'(i_hdr_credit_c - snoop_returned_r) > cred_t'(snoop_sent_r - snoop_returned_r);
+  assign o_credit_return = over_a || over_b || over_c;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_fresh) begin
@@ -278,7 +320,15 @@ module jpm_msg_tx
       data_sent_r <= '0;
       cpl_returned_r <= '0;
       data_returned_r <= '0;
+      snoop_sent_r <= '0;
+      snoop_returned_r <= '0;
     end else begin
+      if (snoop_pack) begin
+        snoop_sent_r <= snoop_sent_r + 1'b1;
+      end
+      if (i_hdr_valid && !over_c) begin
+        snoop_returned_r <= i_hdr_credit_c;
+      end
       if (pack && i_rsp.is_data) begin
         data_sent_r <= data_sent_r + 1'b1;
       end
@@ -298,11 +348,13 @@ module jpm_msg_tx
   // that stops acknowledging fills the replay buffer and stops the flit layer,
   // so waiting on room counts as well as waiting on credits.
   assign rsp_wait = i_rsp_valid && i_link_active && !(credit_ok && room);
+  assign snoop_wait = i_snoop_valid && i_link_active && !o_snoop_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tick_r   <= '0;
       starve_r <= '0;
+      snoop_starve_r <= '0;
     end else begin
       tick_r <= tick_r + 1'b1;
       if (!rsp_wait || i_stop) begin
@@ -310,10 +362,16 @@ module jpm_msg_tx
       end else if (tick_r == '1 && starve_r != '1) begin
         starve_r <= starve_r + 1'b1;
       end
+      if (!snoop_wait || i_stop) begin
+        snoop_starve_r <= '0;
+      end else if (tick_r == '1 && snoop_starve_r != '1) begin
+        snoop_starve_r <= snoop_starve_r + 1'b1;
+      end
     end
   end
 
-  assign o_starved = i_starve_limit != '0 && starve_r >= i_starve_limit;
+  assign o_starved = i_starve_limit != '0 &&
+      (starve_r >= i_starve_limit || snoop_starve_r >= i_starve_limit);
 
   // Report the smaller of the unused read-data and completion credits, and
   // none while the link is down
@@ -360,6 +418,9 @@ module jpm_msg_tx
   )'(pending_r[0]) + $bits(
       egr_count
   )'(pending_r[1]));
+  a_two_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pack && snoop_pack |-> 32'(hdr_count_r[fill_r]) + 2 <= SLOTS_PER_FLIT);
   a_rsp_has_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rsp_valid && i_rsp.has_line |-> i_rsp.is_data);

@@ -17,7 +17,15 @@ module jpm_msg_wdb
     input line_t    i_wr_line,
     input mask_t    i_wr_mask,
 
-    // Slots freed without a read
+    // Snoop data slots, words WDB_SLOTS and up
+    output snoop_slot_t [LINES_PER_FLIT-1:0] o_snoop_free_slot,
+    input  logic        [               1:0] i_snoop_alloc_count,
+    input  logic                             i_snoop_drop_valid,
+    input  snoop_slot_t                      i_snoop_drop_slot,
+    output logic        [               1:0] o_snoop_freed,
+    output logic                             o_snoop_held,
+
+    // Write slots freed without a read
     input logic     i_release_valid,
     input wdb_idx_t i_release_slot,
 
@@ -43,6 +51,12 @@ module jpm_msg_wdb
   wdb_idx_t tail_r;
   logic [WDB_IDX_W-1:0] count_r;
   logic [WDB_SLOTS-1:0] busy_r;
+  logic [WDB_SNOOP_SLOTS-1:0] snoop_busy_r;
+  logic [WDB_SNOOP_SLOTS-1:0] snoop_taken;
+  logic [WDB_SNOOP_SLOTS-1:0] snoop_freed;
+  logic rd_snoop;
+  logic rd_snoop_last;
+  logic [SNOOP_SLOT_W:0] snoop_free_count;
   logic [1:0] free_count;
   wdb_idx_t [1:0] free_slot;
   logic [CHECK_W-1:0] wr_check;
@@ -70,11 +84,15 @@ module jpm_msg_wdb
 
   assign o_free_count = count_r;
 
-  // Collect the slots freed this cycle, a last read and a release
+  // Tell write slots from snoop data slots by the word
+  assign rd_snoop = 32'(i_rd_slot) >= WDB_SLOTS;
+  assign rd_snoop_last = i_rd_valid && i_rd_last && rd_snoop;
+
+  // Collect the write slots freed this cycle, a last read and a release
   always_comb begin
     free_count = 2'd0;
     free_slot  = '0;
-    if (i_rd_valid && i_rd_last) begin
+    if (i_rd_valid && i_rd_last && !rd_snoop) begin
       free_slot[0] = i_rd_slot;
       free_count   = 2'd1;
     end
@@ -125,6 +143,49 @@ module jpm_msg_wdb
     end
   end
 
+  // Offer the lowest free snoop data slots
+  always_comb begin
+    int found;
+    found = 0;
+    o_snoop_free_slot = '0;
+    for (int index = 0; index < WDB_SNOOP_SLOTS; index++) begin
+      if (!snoop_busy_r[index] && found < LINES_PER_FLIT) begin
+        o_snoop_free_slot[found] = SNOOP_SLOT_W'(index);
+        found++;
+      end
+    end
+  end
+
+  assign snoop_free_count = (SNOOP_SLOT_W + 1)'(WDB_SNOOP_SLOTS - $countones(snoop_busy_r));
+
+  // Take snoop data slots on allocation, free them on a last read or a drop
+  always_comb begin
+    snoop_taken = '0;
+    for (int index = 0; index < LINES_PER_FLIT; index++) begin
+      if (2'(index) < i_snoop_alloc_count) begin
+        snoop_taken[o_snoop_free_slot[index]] = 1'b1;
+      end
+    end
+    snoop_freed = '0;
+    if (rd_snoop_last) begin
+      snoop_freed[SNOOP_SLOT_W'(i_rd_slot - WDB_IDX_W'(WDB_SLOTS))] = 1'b1;
+    end
+    if (i_snoop_drop_valid) begin
+      snoop_freed[i_snoop_drop_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snoop_busy_r <= '0;
+    end else begin
+      snoop_busy_r <= (snoop_busy_r & ~snoop_freed) | snoop_taken;
+    end
+  end
+
+  assign o_snoop_freed = 2'(rd_snoop_last) + 2'(i_snoop_drop_valid);
+  assign o_snoop_held = |snoop_busy_r;
+
   // Buffer with SECDED over data and mask
   jpm_secded_enc #(
       .DATA_W(DATA_W)
@@ -135,7 +196,7 @@ module jpm_msg_wdb
 
   // The read word is registered below, so the RAM need not hold it
   jpm_ram_1r1w #(
-      .DEPTH(WDB_SLOTS),
+      .DEPTH(WDB_WORDS),
       .WIDTH(WORD_W),
       .HOLD (1'b0)
   ) u_ram (
@@ -190,15 +251,41 @@ module jpm_msg_wdb
       i_release_valid |-> busy_r[i_release_slot]);
   a_no_double_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_valid && i_rd_last |-> busy_r[i_rd_slot]);
+      i_rd_valid && i_rd_last && !rd_snoop |-> busy_r[i_rd_slot]);
   a_read_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> busy_r[i_rd_slot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_valid && !rd_snoop |-> busy_r[i_rd_slot]);
+  a_read_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> 32'(i_rd_slot) < WDB_WORDS);
+  a_snoop_read_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_valid && rd_snoop |-> i_rd_last &&
+      snoop_busy_r[SNOOP_SLOT_W'(i_rd_slot - WDB_IDX_W'(WDB_SLOTS))]);
+  a_snoop_drop_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_snoop_drop_valid |-> snoop_busy_r[i_snoop_drop_slot]);
+  a_snoop_drop_not_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_snoop_drop_valid && rd_snoop_last |->
+      i_snoop_drop_slot != SNOOP_SLOT_W'(i_rd_slot - WDB_IDX_W'(WDB_SLOTS)));
+  a_snoop_alloc_available :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (SNOOP_SLOT_W + 1)'(i_snoop_alloc_count) <= snoop_free_count);
+  a_release_write_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid |-> 32'(i_release_slot) < WDB_SLOTS);
   a_release_not_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release_valid && i_rd_valid && i_rd_last |-> i_release_slot != i_rd_slot);
   a_write_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_valid |-> busy_r[i_wr_slot] || (i_alloc_count != '0 && i_wr_slot == o_free_slot[0]));
+      i_wr_valid && 32'(i_wr_slot) < WDB_SLOTS |->
+      busy_r[i_wr_slot] || (i_alloc_count != '0 && i_wr_slot == o_free_slot[0]));
+  a_write_snoop_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid && 32'(i_wr_slot) >= WDB_SLOTS |->
+      snoop_busy_r[SNOOP_SLOT_W'(i_wr_slot - WDB_IDX_W'(WDB_SLOTS))] ||
+      snoop_taken[SNOOP_SLOT_W'(i_wr_slot - WDB_IDX_W'(WDB_SLOTS))]);
   a_flags_follow_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_error || o_sec |-> $past(
       rd_valid_r

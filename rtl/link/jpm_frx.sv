@@ -21,6 +21,7 @@ module jpm_frx
     output logic  o_hdr_valid,
     output cred_t o_hdr_credit_a,
     output cred_t o_hdr_credit_b,
+    output cred_t o_hdr_credit_c,
 
     // Acks received, to jpm_ftx
     output logic       o_ack_valid,
@@ -135,7 +136,7 @@ module jpm_frx
 
   assign crc1_ok = crc1_calc == header.crc1;
   assign malformed = header.ftype > FT_DATA || header.ack_status > ACK_IGNORED
-      || header.reserved != '0 || header.credit_c != '0;
+      || header.reserved != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,6 +159,7 @@ module jpm_frx
       o_ack_valid    <= 1'b0;
       o_hdr_credit_a <= '0;
       o_hdr_credit_b <= '0;
+      o_hdr_credit_c <= '0;
       o_ack_seq      <= '0;
       o_ack_status   <= ACK_GOOD;
     end else begin
@@ -166,6 +168,7 @@ module jpm_frx
       if (head_take) begin
         o_hdr_credit_a <= header.credit_a;
         o_hdr_credit_b <= header.credit_b;
+        o_hdr_credit_c <= header.credit_c;
         o_ack_seq      <= header.ack_seq;
         o_ack_status   <= header.ack_status;
       end

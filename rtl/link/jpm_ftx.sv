@@ -26,6 +26,7 @@ module jpm_ftx
     output logic       o_flit_ready,
     input  cred_t      i_credit_a,
     input  cred_t      i_credit_b,
+    input  cred_t      i_credit_c,
 
     // Acks received, from jpm_frx
     input logic       i_ack_valid,
@@ -385,7 +386,9 @@ module jpm_ftx
 
   logic [LIVE_W-1:0] live_fields;
 
-  assign live_fields = {12'h000, i_credit_b, i_credit_a, i_ack_send_status, i_ack_send_seq};
+  assign live_fields = {
+      4'h0, i_credit_c, i_credit_b, i_credit_a, i_ack_send_status, i_ack_send_seq
+  };
 
   function automatic logic [47:0] header_fields(input build_kind_e kind, input ptr_t seq,
                                                 input ptr_t next_new,

@@ -118,7 +118,6 @@ module jpm_lane_tx
     for (int l = 0; l < NUM_LANES; l++) begin
       word = ctl_r;
       word.lane = LANE_ID_W'(l);
-      word.credit_c = '0;
       word.crc = ctl_crc16(word[CTL_DATA_W-1:0]);
       ctl_words[l] = word;
     end

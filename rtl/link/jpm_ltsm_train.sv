@@ -31,6 +31,7 @@ module jpm_ltsm_train
     output seq_t  o_resume_seq,
     output cred_t o_partner_credit_a,
     output cred_t o_partner_credit_b,
+    output cred_t o_partner_credit_c,
     input  seq_t  i_rx_next_seq,
 
     // Fail-stop requests
@@ -84,6 +85,7 @@ module jpm_ltsm_train
   seq_t partner_seq_r;
   cred_t partner_credit_a_r;
   cred_t partner_credit_b_r;
+  cred_t partner_credit_c_r;
   logic rx_started_r;
   logic tx_started_r;
   logic link_active_r;
@@ -123,7 +125,7 @@ module jpm_ltsm_train
 
   // Sink the control word fields that the lane receiver checks
   logic unused_inputs;
-  assign unused_inputs = ^{i_rx_ctl.crc, i_rx_ctl.credit_c, i_rx_ctl.lane};
+  assign unused_inputs = ^{i_rx_ctl.crc, i_rx_ctl.lane};
 
   assign retrain_go = i_retrain_go;
   assign attempt_fail = i_attempt_fail;
@@ -292,6 +294,7 @@ module jpm_ltsm_train
       partner_seq_r <= '0;
       partner_credit_a_r <= '0;
       partner_credit_b_r <= '0;
+      partner_credit_c_r <= '0;
       rx_started_r <= 1'b0;
       tx_started_r <= 1'b0;
       link_active_r <= 1'b0;
@@ -362,6 +365,7 @@ module jpm_ltsm_train
         partner_seq_r <= i_rx_ctl.next_seq;
         partner_credit_a_r <= i_rx_ctl.credit_a;
         partner_credit_b_r <= i_rx_ctl.credit_b;
+        partner_credit_c_r <= cred_t'(i_rx_ctl.credit_c) + 1'b1;
       end
 
       // Note the flit streams started
@@ -421,6 +425,7 @@ module jpm_ltsm_train
     o_tx_ctl.next_seq = i_rx_next_seq;
     o_tx_ctl.credit_a = cred_t'(RDREQ_CREDITS);
     o_tx_ctl.credit_b = cred_t'(WRREQ_CREDITS);
+    o_tx_ctl.credit_c = 7'(SNOOP_CREDITS - 1);
     case (state_r)
       LS_MAP: o_tx_ctl.state = TS_MAP;
       LS_CONFIG: o_tx_ctl.state = TS_CONFIG;
@@ -447,6 +452,7 @@ module jpm_ltsm_train
   assign o_resume_seq = partner_seq_r;
   assign o_partner_credit_a = partner_credit_a_r;
   assign o_partner_credit_b = partner_credit_b_r;
+  assign o_partner_credit_c = partner_credit_c_r;
 
 
   // Report status
@@ -461,6 +467,7 @@ module jpm_ltsm_train
     o_status.lanes = lane_cfg_r;
     o_status.bad_lanes = bad_r;
     o_status.session = session_r;
+    o_status.snoop_limit = partner_credit_c_r;
   end
 
   // Assertions

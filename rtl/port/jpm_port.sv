@@ -43,6 +43,21 @@ module jpm_port
     input  line_t          i_egr_data,
     input  logic           i_egr_poison,
 
+    // Snoops and their answers, to and from jpm_coh
+    output logic        o_snoop_ans_valid,
+    output snoop_ans_t  o_snoop_ans,
+    output logic        o_snoop_ans_pending,
+    input  logic        i_snoop_valid = 1'b0,
+    input  snoop_t      i_snoop = '0,
+    output logic        o_snoop_ready,
+    input  logic        i_snoop_drop_valid = 1'b0,
+    input  snoop_slot_t i_snoop_drop_slot = '0,
+    input  logic        i_coh_fail = 1'b0,
+    input  logic [3:0]  i_coh_reason = '0,
+    output logic        o_flit_running,
+    output logic        o_snoop_credit_full,
+    output logic        o_snoop_data_held,
+
     // Status
     output logic                                           o_fail_stop,
     output logic         [NUM_LANES-1:0][PRBS_COUNT_W-1:0] o_prbs_count,
@@ -85,6 +100,7 @@ module jpm_port
   seq_t resume_seq;
   cred_t partner_credit_a;
   cred_t partner_credit_b;
+  cred_t partner_credit_c;
   seq_t rx_next_seq;
   logic flit_error;
   logic crc1_run;
@@ -96,6 +112,7 @@ module jpm_port
   logic hdr_valid;
   cred_t hdr_credit_a;
   cred_t hdr_credit_b;
+  cred_t hdr_credit_c;
   logic ack_valid;
   seq_t ack_seq;
   logic [1:0] ack_status;
@@ -107,6 +124,7 @@ module jpm_port
   logic tx_flit_ready;
   cred_t credit_a;
   cred_t credit_b;
+  cred_t credit_c;
 
   // Fail-stop requests
   logic frx_fail;
@@ -173,6 +191,7 @@ module jpm_port
       .o_resume_seq      (resume_seq),
       .o_partner_credit_a(partner_credit_a),
       .o_partner_credit_b(partner_credit_b),
+      .o_partner_credit_c(partner_credit_c),
       .i_rx_next_seq     (rx_next_seq),
       .i_flit_error      (flit_error),
       .i_crc1_run        (crc1_run),
@@ -203,6 +222,7 @@ module jpm_port
       .o_hdr_valid      (hdr_valid),
       .o_hdr_credit_a   (hdr_credit_a),
       .o_hdr_credit_b   (hdr_credit_b),
+      .o_hdr_credit_c   (hdr_credit_c),
       .o_ack_valid      (ack_valid),
       .o_ack_seq        (ack_seq),
       .o_ack_status     (ack_status),
@@ -230,6 +250,7 @@ module jpm_port
       .o_flit_ready     (tx_flit_ready),
       .i_credit_a       (credit_a),
       .i_credit_b       (credit_b),
+      .i_credit_c       (credit_c),
       .i_ack_valid      (ack_valid),
       .i_ack_seq        (ack_seq),
       .i_ack_status     (ack_status),
@@ -254,16 +275,19 @@ module jpm_port
       .i_link_fresh       (link_fresh),
       .i_partner_credit_a (partner_credit_a),
       .i_partner_credit_b (partner_credit_b),
+      .i_partner_credit_c (partner_credit_c),
       .i_flit_valid       (rx_flit_valid),
       .i_flit             (rx_flit),
       .i_hdr_valid        (hdr_valid),
       .i_hdr_credit_a     (hdr_credit_a),
       .i_hdr_credit_b     (hdr_credit_b),
+      .i_hdr_credit_c     (hdr_credit_c),
       .o_flit_valid       (tx_flit_valid),
       .o_flit             (tx_flit),
       .i_flit_ready       (tx_flit_ready),
       .o_credit_a         (credit_a),
       .o_credit_b         (credit_b),
+      .o_credit_c         (credit_c),
       .o_req_valid        (o_req_valid),
       .o_req              (o_req),
       .i_req_ready        (i_req_ready),
@@ -285,11 +309,24 @@ module jpm_port
       .i_egr_data_valid   (i_egr_data_valid),
       .i_egr_data         (i_egr_data),
       .i_egr_poison       (i_egr_poison),
+      .o_snoop_ans_valid  (o_snoop_ans_valid),
+      .o_snoop_ans        (o_snoop_ans),
+      .o_snoop_ans_pending(o_snoop_ans_pending),
+      .i_snoop_valid      (i_snoop_valid),
+      .i_snoop            (i_snoop),
+      .o_snoop_ready      (o_snoop_ready),
+      .i_snoop_drop_valid (i_snoop_drop_valid),
+      .i_snoop_drop_slot  (i_snoop_drop_slot),
+      .i_coh_fail         (i_coh_fail),
+      .i_coh_reason       (i_coh_reason),
       .o_fail             (msg_fail),
       .o_fail_reason      (msg_fail_reason),
       .o_sram_sec         (o_sram_sec),
       .o_ingress_sec      (o_ingress_sec),
-      .o_credit_room      (o_credit_room)
+      .o_credit_room      (o_credit_room),
+      .o_flit_running     (o_flit_running),
+      .o_snoop_credit_full(o_snoop_credit_full),
+      .o_snoop_data_held  (o_snoop_data_held)
   );
 
   logic fail_stop_r;

@@ -169,6 +169,7 @@ module tb_lane;
       .o_resume_seq      (resume_seq),
       .o_partner_credit_a(partner_credit_a),
       .o_partner_credit_b(partner_credit_b),
+      .o_partner_credit_c(),
       .i_rx_next_seq     (rx_next_seq),
       .i_flit_error      (flit_error || extra_error),
       .i_crc1_run        (crc1_run),
@@ -916,12 +917,15 @@ module tb_lane;
       check(records.size() == 1, "no further record");
       traffic(2000, 1);
     end else begin
+      check(status.snoop_limit == 8'd0, "no snoop limit before the first bring-up");
       wait_active(BRINGUP_LIMIT, took);
       $display("MEASURE bringup_cycles %0d cycles target %0d", took, BRINGUP_LIMIT);
       check(fresh_count == 1 && resume_count == 0, "first bring-up is fresh");
       check(partner_credit_a == 8'd128 && partner_credit_b == 8'd128, "partner credit limits");
       check(u_partner.chip.credit_a == 8'd128 && u_partner.chip.credit_b == 8'd96,
             "chip credit limits seen by the partner");
+      check(u_partner.chip.credit_c == 7'd15, "chip grants 16 class-C credits");
+      check(status.snoop_limit == 8'd32, "snoop limit is the partner's word plus one");
       check_width(stuck);
 
       case (test)

@@ -24,13 +24,13 @@ package tb_lane_pkg;
 
   typedef struct {
     bit         valid;
-    bit         reserved_ok;
     int         state;
     logic [8:0] rx_good;
     bit         resume;
     logic [7:0] next_seq;
     logic [7:0] credit_a;
     logic [7:0] credit_b;
+    logic [6:0] credit_c;
   } ctl_fields_t;
 
   // Compute CRC-16 0x1021 from a start value, message bit 0 first. Flit headers start
@@ -64,7 +64,8 @@ package tb_lane_pkg;
 
   function automatic logic [63:0] ctl_build(
       input int lane, input int state, input logic [8:0] rx_good, input bit resume,
-      input logic [7:0] next_seq, input logic [7:0] credit_a, input logic [7:0] credit_b);
+      input logic [7:0] next_seq, input logic [7:0] credit_a, input logic [7:0] credit_b,
+      input logic [6:0] credit_c);
     logic [63:0] word;
     word = '0;
     word[3:0] = 4'(lane);
@@ -74,6 +75,7 @@ package tb_lane_pkg;
     word[24:17] = next_seq;
     word[32:25] = credit_a;
     word[40:33] = credit_b;
+    word[47:41] = credit_c;
     word[63:48] = crc16(word[47:0], 16'h0000);
     return word;
   endfunction
@@ -81,13 +83,13 @@ package tb_lane_pkg;
   function automatic ctl_fields_t ctl_parse(input int lane, input logic [63:0] word);
     ctl_fields_t f;
     f.valid = crc16(word[47:0], 16'h0000) == word[63:48] && word[3:0] == 4'(lane);
-    f.reserved_ok = word[47:41] == '0;
     f.state = int'(word[6:4]);
     f.rx_good = word[15:7];
     f.resume = word[16];
     f.next_seq = word[24:17];
     f.credit_a = word[32:25];
     f.credit_b = word[40:33];
+    f.credit_c = word[47:41];
     return f;
   endfunction
 

@@ -39,6 +39,7 @@ module tb_link;
   logic src_ready;
   cred_t dut_credit_a;
   cred_t dut_credit_b;
+  cred_t dut_credit_c;
   logic ack_valid;
   seq_t ack_seq;
   logic [1:0] ack_status;
@@ -57,6 +58,7 @@ module tb_link;
   logic hdr_valid;
   cred_t hdr_credit_a;
   cred_t hdr_credit_b;
+  cred_t hdr_credit_c;
   seq_t next_seq;
   logic flit_error;
   logic crc1_run;
@@ -80,6 +82,7 @@ module tb_link;
       .o_hdr_valid      (hdr_valid),
       .o_hdr_credit_a   (hdr_credit_a),
       .o_hdr_credit_b   (hdr_credit_b),
+      .o_hdr_credit_c   (hdr_credit_c),
       .o_ack_valid      (ack_valid),
       .o_ack_seq        (ack_seq),
       .o_ack_status     (ack_status),
@@ -107,6 +110,7 @@ module tb_link;
       .o_flit_ready     (src_ready),
       .i_credit_a       (dut_credit_a),
       .i_credit_b       (dut_credit_b),
+      .i_credit_c       (dut_credit_c),
       .i_ack_valid      (ack_valid),
       .i_ack_seq        (ack_seq),
       .i_ack_status     (ack_status),
@@ -174,8 +178,10 @@ module tb_link;
   flit_bits_t p_flit;
   cred_t p_credit_a;
   cred_t p_credit_b;
+  cred_t p_credit_c;
   cred_t p_last_sent_a;
   cred_t p_last_sent_b;
+  cred_t p_last_sent_c;
   logic p_kill_this;
   int p_phase;
 
@@ -187,8 +193,10 @@ module tb_link;
   int p_rx_beat;
   cred_t seen_by_partner_a;
   cred_t seen_by_partner_b;
+  cred_t seen_by_partner_c;
   cred_t seen_by_chip_a;
   cred_t seen_by_chip_b;
+  cred_t seen_by_chip_c;
   int chip_errors_seen;
 
   // Channels
@@ -272,7 +280,7 @@ module tb_link;
   function automatic flit_bits_t make_flit(input logic [1:0] ftype, input seq_t seq,
                                            input seq_t ack, input logic [1:0] status,
                                            input cred_t credit_a, input cred_t credit_b,
-                                           input flit_body_t body);
+                                           input cred_t credit_c, input flit_body_t body);
     flit_bits_t flit;
     flit = '0;
     flit[1:0] = ftype;
@@ -281,6 +289,7 @@ module tb_link;
     flit[19:18] = status;
     flit[27:20] = credit_a;
     flit[35:28] = credit_b;
+    flit[43:36] = credit_c;
     flit[63:48] = ref_crc16(flit[47:0]);
     flit[FLIT_W-65:64] = body;
     flit[FLIT_W-1:FLIT_W-64] = ref_crc64(flit);
@@ -365,13 +374,14 @@ module tb_link;
       partner_error();
       return;
     end
-    if (flit[1:0] > 2'd1 || flit[19:18] == 2'd3 || flit[47:36] != '0) begin
+    if (flit[1:0] > 2'd1 || flit[19:18] == 2'd3 || flit[47:44] != '0) begin
       fail("chip sent a malformed header");
       return;
     end
     partner_ack(flit[17:10], flit[19:18]);
     check_credit("chip class A", flit[27:20], seen_by_partner_a, dut_credit_a);
     check_credit("chip class B", flit[35:28], seen_by_partner_b, dut_credit_b);
+    check_credit("chip class C", flit[43:36], seen_by_partner_c, dut_credit_c);
     if (flit[1:0] == FT_IDLE) return;
     distance = seq - p_expect;
     if (distance == 0 && crc2_good) begin
@@ -438,9 +448,9 @@ module tb_link;
       end
       status = p_pending ? ACK_ERROR : p_discard ? ACK_IGNORED : ACK_GOOD;
       p_flit = make_flit(is_data ? FT_DATA : FT_IDLE, seq, p_expect - 8'd1, status, p_credit_a,
-                         p_credit_b, body);
+                         p_credit_b, p_credit_c, body);
       if (inject_malformed > 0 && sent_by_partner == inject_malformed) begin
-        p_flit[40] = 1'b1;
+        p_flit[44+$urandom_range(3)] = 1'b1;
         p_flit[63:48] = ref_crc16(p_flit[47:0]);
         p_flit[FLIT_W-1:FLIT_W-64] = ref_crc64(p_flit);
         inject_malformed = 0;
@@ -450,8 +460,8 @@ module tb_link;
         p_kill_this = 1'b1;
         kill_partner_error = 0;
       end
-      if ((p_credit_a != p_last_sent_a || p_credit_b != p_last_sent_b)
-          && chance_pct(rev_credit_kill_pct)) begin
+      if ((p_credit_a != p_last_sent_a || p_credit_b != p_last_sent_b ||
+           p_credit_c != p_last_sent_c) && chance_pct(rev_credit_kill_pct)) begin
         p_kill_this = 1'b1;
       end
       if (near_wrap(p_expect - 8'd1) && chance_pct(rev_wrap_kill_pct)) p_kill_this = 1'b1;
@@ -459,6 +469,7 @@ module tb_link;
       if (!p_kill_this) begin
         p_last_sent_a = p_credit_a;
         p_last_sent_b = p_credit_b;
+        p_last_sent_c = p_credit_c;
       end
       if (!is_data && chance_pct(idle_kill_pct)) p_flit[1000] = !p_flit[1000];
       p_pending = 1'b0;
@@ -487,8 +498,8 @@ module tb_link;
       chip_flit_bad   = 1'b0;
       seq = tx_beat[9:2];
       if (tx_beat[19:18] == ACK_ERROR) chip_errors_seen++;
-      if ((tx_beat[27:20] != seen_by_partner_a || tx_beat[35:28] != seen_by_partner_b)
-          && chance_pct(fwd_credit_kill_pct)) begin
+      if ((tx_beat[27:20] != seen_by_partner_a || tx_beat[35:28] != seen_by_partner_b ||
+           tx_beat[43:36] != seen_by_partner_c) && chance_pct(fwd_credit_kill_pct)) begin
         fwd_kill_header = 1'b1;
       end
       if (near_wrap(tx_beat[17:10]) && chance_pct(fwd_wrap_kill_pct)) fwd_kill_header = 1'b1;
@@ -568,11 +579,16 @@ module tb_link;
     if (!credits_frozen && $urandom_range(9) == 0) dut_credit_b <= dut_credit_b + cred_t'($urandom_range(2));
     if (!credits_frozen && $urandom_range(9) == 0) p_credit_a = p_credit_a + cred_t'($urandom_range(2));
     if (!credits_frozen && $urandom_range(9) == 0) p_credit_b = p_credit_b + cred_t'($urandom_range(2));
+    if (!credits_frozen && $urandom_range(9) == 0) begin
+      dut_credit_c <= dut_credit_c + cred_t'($urandom_range(3));
+    end
+    if (!credits_frozen && $urandom_range(9) == 0) p_credit_c = p_credit_c + cred_t'($urandom_range(1));
 
     // Chip receive results
     if (hdr_valid) begin
       check_credit("partner class A", hdr_credit_a, seen_by_chip_a, p_credit_a);
       check_credit("partner class B", hdr_credit_b, seen_by_chip_b, p_credit_b);
+      check_credit("partner class C", hdr_credit_c, seen_by_chip_c, p_credit_c);
     end
     if (ack_valid && ack_status == ACK_ERROR) begin
       errors_to_chip++;
@@ -668,6 +684,7 @@ module tb_link;
     src_flit = random_body();
     dut_credit_a = '0;
     dut_credit_b = '0;
+    dut_credit_c = '0;
     tx_ready = 1'b1;
     rx_beat = '0;
     rx_valid = 1'b0;
@@ -680,8 +697,10 @@ module tb_link;
     p_beat = 0;
     p_credit_a = '0;
     p_credit_b = '0;
+    p_credit_c = '0;
     p_last_sent_a = '0;
     p_last_sent_b = '0;
+    p_last_sent_c = '0;
     p_phase = 0;
     p_expect = '0;
     p_discard = 1'b0;
@@ -689,8 +708,10 @@ module tb_link;
     p_rx_beat = BEATS_PER_FLIT;
     seen_by_partner_a = '0;
     seen_by_partner_b = '0;
+    seen_by_partner_c = '0;
     seen_by_chip_a = '0;
     seen_by_chip_b = '0;
+    seen_by_chip_c = '0;
     for (int k = 0; k < 256; k++) sent_count[k] = 0;
     for (int k = 0; k < LATENCY; k++) begin
       fwd_line[k] = '0;
@@ -1046,10 +1067,12 @@ module tb_link;
         @(posedge clk);
         tick();
       end
-      if (seen_by_chip_a != p_credit_a || seen_by_chip_b != p_credit_b) begin
+      if (seen_by_chip_a != p_credit_a || seen_by_chip_b != p_credit_b ||
+          seen_by_chip_c != p_credit_c) begin
         fail("partner credits lost on the way to the chip");
       end
-      if (seen_by_partner_a != dut_credit_a || seen_by_partner_b != dut_credit_b) begin
+      if (seen_by_partner_a != dut_credit_a || seen_by_partner_b != dut_credit_b ||
+          seen_by_partner_c != dut_credit_c) begin
         fail("chip credits lost on the way to the partner");
       end
       if (naks_reported != chip_errors_seen) begin

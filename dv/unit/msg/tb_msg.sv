@@ -62,16 +62,19 @@ module tb_msg;
   logic link_fresh;
   cred_t partner_credit_a;
   cred_t partner_credit_b;
+  cred_t partner_credit_c;
   logic flit_in_valid;
   flit_body_t flit_in;
   logic hdr_valid;
   cred_t hdr_credit_a;
   cred_t hdr_credit_b;
+  cred_t hdr_credit_c;
   logic flit_out_valid;
   flit_body_t flit_out;
   logic flit_out_ready;
   cred_t credit_a;
   cred_t credit_b;
+  cred_t credit_c;
   logic req_valid;
   ing_req_t req;
   logic req_ready;
@@ -97,6 +100,19 @@ module tb_msg;
   logic [3:0] fail_reason;
   logic sram_sec;
   logic ingress_sec;
+  logic ans_valid;
+  snoop_ans_t ans;
+  logic ans_pending;
+  logic snoop_valid;
+  snoop_t snoop;
+  logic snoop_ready;
+  logic drop_valid;
+  snoop_slot_t drop_slot;
+  logic coh_fail;
+  logic [3:0] coh_reason;
+  logic flit_running;
+  logic snoop_credit_full;
+  logic snoop_data_held;
 
   jpm_msg u_dut (
       .i_clk              (clk),
@@ -107,16 +123,19 @@ module tb_msg;
       .i_link_fresh       (link_fresh),
       .i_partner_credit_a (partner_credit_a),
       .i_partner_credit_b (partner_credit_b),
+      .i_partner_credit_c (partner_credit_c),
       .i_flit_valid       (flit_in_valid),
       .i_flit             (flit_in),
       .i_hdr_valid        (hdr_valid),
       .i_hdr_credit_a     (hdr_credit_a),
       .i_hdr_credit_b     (hdr_credit_b),
+      .i_hdr_credit_c     (hdr_credit_c),
       .o_flit_valid       (flit_out_valid),
       .o_flit             (flit_out),
       .i_flit_ready       (flit_out_ready),
       .o_credit_a         (credit_a),
       .o_credit_b         (credit_b),
+      .o_credit_c         (credit_c),
       .o_req_valid        (req_valid),
       .o_req              (req),
       .i_req_ready        (req_ready),
@@ -138,10 +157,23 @@ module tb_msg;
       .i_egr_data_valid   (egr_data_valid),
       .i_egr_data         (egr_data),
       .i_egr_poison       (egr_poison),
+      .o_snoop_ans_valid  (ans_valid),
+      .o_snoop_ans        (ans),
+      .o_snoop_ans_pending(ans_pending),
+      .i_snoop_valid      (snoop_valid),
+      .i_snoop            (snoop),
+      .o_snoop_ready      (snoop_ready),
+      .i_snoop_drop_valid (drop_valid),
+      .i_snoop_drop_slot  (drop_slot),
+      .i_coh_fail         (coh_fail),
+      .i_coh_reason       (coh_reason),
       .o_fail             (fail),
       .o_fail_reason      (fail_reason),
       .o_sram_sec         (sram_sec),
-      .o_ingress_sec      (ingress_sec)
+      .o_ingress_sec      (ingress_sec),
+      .o_flit_running     (flit_running),
+      .o_snoop_credit_full(snoop_credit_full),
+      .o_snoop_data_held  (snoop_data_held)
   );
 
   // Test state
@@ -872,7 +904,7 @@ module tb_msg;
           end
           body = pack_body(msgs);
         end
-        default: body[64*2+:64] = {40'h0, 10'd0, 2'd0, 8'd0, 4'd7};
+        default: body[64*2+:64] = {40'h0, 10'd0, 2'd0, 8'd0, 4'd11};
       endcase
       while (auto_left > 0) @(posedge clk);
       queue_raw(body);
@@ -1209,6 +1241,14 @@ module tb_msg;
     cfg.starve_limit = 16'd0;
     partner_credit_a = 8'd16;
     partner_credit_b = 8'd24;
+    partner_credit_c = 8'd8;
+    hdr_credit_c = '0;
+    snoop_valid = 1'b0;
+    snoop = '0;
+    drop_valid = 1'b0;
+    drop_slot = '0;
+    coh_fail = 1'b0;
+    coh_reason = '0;
     flit_out_ready = 1'b0;
     egr_ready = 1'b0;
     req_ready = 1'b0;

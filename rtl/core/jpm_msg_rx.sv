@@ -71,7 +71,7 @@ module jpm_msg_rx
     logic [DATA_IDX_W-1:0] data_index;  // snoop data slot among the flit's BI_RSP_DATA
   } stage_ans_t;
 
-  // Where each line of the flit goes
+  // Where a staged line goes
   typedef struct packed {
     logic                  snoop;
     logic [DATA_IDX_W-1:0] index;
@@ -96,7 +96,9 @@ module jpm_msg_rx
   logic [REQ_CNT_W-1:0] decode_answers;
   stage_req_t [SLOTS_PER_FLIT-1:0] decode_req;
   stage_ans_t [SLOTS_PER_FLIT-1:0] decode_ans;
-  line_dst_t [LINES_PER_FLIT-1:0] decode_dst;
+  logic [LINES_PER_FLIT-1:0][DATA_IDX_W-1:0] line_of_wreq;
+  logic [LINES_PER_FLIT-1:0][DATA_IDX_W-1:0] line_of_sdata;
+  logic [LINES_PER_FLIT-1:0][DATA_IDX_W-1:0] decode_order;
   mask_t [LINES_PER_FLIT-1:0] decode_mask;
 
   // Staged flit
@@ -111,7 +113,6 @@ module jpm_msg_rx
   logic [REQ_CNT_W-1:0] stage_answers_r;
   stage_req_t [SLOTS_PER_FLIT-1:0] stage_req_r;
   stage_ans_t [SLOTS_PER_FLIT-1:0] stage_ans_r;
-  line_dst_t [LINES_PER_FLIT-1:0] stage_dst_r;
   line_t [LINES_PER_FLIT-1:0] stage_line_r;
   mask_t [LINES_PER_FLIT-1:0] stage_mask_r;
 
@@ -249,7 +250,8 @@ module jpm_msg_rx
   always_comb begin
     decode_req  = '0;
     decode_ans  = '0;
-    decode_dst  = '0;
+    line_of_wreq = '0;
+    line_of_sdata = '0;
     decode_mask = '1;
     for (int index = 0; index < SLOTS_PER_FLIT; index++) begin
       if (is_start[index]) begin
@@ -269,15 +271,29 @@ module jpm_msg_rx
         decode_ans[ans_index[index]].data = i_flit.hdr[index].opcode == OP_BI_RSP_DATA;
         decode_ans[ans_index[index]].data_index = DATA_IDX_W'(sdata_index[index]);
       end
-      if ((is_write[index] || (is_answer[index] && i_flit.hdr[index].opcode == OP_BI_RSP_DATA)) &&
-          data_index[index] < DATA_CNT_W'(LINES_PER_FLIT)) begin
-        decode_dst[DATA_IDX_W'(data_index[index])].snoop = is_answer[index];
-        decode_dst[DATA_IDX_W'(data_index[index])].index =
-            DATA_IDX_W'(is_answer[index] ? sdata_index[index] : wreq_index[index]);
+      if (is_write[index] && wreq_index[index] < DATA_CNT_W'(LINES_PER_FLIT)) begin
+        line_of_wreq[DATA_IDX_W'(wreq_index[index])] = DATA_IDX_W'(data_index[index]);
+      end
+      if (is_answer[index] && i_flit.hdr[index].opcode == OP_BI_RSP_DATA &&
+          sdata_index[index] < DATA_CNT_W'(LINES_PER_FLIT)) begin
+        line_of_sdata[DATA_IDX_W'(sdata_index[index])] = DATA_IDX_W'(data_index[index]);
       end
       if (is_write[index] && i_flit.hdr[index].opcode == OP_WR_PART &&
           index < SLOTS_PER_FLIT - 1 && data_index[index] < DATA_CNT_W'(LINES_PER_FLIT)) begin
         decode_mask[DATA_IDX_W'(data_index[index])] = i_flit.hdr[(index+1)%SLOTS_PER_FLIT];
+      end
+    end
+  end
+
+  // Stage the lines of write requests first, then the snoop data. A write request then
+  // never has its line written later than the cycle it leaves for translation, as
+  // without snoop data, and each answer waits for its own line.
+  always_comb begin
+    for (int position = 0; position < LINES_PER_FLIT; position++) begin
+      if (DATA_CNT_W'(position) < decode_wreqs) begin
+        decode_order[position] = line_of_wreq[position];
+      end else begin
+        decode_order[position] = line_of_sdata[DATA_IDX_W'(DATA_CNT_W'(position) - decode_wreqs)];
       end
     end
   end
@@ -316,9 +332,10 @@ module jpm_msg_rx
       stage_answers_r <= decode_answers;
       stage_req_r <= decode_req;
       stage_ans_r <= decode_ans;
-      stage_dst_r <= decode_dst;
-      stage_line_r <= i_flit.data;
-      stage_mask_r <= decode_mask;
+      for (int position = 0; position < LINES_PER_FLIT; position++) begin
+        stage_line_r[position] <= i_flit.data[decode_order[position]];
+        stage_mask_r[position] <= decode_mask[decode_order[position]];
+      end
     end
   end
 
@@ -438,22 +455,22 @@ module jpm_msg_rx
   always_comb begin
     case (write_base)
       DATA_CNT_W'(0): begin
-        write_dst  = stage_dst_r[0];
         o_wdb_line = stage_line_r[0];
         o_wdb_mask = stage_mask_r[0];
       end
       DATA_CNT_W'(1): begin
-        write_dst  = stage_dst_r[1];
         o_wdb_line = stage_line_r[1];
         o_wdb_mask = stage_mask_r[1];
       end
       default: begin
-        write_dst  = stage_dst_r[2];
         o_wdb_line = stage_line_r[2];
         o_wdb_mask = stage_mask_r[2];
       end
     endcase
   end
+
+  assign write_dst.snoop = write_base >= stage_wreqs_r;
+  assign write_dst.index = DATA_IDX_W'(write_dst.snoop ? write_base - stage_wreqs_r : write_base);
 
   always_comb begin
     case (write_dst.index)

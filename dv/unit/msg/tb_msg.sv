@@ -7,6 +7,13 @@ module tb_msg;
   localparam int OPC_RD_REQ = 1;
   localparam int OPC_WR_FULL = 2;
   localparam int OPC_WR_PART = 3;
+  localparam int OPC_RD_OWN = 4;
+  localparam int OPC_WB = 5;
+  localparam int OPC_BI_RSP = 6;
+  localparam int OPC_BI_RSP_DATA = 7;
+  localparam int OPC_BI_SNP = 10;
+  localparam int SNOOP_BASE = 96;  // write data buffer word of snoop data slot 0
+  localparam int SNOOP_SLOTS = 16;
   localparam int OPC_CPL = 8;
   localparam int OPC_RD_DATA = 9;
   localparam int BODY_W = 1920;
@@ -34,7 +41,14 @@ module tb_msg;
     bit [7:0] tag;
     int reads;
     bit release_slot;
+    bit snoop;
   } wdb_job_t;
+
+  typedef struct {
+    bit [4:0] id;
+    bit [39:0] addr;
+    int need;  // responses the host must have seen before this snoop
+  } snoop_expect_t;
 
   typedef struct {
     bit valid;
@@ -42,6 +56,7 @@ module tb_msg;
     bit [63:0] mask;
     bit flip_one;
     bit flip_two;
+    int slot;
   } wdb_check_t;
 
   typedef struct {
@@ -113,6 +128,10 @@ module tb_msg;
   logic flit_running;
   logic snoop_credit_full;
   logic snoop_data_held;
+  logic imm_valid;
+  logic dut_rd_valid;
+  wdb_idx_t dut_rd_slot;
+  logic dut_rd_last;
 
   jpm_msg u_dut (
       .i_clk              (clk),
@@ -141,9 +160,9 @@ module tb_msg;
       .i_req_ready        (req_ready),
       .i_wdb_release_valid(release_valid),
       .i_wdb_release_slot (release_slot),
-      .i_wdb_rd_valid     (wdb_rd_valid),
-      .i_wdb_rd_slot      (wdb_rd_slot),
-      .i_wdb_rd_last      (wdb_rd_last),
+      .i_wdb_rd_valid     (dut_rd_valid),
+      .i_wdb_rd_slot      (dut_rd_slot),
+      .i_wdb_rd_last      (dut_rd_last),
       .o_wdb_rd_data      (wdb_rd_data),
       .o_wdb_rd_mask      (wdb_rd_mask),
       .o_wdb_rd_error     (wdb_rd_error),
@@ -202,6 +221,15 @@ module tb_msg;
   bit flip_next_two = 0;
   bit in_reset = 0;
   int over_return_a = 0;
+  int over_return_c = 0;
+  int pct_own = 0;
+  int pct_answer = 0;
+  int pct_answer_data = 50;
+  int pct_drop = 30;
+  int pct_snoop = 0;
+  int snoops_left = 0;
+  bit imm_reads = 0;
+  bit hold_snoop_returns = 0;
 
   // Host view
   host_flit_t flit_q[$];
@@ -220,6 +248,25 @@ module tb_msg;
   cred_t data_returned = 0;
   int return_log_cpl[$];
   int return_log_data[$];
+  int return_log_snoop[$];
+
+  // Snoop answers and snoops
+  host_msg_t ans_expect[$];
+  int ans_sent = 0;
+  int ans_done = 0;
+  bit tb_snoop_busy[SNOOP_SLOTS];
+  int c_now = 0;
+  int c_next = 0;
+  int c_next_prev = 0;
+  int imm_read_count = 0;
+  int answer_cycle[$];
+  snoop_expect_t snoop_expect[$];
+  int rsp_handed = 0;
+  int rsp_got = 0;
+  int snoops_packed = 0;
+  int snoops_received = 0;
+  cred_t snoops_returned = 0;
+  int snoop_ready_seen = 0;
 
   // Chip side views
   host_msg_t ing_expect[$];
@@ -262,6 +309,18 @@ module tb_msg;
     return value;
   endfunction
 
+  function automatic bit op_has_line(input int op);
+    return op == OPC_WR_FULL || op == OPC_WR_PART || op == OPC_WB || op == OPC_BI_RSP_DATA;
+  endfunction
+
+  function automatic bit op_is_read(input int op);
+    return op == OPC_RD_REQ || op == OPC_RD_OWN;
+  endfunction
+
+  function automatic bit op_is_answer(input int op);
+    return op == OPC_BI_RSP || op == OPC_BI_RSP_DATA;
+  endfunction
+
   // Build a flit body from messages, with random content in unused data slots
   function automatic bit [BODY_W-1:0] pack_body(input host_msg_t msgs[$]);
     bit [BODY_W-1:0] body;
@@ -278,7 +337,7 @@ module tb_msg;
         body[64*slot+:64] = msgs[index].mask;
         slot++;
       end
-      if (msgs[index].op != OPC_RD_REQ) begin
+      if (op_has_line(msgs[index].op)) begin
         body[DATA_BASE+512*data+:512] = msgs[index].line;
         data++;
       end
@@ -305,11 +364,12 @@ module tb_msg;
     message.tag  = 8'(tag);
     message.addr = {$urandom(), 8'($urandom())};
     message.line = random_line();
-    message.mask = op == OPC_WR_FULL ? '1 : {$urandom(), $urandom()};
-    if (op == OPC_RD_REQ) begin
+    message.mask = op == OPC_WR_PART ? {$urandom(), $urandom()} : '1;
+    if (!op_has_line(op)) begin
       message.line = '0;
       message.mask = '0;
     end
+    if (op_is_answer(op)) message.addr = '0;
     return message;
   endfunction
 
@@ -322,6 +382,7 @@ module tb_msg;
     int tag;
     int reads_out;
     int writes_out;
+    int answers_out;
     flit.msgs.delete();
     flit.accept = 1;
     slots = 0;
@@ -329,27 +390,43 @@ module tb_msg;
     want = $urandom_range(1, 6);
     reads_out = int'(cred_t'(host_reads_sent - int'(credit_a)));
     writes_out = int'(cred_t'(host_writes_sent - int'(credit_b)));
+    answers_out = int'(cred_t'(ans_sent - int'(credit_c)));
     while (auto_left > 0 && flit.msgs.size() < want) begin
-      op = $urandom_range(99) < pct_read ? OPC_RD_REQ :
-          $urandom_range(99) < pct_partial ? OPC_WR_PART : OPC_WR_FULL;
-      if (op == OPC_RD_REQ && reads_out >= RDREQ_CREDITS) break;
-      if (op != OPC_RD_REQ && writes_out >= WRREQ_CREDITS) break;
+      if ($urandom_range(99) < pct_answer) begin
+        op = $urandom_range(99) < pct_answer_data ? OPC_BI_RSP_DATA : OPC_BI_RSP;
+        if (answers_out >= SNOOP_SLOTS) break;
+      end else if ($urandom_range(99) < pct_read) begin
+        op = $urandom_range(99) < pct_own ? OPC_RD_OWN : OPC_RD_REQ;
+      end else begin
+        op = $urandom_range(99) < pct_own ? OPC_WB :
+            $urandom_range(99) < pct_partial ? OPC_WR_PART : OPC_WR_FULL;
+      end
+      if (op_is_read(op) && reads_out >= RDREQ_CREDITS) break;
+      if (!op_is_read(op) && !op_is_answer(op) && writes_out >= WRREQ_CREDITS) break;
       if (slots + (op == OPC_WR_PART ? 2 : 1) > 6) break;
-      if (op != OPC_RD_REQ && lines == 3) break;
-      tag = take_tag();
-      if (tag < 0) break;
+      if (op_has_line(op) && lines == 3) break;
+      if (op_is_answer(op)) begin
+        tag = $urandom_range(255);
+      end else begin
+        tag = take_tag();
+        if (tag < 0) break;
+      end
       flit.msgs.push_back(make_msg(op, tag));
       slots += op == OPC_WR_PART ? 2 : 1;
-      if (op != OPC_RD_REQ) begin
-        lines++;
+      if (op_has_line(op)) lines++;
+      if (op_is_answer(op)) begin
+        answers_out++;
+        ans_sent++;
+      end else if (!op_is_read(op)) begin
         writes_out++;
         host_writes_sent++;
+        msgs_sent++;
       end else begin
         reads_out++;
         host_reads_sent++;
+        msgs_sent++;
       end
       auto_left--;
-      msgs_sent++;
     end
     flit.body = pack_body(flit.msgs);
     return flit.msgs.size() != 0;
@@ -376,7 +453,10 @@ module tb_msg;
           flit_in_valid <= 1'b1;
           flit_in <= flit.body;
           if (flit.accept) begin
-            foreach (flit.msgs[index]) ing_expect.push_back(flit.msgs[index]);
+            foreach (flit.msgs[index]) begin
+              if (op_is_answer(flit.msgs[index].op)) ans_expect.push_back(flit.msgs[index]);
+              else ing_expect.push_back(flit.msgs[index]);
+            end
           end else begin
             offend_cycle = cycle;
           end
@@ -403,6 +483,8 @@ module tb_msg;
         expected = ing_expect.pop_front();
         if (req.tag !== expected.tag || req.addr !== expected.addr ||
             req.op !== (expected.op == OPC_RD_REQ ? REQ_RD :
+                        expected.op == OPC_RD_OWN ? REQ_RD_OWN :
+                        expected.op == OPC_WB ? REQ_WB :
                         expected.op == OPC_WR_FULL ? REQ_WR_FULL : REQ_WR_PART)) begin
           report_error($sformatf(
                        "request op %0d tag %0d addr %h, expected op %0d tag %0d addr %h",
@@ -414,7 +496,8 @@ module tb_msg;
                        expected.addr
                        ));
         end
-        if (expected.op == OPC_RD_REQ) begin
+        if (op_is_read(expected.op)) begin
+          if (req.wdb_slot !== '0) report_error("read request with a write slot");
           reads_popped++;
           response = '0;
           response.is_data = 1'b1;
@@ -433,6 +516,8 @@ module tb_msg;
           job.tag = expected.tag;
           job.reads = expected.op == OPC_WR_PART ? 2 : 1;
           job.release_slot = $urandom_range(99) < pct_error_write;
+          job.snoop = 0;
+          if (req.wdb_slot >= SNOOP_BASE) report_error("write request given a snoop data slot");
           wdb_jobs.push_back(job);
         end
       end
@@ -440,7 +525,14 @@ module tb_msg;
     req_ready <= !hold_dec && $urandom_range(99) < pct_req_ready;
   end
 
-  // Write data reads and releases, one per cycle, checked two cycles later
+  // Read a snoop data slot in the cycle its answer is presented, to show the line is there
+  assign imm_valid = imm_reads && ans_valid && ans.data;
+  assign dut_rd_valid = imm_valid || wdb_rd_valid;
+  assign dut_rd_slot = imm_valid ? wdb_idx_t'(SNOOP_BASE + int'(ans.slot)) : wdb_rd_slot;
+  assign dut_rd_last = imm_valid || wdb_rd_last;
+
+  // Write data reads and releases, one per cycle, checked two cycles later. Snoop
+  // answers are checked here too, so their data slots join the same jobs.
   always @(posedge clk) begin
     wdb_job_t job;
     int pick;
@@ -448,6 +540,7 @@ module tb_msg;
     wdb_check_t check;
     bit [586:0] word;
     int flip_bit;
+    host_msg_t answer;
 
     if (rst_n && !in_reset && !fail_stop && credit_b !== cred_t'(slots_freed_prev)) begin
       report_error($sformatf("credit_b %0d, expected %0d", credit_b, cred_t'(slots_freed_prev)));
@@ -461,10 +554,8 @@ module tb_msg;
         else ded_seen++;
       end else begin
         if (wdb_rd_data !== check.line || wdb_rd_mask !== check.mask || wdb_rd_error !== 1'b0) begin
-          report_error(
-              $sformatf(
-              "WDB read mask %h error %b, expected mask %h", wdb_rd_mask, wdb_rd_error, check.mask
-              ));
+          report_error($sformatf("WDB read of slot %0d: mask %h error %b, expected mask %h",
+                                 check.slot, wdb_rd_mask, wdb_rd_error, check.mask));
         end
         if (sram_sec !== check.flip_one) begin
           report_error($sformatf("sram_sec %b, expected %b", sram_sec, check.flip_one));
@@ -476,16 +567,75 @@ module tb_msg;
     wdb_pipe[1] = wdb_pipe[0];
     wdb_pipe[0] = '{default: 0};
 
+    // Answers in the order the host sent them
+    if (rst_n && !in_reset && ans_valid) begin
+      answer_cycle.push_back(cycle);
+      if (ans_expect.size() == 0) begin
+        report_error($sformatf("answer id %0d with none expected", ans.id));
+      end else begin
+        answer = ans_expect.pop_front();
+        if (ans.id !== answer.tag || ans.data !== (answer.op == OPC_BI_RSP_DATA)) begin
+          report_error($sformatf("answer id %0d data %b, expected id %0d data %b", ans.id, ans.data,
+                                 answer.tag, answer.op == OPC_BI_RSP_DATA));
+        end
+        ans_done++;
+        if (!ans.data) begin
+          c_now++;
+        end else if (tb_snoop_busy[ans.slot]) begin
+          report_error($sformatf("snoop data slot %0d given twice", ans.slot));
+        end else if (imm_valid) begin
+          if (wdb_rd_valid) report_error("testbench read collides with an answer read");
+          wdb_pipe[1].valid = 1;
+          wdb_pipe[1].line = answer.line;
+          wdb_pipe[1].mask = '1;
+          wdb_pipe[1].slot = SNOOP_BASE + int'(ans.slot);
+          imm_read_count++;
+          c_now++;
+        end else begin
+          tb_snoop_busy[ans.slot] = 1;
+          job = '{default: 0};
+          job.slot = 7'(SNOOP_BASE + int'(ans.slot));
+          job.line = answer.line;
+          job.mask = '1;
+          job.reads = 1;
+          job.snoop = 1;
+          wdb_jobs.push_back(job);
+        end
+      end
+    end
+
     wdb_rd_valid  <= 1'b0;
     release_valid <= 1'b0;
-    if (rst_n && !in_reset && !fail_stop && wdb_jobs.size() != 0 && $urandom_range(
-            99
-        ) < pct_wdb_act) begin
+    drop_valid    <= 1'b0;
+    // Only snoop data is still read after a fail-stop
+    job = '{default: 0};
+    pick = -1;
+    if (rst_n && !in_reset && wdb_jobs.size() != 0 && $urandom_range(99) < pct_wdb_act) begin
       pick = $urandom_range(wdb_jobs.size() - 1);
       job = wdb_jobs[pick];
+      if (fail_stop && !job.snoop) pick = -1;
+    end
+    if (pick >= 0) begin
       response = '0;
       response.tag = job.tag;
-      if (job.release_slot) begin
+      if (job.snoop) begin
+        // Snoop data is read once or dropped, and gets no response
+        tb_snoop_busy[job.slot-SNOOP_BASE] = 0;
+        wdb_jobs.delete(pick);
+        c_next++;
+        if ($urandom_range(99) < pct_drop) begin
+          drop_valid <= 1'b1;
+          drop_slot  <= snoop_slot_t'(job.slot - SNOOP_BASE);
+        end else begin
+          wdb_rd_valid <= 1'b1;
+          wdb_rd_slot  <= job.slot;
+          wdb_rd_last  <= 1'b1;
+          wdb_pipe[0].valid = 1;
+          wdb_pipe[0].line  = job.line;
+          wdb_pipe[0].mask  = job.mask;
+          wdb_pipe[0].slot  = job.slot;
+        end
+      end else if (job.release_slot) begin
         release_valid <= 1'b1;
         release_slot  <= job.slot;
         wdb_jobs.delete(pick);
@@ -499,6 +649,7 @@ module tb_msg;
         wdb_pipe[0].valid = 1;
         wdb_pipe[0].line  = job.line;
         wdb_pipe[0].mask  = job.mask;
+        wdb_pipe[0].slot  = job.slot;
         if ((flip_next_one || flip_next_two) && job.reads == 1) begin
           word = '0;
           flip_bit = $urandom_range(575);
@@ -587,6 +738,31 @@ module tb_msg;
     egr_ready <= $urandom_range(99) < pct_egr_ready;
   end
 
+  // Host view of a BI_SNP: in the order packed, after every response handed over before it
+  task automatic check_snoop(input bit [63:0] slot);
+    snoop_expect_t expected;
+    snoops_received++;
+    if (slot[23:12] != '0 || slot[11:9] != '0) begin
+      report_error("BI_SNP with nonzero status, reserved or high id bits");
+    end
+    if (cred_t'(snoops_received - int'(snoops_returned)) > partner_credit_c) begin
+      report_error("host class-C limit exceeded");
+    end
+    if (snoop_expect.size() == 0) begin
+      report_error("BI_SNP that was never handed over");
+      return;
+    end
+    expected = snoop_expect.pop_front();
+    if (slot[8:4] != expected.id || slot[63:24] != expected.addr) begin
+      report_error($sformatf("BI_SNP id %0d addr %h, expected id %0d addr %h", slot[8:4],
+                             slot[63:24], expected.id, expected.addr));
+    end
+    if (rsp_got < expected.need) begin
+      report_error($sformatf("BI_SNP id %0d ahead of %0d responses handed over before it",
+                             expected.id, expected.need - rsp_got));
+    end
+  endtask
+
   // Transmitter stand-in and host receiver: parse every flit handed over
   always @(posedge clk) begin
     bit [BODY_W-1:0] body;
@@ -607,6 +783,10 @@ module tb_msg;
           continue;
         end
         if (seen_empty) report_error($sformatf("message in slot %0d after an empty slot", index));
+        if (slot[3:0] == OPC_BI_SNP) begin
+          check_snoop(slot);
+          continue;
+        end
         if (slot[3:0] != OPC_CPL && slot[3:0] != OPC_RD_DATA) begin
           report_error($sformatf("opcode %0d in slot %0d", slot[3:0], index));
           continue;
@@ -650,6 +830,7 @@ module tb_msg;
           cpl_received++;
         end
         expect_packed[tag] = 0;
+        rsp_got++;
         if (!tag_busy[tag]) report_error($sformatf("tag %0d answered twice", tag));
         tag_busy[tag] = 0;
         tags_busy--;
@@ -672,18 +853,63 @@ module tb_msg;
   always @(posedge clk) begin
     return_log_cpl.push_back(cpl_received);
     return_log_data.push_back(data_received);
+    return_log_snoop.push_back(snoops_received);
     while (return_log_cpl.size() > return_delay) begin
       void'(return_log_cpl.pop_front());
       void'(return_log_data.pop_front());
+      void'(return_log_snoop.pop_front());
     end
     hdr_valid <= 1'b0;
-    if (rst_n && cycle % 4 == 0 && !hold_returns) begin
-      cpl_returned  = cred_t'(return_log_cpl[0]);
-      data_returned = cred_t'(return_log_data[0]);
+    // Class-C returns never wait for those of classes A and B
+    if (rst_n && cycle % 4 == 0 && (!hold_returns || !hold_snoop_returns)) begin
+      if (!hold_returns) begin
+        cpl_returned  = cred_t'(return_log_cpl[0]);
+        data_returned = cred_t'(return_log_data[0]);
+      end
       hdr_valid <= 1'b1;
       hdr_credit_a <= cred_t'(cpl_returned + over_return_a);
       hdr_credit_b <= data_returned;
+      if (!hold_snoop_returns) snoops_returned = cred_t'(return_log_snoop[0]);
+      hdr_credit_c <= cred_t'(snoops_returned + over_return_c);
     end
+  end
+
+  // Coherence stand-in: offer snoops, and note the responses handed over before each
+  always @(posedge clk) begin
+    if (!rst_n || in_reset) begin
+      snoop_valid <= 1'b0;
+    end else begin
+      if (rsp_valid && rsp_ready) rsp_handed++;
+      if (snoop_ready) snoop_ready_seen++;
+      if (snoop_valid && snoop_ready) begin
+        snoop_expect.push_back('{id: snoop.id, addr: snoop.addr, need: rsp_handed});
+        snoops_packed++;
+      end
+      if ((!snoop_valid || snoop_ready) && snoops_left > 0 && !fail_stop &&
+          $urandom_range(99) < pct_snoop) begin
+        snoop_valid <= 1'b1;
+        snoop.id <= 5'($urandom());
+        snoop.addr <= {$urandom(), 8'($urandom())};
+        snoops_left--;
+      end else if (snoop_valid && snoop_ready) begin
+        snoop_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Chip class-C credits: a BI_RSP counts when presented, a snoop data slot when freed
+  always @(negedge clk) begin
+    bit held;
+    if (rst_n && !in_reset && !fail_stop) begin
+      if (credit_c !== cred_t'(c_now + c_next_prev)) begin
+        report_error($sformatf("credit_c %0d, expected %0d", credit_c, cred_t'(c_now + c_next_prev)));
+      end
+      held = 0;
+      foreach (tb_snoop_busy[slot]) held |= tb_snoop_busy[slot];
+      if (held && !snoop_data_held) report_error("snoop data held but not flagged");
+      if (flit_running !== link_active) report_error("flit_running does not follow the link");
+    end
+    c_next_prev = c_next;
   end
 
   // Link control stand-in: fail-stop a few cycles after a failure
@@ -758,6 +984,24 @@ module tb_msg;
     fail_cycle = -1;
     offend_cycle = -1;
     for (int stage = 0; stage < 3; stage++) wdb_pipe[stage] = '{default: 0};
+    ans_expect.delete();
+    snoop_expect.delete();
+    answer_cycle.delete();
+    return_log_snoop.delete();
+    foreach (tb_snoop_busy[slot]) tb_snoop_busy[slot] = 0;
+    ans_sent = 0;
+    ans_done = 0;
+    c_now = 0;
+    c_next = 0;
+    c_next_prev = 0;
+    imm_read_count = 0;
+    rsp_handed = 0;
+    rsp_got = 0;
+    snoops_left = 0;
+    snoops_packed = 0;
+    snoops_received = 0;
+    snoops_returned = 0;
+    snoop_ready_seen = 0;
     egr_wait   = 0;
     sender_gap = 0;
     repeat (4) @(posedge clk);
@@ -779,13 +1023,21 @@ module tb_msg;
   task automatic wait_quiet(input int limit);
     int start;
     start = cycle;
-    while ((msgs_done < msgs_sent || auto_left > 0 || flit_q.size() != 0) &&
+    while ((msgs_done < msgs_sent || auto_left > 0 || flit_q.size() != 0 ||
+            ans_done < ans_sent || snoops_left > 0 || snoop_expect.size() != 0 ||
+            (pct_wdb_act > 0 && wdb_jobs.size() != 0)) &&
            cycle - start < limit && !fail) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
     if (msgs_done != msgs_sent) begin
       report_error($sformatf("%0d of %0d messages answered", msgs_done, msgs_sent));
+    end
+    if (ans_done != ans_sent) begin
+      report_error($sformatf("%0d of %0d snoop answers presented", ans_done, ans_sent));
+    end
+    if (snoop_expect.size() != 0 || snoops_left != 0) begin
+      report_error($sformatf("%0d snoops handed over but not received", snoop_expect.size()));
     end
     if (fail) report_error($sformatf("unexpected failure, reason %0d", fail_reason));
   endtask
@@ -800,6 +1052,12 @@ module tb_msg;
     if (u_dut.u_wdb.count_r != WDB_SLOTS) begin
       report_error($sformatf("%0d WDB slots free at the end", u_dut.u_wdb.count_r));
     end
+    if (credit_c !== cred_t'(ans_sent)) begin
+      report_error($sformatf("credit_c %0d after %0d snoop answers", credit_c, ans_sent));
+    end
+    if (snoop_data_held || ans_pending || snoop_credit_full) begin
+      report_error("snoop data or answers still held at the end");
+    end
   endtask
 
   // Queue a flit of messages, tags taken here
@@ -808,11 +1066,13 @@ module tb_msg;
     int tag;
     flit.accept = accept;
     foreach (ops[index]) begin
-      tag = take_tag();
+      tag = op_is_answer(ops[index]) ? $urandom_range(255) : take_tag();
       flit.msgs.push_back(make_msg(ops[index], tag));
-      if (accept) begin
+      if (accept && op_is_answer(ops[index])) begin
+        ans_sent++;
+      end else if (accept) begin
         msgs_sent++;
-        if (ops[index] == OPC_RD_REQ) host_reads_sent++;
+        if (op_is_read(ops[index])) host_reads_sent++;
         else host_writes_sent++;
       end
     end
@@ -1236,6 +1496,270 @@ module tb_msg;
     $display("cycle %0d: %0d messages answered after the reset", cycle, msgs_done);
   endtask
 
+
+  // Shared-extent tests
+
+  task automatic test_random_coh(input int count);
+    pct_own = 30;
+    pct_answer = 25;
+    pct_snoop = 30;
+    snoops_left = count / 2;
+    test_random(count);
+    $display("cycle %0d: %0d snoop answers, %0d BI_SNP received", cycle, ans_sent, snoops_received);
+    if (ans_sent < count / 10 || snoops_received != count / 2) report_error("too little coherence traffic");
+  endtask
+
+  task automatic test_snoop_answers();
+    int ops[$];
+    int start;
+    // Answers beside requests, each line read in the cycle its answer is presented
+    pct_wdb_act = 0;
+    imm_reads = 1;
+    ops = '{OPC_BI_RSP, OPC_BI_RSP_DATA, OPC_RD_OWN, OPC_WB, OPC_BI_RSP_DATA, OPC_BI_RSP};
+    queue_flit(ops, 1);
+    // The snoop line is the last line of the flit but its answer comes first
+    ops = '{OPC_WR_FULL, OPC_WR_PART, OPC_BI_RSP_DATA, OPC_BI_RSP};
+    queue_flit(ops, 1);
+    ops = '{OPC_BI_RSP_DATA, OPC_BI_RSP_DATA, OPC_BI_RSP_DATA, OPC_BI_RSP, OPC_BI_RSP, OPC_BI_RSP};
+    queue_flit(ops, 1);
+    ops = '{OPC_BI_RSP, OPC_BI_RSP, OPC_BI_RSP, OPC_BI_RSP, OPC_BI_RSP, OPC_BI_RSP};
+    queue_flit(ops, 1);
+    ops = '{OPC_RD_REQ, OPC_BI_RSP_DATA, OPC_RD_OWN, OPC_WB, OPC_WB};
+    queue_flit(ops, 1);
+    start = cycle;
+    while (ans_done < ans_sent && cycle - start < 500) @(posedge clk);
+    $display("cycle %0d: %0d answers presented, %0d snoop lines read at presentation", cycle,
+             ans_done, imm_read_count);
+    if (imm_read_count != 7) report_error("not every snoop line was read at its answer");
+    imm_reads = 0;
+    pct_wdb_act = 70;
+    wait_quiet(5000);
+    check_totals();
+
+    // One answer a cycle at most, and the queue keeps up with six answers a flit
+    pct_gap = 0;
+    for (int index = 0; index < 12; index++) begin
+      ops = '{OPC_BI_RSP, OPC_BI_RSP, OPC_BI_RSP, OPC_BI_RSP, OPC_BI_RSP_DATA, OPC_BI_RSP};
+      queue_flit(ops, 1);
+      while (int'(cred_t'(ans_sent - int'(credit_c))) > 6) @(posedge clk);
+    end
+    wait_quiet(5000);
+    check_totals();
+    for (int index = 1; index < answer_cycle.size(); index++) begin
+      if (answer_cycle[index] == answer_cycle[index-1]) report_error("two answers in one cycle");
+    end
+
+    // Sixteen snoop lines held fill the class; the seventeenth message overruns it
+    reset_dut();
+    pct_wdb_act = 0;
+    for (int index = 0; index < 5; index++) begin
+      ops = '{OPC_BI_RSP_DATA, OPC_BI_RSP_DATA, OPC_BI_RSP_DATA};
+      queue_flit(ops, 1);
+    end
+    ops = '{OPC_BI_RSP_DATA, OPC_RD_REQ};
+    queue_flit(ops, 1);
+    start = cycle;
+    while (ans_done < 16 && cycle - start < 500) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (!snoop_credit_full || !snoop_data_held) report_error("sixteen held lines not flagged full");
+    if (credit_c !== 8'd0) report_error("class-C credit returned for held data");
+    $display("cycle %0d: sixteen snoop lines held, class C full", cycle);
+    pct_wdb_act = 100;
+    pct_drop = 100;
+    while (c_next == 0) @(posedge clk);
+    pct_wdb_act = 0;
+    repeat (4) @(posedge clk);
+    if (snoop_credit_full) report_error("class C still full after a drop");
+    if (credit_c !== 8'd1) report_error("drop did not return its class-C credit");
+    ops = '{OPC_BI_RSP_DATA};
+    queue_flit(ops, 1);
+    while (ans_done < 17) @(posedge clk);
+    repeat (4) @(posedge clk);
+    ops = '{OPC_BI_RSP};
+    queue_flit(ops, 0);
+    expect_fail(FS_CREDIT, "class-C overrun");
+    pct_drop = 30;
+  endtask
+
+  task automatic test_snoop_malformed();
+    bit [BODY_W-1:0] body;
+    host_msg_t msgs[$];
+    for (int kind = 0; kind < 5; kind++) begin
+      reset_dut();
+      pct_own = 30;
+      pct_answer = 20;
+      auto_left = 30;
+      while (auto_left > 0) @(posedge clk);
+      repeat (30) @(posedge clk);
+      msgs.delete();
+      case (kind)
+        0: begin
+          msgs.push_back(make_msg(OPC_BI_RSP, 3));
+          body = pack_body(msgs);
+          body[64*0+24+:40] = 40'h1;
+        end
+        1: begin
+          msgs.push_back(make_msg(OPC_RD_OWN, take_tag()));
+          msgs.push_back(make_msg(OPC_BI_RSP_DATA, 4));
+          body = pack_body(msgs);
+          body[64*1+63] = 1'b1;
+        end
+        2: begin
+          msgs.push_back(make_msg(OPC_WB, take_tag()));
+          msgs.push_back(make_msg(OPC_BI_RSP_DATA, 5));
+          msgs.push_back(make_msg(OPC_WR_FULL, take_tag()));
+          msgs.push_back(make_msg(OPC_BI_RSP_DATA, 6));
+          body = pack_body(msgs);
+        end
+        3: begin
+          msgs.push_back(make_msg(OPC_BI_RSP, 7));
+          body = pack_body(msgs);
+          body[64*1+:64] = {40'h0, 10'd0, 2'd0, 8'd7, 4'd12};
+        end
+        default: begin
+          msgs.push_back(make_msg(OPC_WB, take_tag()));
+          msgs.push_back(make_msg(OPC_BI_RSP, 8));
+          body = pack_body(msgs);
+          body[64*1+12+:2] = 2'd2;
+        end
+      endcase
+      queue_raw(body);
+      expect_fail(FS_MALFORMED, $sformatf("shared-extent malformed layout %0d", kind));
+    end
+  endtask
+
+  task automatic test_snoop_pack();
+    int start;
+    // A limit of four: four BI_SNP go out and the fifth waits for a return
+    partner_credit_c = 8'd4;
+    hold_snoop_returns = 1;
+    pct_snoop = 100;
+    snoops_left = 10;
+    start = cycle;
+    while (snoops_received < 4 && cycle - start < 300) @(posedge clk);
+    repeat (100) @(posedge clk);
+    $display("cycle %0d: %0d BI_SNP received with a limit of 4 and no returns", cycle,
+             snoops_received);
+    if (snoops_received != 4 || snoops_packed != 4) report_error("snoop limit not kept");
+    if (snoop_ready) report_error("snoop ready without a class-C credit");
+    hold_snoop_returns = 0;
+    wait_quiet(3000);
+    check_totals();
+    if (snoops_received != 10) report_error("snoops lost");
+
+    // Returning a credit for a snoop never sent
+    repeat (50) @(posedge clk);
+    over_return_c = 1;
+    offend_cycle  = cycle;
+    expect_fail(FS_CREDIT, "class-C over-return");
+    over_return_c = 0;
+
+    // The limit comes from the training word, less one, and is 1 at least
+    reset_dut();
+    partner_credit_c = 8'd1;
+    hold_snoop_returns = 1;
+    pct_snoop = 100;
+    snoops_left = 3;
+    repeat (200) @(posedge clk);
+    if (snoops_received != 1) report_error("a limit of one let more than one snoop out");
+    hold_snoop_returns = 0;
+    wait_quiet(3000);
+    check_totals();
+    partner_credit_c = 8'd8;
+  endtask
+
+  task automatic test_snoop_order();
+    int start;
+    int received_before;
+    // Responses and snoops at full rate, the host checks the order of every snoop
+    pct_read = 60;
+    pct_own = 30;
+    pct_req_ready = 100;
+    pct_wdb_act = 100;
+    pct_egr_ready = 50;
+    pct_snoop = 60;
+    snoops_left = 2000;
+    ftx_every_four = 0;
+    auto_left = 3000;
+    wait_quiet(WATCHDOG / 2);
+    check_totals();
+    $display("cycle %0d: %0d responses and %0d BI_SNP in order", cycle, rsp_got, snoops_received);
+
+    // Responses stuck on host credits hold no snoop back
+    partner_credit_a = 8'd1;
+    partner_credit_b = 8'd1;
+    hold_returns = 1;
+    pct_snoop = 0;
+    auto_left = 40;
+    start = cycle;
+    while (!(rsp_valid && !rsp_ready && rsp_pool.size() > 4) && cycle - start < 3000) @(posedge clk);
+    if (!(rsp_valid && !rsp_ready)) report_error("responses never waited for credits");
+    received_before = snoops_received;
+    snoops_left = 20;
+    pct_snoop = 100;
+    start = cycle;
+    while (snoops_received < received_before + 8 && cycle - start < 400) @(posedge clk);
+    $display("cycle %0d: 8 BI_SNP sent in %0d cycles while a response waits for credits", cycle,
+             cycle - start);
+    if (snoops_received < received_before + 8) report_error("BI_SNP waits behind a response short of credits");
+    if (!(rsp_valid && !rsp_ready)) report_error("the response stopped waiting");
+    hold_returns = 0;
+    wait_quiet(WATCHDOG / 4);
+    check_totals();
+  endtask
+
+  task automatic test_coh_fail();
+    fail_reason_e reasons[3] = '{FS_SNOOP_ID, FS_SNOOP_DATA, FS_SNOOP_TIMEOUT};
+    foreach (reasons[index]) begin
+      reset_dut();
+      auto_left = 50;
+      repeat (100) @(posedge clk);
+      coh_fail <= 1'b1;
+      coh_reason <= reasons[index];
+      offend_cycle = cycle;
+      @(posedge clk);
+      coh_fail <= 1'b0;
+      coh_reason <= '0;
+      expect_fail(reasons[index], $sformatf("coherence fail-stop %0d", reasons[index]));
+      if (snoop_ready) report_error("snoop ready after fail-stop");
+    end
+  endtask
+
+  task automatic test_answers_after_stop();
+    int ops[$];
+    int start;
+    // Answers of a flit accepted before the fail-stop are still presented with their data
+    auto_fail_stop = 0;
+    pct_wdb_act = 0;
+    ops = '{OPC_BI_RSP_DATA, OPC_BI_RSP, OPC_BI_RSP_DATA, OPC_BI_RSP, OPC_BI_RSP_DATA, OPC_BI_RSP};
+    queue_flit(ops, 1);
+    while (!flit_in_valid) @(posedge clk);
+    repeat (2) @(posedge clk);
+    fail_stop <= 1'b1;
+    start = cycle;
+    while (ans_pending && cycle - start < 100) @(posedge clk);
+    $display("cycle %0d: %0d of 6 answers presented after the fail-stop, pending cleared after %0d cycles",
+             cycle, ans_done, cycle - start);
+    if (ans_done != 6) report_error("answers of an accepted flit lost at the fail-stop");
+    if (cycle - start > 24) report_error("answers still pending over 24 cycles after the fail-stop");
+    if (!snoop_data_held) report_error("snoop data not held after the fail-stop");
+    // Snoop data slots are still read and dropped after the fail-stop
+    pct_drop = 50;
+    pct_wdb_act = 100;
+    start = cycle;
+    while (wdb_jobs.size() != 0 && cycle - start < 100) @(posedge clk);
+    repeat (6) @(posedge clk);
+    if (snoop_data_held) report_error("snoop data still held after every slot was read or dropped");
+
+    // A flit that arrives after the fail-stop gives no answer
+    ops = '{OPC_BI_RSP};
+    queue_flit(ops, 0);
+    repeat (30) @(posedge clk);
+    if (ans_done != 6) report_error("answer taken from a flit after the fail-stop");
+    auto_fail_stop = 1;
+  endtask
+
+
   initial begin
     cfg = '0;
     cfg.starve_limit = 16'd0;
@@ -1290,6 +1814,13 @@ module tb_msg;
       "sram_flip": test_sram_flip();
       "ingress_flip": test_ingress_flip();
       "fail_stop": test_fail_stop();
+      "random_coh": test_random_coh(3000);
+      "snoop_answers": test_snoop_answers();
+      "snoop_malformed": test_snoop_malformed();
+      "snoop_pack": test_snoop_pack();
+      "snoop_order": test_snoop_order();
+      "coh_fail": test_coh_fail();
+      "answers_after_stop": test_answers_after_stop();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     if (worst_fail_latency > 0) begin

@@ -289,11 +289,17 @@ module jpm_msg_rx
   // never has its line written later than the cycle it leaves for translation, as
   // without snoop data, and each answer waits for its own line.
   always_comb begin
+    logic [DATA_CNT_W-1:0] snoop_index;
     for (int position = 0; position < LINES_PER_FLIT; position++) begin
+      snoop_index = DATA_CNT_W'(position) - decode_wreqs;
       if (DATA_CNT_W'(position) < decode_wreqs) begin
         decode_order[position] = line_of_wreq[position];
       end else begin
-        decode_order[position] = line_of_sdata[DATA_IDX_W'(DATA_CNT_W'(position) - decode_wreqs)];
+        case (snoop_index)
+          DATA_CNT_W'(0): decode_order[position] = line_of_sdata[0];
+          DATA_CNT_W'(1): decode_order[position] = line_of_sdata[1];
+          default: decode_order[position] = line_of_sdata[2];
+        endcase
       end
     end
   end
@@ -333,8 +339,20 @@ module jpm_msg_rx
       stage_req_r <= decode_req;
       stage_ans_r <= decode_ans;
       for (int position = 0; position < LINES_PER_FLIT; position++) begin
-        stage_line_r[position] <= i_flit.data[decode_order[position]];
-        stage_mask_r[position] <= decode_mask[decode_order[position]];
+        case (decode_order[position])
+          DATA_IDX_W'(0): begin
+            stage_line_r[position] <= i_flit.data[0];
+            stage_mask_r[position] <= decode_mask[0];
+          end
+          DATA_IDX_W'(1): begin
+            stage_line_r[position] <= i_flit.data[1];
+            stage_mask_r[position] <= decode_mask[1];
+          end
+          default: begin
+            stage_line_r[position] <= i_flit.data[2];
+            stage_mask_r[position] <= decode_mask[2];
+          end
+        endcase
       end
     end
   end

@@ -1668,6 +1668,44 @@ module tb_msg;
     partner_credit_c = 8'd8;
   endtask
 
+  task automatic test_snoop_starve();
+    int start;
+    int waited;
+    // A BI_SNP that waits for a host class-C credit starves like a response
+    partner_credit_c = 8'd2;
+    hold_snoop_returns = 1;
+    cfg.starve_limit = 16'd3;
+    pct_snoop = 100;
+    snoops_left = 3;
+    auto_left = 40;
+    while (snoops_received < 2) @(posedge clk);
+    start = cycle;
+    while (!fail && cycle - start < 20 * TIMEOUT_TICK) @(posedge clk);
+    waited = cycle - start;
+    $display("cycle %0d: snoop starved after %0d cycles, limit %0d", cycle, waited,
+             3 * TIMEOUT_TICK);
+    if (!fail || fail_reason !== FS_STARVED) report_error("no starvation fail-stop for a snoop");
+    if (waited < 2 * TIMEOUT_TICK || waited > 4 * TIMEOUT_TICK + 20) begin
+      report_error("starvation limit not kept for a snoop");
+    end
+
+    // A snoop that waits while the link is down does not starve
+    reset_dut();
+    hold_snoop_returns = 0;
+    partner_credit_c = 8'd8;
+    link_active <= 1'b0;
+    pct_snoop = 100;
+    snoops_left = 1;
+    repeat (6 * TIMEOUT_TICK) @(posedge clk);
+    if (fail) report_error("a snoop starved while the link was down");
+    if (snoops_packed != 0) report_error("a snoop packed while the link was down");
+    link_active <= 1'b1;
+    wait_quiet(2000);
+    check_totals();
+    if (snoops_received != 1) report_error("the waiting snoop was not sent once the link ran");
+    cfg.starve_limit = 16'd0;
+  endtask
+
   task automatic test_snoop_order();
     int start;
     int received_before;
@@ -1819,6 +1857,7 @@ module tb_msg;
       "snoop_malformed": test_snoop_malformed();
       "snoop_pack": test_snoop_pack();
       "snoop_order": test_snoop_order();
+      "snoop_starve": test_snoop_starve();
       "coh_fail": test_coh_fail();
       "answers_after_stop": test_answers_after_stop();
       default: report_error($sformatf("unknown test %s", test_name));

@@ -19,6 +19,7 @@ module jpm_dec_host_check
     input logic i_rst_n,
 
     input owner_t   [EXTENTS-1:0] i_owner,
+    input shx_entry_t [SHX_ENTRIES-1:0] i_shx,
     input logic                   out_push,
     // Only the address, the operation, the line and the error flags are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -66,6 +67,9 @@ module jpm_dec_host_check
   ext_idx_t index;
   logic [DLINE_W-LINE_OFF_W-1:0] device;
   owner_t owner;
+  shx_entry_t shared_entry;
+  logic private_ok;
+  logic shared_ok;
   logic translate_ok;
 
   // Split the host address and the device line of a good request
@@ -73,15 +77,22 @@ module jpm_dec_host_check
   assign index = s2_req_r.addr[LINE_OFF_W+:EXT_IDX_W];
   assign device = out_data.dline[DLINE_W-1:LINE_OFF_W];
   assign owner = i_owner[device[INDEX_W-1:0]];
+  assign shared_entry = i_shx[out_data.shx];
 
-  // Check the owner, the index, the rights and the line offset
+  // Check the owner, the index, the rights and the line offset. A private extent
+  // sees RD_OWN as RD_REQ and WB as WR_FULL, and a member passes by the rights table.
+  assign private_ok = owner.state == XS_OWNED && owner.host == HOST_W'(HOST) &&
+      owner.index == index && out_data.shx == '0 &&
+      (out_data.op == REQ_RD || (owner.rw && out_data.op inside {REQ_WR_FULL, REQ_WR_PART}));
+  assign shared_ok = owner.state == XS_SHARED && owner.index == ext_idx_t'(out_data.shx) &&
+      shared_entry.valid && shared_entry.dev == ext_idx_t'(device) &&
+      shared_entry.member[HOST] && shared_entry.index[HOST] == index &&
+      (out_data.op == REQ_RD || shared_entry.rw[HOST]) &&
+      (!shared_entry.leaving[HOST] || out_data.op == REQ_WB) && out_data.op == s2_req_r.op;
   assign translate_ok = !good ||
       (s2_req_r.addr[HADDR_W-1:LINE_OFF_W+INDEX_W] == '0 &&
        32'(device) < EXTENTS &&
-       owner.state == XS_OWNED &&
-       owner.host == HOST_W'(HOST) &&
-       owner.index == index &&
-       (out_data.op == REQ_RD || owner.rw) &&
+       (out_data.shared ? shared_ok : private_ok) &&
        out_data.dline[LINE_OFF_W-1:0] == s2_req_r.addr[LINE_OFF_W-1:0]);
 
   a_translate_owned :
@@ -119,9 +130,11 @@ module jpm_dec_host_check
       (!s1_valid_r && !s2_valid_r && !fix_pending_r &&
        (cmd_state_r == HC_DONE || 32'(out_count) < OUT_DEPTH));
   assign check_ok = cmd_state_r != HC_CHECK ||
-      !(cand[OWNER_KEY_W-1-:3] inside {XS_CLEAN, XS_OWNED}) || cand == cmd_owner_key;
+      !(cand[OWNER_KEY_W-1-:3] inside {XS_CLEAN, XS_OWNED, XS_SHARED}) || cand == cmd_owner_key;
   assign apply_ok = cmd_state_r != HC_APPLY || ((!cmd_write_r || cmd_ok_r) &&
-      (!cmd_ok_r || i_cmd.op != XC_MAP || cmd_owner.state == XS_CLEAN) &&
+      (!cmd_ok_r || i_cmd.op != XC_MAP || cmd_owner.state == XS_CLEAN ||
+       (i_cmd.shared && cmd_owner.state == XS_SHARED &&
+        !i_shx[cmd_owner.index[SHX_IDX_W-1:0]].member[HOST])) &&
       (!cmd_ok_r || i_cmd.op != XC_UNMAP || (cmd_owner.state == XS_OWNED &&
        cmd_owner.host == i_cmd.host && cmd_owner.index == i_cmd.index)));
 
@@ -137,12 +150,15 @@ module jpm_dec_host_check
 
   function automatic logic word_fits(input logic [INDEX_W-1:0] entry, input logic [WORD_W-1:0] word,
                                      input logic [WORD_W-ENTRY_W-1:0] check,
-                                     input owner_t owner_of);
+                                     input owner_t owner_of, input shx_entry_t shared_of);
     return (!init_done_r && ext_idx_t'(entry) >= init_index_r) ||
         (word[WORD_W-1:ENTRY_W] == check && (!word[ENTRY_W-1] ||
         (32'(word[EXT_IDX_W-1:0]) < EXTENTS && owner_of.state == XS_OWNED &&
          owner_of.host == HOST_W'(HOST) && owner_of.index == ext_idx_t'(entry) &&
-         owner_of.rw == word[ENTRY_W-2])));
+         owner_of.rw == word[ENTRY_W-2]) ||
+        (32'(word[EXT_IDX_W-1:0]) < EXTENTS && owner_of.state == XS_SHARED &&
+         shared_of.valid && shared_of.member[HOST] &&
+         shared_of.index[HOST] == ext_idx_t'(entry) && shared_of.rw[HOST] == word[ENTRY_W-2])));
   endfunction
 
   if (FORMAL) begin : g_every_word
@@ -159,7 +175,8 @@ module jpm_dec_host_check
       );
 
       assign word_ok[entry] = word_fits(
-          INDEX_W'(entry), table_word[entry], check, i_owner[table_word[entry][INDEX_W-1:0]]
+          INDEX_W'(entry), table_word[entry], check, i_owner[table_word[entry][INDEX_W-1:0]],
+          i_shx[i_owner[table_word[entry][INDEX_W-1:0]].index[SHX_IDX_W-1:0]]
       );
     end
 
@@ -185,7 +202,8 @@ module jpm_dec_host_check
     );
 
     assign table_ok = word_fits(
-        scan_r, table_word[scan_r], check, i_owner[table_word[scan_r][INDEX_W-1:0]]
+        scan_r, table_word[scan_r], check, i_owner[table_word[scan_r][INDEX_W-1:0]],
+        i_shx[i_owner[table_word[scan_r][INDEX_W-1:0]].index[SHX_IDX_W-1:0]]
     );
 
     // Keep what the unit wrote, and compare the words scanned and read with it

@@ -51,6 +51,7 @@ module jpm_dec_owner_check
   logic [EXTENTS-1:0] clean_ok;
   logic [EXTENTS-1:0] owned_ok;
   logic [EXTENTS-1:0] draining_ok;
+  logic [EXTENTS-1:0] shared_ok;
   logic [EXTENTS-1:0] state_ok;
   logic cmd_held;
   logic zero_done_known;
@@ -119,7 +120,10 @@ module jpm_dec_owner_check
       draining_ok[extent] = !rst_n_prev_r || current.state != XS_DRAINING || !changed ||
           (previous.state == XS_OWNED && cmd_here && cmd_prev_r.op == XC_UNMAP && done_ok &&
            previous.host == cmd_prev_r.host && previous.index == cmd_prev_r.index);
-      state_ok[extent] = current.state <= XS_DRAINING;
+      shared_ok[extent] = !rst_n_prev_r || current.state != XS_SHARED || !changed ||
+          (previous.state == XS_CLEAN && cmd_here && cmd_prev_r.op == XC_MAP &&
+           cmd_prev_r.shared && done_ok);
+      state_ok[extent] = current.state <= XS_SHARED;
     end
   end
 
@@ -173,6 +177,8 @@ module jpm_dec_owner_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &owned_ok);
   a_draining_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &draining_ok);
+  a_shared_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &shared_ok);
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &state_ok);
 

@@ -44,7 +44,12 @@ module jpm_dec
     output logic     [NUM_HOSTS-1:0] o_err_valid,
     output err_rec_t [NUM_HOSTS-1:0] o_err,
     output logic                     o_sram_sec,
-    output logic     [NUM_HOSTS-1:0] o_host_sec
+    output logic     [NUM_HOSTS-1:0] o_host_sec,
+
+    // Shared extents
+    input  logic                         i_coh_lost = 1'b0,
+    output shx_entry_t [SHX_ENTRIES-1:0] o_shx,
+    output logic       [            6:0] o_shx_used
 );
 
   localparam int INDEX_W = $clog2(EXTENTS);
@@ -91,6 +96,18 @@ module jpm_dec
   logic [ZERO_SLOTS-1:0] offer_slot_r;
   logic [ZERO_SLOTS-1:0] offer_pick;
 
+  // Shared-extent table
+  shx_entry_t [SHX_ENTRIES-1:0] shx_r;
+  logic shx_free;
+  shx_idx_t shx_free_idx;
+  logic [6:0] shx_used;
+  logic shx_free_r;
+  shx_idx_t shx_free_idx_r;
+  logic [6:0] shx_used_r;
+  logic cmd_shared_r;
+  shx_idx_t cmd_shx_r;
+  logic cmd_map_shared;
+
   // Register query
   owner_t [GROUPS-1:0] query_cand_r;
   logic [INDEX_W-GROUP_W-1:0] query_group_r;
@@ -120,6 +137,9 @@ module jpm_dec
         .o_trk_req  (o_trk_req[h]),
         .i_trk_ready(i_trk_ready[h]),
         .i_owner    (owner_r),
+        .i_shx      (shx_r),
+        .i_shx_free (shx_free_r),
+        .i_coh_lost (i_coh_lost),
         .i_cmd_req  (host_cmd_req[h]),
         .i_cmd      (i_cmd),
         .o_cmd_ack  (host_cmd_ack[h]),
@@ -213,11 +233,17 @@ module jpm_dec
   // ZERO needs only whether its extent is DIRTY. The command holds i_cmd steady, and
   // DIRTY is left only by ZERO, so a value one cycle old is safe. MAP and UNMAP read
   // the owner inside the host pipeline.
+  // MAP with SHARED joins the entry of a SHARED extent or takes a free one for a CLEAN
+  // extent. Both states are left only by commands, so the same one-cycle-old read serves.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmd_dirty_r <= 1'b0;
+      cmd_dirty_r  <= 1'b0;
+      cmd_shared_r <= 1'b0;
+      cmd_shx_r    <= '0;
     end else begin
-      cmd_dirty_r <= owner_r[i_cmd.dev[INDEX_W-1:0]].state == XS_DIRTY;
+      cmd_dirty_r  <= owner_r[i_cmd.dev[INDEX_W-1:0]].state == XS_DIRTY;
+      cmd_shared_r <= owner_r[i_cmd.dev[INDEX_W-1:0]].state == XS_SHARED;
+      cmd_shx_r    <= owner_r[i_cmd.dev[INDEX_W-1:0]].index[SHX_IDX_W-1:0];
     end
   end
 
@@ -239,7 +265,12 @@ module jpm_dec
       cmd_owner_we          = 1'b1;
       cmd_owner_value.host  = i_cmd.host;
       cmd_owner_value.index = i_cmd.index;
-      if (i_cmd.op == XC_MAP) begin
+      if (cmd_map_shared) begin
+        cmd_owner_we          = !cmd_shared_r;
+        cmd_owner_value.state = XS_SHARED;
+        cmd_owner_value.host  = '0;
+        cmd_owner_value.index = ext_idx_t'(shx_free_idx_r);
+      end else if (i_cmd.op == XC_MAP) begin
         cmd_owner_value.state = XS_OWNED;
         cmd_owner_value.rw    = i_cmd.rw;
       end else begin
@@ -248,6 +279,57 @@ module jpm_dec
       end
     end
   end
+
+  assign cmd_map_shared = i_cmd.op == XC_MAP && i_cmd.shared;
+
+  // Add the host to the shared-extent entry, a free one for a CLEAN extent
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shx_r <= '0;
+    end else if (cmd_state_r == CS_HOST && cmd_ack && cmd_ok && cmd_map_shared) begin
+      if (cmd_shared_r) begin
+        shx_r[cmd_shx_r].member[i_cmd.host] <= 1'b1;
+        shx_r[cmd_shx_r].rw[i_cmd.host]     <= i_cmd.rw;
+        shx_r[cmd_shx_r].index[i_cmd.host]  <= i_cmd.index;
+      end else begin
+        shx_r[shx_free_idx_r]                   <= '0;
+        shx_r[shx_free_idx_r].valid             <= 1'b1;
+        shx_r[shx_free_idx_r].dev               <= i_cmd.dev;
+        shx_r[shx_free_idx_r].member[i_cmd.host] <= 1'b1;
+        shx_r[shx_free_idx_r].rw[i_cmd.host]     <= i_cmd.rw;
+        shx_r[shx_free_idx_r].index[i_cmd.host]  <= i_cmd.index;
+      end
+    end
+  end
+
+  // Pick the lowest free entry and count those in use
+  always_comb begin
+    shx_free     = 1'b0;
+    shx_free_idx = '0;
+    shx_used     = '0;
+    for (int entry = SHX_ENTRIES - 1; entry >= 0; entry--) begin
+      if (!shx_r[entry].valid) begin
+        shx_free     = 1'b1;
+        shx_free_idx = shx_idx_t'(entry);
+      end
+      shx_used = shx_used + 7'(shx_r[entry].valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shx_free_r     <= 1'b1;
+      shx_free_idx_r <= '0;
+      shx_used_r     <= '0;
+    end else begin
+      shx_free_r     <= shx_free;
+      shx_free_idx_r <= shx_free_idx;
+      shx_used_r     <= shx_used;
+    end
+  end
+
+  assign o_shx      = shx_r;
+  assign o_shx_used = shx_used_r;
 
   // Write the owner table. The writes never meet on one extent, because each source
   // moves an extent out of a state that only it can leave.
@@ -382,6 +464,18 @@ module jpm_dec
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_drain_done[h] |-> owner_r[drain_ext_r[h][INDEX_W-1:0]].state == XS_DRAINING);
   end
+  // Every entry in use names a SHARED extent that points back at it
+  for (genvar e = 0; e < SHX_ENTRIES; e++) begin : g_shx_assert
+    a_shx_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        shx_r[e].valid |-> owner_r[shx_r[e].dev[INDEX_W-1:0]].state == XS_SHARED &&
+        owner_r[shx_r[e].dev[INDEX_W-1:0]].index == ext_idx_t'(e) && shx_r[e].member != '0 &&
+        (shx_r[e].leaving & ~shx_r[e].member) == '0);
+  end
+  a_shx_free_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_state_r == CS_HOST && cmd_ack && cmd_ok && cmd_map_shared && !cmd_shared_r |->
+      shx_free_r && !shx_r[shx_free_idx_r].valid);
   a_one_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (host_cmd_ack & (host_cmd_ack - 1'b1)) == '0);

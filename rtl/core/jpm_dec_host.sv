@@ -23,6 +23,11 @@ module jpm_dec_host
 
     input owner_t [EXTENTS-1:0] i_owner,
 
+    // Shared-extent table and whether an entry is free
+    input shx_entry_t [SHX_ENTRIES-1:0] i_shx,
+    input logic                         i_shx_free,
+    input logic                         i_coh_lost,
+
     // MAP or UNMAP of this host
     input  logic     i_cmd_req,
     input  ext_cmd_t i_cmd,
@@ -95,6 +100,16 @@ module jpm_dec_host
   logic init_done_r;
   ext_idx_t init_index_r;
 
+  // Membership of this host at the index read
+  ext_idx_t match_index;
+  logic [SHX_ENTRIES-1:0] match_hit;
+  logic match_any;
+  shx_idx_t match_shx;
+  ext_idx_t match_dev;
+  logic match_rw;
+  logic match_leaving;
+  entry_t rebuilt_entry;
+
   // Lookup pipeline
   logic lookup_go;
   ext_idx_t req_index;
@@ -111,6 +126,14 @@ module jpm_dec_host
   logic s2_range_r;
   entry_t s2_entry_r;
   logic s2_ded_r;
+  logic s2_hit_r;
+  shx_idx_t s2_shx_r;
+  ext_idx_t s2_shx_dev_r;
+  logic s2_shx_rw_r;
+  logic s2_shx_leaving_r;
+  logic s2_member;
+  logic s2_rebuilt;
+  req_op_e s2_private_op;
   owner_key_t [GROUPS-1:0] s2_cand_r;
   owner_key_t s2_owner;
   logic [GROUP_W-1:0] cand_dev;
@@ -152,11 +175,26 @@ module jpm_dec_host
   logic is_unmap;
   logic owner_match;
   logic map_ok;
+  logic map_entry_free;
+  logic map_shared_ok;
   logic unmap_ok;
   owner_key_t cmd_owner;
   logic cmd_rw_r;
 
   logic [2:0] port_users;
+
+  // Records, at most two a request, with two places for those that wait
+  logic rec_first_valid;
+  err_rec_t rec_first;
+  logic rec_second_valid;
+  err_rec_t rec_second;
+  logic [1:0] spill_count_r;
+  err_rec_t [1:0] spill_r;
+  logic [1:0] spill_count_nxt;
+  err_rec_t [1:0] spill_nxt;
+  logic err_valid_nxt;
+  err_rec_t err_nxt;
+  logic [2:0] rec_total;
 
   logic err_valid_r;
   err_rec_t err_r;
@@ -293,13 +331,42 @@ module jpm_dec_host
 
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
-      s2_req_r   <= s1_req_r;
-      s2_index_r <= s1_index_r;
-      s2_range_r <= s1_range_r;
-      s2_entry_r <= read_entry;
-      s2_ded_r   <= read_ded;
+      s2_req_r         <= s1_req_r;
+      s2_index_r       <= s1_index_r;
+      s2_range_r       <= s1_range_r;
+      s2_entry_r       <= read_ded && match_any ? rebuilt_entry : read_entry;
+      s2_ded_r         <= read_ded;
+      s2_hit_r         <= match_any;
+      s2_shx_r         <= match_shx;
+      s2_shx_dev_r     <= match_dev;
+      s2_shx_rw_r      <= match_rw;
+      s2_shx_leaving_r <= match_leaving;
     end
   end
+
+  // Find the shared-extent entry where this host is a member at the index read. A
+  // command reads its own index while the pipeline is empty.
+  assign match_index = s1_valid_r ? s1_index_r : i_cmd.index;
+
+  always_comb begin
+    match_shx     = '0;
+    match_dev     = '0;
+    match_rw      = 1'b0;
+    match_leaving = 1'b0;
+    for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
+      match_hit[entry] = i_shx[entry].valid && i_shx[entry].member[HOST] &&
+          i_shx[entry].index[HOST] == match_index;
+      if (match_hit[entry]) begin
+        match_shx     |= shx_idx_t'(entry);
+        match_dev     |= i_shx[entry].dev;
+        match_rw      |= i_shx[entry].rw[HOST];
+        match_leaving |= i_shx[entry].leaving[HOST];
+      end
+    end
+  end
+
+  assign match_any = |match_hit;
+  assign rebuilt_entry = '{valid: 1'b1, rw: match_rw, dev: match_dev};
 
   // A command borrows the first owner stage while the pipeline is empty, to read
   // the owner of its own extent without a port of its own
@@ -315,18 +382,31 @@ module jpm_dec_host
 
   // Check the entry and its owner
   assign s2_owner = s2_cand_r[s2_entry_r.dev[INDEX_W-1:GROUP_W]];
-  assign s2_is_write = s2_req_r.op != REQ_RD;
+  assign s2_private_op = s2_req_r.op == REQ_RD_OWN ? REQ_RD :
+      (s2_req_r.op == REQ_WB ? REQ_WR_FULL : s2_req_r.op);
+  assign s2_is_write = s2_private_op != REQ_RD;
+
+  // A member's entry that read back with a double-bit error was rebuilt from the
+  // shared-extent table
+  assign s2_rebuilt = s2_ded_r && s2_hit_r;
+  assign s2_member = s2_hit_r && (s2_ded_r || s2_entry_r.dev == s2_shx_dev_r);
 
   always_comb begin
     s2_err = DE_NONE;
     if (s2_range_r) begin
       s2_err = DE_RANGE;
-    end else if (s2_ded_r) begin
+    end else if (s2_ded_r && !s2_hit_r) begin
       s2_err = DE_TABLE_ECC;
     end else if (!s2_entry_r.valid) begin
       s2_err = DE_UNMAPPED;
     end else if (|(s2_entry_r.dev & DEV_HIGH)) begin
       s2_err = DE_RANGE;
+    end else if (s2_member) begin
+      if (s2_shx_leaving_r && s2_req_r.op != REQ_WB) begin
+        s2_err = DE_LEAVING;
+      end else if (s2_req_r.op != REQ_RD && !s2_shx_rw_r) begin
+        s2_err = DE_READONLY;
+      end
     end else if (s2_is_write && !s2_entry_r.rw) begin
       s2_err = DE_READONLY;
     end else if (s2_owner.state != XS_OWNED || s2_owner.host != HOST_W'(HOST) ||
@@ -335,15 +415,21 @@ module jpm_dec_host
     end
   end
 
+  // Only a request that passes on a shared extent keeps RD_OWN and WB
   always_comb begin
     s2_trk          = '0;
-    s2_trk.op       = s2_req_r.op;
+    s2_trk.op       = s2_private_op;
     s2_trk.tag      = s2_req_r.tag;
     s2_trk.wdb_slot = s2_req_r.wdb_slot;
     s2_trk.err      = s2_err;
     if (s2_err == DE_NONE) begin
       s2_trk.dline = (dline_t'(s2_entry_r.dev) << LINE_OFF_W) |
           dline_t'(s2_req_r.addr[LINE_OFF_W-1:0]);
+      if (s2_member) begin
+        s2_trk.shared = 1'b1;
+        s2_trk.shx    = s2_shx_r;
+        s2_trk.op     = s2_req_r.op;
+      end
     end
   end
 
@@ -377,28 +463,65 @@ module jpm_dec_host
   // Handshakes stay quiet from the first cycle of a reset
   assign o_trk_valid = i_rst_n && !out_empty;
 
-  // Report translation errors and a double-bit error found by the sweep
+  // Report translation errors and a double-bit error found by the sweep. A rebuilt
+  // member entry raises code 5 ahead of the request's own record.
+  always_comb begin
+    rec_first_valid  = s2_valid_r && (s2_lookup_r ? s2_err != DE_NONE || s2_rebuilt : s2_ded_r);
+    rec_first.tag    = s2_req_r.tag;
+    rec_first.code   = 5'(s2_err);
+    rec_first.addr   = s2_req_r.addr;
+    rec_second_valid = s2_valid_r && s2_lookup_r && s2_rebuilt && s2_err != DE_NONE;
+    rec_second       = rec_first;
+    if (!s2_lookup_r) begin
+      rec_first.code = ER_TABLE_ECC;
+      rec_first.addr = haddr_t'(s2_index_r) << LINE_OFF_W;
+    end else if (s2_rebuilt) begin
+      rec_first.code = ER_TABLE_ECC;
+    end
+  end
+
+  // Send the oldest record and keep the rest in order
+  always_comb begin
+    err_rec_t [2:0] line_up;
+    line_up   = '0;
+    rec_total = '0;
+    for (int place = 0; place < 2; place++) begin
+      if (2'(place) < spill_count_r) begin
+        line_up[rec_total[1:0]] = spill_r[place];
+        rec_total = rec_total + 1'b1;
+      end
+    end
+    if (rec_first_valid) begin
+      line_up[rec_total[1:0]] = rec_first;
+      rec_total = rec_total + 1'b1;
+    end
+    if (rec_second_valid && rec_total < 3'd3) begin
+      line_up[rec_total[1:0]] = rec_second;
+      rec_total = rec_total + 1'b1;
+    end
+    err_valid_nxt   = rec_total != '0;
+    err_nxt         = line_up[0];
+    spill_nxt       = {line_up[2], line_up[1]};
+    spill_count_nxt = rec_total == '0 ? 2'd0 : 2'(rec_total - 1'b1);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_valid_r <= 1'b0;
-      sram_sec_r  <= 1'b0;
+      err_valid_r   <= 1'b0;
+      spill_count_r <= '0;
+      sram_sec_r    <= 1'b0;
     end else begin
-      err_valid_r <= s2_valid_r && (s2_lookup_r ? s2_err != DE_NONE : s2_ded_r);
-      sram_sec_r  <= read_sec && (s1_valid_r || cmd_state_r == HC_CHECK);
+      err_valid_r   <= err_valid_nxt;
+      spill_count_r <= spill_count_nxt;
+      sram_sec_r    <= read_sec && (s1_valid_r || cmd_state_r == HC_CHECK);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
-      err_r.tag <= s2_req_r.tag;
-      if (s2_lookup_r) begin
-        err_r.code <= 5'(s2_err);
-        err_r.addr <= s2_req_r.addr;
-      end else begin
-        err_r.code <= ER_TABLE_ECC;
-        err_r.addr <= haddr_t'(s2_index_r) << LINE_OFF_W;
-      end
+    if (err_valid_nxt) begin
+      err_r <= err_nxt;
     end
+    spill_r <= spill_nxt;
   end
 
   assign o_err_valid = err_valid_r;
@@ -406,7 +529,7 @@ module jpm_dec_host
   assign o_sram_sec = sram_sec_r;
   assign o_init_done = init_done_r;
 
-  // Rewrite an entry read with a bit error, corrected or invalid
+  // Rewrite an entry read with a bit error, corrected, rebuilt or invalid
   assign fix_new = s1_valid_r && (read_sec || read_ded);
 
   always_ff @(posedge i_clk) begin
@@ -422,7 +545,7 @@ module jpm_dec_host
   always_ff @(posedge i_clk) begin
     if (fix_new && (!fix_pending_r || fix_go)) begin
       fix_index_r <= s1_index_r;
-      fix_entry_r <= read_ded ? '0 : read_entry;
+      fix_entry_r <= read_ded ? (match_any ? rebuilt_entry : '0) : read_entry;
     end
   end
 
@@ -458,14 +581,15 @@ module jpm_dec_host
   // The states a command accepts are left only by commands, so the owner read in
   // the cycle before cannot have moved under it
   assign cmd_owner = s2_cand_r[i_cmd.dev[INDEX_W-1:GROUP_W]];
-  assign map_ok = is_map && cmd_owner.state == XS_CLEAN && (!read_entry.valid || read_ded);
+  // A member's entry with a double-bit error is not free, because it will be rebuilt
+  assign map_entry_free = !read_entry.valid || (read_ded && !match_any);
+  assign map_shared_ok = !i_coh_lost && ((cmd_owner.state == XS_CLEAN && i_shx_free) ||
+      (cmd_owner.state == XS_SHARED && !i_shx[cmd_owner.index[SHX_IDX_W-1:0]].member[HOST]));
+  assign map_ok = is_map && map_entry_free &&
+      (i_cmd.shared ? map_shared_ok : cmd_owner.state == XS_CLEAN);
   assign unmap_ok = is_unmap && owner_match;
   assign owner_match = cmd_owner.state == XS_OWNED && cmd_owner.host == i_cmd.host &&
       cmd_owner.index == i_cmd.index;
-
-  // The shared flag is not used by this version
-  logic unused_cmd;
-  assign unused_cmd = i_cmd.shared;
 
   always_comb begin
     cmd_state_nxt = cmd_state_r;
@@ -555,6 +679,15 @@ module jpm_dec_host
   a_refused_writes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_state_r == HC_APPLY && !cmd_ok_r |-> !ram_en && !out_push);
+  a_record_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      spill_count_r != 2'd2 || !rec_second_valid);
+  a_one_membership :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (match_hit & (match_hit - 1'b1)) == '0);
+  a_shared_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_push && out_data.shared |-> !out_data.drain && out_data.err == DE_NONE && s2_member);
   a_not_ready_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !o_req_ready);
 

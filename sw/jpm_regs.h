@@ -7,7 +7,7 @@
 #define JPM_ID                      0x000u
 #define JPM_ID_VALUE                0x4A504D43u
 #define JPM_VERSION                 0x004u
-#define JPM_VERSION_VALUE           0x00010000u
+#define JPM_VERSION_VALUE           0x00010001u
 #define JPM_VERSION_MINOR_MASK      0x0000FFFFu
 #define JPM_VERSION_MINOR_SHIFT     0
 #define JPM_VERSION_MAJOR_MASK      0xFFFF0000u

@@ -60,7 +60,31 @@ module jpm_csr
     input logic [  NUM_AXI-1:0][2:0] i_mem_sec,          // write table, read table, RRB
 
     output logic [NUM_HOSTS-1:0] o_irq_host,
-    output logic                 o_irq_global
+    output logic                 o_irq_global,
+
+    // Shared-extent table and its use, from jpm_dec
+    input shx_entry_t [SHX_ENTRIES-1:0] i_shx      = '0,
+    input logic       [            6:0] i_shx_used = '0,
+
+    // Snoop filter status, events and records
+    input logic                          i_coh_clearing  = 1'b0,
+    input logic                          i_coh_lost      = 1'b0,
+    input logic     [NUM_HOSTS-1:0][5:0] i_snoops_out    = '0,
+    input logic     [NUM_HOSTS-1:0]      i_snoop_sent    = '0,
+    input logic     [NUM_HOSTS-1:0]      i_snoop_data    = '0,
+    input logic     [  NUM_AXI-1:0]      i_filter_sec    = '0,
+    input logic     [  NUM_AXI-1:0]      i_coh_err_valid = '0,
+    input err_rec_t [  NUM_AXI-1:0]      i_coh_err       = '0,
+
+    // Tracker events and the records of internal trackers
+    input logic     [NUM_HOSTS-1:0] i_stale_wb      = '0,
+    input logic                     i_evict_taken   = 1'b0,
+    input logic                     i_trk_err_valid = 1'b0,
+    input err_rec_t                 i_trk_err       = '0,
+    input logic     [          3:0] i_trk_err_lost  = '0,
+
+    // Snoop data waiting in each port's write data buffer
+    input logic [NUM_HOSTS-1:0] i_snoop_data_held = '0
 );
 
   localparam int RESTART_CYCLES = 4;
@@ -89,15 +113,20 @@ module jpm_csr
   logic cmd_busy;
   logic [1:0] cmd_result;
   logic [1:0] cmd_last_op;
+  logic cmd_last_shared;
 
   // Counters
   logic [NUM_HOSTS-1:0][PORT_COUNTERS-1:0][31:0] port_count;
   logic [NUM_HOSTS-1:0][31:0] attempt_count;
   logic [SRAM_COUNTERS-1:0][31:0] sram_count;
+  logic [NUM_HOSTS-1:0][COH_COUNTERS-1:0][31:0] coh_count;
+  logic [31:0] evict_count;
+  logic [31:0] poison_count;
+  logic coh_poison;
 
   // Global records registered at the border, and code 15 records
-  logic [NUM_AXI:0] glob_err_valid_r;
-  err_rec_t [NUM_AXI:0] glob_err_r;
+  logic [GLOB_SOURCES-1:0] glob_err_valid_r;
+  err_rec_t [GLOB_SOURCES-1:0] glob_err_r;
   logic [NUM_HOSTS-1:0] host_sec_valid;
   err_rec_t [NUM_HOSTS-1:0] host_sec_rec;
   logic glob_sec_valid;
@@ -107,8 +136,8 @@ module jpm_csr
   // Restarts
   logic [NUM_HOSTS-1:0][RESTART_W-1:0] restart_count_r;
   logic [NUM_HOSTS-1:0][1:0] restart_result_r;
-  logic [NUM_HOSTS-1:0][2:0] restart_reason_r;
-  logic [NUM_HOSTS-1:0][2:0] restart_reason;
+  logic [NUM_HOSTS-1:0][3:0] restart_reason_r;
+  logic [NUM_HOSTS-1:0][3:0] restart_reason;
 
   // Error queues
   err_rec_t [QUEUES-1:0] queue_head;
@@ -157,11 +186,21 @@ module jpm_csr
       .i_cmd_busy       (cmd_busy),
       .i_cmd_result     (cmd_result),
       .i_cmd_last_op    (cmd_last_op),
+      .i_cmd_last_shared(cmd_last_shared),
       .i_state          (i_state),
+      .i_shx            (i_shx),
+      .i_shx_used       (i_shx_used),
+      .i_coh_clearing   (i_coh_clearing),
+      .i_coh_lost       (i_coh_lost),
+      .i_snoops_out     (i_snoops_out),
+      .i_snoop_data_held(i_snoop_data_held),
       .i_patrol_count   (i_patrol_count),
       .i_writeback_count(i_writeback_count),
       .i_drop_count     (i_drop_count),
       .i_sram_count     (sram_count),
+      .i_coh_count      (coh_count),
+      .i_evict_count    (evict_count),
+      .i_poison_count   (poison_count),
       .i_queue_head     (queue_head),
       .i_queue_count    (queue_count),
       .i_queue_overflow (queue_overflow),
@@ -189,12 +228,15 @@ module jpm_csr
       .o_query      (query),
       .o_cmd_busy   (cmd_busy),
       .o_cmd_result (cmd_result),
-      .o_cmd_last_op(cmd_last_op)
+      .o_cmd_last_op(cmd_last_op),
+      .o_cmd_last_shared(cmd_last_shared)
   );
 
-  // Restart a fail-stopped port whose host holds nothing
+  // Restart a fail-stopped port whose host holds nothing, snoop data included
   for (genvar p = 0; p < NUM_HOSTS; p++) begin : g_restart
-    assign restart_reason[p] = {i_rrb_held[p], i_host_busy[p], i_link_status[p].state != LS_FAILED};
+    assign restart_reason[p] = {
+      i_snoop_data_held[p], i_rrb_held[p], i_host_busy[p], i_link_status[p].state != LS_FAILED
+    };
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -227,32 +269,44 @@ module jpm_csr
       .i_wdb_sec       (i_wdb_sec),
       .i_ingress_sec   (i_ingress_sec),
       .i_mem_sec       (i_mem_sec),
+      .i_filter_sec    (i_filter_sec),
+      .i_snoop_sent    (i_snoop_sent),
+      .i_snoop_data    (i_snoop_data),
+      .i_stale_wb      (i_stale_wb),
+      .i_evict_taken   (i_evict_taken),
+      .i_coh_poison    (coh_poison),
       .o_port_count    (port_count),
       .o_attempt_count (attempt_count),
       .o_sram_count    (sram_count),
+      .o_coh_count     (coh_count),
+      .o_evict_count   (evict_count),
+      .o_poison_count  (poison_count),
       .o_host_sec_valid(host_sec_valid),
       .o_host_sec_rec  (host_sec_rec),
       .o_glob_sec_valid(glob_sec_valid),
       .o_glob_sec_rec  (glob_sec_rec)
   );
 
-  // Register the global records on their way in, so the placement of its six sources
-  // starts from flops
+  // Count lines written poisoned by their records
+  assign coh_poison = i_trk_err_valid && i_trk_err.code == ER_COH_POISON;
+
+  // Register the global records on their way in, so the placement of its sources starts
+  // from flops. The filter slices follow the scrub engine and the trackers come last.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       glob_err_valid_r <= '0;
     end else begin
-      glob_err_valid_r <= i_glob_err_valid;
+      glob_err_valid_r <= {i_trk_err_valid, i_coh_err_valid, i_glob_err_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    glob_err_r <= i_glob_err;
+    glob_err_r <= {i_trk_err, i_coh_err, i_glob_err};
   end
 
-  // Sum the records each manager lost
+  // Sum the records that each manager and the tracker unit lost
   always_comb begin
-    glob_lost = '0;
+    glob_lost = QCNT_W'(i_trk_err_lost);
     for (int p = 0; p < NUM_AXI; p++) glob_lost += QCNT_W'(i_glob_err_lost[p]);
   end
 
@@ -285,7 +339,7 @@ module jpm_csr
     end else begin : g_global
       /* verilator lint_off PINCONNECTEMPTY */
       jpm_csr_errq #(
-          .SOURCES(NUM_AXI + 2),
+          .SOURCES(GLOB_SOURCES + 1),
           .DEPTH  (QUEUE_DEPTH)
       ) u_queue (
           .i_clk     (i_clk),
@@ -334,6 +388,8 @@ module jpm_csr
         i_host_busy[p]
     ) && !$past(
         i_rrb_held[p]
+    ) && !$past(
+        i_snoop_data_held[p]
     ));
   end
 

@@ -13,10 +13,21 @@ module jpm_csr_count
     input logic         [NUM_HOSTS-1:0]      i_wdb_sec,
     input logic         [NUM_HOSTS-1:0]      i_ingress_sec,
     input logic         [  NUM_AXI-1:0][2:0] i_mem_sec,      // write table, read table, RRB
+    input logic         [  NUM_AXI-1:0]      i_filter_sec,
+
+    // Coherence events, each bit one event
+    input logic [NUM_HOSTS-1:0] i_snoop_sent,
+    input logic [NUM_HOSTS-1:0] i_snoop_data,
+    input logic [NUM_HOSTS-1:0] i_stale_wb,
+    input logic                 i_evict_taken,
+    input logic                 i_coh_poison,
 
     output logic [    NUM_HOSTS-1:0][PORT_COUNTERS-1:0][31:0] o_port_count,
     output logic [    NUM_HOSTS-1:0][             31:0]       o_attempt_count,
     output logic [SRAM_COUNTERS-1:0][             31:0]       o_sram_count,
+    output logic [    NUM_HOSTS-1:0][ COH_COUNTERS-1:0][31:0] o_coh_count,
+    output logic [             31:0]                          o_evict_count,
+    output logic [             31:0]                          o_poison_count,
 
     // Code 15 records, per host and global
     output logic     [NUM_HOSTS-1:0] o_host_sec_valid,
@@ -34,6 +45,13 @@ module jpm_csr_count
   logic [NUM_HOSTS-1:0] wdb_sec_r;
   logic [NUM_HOSTS-1:0] ingress_sec_r;
   logic [NUM_AXI-1:0][2:0] mem_sec_r;
+  logic [NUM_AXI-1:0] filter_sec_r;
+  logic [NUM_HOSTS-1:0][COH_COUNTERS-1:0] coh_events_r;
+  logic [NUM_HOSTS-1:0][COH_COUNTERS-1:0][31:0] coh_count_r;
+  logic evict_taken_r;
+  logic coh_poison_r;
+  logic [31:0] evict_count_r;
+  logic [31:0] poison_count_r;
   logic [SRAM_COUNTERS-1:0][SEC_SUM_W-1:0] sram_sum;
   logic [SRAM_COUNTERS-1:0][31:0] sram_count_r;
   logic [NUM_HOSTS-1:0] host_sec_valid;
@@ -83,14 +101,51 @@ module jpm_csr_count
       wdb_sec_r     <= '0;
       ingress_sec_r <= '0;
       mem_sec_r     <= '0;
+      filter_sec_r  <= '0;
+      coh_events_r  <= '0;
+      evict_taken_r <= 1'b0;
+      coh_poison_r  <= 1'b0;
     end else begin
       events_r      <= i_port_events;
       dec_sec_r     <= i_dec_sec;
       wdb_sec_r     <= i_wdb_sec;
       ingress_sec_r <= i_ingress_sec;
       mem_sec_r     <= i_mem_sec;
+      filter_sec_r  <= i_filter_sec;
+      evict_taken_r <= i_evict_taken;
+      coh_poison_r  <= i_coh_poison;
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        coh_events_r[h] <= {i_stale_wb[h], i_snoop_data[h], i_snoop_sent[h]};
+      end
     end
   end
+
+  // Count coherence events
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_coh_count
+    for (genvar c = 0; c < COH_COUNTERS; c++) begin : g_counter
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          coh_count_r[h][c] <= '0;
+        end else if (coh_events_r[h][c]) begin
+          coh_count_r[h][c] <= coh_count_r[h][c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evict_count_r  <= '0;
+      poison_count_r <= '0;
+    end else begin
+      if (evict_taken_r) evict_count_r <= evict_count_r + 1'b1;
+      if (coh_poison_r) poison_count_r <= poison_count_r + 1'b1;
+    end
+  end
+
+  assign o_coh_count    = coh_count_r;
+  assign o_evict_count  = evict_count_r;
+  assign o_poison_count = poison_count_r;
 
   always_comb begin
     for (int p = 0; p < NUM_HOSTS; p++) replay_sec_r[p] = events_r[p].sram_sec;
@@ -107,6 +162,7 @@ module jpm_csr_count
     for (int p = 0; p < NUM_AXI; p++) begin
       sram_sum[SRAM_MEM] += SEC_SUM_W'(mem_sec_r[p][0]);
       sram_sum[SRAM_RSP] += SEC_SUM_W'(mem_sec_r[p][1]) + SEC_SUM_W'(mem_sec_r[p][2]);
+      sram_sum[SRAM_FILTER] += SEC_SUM_W'(filter_sec_r[p]);
     end
   end
 
@@ -139,6 +195,7 @@ module jpm_csr_count
       glob_sec_rec.addr[p]   = mem_sec_r[p][0];
       glob_sec_rec.addr[4+p] = mem_sec_r[p][1];
       glob_sec_rec.addr[8+p] = mem_sec_r[p][2];
+      glob_sec_rec.addr[12+p] = filter_sec_r[p];
     end
     glob_sec_valid = glob_sec_rec.addr != '0;
   end
@@ -155,6 +212,8 @@ module jpm_csr_count
   a_code15_only_on_sec :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) glob_sec_valid |-> $past(
       i_mem_sec
+  ) != '0 || $past(
+      i_filter_sec
   ) != '0);
 
 endmodule

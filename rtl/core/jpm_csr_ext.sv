@@ -30,7 +30,8 @@ module jpm_csr_ext
     output ext_idx_t              o_query,
     output logic                  o_cmd_busy,
     output logic     [       1:0] o_cmd_result,
-    output logic     [       1:0] o_cmd_last_op
+    output logic     [       1:0] o_cmd_last_op,
+    output logic                  o_cmd_last_shared
 );
 
   // Command fields
@@ -45,6 +46,7 @@ module jpm_csr_ext
   ext_cmd_t cmd_r;
   logic [1:0] cmd_result_r;
   logic [1:0] cmd_last_op_r;
+  logic cmd_last_shared_r;
 
   // Take the command fields
   always_ff @(posedge i_clk) begin
@@ -75,6 +77,7 @@ module jpm_csr_ext
       cmd_r         <= '0;
       cmd_result_r  <= XR_OK;
       cmd_last_op_r <= XC_NONE;
+      cmd_last_shared_r <= 1'b0;
     end else if (cmd_valid_r) begin
       if (i_cmd_done) begin
         cmd_valid_r  <= 1'b0;
@@ -87,7 +90,9 @@ module jpm_csr_ext
       cmd_r.index   <= ext_index_r;
       cmd_r.dev     <= ext_dev_r;
       cmd_r.rw      <= ext_rw_r;
+      cmd_r.shared  <= i_pwdata[2];
       cmd_last_op_r <= i_pwdata[1:0];
+      cmd_last_shared_r <= i_pwdata[2];
     end
   end
 
@@ -102,6 +107,7 @@ module jpm_csr_ext
   assign o_cmd_busy    = cmd_valid_r;
   assign o_cmd_result  = cmd_result_r;
   assign o_cmd_last_op = cmd_last_op_r;
+  assign o_cmd_last_shared = cmd_last_shared_r;
 
   // Assertions
   a_cmd_done_expected :

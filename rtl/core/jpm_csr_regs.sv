@@ -37,7 +37,7 @@ module jpm_csr_regs
     input link_status_t [NUM_HOSTS-1:0]                                      i_link_status,
     input logic         [NUM_HOSTS-1:0][    NUM_LANES-1:0][PRBS_COUNT_W-1:0] i_prbs_count,
     input logic         [NUM_HOSTS-1:0][              1:0]                   i_restart_result,
-    input logic         [NUM_HOSTS-1:0][              2:0]                   i_restart_reason,
+    input logic         [NUM_HOSTS-1:0][              3:0]                   i_restart_reason,
     input logic         [NUM_HOSTS-1:0][             31:0]                   i_attempt_count,
     input logic         [NUM_HOSTS-1:0][PORT_COUNTERS-1:0][            31:0] i_port_count,
 
@@ -51,13 +51,25 @@ module jpm_csr_regs
     input logic                  i_cmd_busy,
     input logic     [       1:0] i_cmd_result,
     input logic     [       1:0] i_cmd_last_op,
+    input logic                  i_cmd_last_shared,
     input owner_t                i_state,
+    input shx_entry_t [SHX_ENTRIES-1:0] i_shx,
+
+    // Coherence status
+    input logic       [          6:0]      i_shx_used,
+    input logic                            i_coh_clearing,
+    input logic                            i_coh_lost,
+    input logic       [NUM_HOSTS-1:0][5:0] i_snoops_out,
+    input logic       [NUM_HOSTS-1:0]      i_snoop_data_held,
 
     // Counters
     input logic [             31:0]       i_patrol_count,
     input logic [             31:0]       i_writeback_count,
     input logic [             31:0]       i_drop_count,
     input logic [SRAM_COUNTERS-1:0][31:0] i_sram_count,
+    input logic [NUM_HOSTS-1:0][COH_COUNTERS-1:0][31:0] i_coh_count,
+    input logic [             31:0]       i_evict_count,
+    input logic [             31:0]       i_poison_count,
 
     // Error queues and interrupts
     input err_rec_t [QUEUES-1:0]       i_queue_head,
@@ -85,6 +97,17 @@ module jpm_csr_regs
   logic [4:0] queue_offset;
   logic port_hit;
   logic queue_hit;
+  logic coh_hit;
+  logic [1:0] coh_sel;
+  logic [3:0] coh_offset;
+
+  // Shared-extent entry of the extent queried
+  logic query_shared;
+  // The valid bit and the device extent are not shown
+  /* verilator lint_off UNUSEDSIGNAL */
+  shx_entry_t query_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] member_sel;
 
   // Settings
   cfg_t cfg_r;
@@ -116,6 +139,13 @@ module jpm_csr_regs
   assign queue_offset = paddr_r[4:0];
   assign port_hit = page == PORT_PAGE;
   assign queue_hit = page == ERRQ_PAGE && queue_sel < 3'(QUEUES);
+  assign coh_sel = paddr_r[5:4];
+  assign coh_offset = paddr_r[3:0];
+  assign coh_hit = page == COH_PAGE && paddr_r[7:6] == 2'b00;
+
+  assign query_shared = i_state.state == XS_SHARED;
+  assign query_entry = i_shx[i_state.index[SHX_IDX_W-1:0]];
+  assign member_sel = paddr_r[3:2];
 
   // Hand the decoded access to the registers kept outside
   assign o_write = write;
@@ -165,7 +195,7 @@ module jpm_csr_regs
         P_CTRL: rdata[0] = cfg_r.port_enable[port_sel];
         P_RESTART: begin
           rdata[1:0] = i_restart_result[port_sel];
-          rdata[6:4] = i_restart_reason[port_sel];
+          rdata[7:4] = i_restart_reason[port_sel];
         end
         P_TRAIN_ATTEMPTS: rdata = i_attempt_count[port_sel];
         default: begin
@@ -204,6 +234,18 @@ module jpm_csr_regs
         end
         default: mapped = 1'b0;
       endcase
+    end else if (coh_hit) begin
+      case (coh_offset)
+        C_HOST_STATUS: begin
+          rdata[5:0]  = i_snoops_out[coh_sel];
+          rdata[15:8] = i_link_status[coh_sel].snoop_limit;
+          rdata[17]   = i_snoop_data_held[coh_sel];
+        end
+        C_SNOOPS: rdata = i_coh_count[coh_sel][COH_SNOOPS];
+        C_SNOOP_DATA: rdata = i_coh_count[coh_sel][COH_SNOOP_DATA];
+        C_STALE_WBS: rdata = i_coh_count[coh_sel][COH_STALE_WBS];
+        default: mapped = 1'b0;
+      endcase
     end else begin
       case (paddr_r)
         A_ID: rdata = ID_VALUE;
@@ -222,17 +264,32 @@ module jpm_csr_regs
           rdata[0]   = i_cmd_busy;
           rdata[2:1] = i_cmd_busy ? XR_BUSY : i_cmd_result;
           rdata[5:4] = i_cmd_last_op;
+          rdata[6]   = i_cmd_last_shared;
         end
         A_EXT_QUERY: rdata[EXT_IDX_W-1:0] = i_query;
         A_EXT_STATE: begin
-          rdata[2:0]  = i_state.state;
-          rdata[5:4]  = i_state.host;
-          rdata[18:8] = i_state.index;
-          rdata[20]   = i_state.rw;
+          rdata[2:0] = i_state.state;
+          if (query_shared) begin
+            rdata[27:24] = query_entry.member;
+            rdata[31:28] = query_entry.leaving;
+          end else begin
+            rdata[5:4]  = i_state.host;
+            rdata[18:8] = i_state.index;
+            rdata[20]   = i_state.rw;
+          end
+        end
+        A_EXT_MEMBER0, A_EXT_MEMBER1, A_EXT_MEMBER2, A_EXT_MEMBER3: begin
+          if (query_shared && query_entry.member[member_sel]) begin
+            rdata[0]    = 1'b1;
+            rdata[1]    = query_entry.leaving[member_sel];
+            rdata[2]    = query_entry.rw[member_sel];
+            rdata[18:8] = query_entry.index[member_sel];
+          end
         end
         A_ARB_WEIGHT: rdata[4*NUM_SRC-1:0] = cfg_r.arb_weight;
         A_TRK_TIMEOUT: rdata[15:0] = cfg_r.trk_timeout;
         A_STARVE_LIMIT: rdata[15:0] = cfg_r.starve_limit;
+        A_SNOOP_TIMEOUT: rdata[15:0] = cfg_r.snoop_timeout;
         A_REPLAY_TIMEOUT: rdata[15:0] = cfg_r.replay_timeout;
         A_BUCKET_LEAK: rdata[15:0] = cfg_r.bucket_leak;
         A_BUCKET_THRESH: rdata[7:0] = cfg_r.bucket_thresh;
@@ -250,6 +307,14 @@ module jpm_csr_regs
         A_SRAM_SEC_PORT: rdata = i_sram_count[2];
         A_SRAM_SEC_INGRESS: rdata = i_sram_count[3];
         A_SRAM_SEC_RSP: rdata = i_sram_count[4];
+        A_SRAM_SEC_FILTER: rdata = i_sram_count[SRAM_FILTER];
+        A_COH_STATUS: begin
+          rdata[6:0] = i_shx_used;
+          rdata[8]   = i_coh_lost;
+          rdata[9]   = i_coh_clearing;
+        end
+        A_COH_EVICTIONS: rdata = i_evict_count;
+        A_COH_POISONS: rdata = i_poison_count;
         default: mapped = 1'b0;
       endcase
     end
@@ -294,6 +359,7 @@ module jpm_csr_regs
       cfg_r.silence_timeout <= 16'd1_024;
       cfg_r.scrub_interval  <= 16'd1024;
       cfg_r.port_enable     <= '1;
+      cfg_r.snoop_timeout   <= 16'd16;
     end else if (write) begin
       if (port_hit && port_offset == P_CTRL) begin
         cfg_r.port_enable[port_sel] <= i_pwdata[0];
@@ -302,6 +368,7 @@ module jpm_csr_regs
         A_ARB_WEIGHT: cfg_r.arb_weight <= i_pwdata[4*NUM_SRC-1:0];
         A_TRK_TIMEOUT: cfg_r.trk_timeout <= i_pwdata[15:0];
         A_STARVE_LIMIT: cfg_r.starve_limit <= i_pwdata[15:0];
+        A_SNOOP_TIMEOUT: cfg_r.snoop_timeout <= i_pwdata[15:0];
         A_REPLAY_TIMEOUT: cfg_r.replay_timeout <= i_pwdata[15:0];
         A_BUCKET_LEAK: cfg_r.bucket_leak <= i_pwdata[15:0];
         A_BUCKET_THRESH: cfg_r.bucket_thresh <= i_pwdata[7:0];

@@ -23,6 +23,13 @@ module tb_csr;
   localparam int R_SCRUB_WRITEBACKS = 'h08C;
   localparam int R_SCRUB_DROPS = 'h090;
   localparam int R_SRAM_SEC_DEC = 'h0A0;
+  localparam int R_EXT_MEMBER0 = 'h030;
+  localparam int R_SNOOP_TIMEOUT = 'h04C;
+  localparam int R_SRAM_SEC_FILTER = 'h0B4;
+  localparam int R_COH_STATUS = 'h0C0;
+  localparam int R_COH_EVICTIONS = 'h0C4;
+  localparam int R_COH_POISONS = 'h0C8;
+  localparam int VERSION_1_1 = 'h00010001;
 
   typedef struct {
     int addr;
@@ -71,6 +78,24 @@ module tb_csr;
   logic [NUM_HOSTS-1:0] irq_host;
   logic irq_global;
 
+  // Shared extents
+  shx_entry_t [SHX_ENTRIES-1:0] shx = '0;
+  logic [6:0] shx_used = '0;
+  logic coh_clearing = 1'b0;
+  logic coh_lost = 1'b0;
+  logic [NUM_HOSTS-1:0][5:0] snoops_out = '0;
+  logic [NUM_HOSTS-1:0] snoop_sent = '0;
+  logic [NUM_HOSTS-1:0] snoop_data = '0;
+  logic [NUM_AXI-1:0] filter_sec = '0;
+  logic [NUM_AXI-1:0] coh_err_valid = '0;
+  err_rec_t [NUM_AXI-1:0] coh_err = '0;
+  logic [NUM_HOSTS-1:0] stale_wb = '0;
+  logic evict_taken = 1'b0;
+  logic trk_err_valid = 1'b0;
+  err_rec_t trk_err = '0;
+  logic [3:0] trk_err_lost = '0;
+  logic [NUM_HOSTS-1:0] snoop_data_held = '0;
+
   rw_reg_t rw_regs[$];
   int errors = 0;
   int cycle = 0;
@@ -114,7 +139,23 @@ module tb_csr;
       .i_ingress_sec    (ingress_sec),
       .i_mem_sec        (mem_sec),
       .o_irq_host       (irq_host),
-      .o_irq_global     (irq_global)
+      .o_irq_global     (irq_global),
+      .i_shx            (shx),
+      .i_shx_used       (shx_used),
+      .i_coh_clearing   (coh_clearing),
+      .i_coh_lost       (coh_lost),
+      .i_snoops_out     (snoops_out),
+      .i_snoop_sent     (snoop_sent),
+      .i_snoop_data     (snoop_data),
+      .i_filter_sec     (filter_sec),
+      .i_coh_err_valid  (coh_err_valid),
+      .i_coh_err        (coh_err),
+      .i_stale_wb       (stale_wb),
+      .i_evict_taken    (evict_taken),
+      .i_trk_err_valid  (trk_err_valid),
+      .i_trk_err        (trk_err),
+      .i_trk_err_lost   (trk_err_lost),
+      .i_snoop_data_held(snoop_data_held)
   );
 
   always #1 clk = ~clk;
@@ -128,17 +169,50 @@ module tb_csr;
     end
   end
 
-  // The owner-table query answers a pattern of the selected extent, two cycles late
+  // The owner-table query answers a pattern of the selected extent, two cycles late.
+  // Every sixth extent is SHARED and points at a shared-extent entry.
+  function automatic owner_t owner_pattern(int dev);
+    return '{state: 3'(dev % 6), host: 2'(dev >> 3), index: ~ext_idx_t'(dev), rw: dev[0]};
+  endfunction
+
   owner_t state_d1;
   always @(posedge clk) begin
-    state_d1 <= '{
-        state: 3'(state_sel % 5),
-        host: 2'(state_sel >> 3),
-        index: ~state_sel,
-        rw: state_sel[0]
-    };
+    state_d1 <= owner_pattern(int'(state_sel));
     state <= state_d1;
   end
+
+  // EXT_STATE and EXT_MEMBERh as the register map gives them
+  function automatic int expected_state(int dev);
+    owner_t owner;
+    shx_entry_t entry;
+    owner = owner_pattern(dev);
+    if (owner.state != XS_SHARED) begin
+      return {11'b0, owner.rw, 1'b0, owner.index, 2'b0, owner.host, 1'b0, owner.state};
+    end
+    entry = shx[owner.index[SHX_IDX_W-1:0]];
+    return {entry.leaving, entry.member, 21'b0, owner.state};
+  endfunction
+
+  function automatic int expected_member(int dev, int host);
+    owner_t owner;
+    shx_entry_t entry;
+    owner = owner_pattern(dev);
+    entry = shx[owner.index[SHX_IDX_W-1:0]];
+    if (owner.state != XS_SHARED || !entry.member[host]) return 0;
+    return {13'b0, entry.index[host], 5'b0, entry.rw[host], entry.leaving[host], 1'b1};
+  endfunction
+
+  // Random shared-extent entries, LEAVING only within the member mask
+  function automatic void random_shx();
+    for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
+      shx[entry].valid = 1'($urandom);
+      shx[entry].dev = 11'($urandom);
+      shx[entry].member = 4'($urandom);
+      shx[entry].leaving = 4'($urandom) & shx[entry].member;
+      shx[entry].rw = 4'($urandom);
+      for (int host = 0; host < NUM_HOSTS; host++) shx[entry].index[host] = 11'($urandom);
+    end
+  endfunction
 
   function automatic void fail(string message);
     errors++;
@@ -260,10 +334,11 @@ module tb_csr;
       add_rw(queue_base(queue) + 'h04, 0, 'h1, $sformatf("ERRQ_CTRL%0d", queue));
     end
     add_rw('h068, 1024, 'hFFFF, "SILENCE_TIMEOUT");
+    add_rw(R_SNOOP_TIMEOUT, 16, 'hFFFF, "SNOOP_TIMEOUT");
 
     $display("reset values");
     expect_reg(R_ID, 'h4A504D43, "ID");
-    expect_reg(R_VERSION, 'h00010000, "VERSION");
+    expect_reg(R_VERSION, VERSION_1_1, "VERSION");
     expect_reg(R_STATUS, 0, "STATUS");
     expect_reg(R_EXT_STATUS, 0, "EXT_STATUS");
     expect_reg(R_EXT_CMD, 0, "EXT_CMD");
@@ -281,15 +356,24 @@ module tb_csr;
         if (offset != 4) expect_reg(queue_base(queue) + offset, 0, "queue register");
       end
     end
-    for (int offset = 0; offset < 5; offset++)
+    for (int offset = 0; offset < 6; offset++)
       expect_reg(R_SRAM_SEC_DEC + 4 * offset, 0, "SRAM_SEC");
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      expect_reg(R_EXT_MEMBER0 + 4 * host, 0, "EXT_MEMBER");
+      for (int offset = 0; offset <= 'hC; offset += 4) begin
+        expect_reg('h300 + 'h10 * host + offset, 0, "coherence block of a host");
+      end
+    end
+    expect_reg(R_COH_STATUS, 0, "COH_STATUS");
+    expect_reg(R_COH_EVICTIONS, 0, "COH_EVICTIONS");
+    expect_reg(R_COH_POISONS, 0, "COH_POISONS");
 
     $display("settings reach the configuration");
     if (cfg.arb_weight != {NUM_SRC{4'd4}} || cfg.trk_timeout != 64 || cfg.starve_limit != 64 ||
         cfg.replay_timeout != 512 || cfg.bucket_leak != 256 || cfg.bucket_thresh != 8 ||
         cfg.retrain_leak != 1048576 || cfg.retrain_thresh != 4 || cfg.train_timeout != 16384 ||
         cfg.scrub_enable != 0 || cfg.scrub_interval != 1024 || cfg.port_enable != 4'hF ||
-        cfg.silence_timeout != 1024)
+        cfg.silence_timeout != 1024 || cfg.snoop_timeout != 16)
       fail($sformatf("configuration after reset %p", cfg));
 
     $display("write and read back");
@@ -304,7 +388,8 @@ module tb_csr;
       expect_reg(rw_regs[number].addr, values[number], rw_regs[number].name);
       if (cfg.trk_timeout != 16'(values[6]) || cfg.retrain_leak != 24'(values[11]) ||
           cfg.arb_weight != 20'(values[5]) || cfg.scrub_interval != 16'(values[15]) ||
-          cfg.port_enable != {values[19][0], values[18][0], values[17][0], values[16][0]})
+          cfg.port_enable != {values[19][0], values[18][0], values[17][0], values[16][0]} ||
+          cfg.snoop_timeout != 16'(values[26]))
         fail("configuration does not follow the registers");
     end
 
@@ -312,7 +397,7 @@ module tb_csr;
     write_reg(R_ID, 0);
     expect_reg(R_ID, 'h4A504D43, "ID after a write");
     write_reg(R_VERSION, 0);
-    expect_reg(R_VERSION, 'h00010000, "VERSION after a write");
+    expect_reg(R_VERSION, VERSION_1_1, "VERSION after a write");
     write_reg(R_SCRUB_PATROLS, 0);
     expect_reg(R_SCRUB_PATROLS, 'h12345678, "SCRUB_PATROLS");
     expect_reg(R_SCRUB_WRITEBACKS, 'h0BADF00D, "SCRUB_WRITEBACKS");
@@ -331,19 +416,22 @@ module tb_csr;
     $display("unmapped addresses answer PSLVERR");
     unmapped = '{
         'h00C,
-        'h030,
-        'h04C,
+        'h0D0,
         'h06C,
         'h094,
-        'h0B4,
+        'h0B8,
+        'h0BC,
+        'h0CC,
         'h0FC,
         'h210,
         'h2A0,
-        'h300,
+        'h340,
+        'h3FC,
         'h400,
         'hFFC,
         'h001,
-        'h102
+        'h102,
+        'h302
     };
     foreach (unmapped[number]) begin
       apb(1'b0, unmapped[number], 0, rdata, slverr);
@@ -357,14 +445,11 @@ module tb_csr;
     init_done = 1'b1;
     @(negedge clk);
     expect_reg(R_STATUS, 1, "STATUS with init done");
+    random_shx();
     for (int dev = 0; dev < EXT_NUM; dev += 97) begin
-      owner_t expected;
       write_reg(R_EXT_QUERY, dev);
       if (state_sel != ext_idx_t'(dev)) fail("query select not driven");
-      expected = '{state: 3'(dev % 5), host: 2'(dev >> 3), index: ~ext_idx_t'(dev), rw: dev[0]};
-      expect_reg(R_EXT_STATE, {
-                 11'b0, expected.rw, 1'b0, expected.index, 2'b0, expected.host, 1'b0, expected.state
-                 }, "EXT_STATE");
+      expect_reg(R_EXT_STATE, expected_state(dev), "EXT_STATE");
     end
     for (int port = 0; port < NUM_HOSTS; port++) begin
       link_status_t status;
@@ -378,7 +463,8 @@ module tb_csr;
               skip_lane: 4'($urandom)
           },
           bad_lanes: 9'($urandom),
-          session: 1'($urandom)
+          session: 1'($urandom),
+          snoop_limit: 8'($urandom)
       };
       link_status[port] = status;
       expect_reg(port_base(port), {
@@ -718,6 +804,227 @@ module tb_csr;
     if (cmd_valid) fail("op 0 started a command");
   endtask
 
+  // Shared-extent fields and registers, expected values from the register map
+  task automatic test_shared();
+    int data;
+    int devs[$];
+    $display("MAP with SHARED reaches the command and EXT_STATUS");
+    init_done = 1'b1;
+    for (int number = 0; number < 12; number++) begin
+      int op;
+      int shared;
+      int result;
+      op = $urandom_range(1, 3);
+      shared = number % 2 == 0 ? 1 : $urandom_range(0, 1);
+      result = $urandom_range(0, 1);
+      write_reg(R_EXT_HOST, number % 4);
+      write_reg(R_EXT_INDEX, 100 + number);
+      write_reg(R_EXT_DEV, 200 + number);
+      write_reg(R_EXT_RW, number % 3 == 0);
+      write_reg(R_EXT_CMD, op | (shared << 2) | ('h7FFF_FFF8 & $urandom));
+      if (!cmd_valid || cmd.op != 2'(op) || cmd.shared != 1'(shared) || cmd.host != 2'(number % 4) ||
+          cmd.index != 11'(100 + number) || cmd.dev != 11'(200 + number) ||
+          cmd.rw != (number % 3 == 0))
+        fail($sformatf("command not presented as written: %p", cmd));
+      expect_reg(R_EXT_STATUS, 'h5 | (op << 4) | (shared << 6), "EXT_STATUS busy");
+      write_reg(R_EXT_CMD, 2 | ((1 - shared) << 2));
+      if (cmd.shared != 1'(shared)) fail("SHARED changed while busy");
+      expect_reg(R_EXT_CMD, 0, "EXT_CMD reads zero");
+      cmd_done   = 1'b1;
+      cmd_result = 2'(result);
+      @(negedge clk);
+      cmd_done = 1'b0;
+      expect_reg(R_EXT_STATUS, (result << 1) | (op << 4) | (shared << 6), "EXT_STATUS done");
+    end
+
+    $display("EXT_STATE and EXT_MEMBER0 to EXT_MEMBER3 of shared and private extents");
+    for (int round = 0; round < 3; round++) begin
+      random_shx();
+      devs.delete();
+      for (int number = 0; number < 12; number++) devs.push_back(6 * $urandom_range(0, 340) + 5);
+      for (int number = 0; number < 4; number++) devs.push_back($urandom_range(0, EXT_NUM - 1));
+      foreach (devs[number]) begin
+        write_reg(R_EXT_QUERY, devs[number]);
+        expect_reg(R_EXT_STATE, expected_state(devs[number]), "EXT_STATE");
+        for (int host = 0; host < NUM_HOSTS; host++) begin
+          expect_reg(R_EXT_MEMBER0 + 4 * host, expected_member(devs[number], host), "EXT_MEMBER");
+        end
+      end
+      // The registers follow the table without a new query
+      random_shx();
+      @(negedge clk);
+      expect_reg(R_EXT_STATE, expected_state(devs[$]), "EXT_STATE after a table change");
+      expect_reg(R_EXT_MEMBER0 + 4 * (round % 4), expected_member(devs[$], round % 4),
+                 "EXT_MEMBER after a table change");
+    end
+
+    $display("COH_STATUS and the coherence block of every host");
+    repeat (8) begin
+      shx_used = 7'($urandom_range(0, 64));
+      coh_lost = 1'($urandom);
+      coh_clearing = 1'($urandom);
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        snoops_out[host] = 6'($urandom_range(0, 32));
+        link_status[host].snoop_limit = 8'($urandom_range(0, 128));
+        snoop_data_held[host] = 1'($urandom);
+      end
+      expect_reg(R_COH_STATUS, {22'b0, coh_clearing, coh_lost, 1'b0, shx_used}, "COH_STATUS");
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        expect_reg('h300 + 'h10 * host, {
+                   14'b0, snoop_data_held[host], 1'b0, link_status[host].snoop_limit, 2'b0,
+                   snoops_out[host]}, "COH_HOST_STATUS");
+      end
+    end
+
+    $display("PORT_STATUS reasons of the snoop causes");
+    for (int reason = FS_SNOOP_ID; reason <= FS_SNOOP_TIMEOUT; reason++) begin
+      link_status[2].state = LS_FAILED;
+      link_status[2].reason = 4'(reason);
+      read_reg('h100 + 'h40 * 2, data);
+      if (data[7:4] != reason || data[3:0] != LS_FAILED) fail("PORT_STATUS REASON of a snoop cause");
+    end
+
+    $display("coherence counters");
+    begin
+      int counts[NUM_HOSTS][3];
+      int evictions;
+      int poisons;
+      int filter_fixes;
+      evictions = 0;
+      poisons = 0;
+      filter_fixes = 0;
+      for (int step = 0; step < 400; step++) begin
+        @(negedge clk);
+        snoop_sent = NUM_HOSTS'($urandom);
+        snoop_data = NUM_HOSTS'($urandom);
+        stale_wb = NUM_HOSTS'($urandom);
+        evict_taken = 1'($urandom);
+        filter_sec = NUM_AXI'($urandom);
+        trk_err_valid = $urandom_range(0, 2) != 0;
+        trk_err = random_record();
+        if ($urandom_range(0, 1) == 0) trk_err.code = ER_COH_POISON;
+        for (int host = 0; host < NUM_HOSTS; host++) begin
+          counts[host][0] += snoop_sent[host];
+          counts[host][1] += snoop_data[host];
+          counts[host][2] += stale_wb[host];
+        end
+        evictions += evict_taken;
+        poisons += trk_err_valid && trk_err.code == ER_COH_POISON;
+        for (int slice = 0; slice < NUM_AXI; slice++) filter_fixes += filter_sec[slice];
+      end
+      @(negedge clk);
+      snoop_sent = '0;
+      snoop_data = '0;
+      stale_wb = '0;
+      evict_taken = 1'b0;
+      filter_sec = '0;
+      trk_err_valid = 1'b0;
+      repeat (3) @(negedge clk);
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        expect_reg('h304 + 'h10 * host, counts[host][0], "COH_SNOOPS");
+        expect_reg('h308 + 'h10 * host, counts[host][1], "COH_SNOOP_DATA");
+        expect_reg('h30C + 'h10 * host, counts[host][2], "COH_STALE_WBS");
+      end
+      expect_reg(R_COH_EVICTIONS, evictions, "COH_EVICTIONS");
+      expect_reg(R_COH_POISONS, poisons, "COH_POISONS");
+      expect_reg(R_SRAM_SEC_FILTER, filter_fixes, "SRAM_SEC_FILTER");
+      $display("%0d evictions, %0d poisoned lines, %0d filter corrections counted", evictions,
+               poisons, filter_fixes);
+    end
+
+    $display("a restart waits for the snoop data of the port");
+    link_status[2].state = LS_FAILED;
+    snoop_data_held = 4'b0100;
+    write_reg('h100 + 'h40 * 2 + 4, 3);
+    expect_reg('h100 + 'h40 * 2 + 8, 'h82, "PORT_RESTART with snoop data held");
+    if (port_rst_n != '1) fail("port reset on a refused restart");
+    host_busy[2] = 1'b1;
+    write_reg('h100 + 'h40 * 2 + 4, 3);
+    expect_reg('h100 + 'h40 * 2 + 8, 'hA2, "PORT_RESTART busy and with snoop data held");
+    host_busy[2] = 1'b0;
+    snoop_data_held = 4'b1011;
+    write_reg('h100 + 'h40 * 2 + 4, 3);
+    expect_reg('h100 + 'h40 * 2 + 8, 'h01, "PORT_RESTART accepted");
+  endtask
+
+  // Global queue order: managers, scrub, filter slices, trackers, then code 15
+  task automatic test_coh_records();
+    err_rec_t model_q[$];
+    int lost;
+    err_rec_t record;
+    bit valid;
+    int data;
+    lost = 0;
+    $display("records of the filter slices and the tracker unit in the global queue");
+    for (int step = 0; step < 10; step++) begin
+      @(negedge clk);
+      glob_err_valid = '0;
+      coh_err_valid = '0;
+      trk_err_valid = 1'b0;
+      filter_sec = '0;
+      mem_sec = '0;
+      trk_err_lost = '0;
+      glob_err_lost = '0;
+      // Every source in one cycle, then one slice and the tracker unit together
+      if (step == 3) begin
+        for (int source = 0; source <= NUM_AXI; source++) begin
+          glob_err_valid[source] = 1'b1;
+          glob_err[source] = random_record();
+          model_q.push_back(glob_err[source]);
+        end
+      end
+      if (step == 3 || step == 7) begin
+        automatic int one_slice = $urandom_range(0, NUM_AXI - 1);
+        for (int slice = 0; slice < NUM_AXI; slice++) begin
+          coh_err_valid[slice] = step == 3 || slice == one_slice;
+          coh_err[slice] = '{code: ER_FILTER_ECC, tag: '0, addr: 40'({2'(slice), 1'b0, 9'($urandom)})};
+          if (coh_err_valid[slice]) model_q.push_back(coh_err[slice]);
+        end
+        trk_err_valid = 1'b1;
+        trk_err = '{code: ER_COH_POISON, tag: '0, addr: 40'($urandom)};
+        model_q.push_back(trk_err);
+      end
+      if (step % 3 == 0) begin
+        logic [15:0] bits;
+        filter_sec = NUM_AXI'($urandom_range(1, 15));
+        mem_sec = (3 * NUM_AXI)'($urandom);
+        bits = '0;
+        for (int port = 0; port < NUM_AXI; port++) begin
+          bits[port] = mem_sec[port][0];
+          bits[4+port] = mem_sec[port][1];
+          bits[8+port] = mem_sec[port][2];
+          bits[12+port] = filter_sec[port];
+        end
+        model_q.push_back('{code: ER_SRAM_SEC, tag: '0, addr: 40'(bits)});
+        trk_err_lost = 4'($urandom_range(1, 3));
+        lost += int'(trk_err_lost);
+      end
+    end
+    @(negedge clk);
+    glob_err_valid = '0;
+    coh_err_valid = '0;
+    trk_err_valid = 1'b0;
+    filter_sec = '0;
+    mem_sec = '0;
+    trk_err_lost = '0;
+    repeat (3) @(negedge clk);
+    read_reg(queue_base(NUM_HOSTS), data);
+    if (model_q.size() > 16) fail("the test overfills the queue");
+    if (data[4:0] != model_q.size())
+      fail($sformatf("global queue count %0d expected %0d", data[4:0], model_q.size()));
+    if (data[8] != 1'b1 || data[31:16] != lost)
+      fail($sformatf("global queue drops %0d expected %0d", data[31:16], lost));
+    while (model_q.size() != 0) begin
+      automatic err_rec_t expected = model_q.pop_front();
+      pop_record(NUM_HOSTS, record, valid);
+      if (!valid || record !== expected) begin
+        fail($sformatf("global record %p expected %p", record, expected));
+      end
+    end
+    for (int queue = 0; queue < NUM_HOSTS; queue++) expect_reg(queue_base(queue), 0, "host queue");
+    $display("%0d records lost in the tracker unit counted as drops", lost);
+  endtask
+
   // Reset in the middle of a transfer, then a transfer that starts as reset ends
   task automatic test_reset();
     int data;
@@ -782,6 +1089,8 @@ module tb_csr;
       "restart": test_restart();
       "commands": test_commands();
       "reset": test_reset();
+      "shared": test_shared();
+      "coh_records": test_coh_records();
       default: fail({"unknown test ", test_name});
     endcase
     finish_test();

@@ -81,7 +81,7 @@ module jpm_csr
     input logic                     i_evict_taken   = 1'b0,
     input logic                     i_trk_err_valid = 1'b0,
     input err_rec_t                 i_trk_err       = '0,
-    input logic     [          3:0] i_trk_err_lost  = '0,
+    input logic                     i_trk_err_drop  = 1'b0,
 
     // Snoop data waiting in each port's write data buffer
     input logic [NUM_HOSTS-1:0] i_snoop_data_held = '0
@@ -306,7 +306,7 @@ module jpm_csr
 
   // Sum the records that each manager and the tracker unit lost
   always_comb begin
-    glob_lost = QCNT_W'(i_trk_err_lost);
+    glob_lost = QCNT_W'(i_trk_err_drop);
     for (int p = 0; p < NUM_AXI; p++) glob_lost += QCNT_W'(i_glob_err_lost[p]);
   end
 

@@ -93,7 +93,7 @@ module tb_csr;
   logic evict_taken = 1'b0;
   logic trk_err_valid = 1'b0;
   err_rec_t trk_err = '0;
-  logic [3:0] trk_err_lost = '0;
+  logic trk_err_drop = 1'b0;
   logic [NUM_HOSTS-1:0] snoop_data_held = '0;
 
   rw_reg_t rw_regs[$];
@@ -154,7 +154,7 @@ module tb_csr;
       .i_evict_taken    (evict_taken),
       .i_trk_err_valid  (trk_err_valid),
       .i_trk_err        (trk_err),
-      .i_trk_err_lost   (trk_err_lost),
+      .i_trk_err_drop   (trk_err_drop),
       .i_snoop_data_held(snoop_data_held)
   );
 
@@ -963,7 +963,7 @@ module tb_csr;
       trk_err_valid = 1'b0;
       filter_sec = '0;
       mem_sec = '0;
-      trk_err_lost = '0;
+      trk_err_drop = 1'b0;
       glob_err_lost = '0;
       // Every source in one cycle, then one slice and the tracker unit together
       if (step == 3) begin
@@ -996,8 +996,8 @@ module tb_csr;
           bits[12+port] = filter_sec[port];
         end
         model_q.push_back('{code: ER_SRAM_SEC, tag: '0, addr: 40'(bits)});
-        trk_err_lost = 4'($urandom_range(1, 3));
-        lost += int'(trk_err_lost);
+        trk_err_drop = 1'b1;
+        lost++;
       end
     end
     @(negedge clk);
@@ -1006,7 +1006,7 @@ module tb_csr;
     trk_err_valid = 1'b0;
     filter_sec = '0;
     mem_sec = '0;
-    trk_err_lost = '0;
+    trk_err_drop = 1'b0;
     repeat (3) @(negedge clk);
     read_reg(queue_base(NUM_HOSTS), data);
     if (model_q.size() > 16) fail("the test overfills the queue");

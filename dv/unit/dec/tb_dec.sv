@@ -26,6 +26,14 @@ module tb_dec;
     bit rw;
   } model_owner_t;
 
+  // A shared extent as the register map describes it
+  typedef struct {
+    bit [NUM_HOSTS-1:0] member;
+    bit [NUM_HOSTS-1:0] leaving;
+    bit [NUM_HOSTS-1:0] rw;
+    int index[NUM_HOSTS];
+  } model_shared_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -53,10 +61,16 @@ module tb_dec;
   logic [NUM_HOSTS-1:0] err_valid;
   err_rec_t [NUM_HOSTS-1:0] err;
   logic sram_sec;
+  logic coh_lost = 1'b0;
+  shx_entry_t [SHX_ENTRIES-1:0] shx;
+  logic [6:0] shx_used;
 
   // Reference model
   model_entry_t table_model[NUM_HOSTS][EXT_NUM];
   model_owner_t owner_model[EXT_NUM];
+  model_shared_t shared_model[int];
+  int shx_entry_of[int];
+  bit coh_ops = 1'b0;
   trk_req_t expect_q[NUM_HOSTS][$];
   err_rec_t record_q[NUM_HOSTS][$];
   trk_req_t seen_q[NUM_HOSTS][$];
@@ -107,7 +121,10 @@ module tb_dec;
       .o_own            (own),
       .o_err_valid      (err_valid),
       .o_err            (err),
-      .o_sram_sec       (sram_sec)
+      .o_sram_sec       (sram_sec),
+      .i_coh_lost       (coh_lost),
+      .o_shx            (shx),
+      .o_shx_used       (shx_used)
   );
 
   always #1 clk = ~clk;
@@ -126,35 +143,65 @@ module tb_dec;
     end
   end
 
-  // Expected translation of one request against the model
-  function automatic void expect_request(int host, ing_req_t request);
+  // RD_OWN and WB reach a private extent as RD_REQ and WR_FULL
+  function automatic req_op_e private_op(req_op_e op);
+    if (op == REQ_RD_OWN) return REQ_RD;
+    if (op == REQ_WB) return REQ_WR_FULL;
+    return op;
+  endfunction
+
+  // Whether the host is a member of a shared extent at this index, and of which
+  function automatic int member_dev(int host, longint index);
+    foreach (shared_model[dev]) begin
+      if (shared_model[dev].member[host] && shared_model[dev].index[host] == index) return dev;
+    end
+    return -1;
+  endfunction
+
+  // Expected translation of one request against the model. A member's entry with a
+  // double-bit error is rebuilt, so the caller passes rebuilt to add code 5 ahead.
+  function automatic void expect_request(int host, ing_req_t request, bit rebuilt = 1'b0);
     trk_req_t expected;
     err_rec_t record;
     model_entry_t entry;
     longint index;
     dec_err_e code;
+    int shared_dev;
+    bit member;
     index = longint'(request.addr) >> LINE_OFF_W;
     code  = DE_NONE;
+    member = 1'b0;
     if (index >= EXT_NUM) begin
       code = DE_RANGE;
     end else begin
       entry = table_model[host][index];
+      shared_dev = member_dev(host, index);
+      member = shared_dev >= 0 && entry.valid && entry.dev == shared_dev;
       if (!entry.valid) code = DE_UNMAPPED;
       else if (entry.dev >= DEV_EXTENTS) code = DE_RANGE;
-      else if (request.op != REQ_RD && !entry.rw) code = DE_READONLY;
+      else if (member) begin
+        if (shared_model[shared_dev].leaving[host] && request.op != REQ_WB) code = DE_LEAVING;
+        else if (request.op != REQ_RD && !shared_model[shared_dev].rw[host]) code = DE_READONLY;
+      end else if (private_op(request.op) != REQ_RD && !entry.rw) code = DE_READONLY;
       else if (owner_model[entry.dev].state != XS_OWNED || owner_model[entry.dev].host != host ||
                owner_model[entry.dev].index != index)
         code = DE_OWNER;
     end
     expected = '0;
-    expected.op = request.op;
+    expected.op = private_op(request.op);
     expected.tag = request.tag;
     expected.wdb_slot = request.wdb_slot;
     expected.err = code;
     if (code == DE_NONE) begin
       expected.dline = (dline_t'(entry.dev) << LINE_OFF_W) | dline_t'(request.addr[LINE_OFF_W-1:0]);
+      if (member) begin
+        expected.shared = 1'b1;
+        expected.shx = shx_idx_t'(shx_entry_of[entry.dev]);
+        expected.op = request.op;
+      end
     end
     expect_q[host].push_back(expected);
+    if (rebuilt) record_q[host].push_back('{code: ER_TABLE_ECC, tag: request.tag, addr: request.addr});
     if (code != DE_NONE) begin
       record.code = 5'(code);
       record.tag  = request.tag;
@@ -289,11 +336,13 @@ module tb_dec;
     ing_req_t request;
     int kind;
     request = '0;
-    kind = $urandom_range(0, 2);
-    request.op = kind == 0 ? REQ_RD : (kind == 1 ? REQ_WR_FULL : REQ_WR_PART);
+    kind = $urandom_range(0, coh_ops ? 4 : 2);
+    request.op = kind == 0 ? REQ_RD : (kind == 1 ? REQ_WR_FULL : (kind == 2 ? REQ_WR_PART :
+        (kind == 3 ? REQ_RD_OWN : REQ_WB)));
     request.tag = tag_t'(tag);
     request.addr = haddr_t'(line);
-    request.wdb_slot = request.op == REQ_RD ? '0 : wdb_idx_t'($urandom_range(0, WDB_SLOTS - 1));
+    request.wdb_slot = request.op inside {REQ_RD, REQ_RD_OWN} ? '0 :
+        wdb_idx_t'($urandom_range(0, WDB_SLOTS - 1));
     return request;
   endfunction
 
@@ -345,24 +394,47 @@ module tb_dec;
   endtask
 
   // Model outcome of a command
-  function automatic int predict(ext_cmd_op_e op, int host, int index, int dev);
+  function automatic int predict(ext_cmd_op_e op, int host, int index, int dev, bit shared = 1'b0);
     model_owner_t owner;
+    bit entry_free;
     owner = owner_model[dev];
+    entry_free = !table_model[host][index].valid;
     case (op)
       XC_ZERO: return owner.state == XS_DIRTY ? XR_OK : XR_REFUSED;
-      XC_MAP:
-      return owner.state == XS_CLEAN && !table_model[host][index].valid ? XR_OK : XR_REFUSED;
+      XC_MAP: begin
+        if (!shared) return owner.state == XS_CLEAN && entry_free ? XR_OK : XR_REFUSED;
+        if (coh_lost || !entry_free) return XR_REFUSED;
+        if (owner.state == XS_CLEAN && shared_model.num() < SHX_ENTRIES) return XR_OK;
+        if (owner.state == XS_SHARED && !shared_model[dev].member[host]) return XR_OK;
+        return XR_REFUSED;
+      end
       XC_UNMAP:
       return owner.state == XS_OWNED && owner.host == host && owner.index == index ? XR_OK : XR_REFUSED;
       default: return XR_REFUSED;
     endcase
   endfunction
 
-  function automatic void apply_model(ext_cmd_op_e op, int host, int index, int dev, bit rw);
+  function automatic void apply_model(ext_cmd_op_e op, int host, int index, int dev, bit rw,
+                                      bit shared = 1'b0);
     case (op)
       XC_ZERO: owner_model[dev] = '{XS_ZEROING, 0, 0, 0};
       XC_MAP: begin
-        owner_model[dev] = '{XS_OWNED, host, index, rw};
+        if (shared) begin
+          if (owner_model[dev].state == XS_CLEAN) begin
+            model_shared_t fresh;
+            fresh.member = '0;
+            fresh.leaving = '0;
+            fresh.rw = '0;
+            foreach (fresh.index[member_host]) fresh.index[member_host] = 0;
+            shared_model[dev] = fresh;
+            owner_model[dev] = '{XS_SHARED, 0, -1, 0};
+          end
+          shared_model[dev].member[host] = 1'b1;
+          shared_model[dev].rw[host] = rw;
+          shared_model[dev].index[host] = index;
+        end else begin
+          owner_model[dev] = '{XS_OWNED, host, index, rw};
+        end
         table_model[host][index] = '{1'b1, rw, dev};
       end
       XC_UNMAP: begin
@@ -380,11 +452,61 @@ module tb_dec;
     endcase
   endfunction
 
+  // Compare the shared-extent table with the model. The register map leaves the choice
+  // of entry open, so an extent's entry is learned at its first MAP and must not move.
+  function automatic void check_shx();
+    int found;
+    int used;
+    used = 0;
+    for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
+      if (shx[entry].valid) begin
+        used++;
+        if (!shared_model.exists(int'(shx[entry].dev))) begin
+          fail($sformatf("entry %0d holds extent %0d, which is not shared", entry, shx[entry].dev));
+        end
+      end
+    end
+    if (used != shared_model.num()) begin
+      fail($sformatf("%0d entries in use, %0d shared extents", used, shared_model.num()));
+    end
+    foreach (shared_model[dev]) begin
+      found = -1;
+      for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
+        if (shx[entry].valid && int'(shx[entry].dev) == dev) begin
+          if (found >= 0) fail($sformatf("extent %0d in two entries", dev));
+          found = entry;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf("shared extent %0d has no entry", dev));
+        continue;
+      end
+      if (shx_entry_of.exists(dev) && shx_entry_of[dev] != found) begin
+        fail($sformatf("extent %0d moved from entry %0d to %0d", dev, shx_entry_of[dev], found));
+      end
+      shx_entry_of[dev] = found;
+      owner_model[dev].index = found;
+      if (shx[found].member != shared_model[dev].member ||
+          shx[found].leaving != shared_model[dev].leaving) begin
+        fail($sformatf("extent %0d members %b leaving %b expected %b %b", dev, shx[found].member,
+                       shx[found].leaving, shared_model[dev].member, shared_model[dev].leaving));
+      end
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (shared_model[dev].member[host] &&
+            (shx[found].rw[host] != shared_model[dev].rw[host] ||
+             int'(shx[found].index[host]) != shared_model[dev].index[host])) begin
+          fail($sformatf("extent %0d host %0d rights or index differ", dev, host));
+        end
+      end
+    end
+  endfunction
+
   // Issue a command through the handshake and check its result
-  task automatic command(ext_cmd_op_e op, int host, int index, int dev, bit rw, output int result);
+  task automatic command(ext_cmd_op_e op, int host, int index, int dev, bit rw, output int result,
+                         input bit shared = 1'b0);
     int expected;
     int state_before;
-    expected = predict(op, host, index, dev);
+    expected = predict(op, host, index, dev, shared);
     state_before = owner_model[dev].state;
     // ZERO hands the extent over before it reports done
     if (op == XC_ZERO && expected == XR_OK) apply_model(op, host, index, dev, rw);
@@ -395,6 +517,7 @@ module tb_dec;
     cmd.index <= ext_idx_t'(index);
     cmd.dev <= ext_idx_t'(dev);
     cmd.rw <= rw;
+    cmd.shared <= shared;
     forever begin
       @(posedge clk);
       if (cmd_done) break;
@@ -412,9 +535,11 @@ module tb_dec;
            expected
            ));
     end
-    if (result == XR_OK && op != XC_ZERO) apply_model(op, host, index, dev, rw);
+    if (result == XR_OK && op != XC_ZERO) apply_model(op, host, index, dev, rw, shared);
     @(negedge clk);
     cmd_valid <= 1'b0;
+    check_shx();
+    if (shx_used != 7'(shared_model.num())) fail($sformatf("%0d entries in use reported", shx_used));
   endtask
 
   task automatic zero_and_wait(int dev);
@@ -430,7 +555,8 @@ module tb_dec;
     if (result != XR_OK) fail($sformatf("map of dev %0d refused", dev));
   endtask
 
-  // Compare the register query and the scrub lookup with the model
+  // Compare the register query and the scrub lookup with the model. A SHARED extent
+  // names its shared-extent entry in the index.
   task automatic check_owner(int dev);
     owner_t expected;
     expected = '{
@@ -443,8 +569,15 @@ module tb_dec;
     state_sel <= ext_idx_t'(dev);
     own_ext   <= ext_idx_t'(dev);
     repeat (3) @(negedge clk);
-    if (state !== expected) fail($sformatf("query of %0d: %p expected %p", dev, state, expected));
-    if (own !== expected) fail($sformatf("lookup of %0d: %p expected %p", dev, own, expected));
+    if (owner_model[dev].state == XS_SHARED) begin
+      if (state.state !== XS_SHARED || state.index[SHX_IDX_W-1:0] !== shx_idx_t'(shx_entry_of[dev]))
+        fail($sformatf("query of %0d: %p expected SHARED in entry %0d", dev, state,
+                       shx_entry_of[dev]));
+      if (own !== state) fail($sformatf("lookup of %0d: %p, query %p", dev, own, state));
+    end else begin
+      if (state !== expected) fail($sformatf("query of %0d: %p expected %p", dev, state, expected));
+      if (own !== expected) fail($sformatf("lookup of %0d: %p expected %p", dev, own, expected));
+    end
   endtask
 
   // Table words for bit flips
@@ -583,7 +716,7 @@ module tb_dec;
 
   // A command lands between two lookups of a host that sends every cycle
   task automatic busy_switch(ext_cmd_op_e op, int index, int dev, dec_err_e old_err,
-                             dec_err_e new_err);
+                             dec_err_e new_err, bit shared = 1'b0);
     int indices  [$];
     int result;
     int phase;
@@ -596,7 +729,7 @@ module tb_dec;
       stream(0, 300, indices, 1'b0);
       begin
         repeat (120) @(negedge clk);
-        command(op, 0, index, dev, 1'b1, result);
+        command(op, 0, index, dev, 1'b1, result, shared);
         if (result != XR_OK) fail("command in a busy stream refused");
       end
     join
@@ -621,6 +754,7 @@ module tb_dec;
         if (phase == 1 && seen.err != new_err)
           fail($sformatf("request %0d after the command", accepted));
         if (seen.err == DE_NONE && seen.dline >> LINE_OFF_W != dline_t'(dev)) fail("wrong dline");
+        if (seen.shared != (shared && seen.err == DE_NONE)) fail("shared flag wrong");
       end
     end
     if (accepted != 300) fail($sformatf("%0d requests left, 300 sent", accepted));
@@ -893,6 +1027,383 @@ module tb_dec;
     if (latency_max > 3) fail("translation takes more than three cycles");
   endtask
 
+  // Shared extents
+
+  // Mark members LEAVING in the unit and the model. Nothing sets LEAVING yet, so the
+  // test writes the table flops as the leave will.
+  task automatic set_leaving(int dev, int host, bit value);
+    @(negedge clk);
+    u_dut.shx_r[shx_entry_of[dev]].leaving[host] = value;
+    shared_model[dev].leaving[host] = value;
+    @(negedge clk);
+    check_shx();
+  endtask
+
+  task automatic map_shared(int host, int index, int dev, bit rw);
+    int result;
+    if (owner_model[dev].state == XS_DIRTY) zero_and_wait(dev);
+    command(XC_MAP, host, index, dev, rw, result, 1'b1);
+    if (result != XR_OK) fail($sformatf("shared map of dev %0d by host %0d refused", dev, host));
+  endtask
+
+  task automatic test_shared_commands();
+    int result;
+    $display("MAP with SHARED: new entry, joins and refusals");
+    command(XC_MAP, 0, 1, 100, 1'b1, result, 1'b1);  // DIRTY
+    zero_and_wait(100);
+    map_shared(0, 1, 100, 1'b1);
+    check_owner(100);
+    map_shared(1, 7, 100, 1'b0);
+    map_shared(3, 1, 100, 1'b1);
+    command(XC_MAP, 0, 2, 100, 1'b1, result, 1'b1);  // already a member
+    command(XC_MAP, 1, 8, 100, 1'b0, result, 1'b1);  // already a member
+    command(XC_MAP, 2, 7, 100, 1'b1, result);  // SHARED, not CLEAN
+    command(XC_ZERO, 0, 0, 100, 1'b0, result);  // not DIRTY
+    command(XC_UNMAP, 0, 1, 100, 1'b0, result);  // member, refused for now
+    command(XC_UNMAP, 1, 7, 100, 1'b0, result);
+    zero_and_wait(101);
+    command(XC_MAP, 0, 1, 101, 1'b1, result, 1'b1);  // entry valid
+    map(2, 3, 102, 1'b1);
+    command(XC_MAP, 2, 3, 100, 1'b1, result, 1'b1);  // entry valid
+    map_shared(2, 4, 100, 1'b1);
+    command(XC_MAP, 3, 9, 102, 1'b1, result, 1'b1);  // OWNED
+    check_owner(100);
+    check_owner(101);
+    check_owner(102);
+
+    $display("MAP with SHARED refused while coherence is lost");
+    coh_lost = 1'b1;
+    command(XC_MAP, 1, 9, 101, 1'b1, result, 1'b1);
+    zero_and_wait(103);
+    command(XC_MAP, 1, 9, 103, 1'b1, result, 1'b1);
+    command(XC_MAP, 1, 9, 103, 1'b1, result);  // a private MAP still runs
+    coh_lost = 1'b0;
+    map_shared(1, 10, 101, 1'b0);
+    check_owner(101);
+    check_owner(103);
+
+    $display("every entry of the table in use");
+    for (int number = shared_model.num(); number < SHX_ENTRIES; number++) begin
+      map_shared(number % 4, 200 + number, 200 + number, 1'($urandom));
+    end
+    zero_and_wait(300);
+    command(XC_MAP, 0, 300, 300, 1'b1, result, 1'b1);  // no entry free
+    map_shared(0, 301, 210, 1'b1);  // a join needs none
+    map(0, 300, 300, 1'b0);
+    check_owner(300);
+    check_owner(210);
+
+    $display("random commands with SHARED on device extents 16 to 23");
+    for (int number = 0; number < 300; number++) begin
+      ext_cmd_op_e op;
+      int kind;
+      kind = $urandom_range(0, 3);
+      op   = kind == 0 ? XC_ZERO : (kind == 3 ? XC_UNMAP : XC_MAP);
+      command(op, $urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(16, 23),
+              1'($urandom_range(0, 1)), result, kind == 2 && number % 7 != 0);
+      if (number % 50 == 0) $display("  %0d commands", number);
+      repeat ($urandom_range(0, 20)) @(negedge clk);
+    end
+    wait_quiet();
+    for (int dev = 16; dev < 24; dev++) check_owner(dev);
+    $display("translations of every kind after the sequence");
+    coh_ops = 1'b1;
+    begin
+      int indices[$];
+      indices = '{0, 1, 2, 3, 4};
+      fork
+        stream(0, 300, indices, 1'b1);
+        stream(1, 300, indices, 1'b1);
+        stream(2, 300, indices, 1'b0);
+        stream(3, 300, indices, 1'b1);
+      join
+    end
+    wait_quiet();
+  endtask
+
+  task automatic test_shared_rights();
+    int indices[$];
+    $display("members read-write and read-only, private extents and stale entries");
+    map_shared(0, 10, 300, 1'b1);
+    map_shared(1, 11, 300, 1'b0);
+    map_shared(2, 12, 300, 1'b1);
+    map_shared(3, 16, 300, 1'b0);
+    map(3, 13, 301, 1'b1);
+    map(3, 14, 302, 1'b0);
+    map_shared(2, 13, 303, 1'b0);
+    map_shared(0, 13, 303, 1'b1);
+    // Copy member entries to indices where the host is no member
+    write_word(3, 15, read_word(0, 10));
+    table_model[3][15] = table_model[0][10];
+    write_word(0, 11, read_word(1, 11));
+    table_model[0][11] = table_model[1][11];
+    coh_ops = 1'b1;
+    indices = '{10, 11, 12, 13, 14, 15, 16, 20, EXT_NUM + 3};
+    fork
+      stream(0, 600, indices, 1'b1);
+      stream(1, 600, indices, 1'b0);
+      stream(2, 600, indices, 1'b1);
+      stream(3, 600, indices, 1'b0);
+    join
+    wait_quiet();
+    $display("LEAVING members: only WB passes");
+    set_leaving(300, 0, 1'b1);
+    set_leaving(300, 1, 1'b1);
+    set_leaving(303, 2, 1'b1);
+    fork
+      stream(0, 600, indices, 1'b0);
+      stream(1, 600, indices, 1'b1);
+      stream(2, 600, indices, 1'b0);
+      stream(3, 600, indices, 1'b1);
+    join
+    wait_quiet();
+    set_leaving(300, 0, 1'b0);
+    set_leaving(300, 1, 1'b0);
+    set_leaving(303, 2, 1'b0);
+    stream(0, 100, indices, 1'b0);
+    wait_quiet();
+    check_owner(300);
+    check_owner(303);
+  endtask
+
+  // Send requests back to back, each with whether its entry reads back rebuilt
+  task automatic send_rebuilt(int host, ing_req_t requests[$], bit rebuilt[$]);
+    foreach (requests[number]) begin
+      @(negedge clk);
+      req_valid[host] <= 1'b1;
+      req[host] <= requests[number];
+      forever begin
+        @(posedge clk);
+        if (req_ready[host]) break;
+      end
+      expect_request(host, requests[number], rebuilt[number]);
+    end
+    @(negedge clk);
+    req_valid[host] <= 1'b0;
+  endtask
+
+  function automatic ing_req_t fixed_request(int index, req_op_e op, int tag);
+    ing_req_t request;
+    request = '0;
+    request.op = op;
+    request.tag = tag_t'(tag);
+    request.addr = haddr_t'((longint'(index) << LINE_OFF_W) | $urandom_range(0, 63));
+    request.wdb_slot = op inside {REQ_RD, REQ_RD_OWN} ? '0 : wdb_idx_t'($urandom_range(0, 95));
+    return request;
+  endfunction
+
+  task automatic test_shared_ecc();
+    logic [WORD_W-1:0] word;
+    logic [WORD_W-1:0] private_word;
+    ing_req_t requests[$];
+    bit rebuilt[$];
+    int index;
+    map_shared(0, 5, 400, 1'b1);
+    map_shared(1, 6, 400, 1'b0);
+    map(2, 7, 401, 1'b1);
+    coh_ops = 1'b1;
+
+    $display("double-bit error on a member's entry: rebuilt, translated, code 5");
+    word = read_word(0, 5);
+    write_word(0, 5, word ^ 19'h00006);
+    requests = '{fixed_request(5, REQ_RD_OWN, 1), fixed_request(5, REQ_WB, 2)};
+    rebuilt = '{1'b1, 1'b1};
+    send_rebuilt(0, requests, rebuilt);
+    wait_quiet();
+    if (read_word(0, 5) !== word) fail("member entry not rebuilt in the table");
+    requests = '{fixed_request(5, REQ_WR_PART, 3)};
+    rebuilt = '{1'b0};
+    send_rebuilt(0, requests, rebuilt);
+    wait_quiet();
+
+    $display("rebuilt entry of a read-only member: code 5, then code 3, for two requests in a row");
+    word = read_word(1, 6);
+    write_word(1, 6, word ^ 19'h40001);
+    requests = '{fixed_request(6, REQ_WR_FULL, 4), fixed_request(6, REQ_RD_OWN, 5),
+                 fixed_request(6, REQ_RD, 6), fixed_request(6, REQ_WB, 7)};
+    rebuilt = '{1'b1, 1'b1, 1'b0, 1'b0};
+    send_rebuilt(1, requests, rebuilt);
+    wait_quiet();
+    if (read_word(1, 6) !== word) fail("read-only member entry not rebuilt");
+
+    $display("a private entry with a double-bit error is still written invalid");
+    private_word = read_word(2, 7);
+    write_word(2, 7, private_word ^ 19'h00300);
+    begin
+      ing_req_t request;
+      request = fixed_request(7, REQ_RD_OWN, 8);
+      expect_q[2].push_back('{drain: 1'b0, shared: 1'b0, shx: '0, op: REQ_RD, tag: request.tag,
+                            dline: '0, wdb_slot: request.wdb_slot, err: DE_TABLE_ECC});
+      record_q[2].push_back('{code: ER_TABLE_ECC, tag: request.tag, addr: request.addr});
+      @(negedge clk);
+      req_valid[2] <= 1'b1;
+      req[2] <= request;
+      forever begin
+        @(posedge clk);
+        if (req_ready[2]) break;
+      end
+      @(negedge clk);
+      req_valid[2] <= 1'b0;
+    end
+    wait_quiet();
+    table_model[2][7].valid = 1'b0;
+    if (read_word(2, 7) !== '0) fail("private entry not written invalid");
+
+    $display("double-bit error on a member's entry found by the background sweep");
+    index = (sweep_index(3) + 12) % EXT_NUM;
+    map_shared(3, index, 400, 1'b1);
+    word = read_word(3, index);
+    write_word(3, index, word ^ 19'h01001);
+    record_q[3].push_back('{code: ER_TABLE_ECC, tag: '0, addr: haddr_t'(index) << LINE_OFF_W});
+    repeat (64 * 16) @(negedge clk);
+    if (read_word(3, index) !== word) fail("sweep did not rebuild the member entry");
+    if (record_q[3].size() != 0) fail("no record for the rebuilt entry");
+    stream(3, 50, '{index}, 1'b0);
+    wait_quiet();
+
+    $display("MAP refused on a member index whose entry reads back with a double-bit error");
+    begin
+      int result;
+      zero_and_wait(402);
+      write_word(0, 5, read_word(0, 5) ^ 19'h00030);
+      command(XC_MAP, 0, 5, 402, 1'b1, result);
+      if (result != XR_REFUSED) fail("MAP over a member entry accepted");
+    end
+  endtask
+
+  task automatic test_shared_busy();
+    $display("MAP with SHARED during a back-to-back stream");
+    coh_ops = 1'b1;
+    zero_and_wait(500);
+    busy_switch(XC_MAP, 4, 500, DE_UNMAPPED, DE_NONE, 1'b1);
+    $display("a second host joins during its own stream");
+    busy_switch_host1(6, 500);
+    check_owner(500);
+  endtask
+
+  // The first host's requests pass throughout, the joining host's switch once
+  task automatic busy_switch_host1(int index, int dev);
+    int result;
+    int accepted;
+    int switched;
+    int passed;
+    int refused;
+    exact_check = 1'b0;
+    fork
+      stream(0, 200, '{4}, 1'b0);
+      stream(1, 300, '{index}, 1'b0);
+      begin
+        repeat (120) @(negedge clk);
+        command(XC_MAP, 1, index, dev, 1'b0, result, 1'b1);
+        if (result != XR_OK) fail("join in a busy stream refused");
+      end
+    join
+    wait_quiet();
+    exact_check = 1'b1;
+    while (seen_q[0].size() != 0) begin
+      trk_req_t seen;
+      seen = seen_q[0].pop_front();
+      if (seen.err != DE_NONE || !seen.shared) fail("member request failed during the join");
+    end
+    accepted = 0;
+    switched = 0;
+    passed = 0;
+    refused = 0;
+    while (seen_q[1].size() != 0) begin
+      trk_req_t seen;
+      seen = seen_q[1].pop_front();
+      if (seen.tag != tag_t'(accepted)) fail("joining host's requests out of order");
+      accepted++;
+      if (seen.err != DE_UNMAPPED) switched = 1;
+      else if (switched) fail("joining host's request unmapped after the join");
+      // The host joins read-only, so only reads pass and the rest get code 3
+      if (seen.err == DE_NONE) begin
+        passed++;
+        if (!seen.shared || seen.op != REQ_RD) fail("read-only member passed a write");
+      end else if (seen.err == DE_READONLY) begin
+        refused++;
+        if (seen.shared) fail("refused request marked shared");
+      end else if (seen.err != DE_UNMAPPED) begin
+        fail($sformatf("joining host's request failed with %0d", seen.err));
+      end
+    end
+    $display("after the join %0d reads passed and %0d writes were refused", passed, refused);
+    if (passed == 0 || refused == 0) fail("the join saw too few requests");
+    if (!switched) fail("the join never took effect");
+    for (int host = 0; host < NUM_HOSTS; host++) record_q[host].delete();
+  endtask
+
+  // One request per cycle from every member of one shared extent
+  task automatic test_shared_rate();
+    int  indices[$];
+    real rate;
+    for (int host = 0; host < NUM_HOSTS; host++) map_shared(host, host + 1, 70, 1'b1);
+    wait_quiet();
+    coh_ops = 1'b1;
+    trk_backpressure = 1'b0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      accepted_count[host] = 0;
+      accept_cycle_q[host].delete();
+    end
+    latency_max = 0;
+    fork
+      stream(0, 2000, '{1}, 1'b0);
+      stream(1, 2000, '{2}, 1'b0);
+      stream(2, 2000, '{3}, 1'b0);
+      stream(3, 2000, '{4}, 1'b0);
+    join
+    wait_quiet();
+    rate = 1.0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      real host_rate;
+      host_rate = real'(accepted_count[host]) / real'(last_accept[host] - first_accept[host] + 1);
+      if (host_rate < rate) rate = host_rate;
+    end
+    $display("MEASURE dec_shared_requests_per_cycle %0.3f per cycle target 1.0", rate);
+    $display("MEASURE dec_shared_latency %0d cycles target 3", latency_max);
+    if (rate < 0.98) fail("a member cannot send one request per cycle");
+    if (latency_max > 3) fail("shared translation takes more than three cycles");
+  endtask
+
+  // Random commands with SHARED while every host sends requests of every kind
+  task automatic test_shared_mixed();
+    int indices[$];
+    bit done;
+    indices = '{0, 1, 2, 3, 4};
+    done = 1'b0;
+    coh_ops = 1'b1;
+    fork
+      begin
+        for (int number = 0; number < 200; number++) begin
+          ext_cmd_op_e op;
+          int kind;
+          int result;
+          kind = $urandom_range(0, 3);
+          op = kind == 0 ? XC_ZERO : (kind == 3 ? XC_UNMAP : XC_MAP);
+          command(op, $urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(80, 87),
+                  1'($urandom_range(0, 1)), result, kind == 2);
+          if (number % 50 == 0) $display("  %0d commands under traffic", number);
+          repeat ($urandom_range(0, 10)) @(negedge clk);
+        end
+        done = 1'b1;
+      end
+      begin
+        while (!done) stream(0, 50, indices, 1'b1);
+      end
+      begin
+        while (!done) stream(1, 50, indices, 1'b0);
+      end
+      begin
+        while (!done) stream(2, 50, indices, 1'b1);
+      end
+      begin
+        while (!done) stream(3, 50, indices, 1'b0);
+      end
+    join
+    wait_quiet();
+    $display("%0d shared extents at the end", shared_model.num());
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     for (int extent = 0; extent < EXT_NUM; extent++) owner_model[extent] = '{XS_DIRTY, 0, 0, 0};
@@ -915,6 +1426,12 @@ module tb_dec;
       "reset": test_reset();
       "rate": test_rate();
       "mixed": test_mixed();
+      "shared_commands": test_shared_commands();
+      "shared_rights": test_shared_rights();
+      "shared_ecc": test_shared_ecc();
+      "shared_busy": test_shared_busy();
+      "shared_rate": test_shared_rate();
+      "shared_mixed": test_shared_mixed();
       default: fail({"unknown test ", test_name});
     endcase
     wait_quiet();

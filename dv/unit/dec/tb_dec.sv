@@ -700,7 +700,7 @@ module tb_dec;
       ing_req_t request;
       request = make_request(0, (5 << LINE_OFF_W) | 3, 1);
       // The model sees the entry as unreadable
-      expect_q[0].push_back('{drain: 1'b0, op: request.op, tag: request.tag, dline: '0,
+      expect_q[0].push_back('{drain: 1'b0, shared: 1'b0, shx: '0, op: request.op, tag: request.tag, dline: '0,
                             wdb_slot: request.wdb_slot, err: DE_TABLE_ECC});
       record_q[0].push_back('{code: ER_TABLE_ECC, tag: request.tag, addr: request.addr});
       exact_check = 1'b1;

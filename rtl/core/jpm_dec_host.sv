@@ -468,7 +468,7 @@ module jpm_dec_host
   always_comb begin
     rec_first_valid  = s2_valid_r && (s2_lookup_r ? s2_err != DE_NONE || s2_rebuilt : s2_ded_r);
     rec_first.tag    = s2_req_r.tag;
-    rec_first.code   = 5'(s2_err);
+    rec_first.code   = s2_err == DE_LEAVING ? ER_LEAVING : 5'(s2_err);
     rec_first.addr   = s2_req_r.addr;
     rec_second_valid = s2_valid_r && s2_lookup_r && s2_rebuilt && s2_err != DE_NONE;
     rec_second       = rec_first;

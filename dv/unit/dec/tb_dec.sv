@@ -203,7 +203,7 @@ module tb_dec;
     expect_q[host].push_back(expected);
     if (rebuilt) record_q[host].push_back('{code: ER_TABLE_ECC, tag: request.tag, addr: request.addr});
     if (code != DE_NONE) begin
-      record.code = 5'(code);
+      record.code = code == DE_LEAVING ? 5'(ER_LEAVING) : 5'(code);
       record.tag  = request.tag;
       record.addr = request.addr;
       record_q[host].push_back(record);

@@ -3,6 +3,7 @@ rtl/core/jpm_ecc_pkg.sv
 rtl/core/jpm_mem_pkg.sv
 rtl/core/jpm_csr_pkg.sv
 rtl/core/jpm_trk_pkg.sv
+rtl/core/jpm_coh_pkg.sv
 rtl/common/jpm_ram_1rw.sv
 rtl/common/jpm_ram_1r1w.sv
 rtl/common/jpm_secded_enc.sv
@@ -50,6 +51,10 @@ rtl/core/jpm_mem_port.sv
 rtl/core/jpm_mem.sv
 rtl/core/jpm_scrub_wbq.sv
 rtl/core/jpm_scrub.sv
+rtl/core/jpm_coh_rules.sv
+rtl/core/jpm_coh_slice.sv
+rtl/core/jpm_coh_snoop.sv
+rtl/core/jpm_coh.sv
 rtl/core/jpm_csr_errq.sv
 rtl/core/jpm_csr_regs.sv
 rtl/core/jpm_csr_ext.sv

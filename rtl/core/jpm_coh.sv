@@ -1,0 +1,205 @@
+// Snoop filter
+
+module jpm_coh
+  import jpm_pkg::*;
+  import jpm_coh_pkg::*;
+#(
+    parameter int EXTENT_LOG2 = 28,
+    parameter int DEVICE_LOG2 = 39,
+    parameter int FILTER_SETS = 512,
+    parameter int FILTER_WAYS = 8,
+    parameter int TRACKERS    = HOST_TRK + SCRUB_TRK + COH_TRK
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Lookups, one slice per AXI port
+    input  logic     [NUM_AXI-1:0] i_look_valid,
+    input  coh_req_t [NUM_AXI-1:0] i_look,
+    output logic     [NUM_AXI-1:0] o_look_ready,
+
+    // Results and ended evictions
+    output logic     [NUM_AXI-1:0]      o_res_valid,
+    output coh_rsp_t [NUM_AXI-1:0]      o_res,
+    output logic     [NUM_AXI-1:0]      o_set_free_valid,
+    output logic     [NUM_AXI-1:0][8:0] o_set_free_set,
+
+    // Answered snoops, one per host
+    output logic        [NUM_HOSTS-1:0] o_snoop_done_valid,
+    output snoop_done_t [NUM_HOSTS-1:0] o_snoop_done,
+
+    // Shared-extent table
+    input shx_entry_t [SHX_ENTRIES-1:0] i_shx,
+
+    // Host ports
+    output logic        [NUM_HOSTS-1:0]      o_snoop_valid,
+    output snoop_t      [NUM_HOSTS-1:0]      o_snoop,
+    input  logic        [NUM_HOSTS-1:0]      i_snoop_ready,
+    input  logic        [NUM_HOSTS-1:0]      i_snoop_ans_valid,
+    input  snoop_ans_t  [NUM_HOSTS-1:0]      i_snoop_ans,
+    output logic        [NUM_HOSTS-1:0]      o_snoop_drop_valid,
+    output snoop_slot_t [NUM_HOSTS-1:0]      o_snoop_drop_slot,
+    output logic        [NUM_HOSTS-1:0]      o_coh_fail,
+    output logic        [NUM_HOSTS-1:0][3:0] o_coh_reason,
+    input  logic        [NUM_HOSTS-1:0]      i_fail_stop,
+    input  logic        [NUM_HOSTS-1:0]      i_flit_running,
+    input  logic        [NUM_HOSTS-1:0]      i_snoop_credit_full,
+
+    // Status
+    output logic                          o_clearing,
+    output logic                          o_lost,
+    output logic     [NUM_HOSTS-1:0][5:0] o_snoops_out,
+    output logic     [NUM_HOSTS-1:0]      o_snoop_sent,
+    output logic     [NUM_HOSTS-1:0]      o_snoop_data,
+    output logic     [  NUM_AXI-1:0]      o_sram_sec,
+    output logic     [  NUM_AXI-1:0]      o_err_valid,
+    output err_rec_t [  NUM_AXI-1:0]      o_err
+);
+
+  localparam logic [8:0] LAST_SET = 9'(FILTER_SETS - 1);
+
+  logic clear_r;
+  logic [8:0] clear_set_r;
+  logic lost_r;
+  logic lost_now;
+  logic recover;
+  logic shx_used;
+  logic [NUM_AXI-1:0] ded;
+  logic [NUM_AXI-1:0] idle;
+
+  // Slice outputs toward the snoop queues
+  host_mask_t [NUM_AXI-1:0] push;
+  host_mask_t [NUM_AXI-1:0] push_excl;
+  trk_id_t [NUM_AXI-1:0] push_trk;
+  dline_t [NUM_AXI-1:0] push_dline;
+
+  // Lose coherence at the first double-bit error of any slice
+  assign lost_now = lost_r || |ded;
+
+  always_comb begin
+    shx_used = 1'b0;
+    for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
+      shx_used |= i_shx[entry].valid;
+    end
+  end
+
+  // Clear the filter after reset, and once the last member has left a lost filter
+  assign recover = lost_r && !clear_r && !shx_used && &idle && ded == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r     <= 1'b1;
+      clear_set_r <= '0;
+      lost_r      <= 1'b0;
+    end else begin
+      if (recover) begin
+        clear_r     <= 1'b1;
+        clear_set_r <= '0;
+      end else if (clear_r) begin
+        clear_set_r <= clear_set_r + 1'b1;
+        if (clear_set_r == LAST_SET) begin
+          clear_r <= 1'b0;
+        end
+      end
+      if (clear_r && clear_set_r == LAST_SET) begin
+        lost_r <= 1'b0;
+      end else if (|ded) begin
+        lost_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_clearing = clear_r;
+  assign o_lost     = lost_r;
+
+  // Slices
+  for (genvar slice = 0; slice < NUM_AXI; slice++) begin : g_slice
+    jpm_coh_slice #(
+        .SLICE      (slice),
+        .FILTER_SETS(FILTER_SETS),
+        .FILTER_WAYS(FILTER_WAYS)
+    ) u_slice (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_look_valid    (i_look_valid[slice]),
+        .i_look          (i_look[slice]),
+        .o_look_ready    (o_look_ready[slice]),
+        .i_clear         (clear_r),
+        .i_clear_set     (clear_set_r),
+        .i_lost          (lost_r),
+        .i_lost_now      (lost_now),
+        .i_fail_stop     (i_fail_stop),
+        .o_ded           (ded[slice]),
+        .o_idle          (idle[slice]),
+        .o_res_valid     (o_res_valid[slice]),
+        .o_res           (o_res[slice]),
+        .o_set_free_valid(o_set_free_valid[slice]),
+        .o_set_free_set  (o_set_free_set[slice]),
+        .o_push          (push[slice]),
+        .o_push_excl     (push_excl[slice]),
+        .o_push_trk      (push_trk[slice]),
+        .o_push_dline    (push_dline[slice]),
+        .o_sram_sec      (o_sram_sec[slice]),
+        .o_err_valid     (o_err_valid[slice]),
+        .o_err           (o_err[slice])
+    );
+  end
+
+  // Snoop queues and tables
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
+    logic [NUM_AXI-1:0] host_push;
+    logic [NUM_AXI-1:0] host_excl;
+
+    for (genvar slice = 0; slice < NUM_AXI; slice++) begin : g_pick
+      assign host_push[slice] = push[slice][host];
+      assign host_excl[slice] = push_excl[slice][host];
+    end
+
+    jpm_coh_snoop #(
+        .HOST       (host),
+        .EXTENT_LOG2(EXTENT_LOG2),
+        .TRACKERS   (TRACKERS)
+    ) u_snoop (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_push            (host_push),
+        .i_push_excl       (host_excl),
+        .i_push_trk        (push_trk),
+        .i_push_dline      (push_dline),
+        .i_shx             (i_shx),
+        .o_snoop_valid     (o_snoop_valid[host]),
+        .o_snoop           (o_snoop[host]),
+        .i_snoop_ready     (i_snoop_ready[host]),
+        .i_snoop_ans_valid (i_snoop_ans_valid[host]),
+        .i_snoop_ans       (i_snoop_ans[host]),
+        .o_snoop_drop_valid(o_snoop_drop_valid[host]),
+        .o_snoop_drop_slot (o_snoop_drop_slot[host]),
+        .o_coh_fail        (o_coh_fail[host]),
+        .o_coh_reason      (o_coh_reason[host]),
+        .i_fail_stop       (i_fail_stop[host]),
+        .o_done_valid      (o_snoop_done_valid[host]),
+        .o_done            (o_snoop_done[host]),
+        .o_snoops_out      (o_snoops_out[host]),
+        .o_snoop_sent      (o_snoop_sent[host]),
+        .o_snoop_data      (o_snoop_data[host])
+    );
+  end
+
+  // The snoop timer of a later version takes these
+  logic unused;
+  assign unused = ^{i_flit_running, i_snoop_credit_full, DEVICE_LOG2};
+
+  // Assertions
+  a_sets_range :
+  assert property (@(posedge i_clk) FILTER_SETS >= 1 && FILTER_SETS <= FILTER_SETS_MAX &&
+      (FILTER_SETS & (FILTER_SETS - 1)) == 0);
+  a_ways_range :
+  assert property (@(posedge i_clk) FILTER_WAYS >= 1 && FILTER_WAYS <= FILTER_WAYS_MAX);
+  a_no_lookup_clearing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_r |-> o_res_valid == '0);
+  a_ready_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_look_ready));
+  a_lost_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_r && !clear_r |=> lost_r);
+
+endmodule

@@ -42,6 +42,7 @@ module jpm_coh
     output logic        [NUM_HOSTS-1:0]      o_coh_fail,
     output logic        [NUM_HOSTS-1:0][3:0] o_coh_reason,
     input  logic        [NUM_HOSTS-1:0]      i_fail_stop,
+    input  logic        [NUM_HOSTS-1:0]      i_snoop_ans_pending,
     input  logic        [NUM_HOSTS-1:0]      i_flit_running,
     input  logic        [NUM_HOSTS-1:0]      i_snoop_credit_full,
 
@@ -177,6 +178,7 @@ module jpm_coh
         .o_coh_fail        (o_coh_fail[host]),
         .o_coh_reason      (o_coh_reason[host]),
         .i_fail_stop       (i_fail_stop[host]),
+        .i_snoop_ans_pending(i_snoop_ans_pending[host]),
         .o_done_valid      (o_snoop_done_valid[host]),
         .o_done            (o_snoop_done[host]),
         .o_snoops_out      (o_snoops_out[host]),

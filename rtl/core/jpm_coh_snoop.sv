@@ -31,6 +31,7 @@ module jpm_coh_snoop
     output logic        o_coh_fail,
     output logic [3:0]  o_coh_reason,
     input  logic        i_fail_stop,
+    input  logic        i_snoop_ans_pending,
 
     // Answered snoops
     output logic        o_done_valid,
@@ -95,6 +96,7 @@ module jpm_coh_snoop
   logic ans_known;
   snoop_id_t ans_id;
   logic ans_bad_data;
+  logic flushing;
   logic flush_table;
   snoop_id_t flush_id;
   logic flush_front;
@@ -230,19 +232,22 @@ module jpm_coh_snoop
   assign ans_known    = i_snoop_ans.id < TAG_W'(SNOOP_IDS) && busy_r[ans_id];
   assign ans_bad_data = ans_known && i_snoop_ans.data && !excl_r[ans_id];
 
-  // Complete a fail-stopped host's snoops without data, one a cycle after any answer
+  // Complete a fail-stopped host's snoops without data, one a cycle, once the answers
+  // of flits accepted before the fail-stop have been presented
+  assign flushing = i_fail_stop && !i_snoop_ans_pending && !i_snoop_ans_valid;
+
   always_comb begin
     flush_table = 1'b0;
     flush_id    = '0;
     for (int id = SNOOP_IDS - 1; id >= 0; id--) begin
       if (busy_r[id]) begin
-        flush_table = i_fail_stop && !i_snoop_ans_valid;
+        flush_table = flushing;
         flush_id    = SNOOP_ID_W'(id);
       end
     end
   end
 
-  assign flush_front = i_fail_stop && !i_snoop_ans_valid && !flush_table && front_valid_r;
+  assign flush_front = flushing && !flush_table && front_valid_r;
   assign front_take  = send || flush_front;
 
   always_comb begin

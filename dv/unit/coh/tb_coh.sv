@@ -55,6 +55,7 @@ module tb_coh
   logic [NUM_HOSTS-1:0] coh_fail;
   logic [NUM_HOSTS-1:0][3:0] coh_reason;
   logic [NUM_HOSTS-1:0] fail_stop = '0;
+  logic [NUM_HOSTS-1:0] ans_pending = '0;
   logic clearing;
   logic lost;
   logic [NUM_HOSTS-1:0][5:0] snoops_out;
@@ -93,6 +94,7 @@ module tb_coh
       .o_coh_fail         (coh_fail),
       .o_coh_reason       (coh_reason),
       .i_fail_stop        (fail_stop),
+      .i_snoop_ans_pending(ans_pending),
       .i_flit_running     ('1),
       .i_snoop_credit_full('0),
       .o_clearing         (clearing),
@@ -814,7 +816,7 @@ module tb_coh
         snoop_ready[host] <= $urandom_range(0, 99) < ready_percent[host];
         ans_valid[host] <= 1'b0;
         answering[host] = 1'b0;
-        if (!fail_stop[host]) begin
+        if (!fail_stop[host] || ans_pending[host]) begin
           for (int id = 0; id < SNOOP_IDS; id++) if (o_busy[host][id] && o_due[host][id] <= cycle) ready_ids.push_back(id);
           if ($urandom_range(0, 999) < 10 * bad_answer_percent) begin
             // An answer whose id is not outstanding
@@ -1162,6 +1164,7 @@ module tb_coh
 
   // Snoops of a fail-stopped host complete without data, with poison where it was E
   task automatic test_fail_stop();
+    int late;
     make_pool(4, 16);
     reset_filter();
     run_random(2000);
@@ -1181,9 +1184,18 @@ module tb_coh
     $display("host 2 holds %0d snoops, %0d queued", count_outstanding(2), es_trk[2].size());
     if (count_outstanding(2) == 0 || es_trk[2].size() == 0) fail("no snoop waited at host 2 or in its queue");
 
-    // Fail-stop it; its own trackers would be cancelled, so it makes no more requests
+    // Fail-stop it; its own trackers would be cancelled, so it makes no more requests.
+    // Answers of flits taken before the fail-stop still arrive while the port says so.
     fail_stop[2] = 1'b1;
+    ans_pending[2] = 1'b1;
     quiet_host[2] = 1'b1;
+    for (int id = 0; id < SNOOP_IDS; id++) if (o_busy[2][id] && id % 4 == 0) o_due[2][id] = cycle;
+    late = count_outstanding(2);
+    repeat (20) @(negedge clk);
+    late -= count_outstanding(2);
+    $display("host 2 answered %0d snoops after its fail-stop", late);
+    if (late == 0) fail("no answer came after the fail-stop");
+    ans_pending[2] = 1'b0;
     fail_stop_host(2);
     ready_percent[2] = 70;
     active_limit = 64;

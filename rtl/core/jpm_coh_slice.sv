@@ -427,7 +427,22 @@ module jpm_coh_slice
       s2_ways_r[s2_req_r.way].valid && s2_ways_r[s2_req_r.way].evict &&
       s2_ways_r[s2_req_r.way].tag == tag_of(s2_req_r.dline));
 
-  // Filter invariants on every set written
+  a_set_free_with_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_set_free_valid |-> o_res_valid);
+
+  // Filter invariants on every set read and written
+  logic [FILTER_WAYS-1:0] read_hits;
+
+  always_comb begin
+    for (int way = 0; way < FILTER_WAYS; way++) begin
+      read_hits[way] = s2_ways_r[way].valid && s2_ways_r[way].tag == tag_of(s2_req_r.dline);
+    end
+  end
+
+  a_read_hit_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && !s2_patrol_r && !s2_lost |-> $onehot0(read_hits));
+
   for (genvar way = 0; way < FILTER_WAYS; way++) begin : g_check
     a_exclusive_one_holder :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

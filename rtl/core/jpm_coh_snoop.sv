@@ -334,6 +334,14 @@ module jpm_coh_snoop
   a_snoop_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_snoop_valid |-> !$isunknown(o_snoop));
+  a_done_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done_valid |-> !$isunknown(o_done));
+  a_fail_with_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_coh_fail |-> o_coh_reason inside {FS_SNOOP_ID, FS_SNOOP_DATA});
+  a_no_snoop_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fail_stop |-> !o_snoop_valid);
   a_answer_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_snoop_ans_valid |-> !$isunknown(i_snoop_ans));

@@ -8,6 +8,9 @@ module jpm_trk
     parameter  int INT_TRACKERS  = INT_TRK,
     parameter  int HOST_RESERVED = TRK_RESERVED,
     parameter  int HOST_CAP      = TRK_HOST_MAX,
+    parameter  int EVICT_TRACKERS = EVICT_TRK,
+    parameter  int SWEEP_TRACKERS = SWEEP_TRK,
+    parameter  int FILTER_SETS   = FILTER_SETS_MAX,
     localparam int TRACKERS      = HOST_TRACKERS + INT_TRACKERS,
     localparam int ID_W          = $clog2(TRACKERS)
 ) (
@@ -65,14 +68,40 @@ module jpm_trk
     output wdb_idx_t [NUM_HOSTS-1:0] o_wdb_release_slot,
 
     output logic     [NUM_HOSTS-1:0] o_err_valid,
-    output err_rec_t [NUM_HOSTS-1:0] o_err
+    output err_rec_t [NUM_HOSTS-1:0] o_err,
+
+    // Coherence lookups, one queue per filter slice
+    output logic     [NUM_AXI-1:0] o_look_valid,
+    output coh_req_t [NUM_AXI-1:0] o_look,
+    input  logic     [NUM_AXI-1:0] i_look_ready,
+    input  logic     [NUM_AXI-1:0] i_res_valid,
+    input  coh_rsp_t [NUM_AXI-1:0] i_res,
+    input  logic     [NUM_AXI-1:0] i_set_free_valid,
+    input  logic     [NUM_AXI-1:0][8:0] i_set_free_set,
+
+    // Answered snoops
+    input logic        [NUM_HOSTS-1:0] i_snoop_done_valid,
+    input snoop_done_t [NUM_HOSTS-1:0] i_snoop_done,
+
+    // Counter events
+    output logic [NUM_HOSTS-1:0] o_stale_wb,
+    output logic                 o_evict_taken,
+
+    // Records for the global queue
+    output logic     o_err_valid_glob,
+    output err_rec_t o_err_glob,
+    output logic     o_err_drop_glob
 );
 
   localparam int NUM_ALLOC = NUM_SRC;
   localparam int ALLOC_W = $clog2(NUM_ALLOC);
   localparam int NUM_CLASSES = 2;  // read list, write list
   localparam int CLASS_WR = 1;
-  localparam int NUM_WAKES = 3 * NUM_AXI;
+  localparam int NUM_WAKES = 3 * NUM_AXI + NUM_HOSTS;
+  localparam int SCRUB_TRACKERS = INT_TRACKERS - EVICT_TRACKERS - SWEEP_TRACKERS;
+  localparam int EVICT_FIRST = HOST_TRACKERS + SCRUB_TRACKERS;
+  localparam int EV_W = EVICT_TRACKERS > 1 ? $clog2(EVICT_TRACKERS) : 1;
+  localparam int SET_MASK = FILTER_SETS - 1;
 
   typedef logic [TRACKERS-1:0] trk_vec_t;
   typedef logic [ID_W-1:0] trk_idx_t;
@@ -107,6 +136,7 @@ module jpm_trk
     rrb_idx_t    rrb;
     logic        poison;
     logic        writeback;
+    logic [HOST_W-1:0] wdb_host;
   } issue_view_t;
 
   typedef struct packed {
@@ -125,7 +155,41 @@ module jpm_trk
     trk_idx_t next;
     logic     rrb_held;
     rrb_idx_t rrb;
+    logic     shared;
+    logic     mem_done;
+    logic     pred_live;
+    logic     next_read;
+    logic     rd_req;
+    logic     pass2;
+    logic     data_write;
+    logic     data_poison;
+    dline_t   dline;
   } chain_view_t;
+
+  typedef struct packed {
+    logic              release_wdb;
+    logic              stale;
+    wdb_idx_t          wdb;
+  } sent_view_t;
+
+  typedef struct packed {
+    logic              own;
+    logic              wb;
+    logic              write;
+    logic              pass2;
+    logic [HOST_W-1:0] host;
+    dline_t            dline;
+    shx_idx_t          shx;
+  } look_view_t;
+
+  typedef struct packed {
+    trk_idx_t                wait_trk;
+    logic [FILTER_WAY_W-1:0] way;
+    logic [HOST_W-1:0]       wait_host;
+    logic                    wait_own;
+    dline_t                  wait_dline;
+    shx_idx_t                shx;
+  } evict_t;
 
   // Tracker table, held in jpm_trk_table
   trk_vec_t valid_r;
@@ -150,10 +214,32 @@ module jpm_trk
   logic [TRACKERS-1:0][1:0] status_r;
   trk_idx_t [TRACKERS-1:0] next_r;
   logic [TRACKERS-1:0][TRK_STAMP_W-1:0] stamp_r;
+  trk_vec_t shared_r;
+  trk_vec_t own_r;
+  trk_vec_t wb_r;
+  shx_idx_t [TRACKERS-1:0] shx_r;
+  cstate_e [TRACKERS-1:0] cstate_r;
+  trk_vec_t passed_r;
+  trk_vec_t pass2_r;
+  host_mask_t [TRACKERS-1:0] snoop_r;
+  trk_vec_t sd_valid_r;
+  logic [TRACKERS-1:0][HOST_W-1:0] sd_host_r;
+  snoop_slot_t [TRACKERS-1:0] sd_slot_r;
+  trk_vec_t sd_poison_r;
+  trk_vec_t pred_live_r;
+  trk_vec_t early_r;
+  trk_vec_t next_read_r;
+  trk_vec_t release_r;
+  trk_vec_t stale_r;
 
   // Per-tracker views
   trk_vec_t is_host;
+  trk_vec_t is_evict;
   trk_vec_t cancel;
+  trk_vec_t cancel_mem;
+  trk_vec_t data_write;
+  issue_kind_e [TRACKERS-1:0] eff_kind;
+  logic [TRACKERS-1:0][8:0] set_of;
   logic [TRACKERS-1:0][1:0] port_of;
   logic [TRACKERS-1:0][ALLOC_W-1:0] src_of;
 
@@ -183,6 +269,69 @@ module jpm_trk
   trk_vec_t free_now;
   trk_vec_t waiting;
   trk_vec_t listed;
+  trk_vec_t mem_end;
+  trk_vec_t rsp_end;
+  trk_vec_t early_hit;
+  trk_vec_t requeue;
+  trk_vec_t look_pick_hit;
+  trk_vec_t res_hit;
+  trk_vec_t set_hit;
+  trk_vec_t ev_take_hit;
+  trk_vec_t ev_go_hit;
+  trk_vec_t ev_err_hit;
+  trk_vec_t link_read;
+  logic [NUM_HOSTS-1:0][TRACKERS-1:0] sdone_hit;
+
+  // Coherence queues and results
+  trk_vec_t [NUM_AXI-1:0] look_req;
+  trk_vec_t [NUM_AXI-1:0] look_grant;
+  trk_idx_t [NUM_AXI-1:0] look_id;
+  look_view_t [TRK_SLOTS-1:0] look_view;
+  look_view_t [NUM_AXI-1:0] look_sel;
+  evict_t [NUM_AXI-1:0] look_ev;
+  coh_req_t [NUM_AXI-1:0] look_data;
+  logic [NUM_AXI-1:0] res_valid_r;
+  coh_rsp_t [NUM_AXI-1:0] res_r;
+  trk_idx_t [NUM_AXI-1:0] res_id;
+  chain_view_t [NUM_AXI-1:0] res_view;
+  evict_t [NUM_AXI-1:0] res_ev;
+  logic [NUM_AXI-1:0] res_evict;
+  coh_res_e [NUM_AXI-1:0] res_code;
+  host_mask_t [NUM_AXI-1:0] res_snoop;
+  host_mask_t [NUM_AXI-1:0] res_poison;
+  logic [NUM_AXI-1:0] set_free_valid_r;
+  logic [NUM_AXI-1:0][8:0] set_free_set_r;
+  logic [NUM_HOSTS-1:0] sdone_valid_r;
+  snoop_done_t [NUM_HOSTS-1:0] sdone_r;
+  logic [NUM_HOSTS-1:0] sdone_data;
+  snoop_slot_t [NUM_HOSTS-1:0] sdone_slot;
+  logic [NUM_HOSTS-1:0] sdone_poison;
+
+  // Eviction trackers
+  evict_t [EVICT_TRACKERS-1:0] ev_r;
+  logic [NUM_AXI-1:0] evq_push;
+  logic evq_valid;
+  trk_idx_t evq_id;
+  dline_t evq_victim;
+  logic [FILTER_WAY_W-1:0] evq_way;
+  logic evict_take;
+  logic evict_taken_r;
+  evict_t ev_new;
+  evict_t s1_ev_r;
+  logic s1_evict_r;
+
+  // Responses sent, and the WDB slots they free
+  sent_view_t [TRK_SLOTS-1:0] sent_view;
+  sent_view_t [NUM_HOSTS-1:0] sent_sel;
+  chain_view_t [NUM_HOSTS-1:0] sent_chain;
+  logic [NUM_HOSTS-1:0] stale_pulse_r;
+  logic [NUM_HOSTS-1:0] rel_push;
+
+  // Records of the tracker unit
+  logic [NUM_AXI-1:0] rec_valid;
+  err_rec_t [NUM_AXI-1:0] rec;
+  logic [NUM_HOSTS-1:0] fail_stop_q;
+  logic [NUM_HOSTS-1:0] fail_rise;
 
   // Allocation
   logic [NUM_ALLOC-1:0] lane_take;
@@ -190,6 +339,11 @@ module jpm_trk
   trk_idx_t [NUM_ALLOC-1:0] lane_id;
   dline_t [NUM_ALLOC-1:0] lane_dline;
   issue_kind_e [NUM_ALLOC-1:0] lane_kind;
+  logic [NUM_ALLOC-1:0] lane_shared;
+  logic [NUM_ALLOC-1:0] lane_own;
+  logic [NUM_ALLOC-1:0] lane_wb;
+  logic [NUM_ALLOC-1:0] lane_rd_req;
+  shx_idx_t [NUM_ALLOC-1:0] lane_shx;
   req_op_e [NUM_ALLOC-1:0] lane_op;
   tag_t [NUM_ALLOC-1:0] lane_tag;
   wdb_idx_t [NUM_ALLOC-1:0] lane_wdb;
@@ -204,6 +358,11 @@ module jpm_trk
   logic [NUM_ALLOC-1:0] s1_read_r;
   tag_t [NUM_ALLOC-1:0] s1_tag_r;
   wdb_idx_t [NUM_ALLOC-1:0] s1_wdb_r;
+  logic [NUM_ALLOC-1:0] s1_shared_r;
+  logic [NUM_ALLOC-1:0] s1_own_r;
+  logic [NUM_ALLOC-1:0] s1_wb_r;
+  logic [NUM_ALLOC-1:0] s1_rd_req_r;
+  shx_idx_t [NUM_ALLOC-1:0] s1_shx_r;
 
   // Line check results in stage 2
   logic [NUM_ALLOC-1:0] s2_valid;
@@ -213,6 +372,9 @@ module jpm_trk
   wdb_idx_t [NUM_ALLOC-1:0] s2_wdb;
   trk_vec_t [NUM_ALLOC-1:0] pred_vec;
   logic [NUM_ALLOC-1:0] res_link;
+  logic [NUM_ALLOC-1:0] res_shared;
+  logic [NUM_ALLOC-1:0] res_read;
+  logic [NUM_ALLOC-1:0] res_early;
   logic [NUM_ALLOC-1:0] res_direct;
   logic [NUM_ALLOC-1:0][1:0] res_port;
   logic [NUM_ALLOC-1:0] res_write;
@@ -275,9 +437,17 @@ module jpm_trk
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
       is_host[i] = i < HOST_TRACKERS;
+      is_evict[i] = i >= EVICT_FIRST && i < EVICT_FIRST + EVICT_TRACKERS;
       port_of[i] = dline_r[i][TRK_PORT_LSB+:2];
-      src_of[i]  = is_host[i] ? ALLOC_W'(host_r[i]) : ALLOC_W'(SRC_INTERNAL);
+      set_of[i] = 9'({dline_r[i][10:4], dline_r[i][1:0]} & 9'(SET_MASK));
       cancel[i]  = valid_r[i] && is_host[i] && fail_stop_r[host_r[i]];
+      data_write[i] = cstate_r[i] == C_DATA;
+      eff_kind[i] = data_write[i] ? IK_WRITE : kind_r[i];
+      // A fail-stopped requester past the filter still writes, on the
+      // internal lists because its own are flushed
+      cancel_mem[i] = cancel[i] && shared_r[i] && passed_r[i] &&
+          (data_write[i] || kind_r[i] == IK_WRITE);
+      src_of[i]  = (is_host[i] && !cancel_mem[i]) ? ALLOC_W'(host_r[i]) : ALLOC_W'(SRC_INTERNAL);
       waiting[i] = valid_r[i] && mstate_r[i] == M_WAIT;
       listed[i]  = valid_r[i] && mstate_r[i] == M_LISTED;
     end
@@ -289,14 +459,17 @@ module jpm_trk
       issue_view[i] = '0;
       rsp_view[i]   = '0;
       chain_view[i] = '0;
+      sent_view[i]  = '0;
+      look_view[i]  = '0;
     end
     for (int i = 0; i < TRACKERS; i++) begin
-      issue_view[i].kind = kind_r[i];
+      issue_view[i].kind = eff_kind[i];
       issue_view[i].dline = dline_r[i];
-      issue_view[i].wdb = wdb_r[i];
+      issue_view[i].wdb = data_write[i] ? wdb_idx_t'(WDB_SLOTS + 32'(sd_slot_r[i])) : wdb_r[i];
       issue_view[i].rrb = rrb_r[i];
-      issue_view[i].poison = poison_r[i];
-      issue_view[i].writeback = writeback_r[i];
+      issue_view[i].poison = data_write[i] ? sd_poison_r[i] : poison_r[i];
+      issue_view[i].writeback = !data_write[i] && writeback_r[i];
+      issue_view[i].wdb_host = data_write[i] ? sd_host_r[i] : host_r[i];
       rsp_view[i].is_read = is_read_r[i];
       rsp_view[i].tag = tag_r[i];
       rsp_view[i].status = status_r[i];
@@ -309,6 +482,25 @@ module jpm_trk
       chain_view[i].next = next_r[i];
       chain_view[i].rrb_held = rrb_held_r[i];
       chain_view[i].rrb = rrb_r[i];
+      chain_view[i].shared = shared_r[i];
+      chain_view[i].mem_done = mstate_r[i] == M_DONE;
+      chain_view[i].pred_live = pred_live_r[i];
+      chain_view[i].next_read = next_read_r[i];
+      chain_view[i].rd_req = is_read_r[i] && !own_r[i] && !is_evict[i];
+      chain_view[i].pass2 = pass2_r[i];
+      chain_view[i].data_write = data_write[i];
+      chain_view[i].data_poison = sd_poison_r[i];
+      chain_view[i].dline = dline_r[i];
+      sent_view[i].release_wdb = release_r[i];
+      sent_view[i].stale = stale_r[i];
+      sent_view[i].wdb = wdb_r[i];
+      look_view[i].own = own_r[i];
+      look_view[i].wb = wb_r[i];
+      look_view[i].write = kind_r[i] != IK_READ;
+      look_view[i].pass2 = pass2_r[i];
+      look_view[i].host = host_r[i];
+      look_view[i].dline = dline_r[i];
+      look_view[i].shx = shx_r[i];
     end
   end
 
@@ -321,7 +513,9 @@ module jpm_trk
       .HOST_TRACKERS(HOST_TRACKERS),
       .INT_TRACKERS (INT_TRACKERS),
       .HOST_RESERVED(HOST_RESERVED),
-      .HOST_CAP     (HOST_CAP)
+      .HOST_CAP     (HOST_CAP),
+      .SCRUB_TRACKERS(SCRUB_TRACKERS),
+      .EVICT_TRACKERS(EVICT_TRACKERS)
   ) u_alloc (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -330,6 +524,8 @@ module jpm_trk
       .o_req_ready (o_req_ready),
       .i_wb_valid  (i_wb_valid),
       .o_wb_ready  (o_wb_ready),
+      .i_evict_valid(evq_valid),
+      .o_evict_take(evict_take),
       .o_take      (lane_take),
       .o_id        (lane_id),
       .i_valid     (valid_r),
@@ -350,18 +546,28 @@ module jpm_trk
       lane_op[h] = i_req[h].op;
       lane_tag[h] = i_req[h].tag;
       lane_wdb[h] = i_req[h].wdb_slot;
+      lane_shared[h] = i_req[h].shared;
+      lane_own[h] = i_req[h].op == REQ_RD_OWN;
+      lane_wb[h] = i_req[h].op == REQ_WB;
+      lane_rd_req[h] = i_req[h].shared && i_req[h].op == REQ_RD;
+      lane_shx[h] = i_req[h].shx;
       case (i_req[h].op)
-        REQ_WR_FULL: lane_kind[h] = IK_WRITE;
-        REQ_WR_PART: lane_kind[h] = IK_PREAD;
-        default:     lane_kind[h] = IK_READ;
+        REQ_WR_FULL, REQ_WB: lane_kind[h] = IK_WRITE;
+        REQ_WR_PART:         lane_kind[h] = IK_PREAD;
+        default:             lane_kind[h] = IK_READ;
       endcase
     end
     lane_err[SRC_INTERNAL] = 1'b0;
-    lane_dline[SRC_INTERNAL] = i_wb_dline;
+    lane_dline[SRC_INTERNAL] = evict_take ? evq_victim : i_wb_dline;
     lane_op[SRC_INTERNAL] = REQ_WR_PART;
     lane_tag[SRC_INTERNAL] = '0;
     lane_wdb[SRC_INTERNAL] = '0;
-    lane_kind[SRC_INTERNAL] = IK_PREAD;
+    lane_kind[SRC_INTERNAL] = evict_take ? IK_WRITE : IK_PREAD;
+    lane_shared[SRC_INTERNAL] = evict_take;
+    lane_own[SRC_INTERNAL] = 1'b0;
+    lane_wb[SRC_INTERNAL] = 1'b0;
+    lane_rd_req[SRC_INTERNAL] = 1'b0;
+    lane_shx[SRC_INTERNAL] = '0;
   end
 
   // Check the line of every new tracker
@@ -377,6 +583,8 @@ module jpm_trk
       .i_lane_dline(s1_dline_r),
       .i_lane_kind (s1_kind_r),
       .i_lane_wdb  (s1_wdb_r),
+      .i_lane_shared(s1_shared_r & ~s1_err_r),
+      .i_lane_read (s1_rd_req_r & ~s1_err_r),
       .i_tail      (matchable),
       .i_active    (active_r),
       .i_done      (done_now),
@@ -386,6 +594,8 @@ module jpm_trk
       .o_dline     (s2_dline),
       .o_kind      (s2_kind),
       .o_wdb       (s2_wdb),
+      .o_shared    (res_shared),
+      .o_read      (res_read),
       .o_link      (res_link),
       .o_pred      (pred_vec)
   );
@@ -398,12 +608,14 @@ module jpm_trk
   always_comb begin
     link_hit = '0;
     link_succ = next_r;
+    link_read = next_read_r;
     direct_push = '0;
     for (int l = 0; l < NUM_ALLOC; l++) begin
       res_port[l] = s2_dline[l][TRK_PORT_LSB+:2];
       res_write[l] = s2_kind[l] == IK_WRITE;
-      res_direct[l] = s2_valid[l] && !res_link[l] && !lane_flush[l] &&
+      res_direct[l] = s2_valid[l] && !res_link[l] && !res_shared[l] && !lane_flush[l] &&
           list_room[res_port[l]][l][res_write[l]];
+      res_early[l] = res_link[l] && res_read[l] && |(pred_vec[l] & early_r);
       direct_push[res_port[l]][l] = res_direct[l];
       direct_data[l] = '0;
       direct_data[l].trk = TRK_ID_W'(s2_id[l]);
@@ -411,11 +623,13 @@ module jpm_trk
       direct_data[l].dline = s2_dline[l];
       direct_data[l].wdb_slot = s2_wdb[l];
       direct_data[l].writeback = l == SRC_INTERNAL;
+      direct_data[l].wdb_host = HOST_W'(l);
       if (res_link[l]) begin
         for (int i = 0; i < TRACKERS; i++) begin
           if (pred_vec[l][i]) begin
             link_hit[i]  = 1'b1;
             link_succ[i] = s2_id[l];
+            link_read[i] = res_read[l];
           end
         end
       end
@@ -428,9 +642,9 @@ module jpm_trk
       src_vec[i] = SRC_W'(src_of[i]);
       for (int p = 0; p < NUM_AXI; p++) begin
         for (int k = 0; k < NUM_CLASSES; k++) begin
-          lpick_req[p][k][i] = valid_r[i] && mstate_r[i] == M_READY && !cancel[i] &&
-              !retire_q_r[i] && port_of[i] == 2'(p) &&
-              ((kind_r[i] == IK_WRITE || kind_r[i] == IK_PWRITE) == (k == CLASS_WR));
+          lpick_req[p][k][i] = valid_r[i] && mstate_r[i] == M_READY &&
+              (!cancel[i] || cancel_mem[i]) && !retire_q_r[i] && port_of[i] == 2'(p) &&
+              ((eff_kind[i] == IK_WRITE || eff_kind[i] == IK_PWRITE) == (k == CLASS_WR));
         end
       end
     end
@@ -449,6 +663,7 @@ module jpm_trk
         lpick_data[p][k].rrb_slot = lpick_view[p][k].rrb;
         lpick_data[p][k].poison = lpick_view[p][k].poison;
         lpick_data[p][k].writeback = lpick_view[p][k].writeback;
+        lpick_data[p][k].wdb_host = lpick_view[p][k].wdb_host;
       end
     end
 
@@ -487,8 +702,14 @@ module jpm_trk
     always_comb begin
       for (int i = 0; i < TRACKERS; i++) begin
         ret_req[p][i] = valid_r[i] && !retire_q_r[i] && port_of[i] == 2'(p) &&
-            ((cancel[i] && (mstate_r[i] == M_READY || mstate_r[i] == M_LISTED)) ||
-             (mstate_r[i] == M_DONE && rstate_r[i] == R_SENT && rrb_held_r[i]));
+            ((cancel[i] && !cancel_mem[i] && !(shared_r[i] && pred_live_r[i]) &&
+              (mstate_r[i] == M_READY || mstate_r[i] == M_LISTED)) ||
+             (mstate_r[i] == M_DONE && rstate_r[i] == R_SENT && rrb_held_r[i] &&
+              !(shared_r[i] && active_r[i] && pred_live_r[i])) ||
+             (shared_r[i] && active_r[i] && !pred_live_r[i] && mstate_r[i] == M_DONE &&
+              rstate_r[i] == R_SENT) ||
+             (cancel[i] && shared_r[i] && !passed_r[i] && !pred_live_r[i] &&
+              mstate_r[i] == M_COH && (cstate_r[i] == C_ENTER || cstate_r[i] == C_FULL)));
       end
     end
 
@@ -571,7 +792,10 @@ module jpm_trk
       logic [1:0] status;
       status = rd_done_r[port_of[i]].status;
       rd_final[i] = kind_r[i] == IK_READ || cancel[i] || timed_out_r[i] || status == 2'(RSP_ERROR);
-      done_now[i] = (rd_hit[i] && rd_final[i]) || wr_hit[i] || (ret_exec_hit[i] && active_r[i]);
+      mem_end[i] = (rd_hit[i] && rd_final[i]) || (wr_hit[i] && !data_write[i]);
+      rsp_end[i] = rsp_sent_hit[i] && shared_r[i] && active_r[i] && mstate_r[i] == M_DONE &&
+          !pred_live_r[i];
+      done_now[i] = (!shared_r[i] && mem_end[i]) || rsp_end[i] || (ret_exec_hit[i] && active_r[i]);
     end
   end
 
@@ -582,13 +806,20 @@ module jpm_trk
     for (int p = 0; p < NUM_AXI; p++) begin
       rd_view[p] = chain_view[rd_done_id[p]];
       wr_view[p] = chain_view[wr_done_id[p]];
-      wake_valid[3*p] = rd_done_valid_r[p] && rd_view[p].next_valid &&
+      wake_valid[3*p] = rd_done_valid_r[p] && rd_view[p].next_valid && !rd_view[p].shared &&
           (rd_view[p].read_final || rd_done_r[p].status == 2'(RSP_ERROR));
       wake_id[3*p] = rd_view[p].next;
-      wake_valid[3*p+1] = wr_done_valid_r[p] && wr_view[p].next_valid;
+      wake_valid[3*p+1] = wr_done_valid_r[p] && wr_view[p].next_valid && !wr_view[p].shared;
       wake_id[3*p+1] = wr_view[p].next;
       wake_valid[3*p+2] = ret_valid_r[p] && ret_view[p].active && ret_view[p].next_valid;
       wake_id[3*p+2] = ret_view[p].next;
+    end
+    // A shared line is handed on once its response is packed
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      sent_chain[h] = chain_view[rsp_sent_id[h]];
+      wake_valid[3*NUM_AXI+h] = rsp_fire[h] && sent_chain[h].shared && sent_chain[h].active &&
+          sent_chain[h].mem_done && !sent_chain[h].pred_live && sent_chain[h].next_valid;
+      wake_id[3*NUM_AXI+h] = sent_chain[h].next;
     end
     wake_hit = '0;
     for (int w = 0; w < NUM_WAKES; w++) begin
@@ -654,7 +885,7 @@ module jpm_trk
       .i_valid    (valid_r),
       .i_mstate   (mstate_r),
       .i_timed_out(timed_out_r),
-      .i_cancel   (cancel),
+      .i_cancel   (cancel | data_write),
       .i_stamp    (stamp_r),
       .i_host     (host_r),
       .i_tag      (tag_r),
@@ -682,7 +913,7 @@ module jpm_trk
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
       bulk_free[i] = valid_r[i] && mstate_r[i] == M_DONE && rstate_r[i] == R_SENT &&
-          !rrb_held_r[i] && !retire_q_r[i];
+          !rrb_held_r[i] && !retire_q_r[i] && !active_r[i];
     end
     free_now = bulk_free | ret_exec_hit;
   end
@@ -703,15 +934,24 @@ module jpm_trk
     s1_kind_r  <= lane_kind;
     s1_tag_r   <= lane_tag;
     s1_wdb_r   <= lane_wdb;
-    for (int l = 0; l < NUM_ALLOC; l++) s1_read_r[l] <= lane_op[l] == REQ_RD;
+    s1_shared_r <= lane_shared;
+    s1_own_r   <= lane_own;
+    s1_wb_r    <= lane_wb;
+    s1_rd_req_r <= lane_rd_req;
+    s1_shx_r   <= lane_shx;
+    for (int l = 0; l < NUM_ALLOC; l++) begin
+      s1_read_r[l] <= lane_op[l] == REQ_RD || lane_op[l] == REQ_RD_OWN;
+    end
   end
 
   assign s1_line = s1_take_r & ~s1_err_r;
 
   // Write the tracker table
   jpm_trk_table #(
-      .HOST_TRACKERS(HOST_TRACKERS),
-      .INT_TRACKERS (INT_TRACKERS)
+      .HOST_TRACKERS (HOST_TRACKERS),
+      .INT_TRACKERS  (INT_TRACKERS),
+      .EVICT_FIRST   (EVICT_FIRST),
+      .EVICT_TRACKERS(EVICT_TRACKERS)
   ) u_table (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -723,13 +963,22 @@ module jpm_trk
       .i_new_dline     (s1_dline_r),
       .i_new_kind      (s1_kind_r),
       .i_new_wdb       (s1_wdb_r),
+      .i_new_shared    (s1_shared_r),
+      .i_new_own       (s1_own_r),
+      .i_new_wb        (s1_wb_r),
+      .i_new_shx       (s1_shx_r),
       .i_resolve_valid (s2_valid),
       .i_resolve_id    (s2_id),
       .i_resolve_link  (res_link),
       .i_resolve_direct(res_direct),
+      .i_resolve_shared(res_shared),
+      .i_resolve_early (res_early),
       .i_link_hit      (link_hit),
       .i_link_succ     (link_succ),
+      .i_link_read     (link_read),
       .i_wake          (wake_hit),
+      .i_early         (early_hit),
+      .i_requeue       (requeue),
       .i_list_pick     (list_pick_hit),
       .i_pop           (pop_hit),
       .i_pop_tick      (pop_tick),
@@ -739,7 +988,21 @@ module jpm_trk
       .i_rd_status     (rd_done_status),
       .i_wr_hit        (wr_hit),
       .i_wr_error      (wr_done_error),
+      .i_mem_end       (mem_end & shared_r),
       .i_done          (done_now),
+      .i_look_pick     (look_pick_hit),
+      .i_res_hit       (res_hit),
+      .i_res_code      (res_code),
+      .i_res_snoop     (res_snoop),
+      .i_res_poison    (res_poison),
+      .i_sdone         (sdone_hit),
+      .i_sdone_data    (sdone_data),
+      .i_sdone_slot    (sdone_slot),
+      .i_sdone_poison  (sdone_poison),
+      .i_set_free      (set_hit),
+      .i_ev_take       (ev_take_hit),
+      .i_ev_go         (ev_go_hit),
+      .i_ev_err        (ev_err_hit),
       .i_timeout       (tmo_hit),
       .i_rsp_pick      (rsp_pick_hit),
       .i_rsp_sent      (rsp_sent_hit),
@@ -767,25 +1030,273 @@ module jpm_trk
       .o_kind          (kind_r),
       .o_status        (status_r),
       .o_next          (next_r),
-      .o_stamp         (stamp_r)
+      .o_stamp         (stamp_r),
+      .o_shared        (shared_r),
+      .o_own           (own_r),
+      .o_wb            (wb_r),
+      .o_shx           (shx_r),
+      .o_cstate        (cstate_r),
+      .o_passed        (passed_r),
+      .o_pass2         (pass2_r),
+      .o_snoop         (snoop_r),
+      .o_sd_valid      (sd_valid_r),
+      .o_sd_host       (sd_host_r),
+      .o_sd_slot       (sd_slot_r),
+      .o_sd_poison     (sd_poison_r),
+      .o_pred_live     (pred_live_r),
+      .o_early         (early_r),
+      .o_next_read     (next_read_r),
+      .o_release       (release_r),
+      .o_stale         (stale_r)
   );
 
-  // Release the WDB slot of an error write at allocation
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wdb_release_valid_r <= '0;
-    end else begin
-      for (int h = 0; h < NUM_HOSTS; h++) begin
-        wdb_release_valid_r[h] <= lane_take[h] && lane_err[h] && lane_op[h] != REQ_RD;
-      end
+  // Release the WDB slots of error writes at allocation and of stale or
+  // refused writes as their response leaves, one per host and cycle
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_release
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [3:0] rel_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_comb begin
+      sent_sel[h] = sent_view[rsp_sent_id[h]];
+      rel_push[h] = rsp_fire[h] && sent_sel[h].release_wdb;
     end
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      wdb_release_slot_r[h] <= lane_wdb[h];
-    end
+
+    jpm_trk_list #(
+        .WIDTH($bits(wdb_idx_t)),
+        .DEPTH(8)
+    ) u_release (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_flush (1'b0),
+        .i_push_a(lane_take[h] && lane_err[h] && lane_op[h] != REQ_RD &&
+                  lane_op[h] != REQ_RD_OWN),
+        .i_data_a(lane_wdb[h]),
+        .i_push_b(rel_push[h]),
+        .i_data_b(sent_sel[h].wdb),
+        .i_pop   (wdb_release_valid_r[h]),
+        .o_valid (wdb_release_valid_r[h]),
+        .o_data  (wdb_release_slot_r[h]),
+        .o_count (rel_count)
+    );
   end
 
   assign o_wdb_release_valid = i_rst_n ? wdb_release_valid_r : '0;
   assign o_wdb_release_slot  = wdb_release_slot_r;
+
+  // Count stale write-backs as their CPL leaves
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_pulse_r <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HOSTS; h++) stale_pulse_r[h] <= rsp_fire[h] && sent_sel[h].stale;
+    end
+  end
+
+  assign o_stale_wb = stale_pulse_r;
+
+  // Offer trackers at the head of a shared line to their slice's queue
+  always_comb begin
+    for (int p = 0; p < NUM_AXI; p++) begin
+      for (int i = 0; i < TRACKERS; i++) begin
+        look_req[p][i] = valid_r[i] && mstate_r[i] == M_COH && cstate_r[i] == C_ENTER &&
+            !cancel[i] && port_of[i] == 2'(p);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_AXI; p++) begin : g_look
+    logic [EV_W-1:0] look_ev_index;
+
+    // Build the lookup from the tracker picked in the last cycle
+    always_comb begin
+      look_sel[p] = look_view[look_id[p]];
+      look_ev_index = EV_W'(32'(look_id[p]) - EVICT_FIRST);
+      look_ev[p] = ev_r[look_ev_index];
+      look_data[p] = '0;
+      look_data[p].trk = TRK_ID_W'(look_id[p]);
+      look_data[p].host = look_sel[p].host;
+      look_data[p].dline = look_sel[p].dline;
+      look_data[p].shx = look_sel[p].shx;
+      if (32'(look_id[p]) >= EVICT_FIRST && 32'(look_id[p]) < EVICT_FIRST + EVICT_TRACKERS) begin
+        look_data[p].kind = look_sel[p].pass2 ? CK_EVICT2 : CK_EVICT1;
+        look_data[p].shx = look_ev[p].shx;
+        look_data[p].way = look_ev[p].way;
+        look_data[p].wait_trk = TRK_ID_W'(look_ev[p].wait_trk);
+        look_data[p].wait_host = look_ev[p].wait_host;
+        look_data[p].wait_own = look_ev[p].wait_own;
+        look_data[p].wait_cancel = fail_stop_r[look_ev[p].wait_host];
+        look_data[p].wait_dline = look_ev[p].wait_dline;
+      end else if (look_sel[p].wb) begin
+        look_data[p].kind = CK_WB;
+      end else if (look_sel[p].write) begin
+        look_data[p].kind = CK_WRITE;
+      end else if (look_sel[p].own) begin
+        look_data[p].kind = CK_RD_OWN;
+      end else begin
+        look_data[p].kind = CK_RD_REQ;
+      end
+    end
+
+    jpm_trk_look #(
+        .TRACKERS(TRACKERS)
+    ) u_look (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_req       (look_req[p]),
+        .o_grant     (look_grant[p]),
+        .o_pick_id   (look_id[p]),
+        .i_pick_data (look_data[p]),
+        .o_look_valid(o_look_valid[p]),
+        .o_look      (o_look[p]),
+        .i_look_ready(i_look_ready[p])
+    );
+  end
+
+  // Register the results, set frees and snoop answers, which arrive late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_valid_r <= '0;
+      set_free_valid_r <= '0;
+      sdone_valid_r <= '0;
+      fail_stop_q <= '0;
+    end else begin
+      res_valid_r <= i_res_valid;
+      set_free_valid_r <= i_set_free_valid;
+      sdone_valid_r <= i_snoop_done_valid;
+      fail_stop_q <= fail_stop_r;
+    end
+    res_r <= i_res;
+    set_free_set_r <= i_set_free_set;
+    sdone_r <= i_snoop_done;
+  end
+
+  assign fail_rise = fail_stop_r & ~fail_stop_q;
+
+  // Decode the results and the answers to tracker vectors
+  always_comb begin
+    look_pick_hit = '0;
+    res_hit = '0;
+    for (int p = 0; p < NUM_AXI; p++) begin
+      look_pick_hit |= look_grant[p];
+      res_id[p] = ID_W'(res_r[p].trk);
+      res_code[p] = res_r[p].res;
+      res_snoop[p] = res_r[p].snoop;
+      res_poison[p] = res_r[p].poison;
+      if (res_valid_r[p]) res_hit[res_id[p]] = 1'b1;
+    end
+    sdone_hit = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      sdone_data[h] = sdone_r[h].data;
+      sdone_slot[h] = sdone_r[h].slot;
+      sdone_poison[h] = sdone_r[h].poison;
+      if (sdone_valid_r[h]) sdone_hit[h][ID_W'(sdone_r[h].trk)] = 1'b1;
+    end
+    for (int i = 0; i < TRACKERS; i++) begin
+      set_hit[i] = set_free_valid_r[port_of[i]] && set_of[i] == set_free_set_r[port_of[i]];
+      requeue[i] = cancel_mem[i] && mstate_r[i] == M_LISTED && fail_rise[host_r[i]];
+    end
+  end
+
+  // Let a read in behind a read that snooped nobody, and hand a reserved way
+  // from its eviction tracker to the tracker that waits for it
+  for (genvar p = 0; p < NUM_AXI; p++) begin : g_result
+    logic [EV_W-1:0] res_ev_index;
+
+    always_comb begin
+      res_view[p] = chain_view[res_id[p]];
+      res_evict[p] = 32'(res_id[p]) >= EVICT_FIRST && 32'(res_id[p]) < EVICT_FIRST + EVICT_TRACKERS;
+      res_ev_index = EV_W'(32'(res_id[p]) - EVICT_FIRST);
+      res_ev[p] = ev_r[res_ev_index];
+    end
+  end
+
+  always_comb begin
+    early_hit = '0;
+    ev_go_hit = '0;
+    ev_err_hit = '0;
+    evq_push = '0;
+    for (int p = 0; p < NUM_AXI; p++) begin
+      if (res_valid_r[p] && res_code[p] == CR_GO && res_view[p].rd_req &&
+          res_view[p].next_valid && res_view[p].next_read) begin
+        early_hit[res_view[p].next] = 1'b1;
+      end
+      if (res_valid_r[p] && res_evict[p]) begin
+        if (res_code[p] == CR_GO && res_view[p].pass2) ev_go_hit[res_ev[p].wait_trk] = 1'b1;
+        if (res_code[p] == CR_ERROR) ev_err_hit[res_ev[p].wait_trk] = 1'b1;
+      end
+      evq_push[p] = res_valid_r[p] && res_code[p] == CR_VICTIM;
+    end
+  end
+
+  // Queue the trackers that wait for an eviction tracker
+  jpm_trk_evq #(
+      .DEPTH(1 << $clog2(HOST_TRACKERS)),
+      .ID_W (ID_W)
+  ) u_evq (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (evq_push),
+      .i_push_id    (res_id),
+      .i_push_victim({res_r[3].victim, res_r[2].victim, res_r[1].victim, res_r[0].victim}),
+      .i_push_way   ({res_r[3].way, res_r[2].way, res_r[1].way, res_r[0].way}),
+      .o_valid      (evq_valid),
+      .o_id         (evq_id),
+      .o_victim     (evq_victim),
+      .o_way        (evq_way),
+      .i_pop        (evict_take)
+  );
+
+  // Give the eviction tracker what its second pass installs
+  always_comb begin
+    ev_take_hit = '0;
+    if (evict_take) ev_take_hit[evq_id] = 1'b1;
+    ev_new.wait_trk = evq_id;
+    ev_new.way = evq_way;
+    ev_new.wait_host = look_view[evq_id].host;
+    ev_new.wait_own = look_view[evq_id].own;
+    ev_new.wait_dline = look_view[evq_id].dline;
+    ev_new.shx = look_view[evq_id].shx;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_evict_r <= 1'b0;
+      evict_taken_r <= 1'b0;
+    end else begin
+      s1_evict_r <= evict_take;
+      evict_taken_r <= evict_take;
+    end
+    s1_ev_r <= ev_new;
+    for (int e = 0; e < EVICT_TRACKERS; e++) begin
+      if (s1_evict_r && 32'(s1_id_r[SRC_INTERNAL]) == EVICT_FIRST + e) ev_r[e] <= s1_ev_r;
+    end
+  end
+
+  assign o_evict_taken = evict_taken_r;
+
+  // Raise code 19 when a poison write in place of an E holder's data is done
+  always_comb begin
+    for (int p = 0; p < NUM_AXI; p++) begin
+      rec_valid[p] = wr_done_valid_r[p] && wr_view[p].data_write && wr_view[p].data_poison &&
+          !wr_done_error[p];
+      rec[p].code = ER_COH_POISON;
+      rec[p].tag = '0;
+      rec[p].addr = 40'(wr_view[p].dline);
+    end
+  end
+
+  jpm_trk_errq #(
+      .NUM_IN(NUM_AXI)
+  ) u_errq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rec_valid),
+      .i_rec  (rec),
+      .o_valid(o_err_valid_glob),
+      .o_rec  (o_err_glob),
+      .o_drop (o_err_drop_glob)
+  );
 
   // Show the internal trackers to the scrub engine
   always_comb begin
@@ -830,9 +1341,41 @@ module jpm_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop_hit & ~listed) == '0);
   a_pop_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pop_hit & (rd_hit | wr_hit | cancel | tmo_hit | ret_exec_hit)) == '0);
+    (pop_hit & (rd_hit | wr_hit | (cancel & ~cancel_mem) | tmo_hit | ret_exec_hit)) == '0);
 
   a_wake_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wake_hit & ~waiting) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wake_hit & ~waiting & ~pred_live_r) == '0 && (early_hit & ~waiting) == '0);
+
+  // At most one tracker of a line is past the filter and still holds it,
+  // except reads let in behind a read
+  for (genvar i = 0; i < TRACKERS; i++) begin : g_assert_trk
+    a_passed_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[i] && shared_r[i] && passed_r[i] && active_r[i] && next_valid_r[i] |->
+          !passed_r[next_r[i]] ||
+          (chain_view[i].rd_req && chain_view[next_r[i]].rd_req));
+    a_data_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[i] && data_write[i] && !sd_poison_r[i] |-> sd_valid_r[i]);
+    a_snoop_waits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[i] && snoop_r[i] != '0 |-> mstate_r[i] == M_COH && cstate_r[i] == C_SNOOP &&
+          active_r[i]);
+    a_look_chain_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[i] && mstate_r[i] == M_COH && cstate_r[i] == C_ENTER && !pred_live_r[i] |->
+          active_r[i]);
+  end
+
+  for (genvar p = 0; p < NUM_AXI; p++) begin : g_assert_res
+    a_result_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      res_valid_r[p] && res_evict[p] |-> res_code[p] == CR_GO || res_code[p] == CR_ERROR ||
+          (res_code[p] == CR_SNOOP && !res_view[p].pass2));
+    a_result_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      res_valid_r[p] |-> 32'(res_r[p].trk) < TRACKERS);
+  end
 
 endmodule

@@ -5,6 +5,8 @@ module jpm_trk_alloc
 #(
     parameter  int HOST_TRACKERS = HOST_TRK,
     parameter  int INT_TRACKERS  = INT_TRK,
+    parameter  int SCRUB_TRACKERS = SCRUB_TRK,
+    parameter  int EVICT_TRACKERS = EVICT_TRK,
     parameter  int HOST_RESERVED = TRK_RESERVED,
     parameter  int HOST_CAP      = TRK_HOST_MAX,
     localparam int TRACKERS      = HOST_TRACKERS + INT_TRACKERS,
@@ -19,6 +21,10 @@ module jpm_trk_alloc
     output logic [NUM_HOSTS-1:0] o_req_ready,
     input  logic                 i_wb_valid,
     output logic                 o_wb_ready,
+
+    // Eviction trackers, taken on the internal lane ahead of the scrub engine
+    input  logic                 i_evict_valid,
+    output logic                 o_evict_take,
 
     // Trackers taken, one lane per source
     output logic    [NUM_SRC-1:0] o_take,
@@ -72,6 +78,14 @@ module jpm_trk_alloc
   logic [INT_TRACKERS-1:0] int_free;
   logic [INT_TRACKERS-1:0] int_fresh_grant;
   logic [INT_TRACKERS-1:0] int_free_grant;
+  logic [INT_TRACKERS-1:0] ev_free;
+  logic [INT_TRACKERS-1:0] ev_fresh;
+  logic [INT_TRACKERS-1:0] ev_grant;
+  logic ev_cand_valid_r;
+  trk_idx_t ev_cand_id_r;
+  logic [INT_TRACKERS-1:0] ev_cand_grant_r;
+  logic ev_cand_ok;
+  logic wb_take;
   logic [TRACKERS-1:0] take_mask;
   logic [TRACKERS-1:0] take_mask_r;
   logic [TRACKERS-1:0] free_r;
@@ -153,7 +167,8 @@ module jpm_trk_alloc
     end
   end
 
-  assign o_wb_ready = i_rst_n && running_r && int_cand_ok;
+  assign o_evict_take = i_rst_n && running_r && i_evict_valid && ev_cand_ok;
+  assign o_wb_ready = i_rst_n && running_r && int_cand_ok && !(i_evict_valid && ev_cand_ok);
 
   // Take a tracker for every accepted request
   always_comb begin
@@ -162,8 +177,9 @@ module jpm_trk_alloc
       o_take[h] = offer[h] && o_req_ready[h];
       o_id[h] = cand_id_r[h];
     end
-    o_take[SRC_INTERNAL] = i_wb_valid && o_wb_ready;
-    o_id[SRC_INTERNAL] = int_cand_id_r;
+    wb_take = i_wb_valid && o_wb_ready;
+    o_take[SRC_INTERNAL] = wb_take || o_evict_take;
+    o_id[SRC_INTERNAL] = o_evict_take ? ev_cand_id_r : int_cand_id_r;
     alloc = '0;
     for (int l = 0; l < NUM_SRC; l++) begin
       if (o_take[l]) alloc[o_id[l]] = 1'b1;
@@ -182,6 +198,8 @@ module jpm_trk_alloc
     end
     int_cand_ok = int_cand_valid_r && !(last_take_r[SRC_INTERNAL] &&
         last_id_r[SRC_INTERNAL] == int_cand_id_r);
+    ev_cand_ok = ev_cand_valid_r && !(last_take_r[SRC_INTERNAL] &&
+        last_id_r[SRC_INTERNAL] == ev_cand_id_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -208,7 +226,8 @@ module jpm_trk_alloc
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (o_take[h] && cand_pool_r[h]) take_mask[HOST_TRACKERS-1:0] |= pool_grant_r;
     end
-    if (o_take[SRC_INTERNAL]) take_mask[HOST_TRACKERS+:INT_TRACKERS] = int_cand_grant_r;
+    if (wb_take) take_mask[HOST_TRACKERS+:INT_TRACKERS] = int_cand_grant_r;
+    if (o_evict_take) take_mask[HOST_TRACKERS+:INT_TRACKERS] = ev_cand_grant_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -295,7 +314,8 @@ module jpm_trk_alloc
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (cand_valid_r[h] && cand_pool_r[h]) offered[HOST_TRACKERS-1:0] |= pool_grant_r;
     end
-    if (int_cand_valid_r) offered[HOST_TRACKERS+:INT_TRACKERS] = int_cand_grant_r;
+    if (int_cand_valid_r) offered[HOST_TRACKERS+:INT_TRACKERS] |= int_cand_grant_r;
+    if (ev_cand_valid_r) offered[HOST_TRACKERS+:INT_TRACKERS] |= ev_cand_grant_r;
   end
 
   // Pick one tracker from the whole pool for the hosts whose bank has none.
@@ -355,18 +375,27 @@ module jpm_trk_alloc
     end
   end
 
-  // Pick the next free internal tracker
+  // Pick the next free scrub and eviction trackers, each from its own pool
   always_comb begin
-    int_free = ~busy[HOST_TRACKERS+:INT_TRACKERS];
+    int_free = '0;
+    ev_free = '0;
+    for (int k = 0; k < INT_TRACKERS; k++) begin
+      if (k < SCRUB_TRACKERS) int_free[k] = !busy[HOST_TRACKERS+k];
+      else if (k < SCRUB_TRACKERS + EVICT_TRACKERS) ev_free[k] = !busy[HOST_TRACKERS+k];
+    end
     int_fresh = int_free & ~offered[HOST_TRACKERS+:INT_TRACKERS];
     int_fresh_grant = lowest_int(int_fresh);
     int_free_grant = lowest_int(int_free);
+    ev_fresh = ev_free & ~offered[HOST_TRACKERS+:INT_TRACKERS];
+    ev_grant = lowest_int((|ev_fresh) ? ev_fresh : ev_free);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       int_cand_valid_r <= 1'b0;
       int_cand_id_r <= '0;
+      ev_cand_valid_r <= 1'b0;
+      ev_cand_id_r <= '0;
       rotate_r <= '0;
       running_r <= 1'b0;
       free_r <= '0;
@@ -374,10 +403,13 @@ module jpm_trk_alloc
       free_r <= i_free;
       int_cand_valid_r <= |int_free;
       int_cand_id_r <= (|int_fresh) ? int_id(int_fresh_grant) : int_id(int_free_grant);
+      ev_cand_valid_r <= |ev_free;
+      ev_cand_id_r <= int_id(ev_grant);
       rotate_r <= rotate_r + 2'd1;
       running_r <= 1'b1;
     end
     int_cand_grant_r <= (|int_fresh) ? int_fresh_grant : int_free_grant;
+    ev_cand_grant_r <= ev_grant;
   end
 
   // Count host trackers. Frees are counted two cycles late, through a
@@ -453,6 +485,11 @@ module jpm_trk_alloc
   ) <= 32'(shared_free));
   a_take_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(alloc) == $countones(o_take));
+  a_pools_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(wb_take && o_evict_take) &&
+        (!wb_take || 32'(int_cand_id_r) < HOST_TRACKERS + SCRUB_TRACKERS) &&
+        (!o_evict_take || 32'(ev_cand_id_r) >= HOST_TRACKERS + SCRUB_TRACKERS));
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & busy) == '0);
 

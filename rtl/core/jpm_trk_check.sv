@@ -15,6 +15,8 @@ module jpm_trk_check
     input dline_t      [NUM_SRC-1:0]           i_lane_dline,
     input issue_kind_e [NUM_SRC-1:0]           i_lane_kind,
     input wdb_idx_t    [NUM_SRC-1:0]           i_lane_wdb,
+    input logic        [NUM_SRC-1:0]           i_lane_shared,
+    input logic        [NUM_SRC-1:0]           i_lane_read,
 
     // Tracker table
     input logic   [TRACKERS-1:0] i_tail,
@@ -28,6 +30,8 @@ module jpm_trk_check
     output dline_t      [NUM_SRC-1:0]               o_dline,
     output issue_kind_e [NUM_SRC-1:0]               o_kind,
     output wdb_idx_t    [NUM_SRC-1:0]               o_wdb,
+    output logic        [NUM_SRC-1:0]               o_shared,
+    output logic        [NUM_SRC-1:0]               o_read,
     output logic        [NUM_SRC-1:0]               o_link,
     output logic        [NUM_SRC-1:0][TRACKERS-1:0] o_pred
 );
@@ -40,6 +44,8 @@ module jpm_trk_check
   dline_t [NUM_SRC-1:0] s2_dline_r;
   issue_kind_e [NUM_SRC-1:0] s2_kind_r;
   wdb_idx_t [NUM_SRC-1:0] s2_wdb_r;
+  logic [NUM_SRC-1:0] s2_shared_r;
+  logic [NUM_SRC-1:0] s2_read_r;
   logic [NUM_SRC-1:0] peer_any_r;
   trk_idx_t [NUM_SRC-1:0] peer_id_r;
   logic [NUM_SRC-1:0] older_any_r;
@@ -85,6 +91,8 @@ module jpm_trk_check
     s2_dline_r <= i_lane_dline;
     s2_kind_r <= i_lane_kind;
     s2_wdb_r <= i_lane_wdb;
+    s2_shared_r <= i_lane_shared;
+    s2_read_r <= i_lane_read;
     peer_any_r <= peer_any;
     peer_id_r <= peer_id;
     older_any_r <= older_any;
@@ -114,6 +122,8 @@ module jpm_trk_check
   assign o_dline = s2_dline_r;
   assign o_kind = s2_kind_r;
   assign o_wdb = s2_wdb_r;
+  assign o_shared = s2_shared_r;
+  assign o_read = s2_read_r;
 
   // Assertions
   for (genvar l = 0; l < NUM_SRC; l++) begin : g_assert

@@ -6,6 +6,8 @@ module jpm_trk_table
 #(
     parameter  int HOST_TRACKERS = HOST_TRK,
     parameter  int INT_TRACKERS  = INT_TRK,
+    parameter  int EVICT_FIRST   = HOST_TRK + SCRUB_TRK,
+    parameter  int EVICT_TRACKERS = EVICT_TRK,
     localparam int TRACKERS      = HOST_TRACKERS + INT_TRACKERS,
     localparam int ID_W          = $clog2(TRACKERS)
 ) (
@@ -21,17 +23,26 @@ module jpm_trk_table
     input dline_t      [NUM_SRC-1:0]           i_new_dline,
     input issue_kind_e [NUM_SRC-1:0]           i_new_kind,
     input wdb_idx_t    [NUM_SRC-1:0]           i_new_wdb,
+    input logic        [NUM_SRC-1:0]           i_new_shared,
+    input logic        [NUM_SRC-1:0]           i_new_own,
+    input logic        [NUM_SRC-1:0]           i_new_wb,
+    input shx_idx_t    [NUM_SRC-1:0]           i_new_shx,
 
     // Line check results
     input logic [ NUM_SRC-1:0]           i_resolve_valid,
     input logic [ NUM_SRC-1:0][ID_W-1:0] i_resolve_id,
     input logic [ NUM_SRC-1:0]           i_resolve_link,
     input logic [ NUM_SRC-1:0]           i_resolve_direct,
+    input logic [ NUM_SRC-1:0]           i_resolve_shared,
+    input logic [ NUM_SRC-1:0]           i_resolve_early,
     input logic [TRACKERS-1:0]           i_link_hit,
     input logic [TRACKERS-1:0][ID_W-1:0] i_link_succ,
+    input logic [TRACKERS-1:0]           i_link_read,
 
     // Memory states
     input logic [   TRACKERS-1:0] i_wake,
+    input logic [   TRACKERS-1:0] i_early,
+    input logic [   TRACKERS-1:0] i_requeue,
     input logic [   TRACKERS-1:0] i_list_pick,
     input logic [   TRACKERS-1:0] i_pop,
     input logic [TRK_STAMP_W-1:0] i_pop_tick,
@@ -43,7 +54,23 @@ module jpm_trk_table
     input logic     [ NUM_AXI-1:0][1:0] i_rd_status,
     input logic     [TRACKERS-1:0]      i_wr_hit,
     input logic     [ NUM_AXI-1:0]      i_wr_error,
+    input logic     [TRACKERS-1:0]      i_mem_end,
     input logic     [TRACKERS-1:0]      i_done,
+
+    // Coherence results, snoop answers and evictions
+    input logic        [ TRACKERS-1:0]                 i_look_pick,
+    input logic        [ TRACKERS-1:0]                 i_res_hit,
+    input coh_res_e    [  NUM_AXI-1:0]                 i_res_code,
+    input host_mask_t  [  NUM_AXI-1:0]                 i_res_snoop,
+    input host_mask_t  [  NUM_AXI-1:0]                 i_res_poison,
+    input logic        [NUM_HOSTS-1:0][TRACKERS-1:0]   i_sdone,
+    input logic        [NUM_HOSTS-1:0]                 i_sdone_data,
+    input snoop_slot_t [NUM_HOSTS-1:0]                 i_sdone_slot,
+    input logic        [NUM_HOSTS-1:0]                 i_sdone_poison,
+    input logic        [ TRACKERS-1:0]                 i_set_free,
+    input logic        [ TRACKERS-1:0]                 i_ev_take,
+    input logic        [ TRACKERS-1:0]                 i_ev_go,
+    input logic        [ TRACKERS-1:0]                 i_ev_err,
 
     // Timeouts, responses, containment and frees
     input logic [TRACKERS-1:0] i_timeout,
@@ -75,7 +102,24 @@ module jpm_trk_table
     output issue_kind_e [TRACKERS-1:0]                  o_kind,
     output logic        [TRACKERS-1:0][            1:0] o_status,
     output logic        [TRACKERS-1:0][       ID_W-1:0] o_next,
-    output logic        [TRACKERS-1:0][TRK_STAMP_W-1:0] o_stamp
+    output logic        [TRACKERS-1:0][TRK_STAMP_W-1:0] o_stamp,
+    output logic        [TRACKERS-1:0]                  o_shared,
+    output logic        [TRACKERS-1:0]                  o_own,
+    output logic        [TRACKERS-1:0]                  o_wb,
+    output shx_idx_t    [TRACKERS-1:0]                  o_shx,
+    output cstate_e     [TRACKERS-1:0]                  o_cstate,
+    output logic        [TRACKERS-1:0]                  o_passed,
+    output logic        [TRACKERS-1:0]                  o_pass2,
+    output host_mask_t  [TRACKERS-1:0]                  o_snoop,
+    output logic        [TRACKERS-1:0]                  o_sd_valid,
+    output logic        [TRACKERS-1:0][     HOST_W-1:0] o_sd_host,
+    output snoop_slot_t [TRACKERS-1:0]                  o_sd_slot,
+    output logic        [TRACKERS-1:0]                  o_sd_poison,
+    output logic        [TRACKERS-1:0]                  o_pred_live,
+    output logic        [TRACKERS-1:0]                  o_early,
+    output logic        [TRACKERS-1:0]                  o_next_read,
+    output logic        [TRACKERS-1:0]                  o_release,
+    output logic        [TRACKERS-1:0]                  o_stale
 );
 
   typedef logic [TRACKERS-1:0] trk_vec_t;
@@ -103,14 +147,35 @@ module jpm_trk_table
   logic [TRACKERS-1:0][1:0] status_r, status_nxt;
   trk_idx_t [TRACKERS-1:0] next_r, next_nxt;
   logic [TRACKERS-1:0][TRK_STAMP_W-1:0] stamp_r, stamp_nxt;
+  trk_vec_t shared_r, shared_nxt;
+  trk_vec_t own_r, own_nxt;
+  trk_vec_t wb_r, wb_nxt;
+  shx_idx_t [TRACKERS-1:0] shx_r, shx_nxt;
+  cstate_e [TRACKERS-1:0] cstate_r, cstate_nxt;
+  trk_vec_t passed_r, passed_nxt;
+  trk_vec_t pass2_r, pass2_nxt;
+  host_mask_t [TRACKERS-1:0] snoop_r, snoop_nxt;
+  trk_vec_t sd_valid_r, sd_valid_nxt;
+  logic [TRACKERS-1:0][HOST_W-1:0] sd_host_r, sd_host_nxt;
+  snoop_slot_t [TRACKERS-1:0] sd_slot_r, sd_slot_nxt;
+  trk_vec_t sd_poison_r, sd_poison_nxt;
+  trk_vec_t pred_live_r, pred_live_nxt;
+  trk_vec_t early_r, early_nxt;
+  trk_vec_t next_read_r, next_read_nxt;
+  trk_vec_t release_r, release_nxt;
+  trk_vec_t stale_r, stale_nxt;
 
   trk_vec_t is_host;
+  trk_vec_t is_evict;
+  trk_vec_t is_rd_req;
   logic [TRACKERS-1:0][1:0] port_of;
 
   // Place each tracker
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
       is_host[i] = i < HOST_TRACKERS;
+      is_evict[i] = i >= EVICT_FIRST && i < EVICT_FIRST + EVICT_TRACKERS;
+      is_rd_req[i] = is_read_r[i] && !own_r[i];
       port_of[i] = dline_r[i][TRK_PORT_LSB+:2];
     end
   end
@@ -139,6 +204,23 @@ module jpm_trk_table
     status_nxt = status_r;
     next_nxt = i_link_succ;
     stamp_nxt = stamp_r;
+    shared_nxt = shared_r;
+    own_nxt = own_r;
+    wb_nxt = wb_r;
+    shx_nxt = shx_r;
+    cstate_nxt = cstate_r;
+    passed_nxt = passed_r;
+    pass2_nxt = pass2_r;
+    snoop_nxt = snoop_r;
+    sd_valid_nxt = sd_valid_r;
+    sd_host_nxt = sd_host_r;
+    sd_slot_nxt = sd_slot_r;
+    sd_poison_nxt = sd_poison_r;
+    pred_live_nxt = pred_live_r;
+    early_nxt = early_r;
+    next_read_nxt = next_read_r;
+    release_nxt = release_r;
+    stale_nxt = stale_r;
 
     // Write new trackers at stage 1, and answer error requests at once
     for (int l = 0; l < NUM_SRC; l++) begin
@@ -159,6 +241,21 @@ module jpm_trk_table
         dline_nxt[i_new_id[l]] = i_new_dline[l];
         wdb_nxt[i_new_id[l]] = i_new_wdb[l];
         kind_nxt[i_new_id[l]] = i_new_kind[l];
+        shared_nxt[i_new_id[l]] = i_new_shared[l] && !i_new_err[l];
+        own_nxt[i_new_id[l]] = i_new_own[l];
+        wb_nxt[i_new_id[l]] = i_new_wb[l];
+        shx_nxt[i_new_id[l]] = i_new_shx[l];
+        cstate_nxt[i_new_id[l]] = C_IDLE;
+        passed_nxt[i_new_id[l]] = 1'b0;
+        pass2_nxt[i_new_id[l]] = 1'b0;
+        snoop_nxt[i_new_id[l]] = '0;
+        sd_valid_nxt[i_new_id[l]] = 1'b0;
+        sd_poison_nxt[i_new_id[l]] = 1'b0;
+        pred_live_nxt[i_new_id[l]] = 1'b0;
+        early_nxt[i_new_id[l]] = 1'b0;
+        next_read_nxt[i_new_id[l]] = 1'b0;
+        release_nxt[i_new_id[l]] = 1'b0;
+        stale_nxt[i_new_id[l]] = 1'b0;
         if (i_new_err[l]) begin
           mstate_nxt[i_new_id[l]] = M_DONE;
           rstate_nxt[i_new_id[l]] = R_PEND;
@@ -176,21 +273,56 @@ module jpm_trk_table
       if (i_resolve_valid[l]) begin
         active_nxt[i_resolve_id[l]] = 1'b1;
         tail_nxt[i_resolve_id[l]]   = 1'b1;
-        if (i_resolve_link[l]) mstate_nxt[i_resolve_id[l]] = M_WAIT;
-        else if (i_resolve_direct[l]) mstate_nxt[i_resolve_id[l]] = M_LISTED;
-        else mstate_nxt[i_resolve_id[l]] = M_READY;
+        if (i_resolve_early[l]) begin
+          mstate_nxt[i_resolve_id[l]] = M_COH;
+          cstate_nxt[i_resolve_id[l]] = C_ENTER;
+          pred_live_nxt[i_resolve_id[l]] = 1'b1;
+        end else if (i_resolve_link[l]) begin
+          mstate_nxt[i_resolve_id[l]] = M_WAIT;
+        end else if (i_resolve_shared[l]) begin
+          mstate_nxt[i_resolve_id[l]] = M_COH;
+          cstate_nxt[i_resolve_id[l]] = C_ENTER;
+        end else if (i_resolve_direct[l]) begin
+          mstate_nxt[i_resolve_id[l]] = M_LISTED;
+        end else begin
+          mstate_nxt[i_resolve_id[l]] = M_READY;
+        end
       end
     end
 
     for (int i = 0; i < TRACKERS; i++) begin
+      logic act_error;
+      logic act_go;
+      act_error = 1'b0;
+      act_go = 1'b0;
+
       // Link a successor
       if (i_link_hit[i]) begin
         next_valid_nxt[i] = 1'b1;
         tail_nxt[i] = 1'b0;
+        next_read_nxt[i] = i_link_read[i];
+      end
+
+      // Wake a waiting tracker. A read let in early only learns that the
+      // line work ahead of it has ended.
+      if (i_wake[i]) begin
+        if (pred_live_r[i]) begin
+          pred_live_nxt[i] = 1'b0;
+        end else if (shared_r[i]) begin
+          mstate_nxt[i] = M_COH;
+          cstate_nxt[i] = C_ENTER;
+        end else begin
+          mstate_nxt[i] = M_READY;
+        end
+      end
+      if (i_early[i]) begin
+        mstate_nxt[i] = M_COH;
+        cstate_nxt[i] = C_ENTER;
+        pred_live_nxt[i] = 1'b1;
       end
 
       // Move through the memory states
-      if (i_wake[i]) mstate_nxt[i] = M_READY;
+      if (i_requeue[i]) mstate_nxt[i] = M_READY;
       if (i_list_pick[i]) mstate_nxt[i] = M_LISTED;
       if (i_pop[i]) begin
         mstate_nxt[i] = M_ISSUED;
@@ -216,8 +348,8 @@ module jpm_trk_table
         end
       end
 
-      // Take a write completion
-      if (i_wr_hit[i]) begin
+      // Take a write completion of the tracker's own operation
+      if (i_wr_hit[i] && cstate_r[i] != C_DATA) begin
         if (i_cancel[i] || !is_host[i]) begin
           rstate_nxt[i] = R_SENT;
         end else if (!timed_out_r[i]) begin
@@ -225,6 +357,121 @@ module jpm_trk_table
           status_nxt[i] = (i_wr_error[port_of[i]] || poison_r[i]) ? 2'(RSP_ERROR) : 2'(RSP_OK);
         end
       end
+
+      // Take the write of snoop data or poison. A failed data write is
+      // followed by a poison write, and a failed poison write ends the tracker.
+      if (i_wr_hit[i] && cstate_r[i] == C_DATA) begin
+        if (i_wr_error[port_of[i]] && !sd_poison_r[i]) begin
+          sd_valid_nxt[i]  = 1'b0;
+          sd_poison_nxt[i] = 1'b1;
+          mstate_nxt[i]    = M_READY;
+        end else if (i_wr_error[port_of[i]] && !is_evict[i]) begin
+          act_error = 1'b1;
+        end else begin
+          sd_valid_nxt[i]  = 1'b0;
+          sd_poison_nxt[i] = 1'b0;
+          act_go = 1'b1;
+        end
+      end
+
+      // Take a coherence result
+      if (i_look_pick[i]) cstate_nxt[i] = C_LOOK;
+      if (i_res_hit[i]) begin
+        case (i_res_code[port_of[i]])
+          CR_GO: begin
+            if (is_evict[i] && pass2_r[i]) begin
+              mstate_nxt[i] = M_DONE;
+              cstate_nxt[i] = C_IDLE;
+              rstate_nxt[i] = R_SENT;
+            end else begin
+              passed_nxt[i] = 1'b1;
+              early_nxt[i]  = is_rd_req[i] && !is_evict[i];
+              act_go = 1'b1;
+            end
+          end
+          CR_SNOOP: begin
+            passed_nxt[i] = 1'b1;
+            cstate_nxt[i] = C_SNOOP;
+            snoop_nxt[i] = i_res_snoop[port_of[i]];
+            sd_poison_nxt[i] = i_res_poison[port_of[i]] != '0;
+          end
+          CR_STALE: begin
+            passed_nxt[i] = 1'b1;
+            mstate_nxt[i] = M_DONE;
+            cstate_nxt[i] = C_IDLE;
+            status_nxt[i] = 2'(RSP_OK);
+            rstate_nxt[i] = i_cancel[i] ? R_SENT : R_PEND;
+            release_nxt[i] = 1'b1;
+            stale_nxt[i] = 1'b1;
+          end
+          CR_VICTIM: cstate_nxt[i] = C_VICTIM;
+          CR_FULL: cstate_nxt[i] = i_set_free[i] ? C_ENTER : C_FULL;
+          default: act_error = 1'b1;
+        endcase
+      end
+
+      // Count down snoop answers and keep the snoop data source
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (i_sdone[h][i]) begin
+          snoop_nxt[i][h] = 1'b0;
+          if (i_sdone_data[h]) begin
+            sd_valid_nxt[i] = 1'b1;
+            sd_host_nxt[i]  = HOST_W'(h);
+            sd_slot_nxt[i]  = i_sdone_slot[h];
+          end
+          if (i_sdone_poison[h]) sd_poison_nxt[i] = 1'b1;
+        end
+      end
+      if (cstate_nxt[i] == C_SNOOP && snoop_nxt[i] == '0) begin
+        if (sd_valid_nxt[i] || sd_poison_nxt[i]) begin
+          cstate_nxt[i] = C_DATA;
+          mstate_nxt[i] = M_READY;
+        end else begin
+          act_go = 1'b1;
+        end
+      end
+
+      // Wait for a set or an eviction tracker
+      if (i_set_free[i] && cstate_r[i] == C_FULL) cstate_nxt[i] = C_ENTER;
+      if (i_ev_take[i]) cstate_nxt[i] = C_EVICT;
+      if (i_ev_go[i]) begin
+        if (i_cancel[i]) begin
+          mstate_nxt[i] = M_DONE;
+          cstate_nxt[i] = C_IDLE;
+          rstate_nxt[i] = R_SENT;
+        end else begin
+          passed_nxt[i] = 1'b1;
+          mstate_nxt[i] = M_READY;
+          cstate_nxt[i] = C_IDLE;
+        end
+      end
+      if (i_ev_err[i]) act_error = 1'b1;
+
+      // Go on after the filter: the next pass of an eviction, or memory
+      if (act_go) begin
+        if (is_evict[i]) begin
+          mstate_nxt[i] = M_COH;
+          cstate_nxt[i] = C_ENTER;
+          pass2_nxt[i]  = 1'b1;
+        end else begin
+          mstate_nxt[i] = M_READY;
+          cstate_nxt[i] = C_IDLE;
+        end
+      end
+
+      // Give an ERROR response, or none to a cancelled or internal tracker
+      if (act_error) begin
+        mstate_nxt[i] = M_DONE;
+        cstate_nxt[i] = C_IDLE;
+        status_nxt[i] = 2'(RSP_ERROR);
+        has_line_nxt[i] = 1'b0;
+        release_nxt[i] = !is_read_r[i];
+        rstate_nxt[i] = (i_cancel[i] || !is_host[i]) ? R_SENT : R_PEND;
+      end
+
+      // End the memory work of a shared line, which keeps the line until
+      // its response is packed
+      if (i_mem_end[i]) mstate_nxt[i] = M_DONE;
 
       // End the line work
       if (i_done[i]) begin
@@ -263,6 +510,9 @@ module jpm_trk_table
         retire_q_nxt[i] = 1'b0;
         mstate_nxt[i] = M_DONE;
         rstate_nxt[i] = R_SENT;
+        cstate_nxt[i] = C_IDLE;
+        pred_live_nxt[i] = 1'b0;
+        snoop_nxt[i] = '0;
       end
     end
   end
@@ -276,6 +526,9 @@ module jpm_trk_table
       rrb_held_r <= '0;
       timed_out_r <= '0;
       retire_q_r <= '0;
+      cstate_r <= '0;
+      snoop_r <= '0;
+      pred_live_r <= '0;
       for (int i = 0; i < TRACKERS; i++) begin
         mstate_r[i] <= M_DONE;
         rstate_r[i] <= R_SENT;
@@ -290,6 +543,9 @@ module jpm_trk_table
       retire_q_r <= retire_q_nxt;
       mstate_r <= mstate_nxt;
       rstate_r <= rstate_nxt;
+      cstate_r <= cstate_nxt;
+      snoop_r <= snoop_nxt;
+      pred_live_r <= pred_live_nxt;
     end
     poison_r <= poison_nxt;
     is_read_r <= is_read_nxt;
@@ -304,6 +560,20 @@ module jpm_trk_table
     status_r <= status_nxt;
     next_r <= next_nxt;
     stamp_r <= stamp_nxt;
+    shared_r <= shared_nxt;
+    own_r <= own_nxt;
+    wb_r <= wb_nxt;
+    shx_r <= shx_nxt;
+    passed_r <= passed_nxt;
+    pass2_r <= pass2_nxt;
+    sd_valid_r <= sd_valid_nxt;
+    sd_host_r <= sd_host_nxt;
+    sd_slot_r <= sd_slot_nxt;
+    sd_poison_r <= sd_poison_nxt;
+    early_r <= early_nxt;
+    next_read_r <= next_read_nxt;
+    release_r <= release_nxt;
+    stale_r <= stale_nxt;
   end
 
   assign o_valid = valid_r;
@@ -328,11 +598,49 @@ module jpm_trk_table
   assign o_status = status_r;
   assign o_next = next_r;
   assign o_stamp = stamp_r;
+  assign o_shared = shared_r;
+  assign o_own = own_r;
+  assign o_wb = wb_r;
+  assign o_shx = shx_r;
+  assign o_cstate = cstate_r;
+  assign o_passed = passed_r;
+  assign o_pass2 = pass2_r;
+  assign o_snoop = snoop_r;
+  assign o_sd_valid = sd_valid_r;
+  assign o_sd_host = sd_host_r;
+  assign o_sd_slot = sd_slot_r;
+  assign o_sd_poison = sd_poison_r;
+  assign o_pred_live = pred_live_r;
+  assign o_early = early_r;
+  assign o_next_read = next_read_r;
+  assign o_release = release_r;
+  assign o_stale = stale_r;
 
   // Assertions
   a_one_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_link_hit & next_valid_r) == '0);
   a_new_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_free & ~valid_r) == '0);
+
+  for (genvar i = 0; i < TRACKERS; i++) begin : g_assert
+    a_answer_owed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sdone[0][i] || i_sdone[1][i] || i_sdone[2][i] || i_sdone[3][i] |->
+          valid_r[i] && (cstate_r[i] == C_SNOOP || i_res_hit[i]) &&
+          ({i_sdone[3][i], i_sdone[2][i], i_sdone[1][i], i_sdone[0][i]} &
+           ~(i_res_hit[i] ? i_res_snoop[port_of[i]] : snoop_r[i])) == '0);
+    a_result_looked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_hit[i] |-> valid_r[i] && mstate_r[i] == M_COH && cstate_r[i] == C_LOOK);
+    a_look_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[i] && mstate_r[i] == M_COH && pred_live_r[i] &&
+          (cstate_r[i] == C_LOOK || cstate_r[i] == C_SNOOP) |-> is_rd_req[i] && shared_r[i]);
+    a_data_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $countones({i_sdone[3][i] && i_sdone_data[3], i_sdone[2][i] && i_sdone_data[2],
+                  i_sdone[1][i] && i_sdone_data[1], i_sdone[0][i] && i_sdone_data[0]}) +
+          32'(sd_valid_r[i] && cstate_r[i] == C_SNOOP) <= 1);
+  end
 
 endmodule

@@ -57,15 +57,15 @@ package jpm_pkg;
 
   // Trackers
   localparam int HOST_TRK = 384;
-  localparam int INT_TRK = 16;
-  localparam int NUM_TRK = HOST_TRK + INT_TRK;
-  localparam int TRK_ID_W = 9;
-  localparam int TRK_RESERVED = 12;
-  localparam int TRK_HOST_MAX = 192;
   localparam int SCRUB_TRK = 16;
   localparam int EVICT_TRK = 8;
   localparam int SWEEP_TRK = 8;
   localparam int COH_TRK = EVICT_TRK + SWEEP_TRK;
+  localparam int INT_TRK = SCRUB_TRK + COH_TRK;  // scrub, eviction, then sweep trackers
+  localparam int NUM_TRK = HOST_TRK + INT_TRK;
+  localparam int TRK_ID_W = 9;
+  localparam int TRK_RESERVED = 12;
+  localparam int TRK_HOST_MAX = 192;
   localparam int TIMEOUT_TICK = 256;  // cycles per coarse timeout tick
 
   // Memory side

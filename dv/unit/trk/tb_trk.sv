@@ -8,10 +8,16 @@ module tb_trk
     parameter int HOST_TRACKERS = HOST_TRK,
     parameter int INT_TRACKERS  = INT_TRK,
     parameter int HOST_RESERVED = TRK_RESERVED,
-    parameter int HOST_CAP      = TRK_HOST_MAX
+    parameter int HOST_CAP      = TRK_HOST_MAX,
+    parameter int EVICT_TRACKERS = EVICT_TRK,
+    parameter int SWEEP_TRACKERS = SWEEP_TRK,
+    parameter int FILTER_SETS   = 4,
+    parameter int FILTER_WAYS   = 2
 );
 
   localparam int TRACKERS = HOST_TRACKERS + INT_TRACKERS;
+  localparam int SCRUB_TRACKERS = INT_TRACKERS - EVICT_TRACKERS - SWEEP_TRACKERS;
+  localparam int EVICT_FIRST = HOST_TRACKERS + SCRUB_TRACKERS;
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int NUM_TAGS = 256;
   localparam int PORT_LSB = 2;
@@ -73,6 +79,20 @@ module tb_trk
   wdb_idx_t [NUM_HOSTS-1:0] wdb_release_slot;
   logic [NUM_HOSTS-1:0] err_valid;
   err_rec_t [NUM_HOSTS-1:0] err;
+  logic [NUM_AXI-1:0] look_valid;
+  coh_req_t [NUM_AXI-1:0] look;
+  logic [NUM_AXI-1:0] look_ready = '1;
+  logic [NUM_AXI-1:0] res_valid = '0;
+  coh_rsp_t [NUM_AXI-1:0] res = '0;
+  logic [NUM_AXI-1:0] set_free_valid = '0;
+  logic [NUM_AXI-1:0][8:0] set_free_set = '0;
+  logic [NUM_HOSTS-1:0] snoop_done_valid = '0;
+  snoop_done_t [NUM_HOSTS-1:0] snoop_done = '0;
+  logic [NUM_HOSTS-1:0] stale_wb;
+  logic evict_taken;
+  logic err_valid_glob;
+  err_rec_t err_glob;
+  logic err_drop_glob;
 
   // Stimulus queues
   host_item_t host_q[NUM_HOSTS][$];
@@ -153,7 +173,10 @@ module tb_trk
       .HOST_TRACKERS(HOST_TRACKERS),
       .INT_TRACKERS (INT_TRACKERS),
       .HOST_RESERVED(HOST_RESERVED),
-      .HOST_CAP     (HOST_CAP)
+      .HOST_CAP     (HOST_CAP),
+      .EVICT_TRACKERS(EVICT_TRACKERS),
+      .SWEEP_TRACKERS(SWEEP_TRACKERS),
+      .FILTER_SETS  (FILTER_SETS)
   ) u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
@@ -188,7 +211,21 @@ module tb_trk
       .o_wdb_release_valid(wdb_release_valid),
       .o_wdb_release_slot (wdb_release_slot),
       .o_err_valid        (err_valid),
-      .o_err              (err)
+      .o_err              (err),
+      .o_look_valid       (look_valid),
+      .o_look             (look),
+      .i_look_ready       (look_ready),
+      .i_res_valid        (res_valid),
+      .i_res              (res),
+      .i_set_free_valid   (set_free_valid),
+      .i_set_free_set     (set_free_set),
+      .i_snoop_done_valid (snoop_done_valid),
+      .i_snoop_done       (snoop_done),
+      .o_stale_wb         (stale_wb),
+      .o_evict_taken      (evict_taken),
+      .o_err_valid_glob   (err_valid_glob),
+      .o_err_glob         (err_glob),
+      .o_err_drop_glob    (err_drop_glob)
   );
 
   function automatic void fail(input string msg);
@@ -793,9 +830,9 @@ module tb_trk
       if (accepted[h] != want) fail($sformatf("host %0d holds %0d trackers", h, accepted[h]));
       if (req_ready[h]) fail($sformatf("host %0d still ready at its limit", h));
     end
-    for (int i = 0; i < INT_TRACKERS; i++) wb_q.push_back(host_line(3, 300 + i, i % NUM_AXI));
+    for (int i = 0; i < SCRUB_TRACKERS + 2; i++) wb_q.push_back(host_line(3, 300 + i, i % NUM_AXI));
     wait_cycles(50);
-    if (wb_accepted != INT_TRACKERS) fail($sformatf("only %0d write-backs taken", wb_accepted));
+    if (wb_accepted != SCRUB_TRACKERS) fail($sformatf("%0d write-backs taken", wb_accepted));
     for (int h = 0; h < NUM_HOSTS; h++) begin
       while (host_q[h].size() > 0) begin
         host_item_t item;

@@ -67,26 +67,42 @@ module jpm_mem_issue
   logic                  internal_wr_scrub;
   logic [   NUM_SRC-1:0] rd_want;
   logic [   NUM_SRC-1:0] wr_want;
+  logic [   NUM_SRC-1:0] wr_fetch;
+  logic [   NUM_SRC-1:0] wr_wdb_ok;
   logic [   NUM_SRC-1:0] wr_needs_wdb;
   logic [   NUM_SRC-1:0] rd_ok;
   logic [   NUM_SRC-1:0] wr_ok;
   logic [   NUM_SRC-1:0] request;
 
+  // Find the write heads that fetch data, and whether their buffer is this port's next
+  // cycle. A write reads the buffer that wdb_host names, which for snoop data is the
+  // snooped host's and not the list's own. A poison write and a write-back fetch nothing.
+  always_comb begin
+    for (int source = 0; source < NUM_SRC; source++) begin
+      wr_fetch[source] = !i_wr_head[source].writeback &&
+          !(i_wr_head[source].kind == IK_WRITE && i_wr_head[source].poison);
+      wr_wdb_ok[source] = !wr_fetch[source] || i_wdb_host == i_wr_head[source].wdb_host;
+    end
+  end
+
+  // Let a zero-fill past an internal write that waits for its buffer's turn
   assign scrub_patrol = i_scr_valid && i_scr_req.kind == SK_PATROL;
   assign scrub_zero = i_scr_valid && i_scr_req.kind == SK_ZERO && zero_count_r < ZERO_CNT_W'(ZERO_MAX);
   assign internal_rd_scrub = scrub_patrol && (!i_rd_valid[SRC_INTERNAL] || prefer_scrub_r);
-  assign internal_wr_scrub = scrub_zero && (!i_wr_valid[SRC_INTERNAL] || prefer_scrub_r);
+  assign internal_wr_scrub = scrub_zero &&
+      (!i_wr_valid[SRC_INTERNAL] || prefer_scrub_r || !wr_wdb_ok[SRC_INTERNAL]);
 
   always_comb begin
     rd_want = i_rd_valid;
     wr_want = i_wr_valid;
     rd_want[SRC_INTERNAL] = i_rd_valid[SRC_INTERNAL] || scrub_patrol;
     wr_want[SRC_INTERNAL] = i_wr_valid[SRC_INTERNAL] || scrub_zero;
+    wr_needs_wdb = wr_fetch;
+    wr_needs_wdb[SRC_INTERNAL] = wr_fetch[SRC_INTERNAL] && !internal_wr_scrub;
     for (int source = 0; source < NUM_SRC; source++) begin
-      wr_needs_wdb[source] = source != SRC_INTERNAL && !i_wr_head[source].writeback;
       rd_ok[source] = rd_want[source] && !ar_full && i_rrb_free_valid && i_rrb_room[source];
-      wr_ok[source] = wr_want[source] && !aw_full && i_beat_room &&
-          i_wt_free_valid && (!wr_needs_wdb[source] || i_wdb_host == HOST_W'(source));
+      wr_ok[source] = wr_want[source] && !aw_full && i_beat_room && i_wt_free_valid &&
+          (wr_wdb_ok[source] || (source == SRC_INTERNAL && internal_wr_scrub));
     end
     request = i_run ? (rd_ok | wr_ok) : '0;
   end
@@ -304,6 +320,14 @@ module jpm_mem_issue
   a_wdb_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    issue_write && !issue_scrub && grant_needs_wdb |->
-                   grant_index < SRC_IDX_W'(NUM_HOSTS));
+                   wr_pick.wdb_host == i_wdb_host);
+  a_snoop_slot_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue_write && !issue_scrub && grant_needs_wdb &&
+                   wr_pick.wdb_slot >= WDB_IDX_W'(WDB_SLOTS) |-> wr_pick.kind == IK_WRITE);
+  a_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue_write && !issue_scrub && grant_needs_wdb |->
+                   wr_pick.wdb_slot < WDB_IDX_W'(WDB_WORDS));
 
 endmodule

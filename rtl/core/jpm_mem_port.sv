@@ -167,6 +167,7 @@ module jpm_mem_port
   wt_idx_t  w3_widx_r;
   dline_t   w3_dline_r;
   logic     w3_error;
+  logic     w3_failed;
   logic     w3_wdb_bad;
   line_t    w3_new;
   mask_t    w3_mask;
@@ -188,7 +189,6 @@ module jpm_mem_port
       .i_scrub       (issue_scrub),
       .i_id          (issue_id),
       .i_dline       (issue_dline),
-      .i_host        (HOST_W'(grant_index)),
       .i_needs_wdb   (grant_needs_wdb),
       .i_pick        (wr_pick),
       .i_wt_slot     (wt_free_slot),
@@ -214,6 +214,7 @@ module jpm_mem_port
       .o_merge_mask  (w3_mask),
       .o_merge_old   (w3_old_r),
       .o_merge_poison(w3_error),
+      .o_merge_failed(w3_failed),
       .o_merge_slot  (w3_widx_r),
       .o_merge_dline (w3_dline_r),
       .o_wdb_bad     (w3_wdb_bad),
@@ -391,7 +392,7 @@ module jpm_mem_port
       .i_link_meta    (w1_meta_r),
       .i_poison_valid (w3_valid_r),
       .i_poison_slot  (w3_widx_r),
-      .i_poison       (w3_error),
+      .i_poison       (w3_failed),
       .i_bvalid       (i_bvalid && o_bready),
       .i_bid          (i_bid),
       .i_berror       (i_berror),

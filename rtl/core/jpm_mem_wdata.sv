@@ -8,13 +8,12 @@ module jpm_mem_wdata
     input logic i_rst_n,
 
     // Write issued in this cycle
-    input logic    [HOST_W-1:0] i_host,
     input logic                 i_issue,
     input logic                 i_scrub,
     input axi_id_t              i_id,
     input dline_t               i_dline,
     input logic                 i_needs_wdb,
-    // The head's line and writeback flag are read at issue
+    // The head's line and writeback flag are read at issue, and its buffer host
     /* verilator lint_off UNUSEDSIGNAL */
     input issue_t               i_pick,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -51,6 +50,7 @@ module jpm_mem_wdata
     output mask_t   o_merge_mask,
     output line_t   o_merge_old,
     output logic    o_merge_poison,
+    output logic    o_merge_failed,
     output wt_idx_t o_merge_slot,
     output dline_t  o_merge_dline,
     output logic    o_wdb_bad,
@@ -79,6 +79,7 @@ module jpm_mem_wdata
   logic                   w1_wdb_r;
   logic                   w1_merge_r;
   logic                   w1_poison_r;
+  logic                   w1_planned_r;
   rrb_idx_t               w1_rrb_slot_r;
   wdb_idx_t               w1_wdb_slot_r;
   logic                   w2_valid_r;
@@ -88,6 +89,7 @@ module jpm_mem_wdata
   logic                   w2_wdb_r;
   logic                   w2_merge_r;
   logic                   w2_poison_r;
+  logic                   w2_planned_r;
   logic                   w2_zero_r;
   logic                   w3_valid_r;
   wt_idx_t                w3_widx_r;
@@ -96,6 +98,7 @@ module jpm_mem_wdata
   logic                   w3_wdb_r;
 
   logic                   w3_poison_r;
+  logic                   w3_planned_r;
   logic                   w3_zero_r;
   dline_t                 w2_dline_r;
   dline_t                 w3_dline_r;
@@ -121,11 +124,12 @@ module jpm_mem_wdata
     w1_id_r       <= i_id;
     w1_widx_r     <= i_wt_slot;
     w1_meta_r     <= issue_wr_meta;
-    w1_host_r     <= i_host;
+    w1_host_r     <= i_pick.wdb_host;
     w1_full_r     <= i_scrub || i_pick.kind == IK_WRITE;
     w1_wdb_r      <= !i_scrub && i_needs_wdb;
     w1_merge_r    <= !i_scrub && i_pick.kind == IK_PWRITE;
     w1_poison_r   <= !i_scrub && i_pick.poison;
+    w1_planned_r  <= !i_scrub && i_pick.poison && i_pick.kind == IK_WRITE;
     w1_rrb_slot_r <= i_pick.rrb_slot;
     w1_wdb_slot_r <= i_pick.wdb_slot;
     w2_widx_r     <= w1_widx_r;
@@ -134,6 +138,7 @@ module jpm_mem_wdata
     w2_wdb_r      <= w1_wdb_r;
     w2_merge_r    <= w1_merge_r;
     w2_poison_r   <= w1_poison_r;
+    w2_planned_r  <= w1_planned_r;
     w2_zero_r     <= w1_meta_r.zero;
     w2_dline_r    <= w1_meta_r.dline;
     w3_widx_r     <= w2_widx_r;
@@ -142,6 +147,7 @@ module jpm_mem_wdata
     w3_wdb_r      <= w2_wdb_r;
 
     w3_poison_r   <= w2_poison_r;
+    w3_planned_r  <= w2_planned_r;
     w3_zero_r     <= w2_zero_r;
     w3_dline_r    <= w2_dline_r;
   end
@@ -182,6 +188,8 @@ module jpm_mem_wdata
   assign o_merge_mask   = w3_mask;
   assign o_merge_old    = w3_old_r;
   assign o_merge_poison = w3_error;
+  // A poison write asked for by the tracker reports only its own AXI outcome
+  assign o_merge_failed = w3_error && !w3_planned_r;
   assign o_merge_slot   = w3_widx_r;
   assign o_merge_dline  = w3_dline_r;
   assign o_wdb_bad      = w3_valid_r && w3_wdb_r && i_wdb_rd_error[w3_host_r];

@@ -20,7 +20,7 @@ module jpm_mem_wrsp
     input wt_idx_t  i_link_slot,
     input wr_meta_t i_link_meta,
 
-    // The merge stage tells whether the beat went out poisoned
+    // The merge stage tells whether a fault poisoned the beat
     input logic    i_poison_valid,
     input wt_idx_t i_poison_slot,
     input logic    i_poison,

@@ -210,7 +210,9 @@ module tb_mem;
     OP_PART,
     OP_WB,
     OP_PATROL,
-    OP_ZERO
+    OP_ZERO,
+    OP_SNOOP,   // snoop data from another buffer's snoop slot
+    OP_POISON   // poison write with no data
   } op_kind_e;
 
   typedef struct {
@@ -220,6 +222,7 @@ module tb_mem;
     int       port;
     dline_t   dline;
     int       wdb_slot;
+    int       wdb_host;
     line_t    data;
     mask_t    mask;
     bit       wdb_error;
@@ -251,8 +254,10 @@ module tb_mem;
   egress_t egr_expect[NUM_HOSTS][$];
   int release_queue[NUM_AXI][$];
   int release_owner[NUM_AXI][$];
-  wdb_entry_t wdb[NUM_HOSTS][WDB_SLOTS];
+  wdb_entry_t wdb[NUM_HOSTS][WDB_WORDS];
+  bit wdb_waiting[NUM_HOSTS][WDB_WORDS];
   int wdb_free[NUM_HOSTS][$];
+  int snoop_free[NUM_HOSTS][$];
   bit wdb_pipe_valid[NUM_HOSTS];
   int wdb_pipe_slot[NUM_HOSTS];
   scrub_req_t scr_queue[NUM_AXI][$];
@@ -289,6 +294,11 @@ module tb_mem;
   int pct_write = 25;
   int pct_part = 25;
   int pct_internal = 0;
+  int pct_snoop = 0;
+  int pct_poison = 0;
+  int snoop_writes = 0;
+  int poison_writes = 0;
+  int foreign_fetches = 0;
   int fault_pct = 0;
   int fault_two_pct = 0;
   int slverr_pct = 0;
@@ -366,13 +376,18 @@ module tb_mem;
     read_slverr[dline] = $urandom_range(99, 0) < slverr_pct;
   endfunction
 
-  // Start an operation; returns the tracker or -1
-  function automatic int start_op(op_kind_e kind, int src, dline_t dline);
+  // Start an operation; returns the tracker or -1. Snoop data comes from the snoop slots of
+  // buffer, or of a random host when buffer is negative.
+  function automatic int start_op(op_kind_e kind, int src, dline_t dline, int buffer = -1);
     int trk;
+    int wdb_host;
     issue_t item;
     if (busy.exists(dline) && busy[dline]) return -1;
     if (trk_free.size() == 0) return -1;
+    wdb_host = src == SRC_INTERNAL ? 0 : src;
+    if (kind == OP_SNOOP) wdb_host = buffer >= 0 ? buffer : $urandom_range(NUM_HOSTS - 1, 0);
     if ((kind == OP_WRITE || kind == OP_PART) && wdb_free[src].size() == 0) return -1;
+    if (kind == OP_SNOOP && snoop_free[wdb_host].size() == 0) return -1;
     trk = trk_free.pop_front();
     ops[trk] = '{
         live: 1'b1,
@@ -381,6 +396,7 @@ module tb_mem;
         port: port_of(dline),
         dline: dline,
         wdb_slot: 0,
+        wdb_host: wdb_host,
         data: random_line(),
         mask: {$urandom, $urandom},
         wdb_error: 1'b0,
@@ -388,7 +404,7 @@ module tb_mem;
         rrb_bad: 1'b0,
         start: cycle
     };
-    if (kind == OP_WRITE) ops[trk].mask = '1;
+    if (kind inside {OP_WRITE, OP_SNOOP, OP_POISON}) ops[trk].mask = '1;
     busy[dline] = 1'b1;
     outstanding[src]++;
     item = '{
@@ -397,20 +413,26 @@ module tb_mem;
         dline: dline,
         wdb_slot: '0,
         rrb_slot: '0,
-        poison: 1'b0,
-        writeback: 1'b0
+        poison: kind == OP_POISON,
+        writeback: 1'b0,
+        wdb_host: HOST_W'(wdb_host)
     };
-    if (kind == OP_WRITE || kind == OP_PART) begin
-      ops[trk].wdb_slot = wdb_free[src].pop_front();
+    if (kind inside {OP_WRITE, OP_PART, OP_SNOOP}) begin
+      ops[trk].wdb_slot = kind == OP_SNOOP ? snoop_free[wdb_host].pop_front() :
+          wdb_free[src].pop_front();
       ops[trk].wdb_error = $urandom_range(99, 0) < wdb_error_pct;
       if (ops[trk].wdb_error) expect_record(ER_WDB_ECC, dline);
-      wdb[src][ops[trk].wdb_slot] = '{
+      wdb[wdb_host][ops[trk].wdb_slot] = '{
           data: ops[trk].data,
           mask: ops[trk].mask,
           error: ops[trk].wdb_error
       };
+      wdb_waiting[wdb_host][ops[trk].wdb_slot] = 1'b1;
       item.wdb_slot = wdb_idx_t'(ops[trk].wdb_slot);
+      if (kind == OP_SNOOP) snoop_writes++;
+      if (wdb_host != src) foreign_fetches++;
     end
+    if (kind == OP_POISON) poison_writes++;
     write_slverr[dline] = $urandom_range(99, 0) < slverr_pct;
     case (kind)
       OP_READ: begin
@@ -422,7 +444,7 @@ module tb_mem;
         item.kind = IK_PREAD;
         rd_list[list_index(ops[trk].port, src)].push_back(item);
       end
-      OP_WRITE: begin
+      OP_WRITE, OP_SNOOP, OP_POISON: begin
         item.kind = IK_WRITE;
         wr_list[list_index(ops[trk].port, src)].push_back(item);
       end
@@ -446,6 +468,7 @@ module tb_mem;
     completed++;
     completed_by_src[op.src]++;
     if (op.kind == OP_WRITE || op.kind == OP_PART) wdb_free[op.src].push_back(op.wdb_slot);
+    if (op.kind == OP_SNOOP) snoop_free[op.wdb_host].push_back(op.wdb_slot);
     trk_free.push_back(trk);
   endfunction
 
@@ -502,6 +525,7 @@ module tb_mem;
       expect_record(ER_RSP_ECC, dline_t'({2'(port), 1'b0, rd_done[port].rrb_slot}));
       release_queue[port].push_back(int'(rd_done[port].rrb_slot));
       release_owner[port].push_back(op.src);
+      if (op.kind == OP_PART) wdb_waiting[op.wdb_host][op.wdb_slot] = 1'b0;
       finish_op(trk);
       return;
     end
@@ -552,7 +576,8 @@ module tb_mem;
           wdb_slot: wdb_idx_t'(op.wdb_slot),
           rrb_slot: rd_done[port].rrb_slot,
           poison: status != RSP_OK,
-          writeback: op.kind == OP_WB
+          writeback: op.kind == OP_WB,
+          wdb_host: HOST_W'(op.wdb_host)
       };
       wr_list[list_index(port, op.src)].push_back(item);
     end
@@ -565,7 +590,8 @@ module tb_mem;
     bit slverr;
     bit bad;
     bit table_bad;
-    if (!op.live || !(op.kind inside {OP_WRITE, OP_PART, OP_WB}) || op.port != port) begin
+    if (!op.live || !(op.kind inside {OP_WRITE, OP_PART, OP_WB, OP_SNOOP, OP_POISON}) ||
+        op.port != port) begin
       fail($sformatf("write done for tracker %0d that has no write on port %0d", trk, port));
       return;
     end
@@ -585,11 +611,14 @@ module tb_mem;
            bad || slverr
            ));
     end
+    if (wdb_waiting[op.wdb_host][op.wdb_slot] && op.kind inside {OP_WRITE, OP_PART, OP_SNOOP}) begin
+      fail($sformatf("tracker %0d line %0h: write done before its data was fetched", trk, op.dline));
+    end
     if (slverr) begin
       if (!table_bad) expect_record(ER_AXI, op.dline);
-    end else if (bad) begin
+    end else if (bad || op.kind == OP_POISON) begin
       content_poison[op.dline] = 1'b1;
-    end else if (op.kind == OP_WRITE) begin
+    end else if (op.kind == OP_WRITE || op.kind == OP_SNOOP) begin
       content[op.dline] = op.data;
       content_poison[op.dline] = 1'b0;
     end else if (op.kind == OP_PART) begin
@@ -674,6 +703,9 @@ module tb_mem;
         kind = roll < pct_read ? OP_READ : roll < pct_read + pct_write ? OP_WRITE : OP_PART;
         host = src;
       end
+      roll = $urandom_range(99, 0);
+      if (roll < pct_snoop) kind = OP_SNOOP;
+      else if (roll < pct_snoop + pct_poison) kind = OP_POISON;
       for (int attempt = 0; attempt < 4; attempt++) begin
         dline = pool[host][$urandom_range(POOL_LINES-1, 0)];
         if (only_port >= 0) dline[3:2] = 2'(only_port);
@@ -790,6 +822,17 @@ module tb_mem;
         wdb_pipe_valid[host] = wdb_rd_valid[host];
         wdb_pipe_slot[host]  = int'(wdb_rd_slot[host]);
         if (wdb_rd_valid[host] && !wdb_rd_last[host]) fail("WDB read without last");
+        if (wdb_rd_valid[host]) begin
+          if (int'(wdb_rd_slot[host]) >= WDB_WORDS) begin
+            fail($sformatf("host %0d buffer read of word %0d", host, wdb_rd_slot[host]));
+            wdb_pipe_valid[host] = 1'b0;
+          end else if (!wdb_waiting[host][wdb_rd_slot[host]]) begin
+            fail($sformatf("host %0d buffer word %0d read with no write waiting for it", host,
+                           wdb_rd_slot[host]));
+          end else begin
+            wdb_waiting[host][wdb_rd_slot[host]] = 1'b0;
+          end
+        end
       end
 
       if (random_on) generate_ops();
@@ -919,6 +962,9 @@ module tb_mem;
       egr_expect[host].delete();
       wdb_free[host].delete();
       for (int slot = 0; slot < WDB_SLOTS; slot++) wdb_free[host].push_back(slot);
+      snoop_free[host].delete();
+      for (int slot = WDB_SLOTS; slot < WDB_WORDS; slot++) snoop_free[host].push_back(slot);
+      for (int slot = 0; slot < WDB_WORDS; slot++) wdb_waiting[host][slot] = 1'b0;
       wdb_pipe_valid[host] = 1'b0;
     end
     for (int port = 0; port < NUM_AXI; port++) begin
@@ -996,8 +1042,8 @@ module tb_mem;
     return 1'b1;
   endfunction
 
-  task automatic run_one(op_kind_e kind, int src, dline_t dline);
-    automatic int trk = start_op(kind, src, dline);
+  task automatic run_one(op_kind_e kind, int src, dline_t dline, int buffer = -1);
+    automatic int trk = start_op(kind, src, dline, buffer);
     if (trk < 0) fail("directed operation did not start");
     wait_idle();
   endtask
@@ -1032,6 +1078,11 @@ module tb_mem;
       end
     end
     if (rd_table_ded.size() != 0 || wr_table_ded.size() != 0) fail("table flip never taken");
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int slot = 0; slot < WDB_WORDS; slot++) begin
+        if (wdb_waiting[host][slot]) fail($sformatf("host %0d buffer word %0d never read", host, slot));
+      end
+    end
     if (lost_seen != 0) fail($sformatf("%0d records lost in a manager", lost_seen));
     if (completed == 0) fail("nothing completed");
   endtask
@@ -1055,6 +1106,7 @@ module tb_mem;
     for (int trk = 0; trk < TRK_IDS; trk++) trk_free.push_back(trk);
     for (int host = 0; host < NUM_HOSTS; host++) begin
       for (int slot = 0; slot < WDB_SLOTS; slot++) wdb_free[host].push_back(slot);
+      for (int slot = WDB_SLOTS; slot < WDB_WORDS; slot++) snoop_free[host].push_back(slot);
       for (int index = 0; index < POOL_LINES; index++) begin
         pool[host][index] = dline_t'({
           10'($urandom_range(1023, 0)), 5'(index >> 4), 2'(host), 4'(index)
@@ -1318,6 +1370,53 @@ module tb_mem;
         pct_part = 0;
         set_random(1500, 1'b0);
       end
+      "snoop": begin
+        $display("snoop: snoop data from every buffer and poison writes on every list");
+        pct_snoop = 20;
+        pct_poison = 10;
+        set_random(500, 1'b1);
+      end
+      "snoop_errors": begin
+        $display("snoop_errors: snoop data with double-bit errors and AXI error responses");
+        pct_snoop = 30;
+        pct_poison = 10;
+        wdb_error_pct = 10;
+        slverr_pct = 10;
+        set_random(400, 1'b1);
+      end
+      "snoop_directed": begin
+        automatic dline_t line_a = pool[0][5];
+        automatic dline_t line_b = pool[3][6];
+        fault_fixed = 1'b1;
+        fault[line_a] = '{kind: FAULT_NONE, device: 0, second: 0};
+        fault[line_b] = '{kind: FAULT_NONE, device: 0, second: 0};
+        read_slverr[line_a] = 1'b0;
+        read_slverr[line_b] = 1'b0;
+        $display("snoop_directed: host 0 writes snoop data from host 2, host 1 reads it");
+        run_one(OP_SNOOP, 0, line_a, 2);
+        run_one(OP_READ, 1, line_a);
+        $display("snoop_directed: an internal tracker writes snoop data from host 3");
+        run_one(OP_SNOOP, SRC_INTERNAL, line_b, 3);
+        run_one(OP_READ, 3, line_b);
+        $display("snoop_directed: host 1 writes the line poisoned with no data");
+        run_one(OP_POISON, 1, line_a);
+        if (!poisoned(line_a)) fail("poison write left the line good");
+        run_one(OP_READ, 2, line_a);
+        $display("snoop_directed: a double-bit error in a snoop slot poisons the line");
+        run_one(OP_WRITE, 0, line_b);
+        wdb_error_pct = 100;
+        run_one(OP_SNOOP, 2, line_b, 1);
+        wdb_error_pct = 0;
+        if (!poisoned(line_b)) fail("snoop slot error left the line good");
+        run_one(OP_READ, 0, line_b);
+        $display("snoop_directed: a full write heals both lines");
+        run_one(OP_WRITE, 2, line_a);
+        run_one(OP_SNOOP, 3, line_b, 0);
+        run_one(OP_READ, 0, line_a);
+        run_one(OP_READ, 1, line_b);
+        if (poisoned(line_a) || poisoned(line_b)) fail("a write did not heal its line");
+        if (poison_reads != 2) fail($sformatf("%0d poison reads, expected 2", poison_reads));
+      end
       default: fail({"unknown test ", test});
     endcase
 
@@ -1346,6 +1445,11 @@ module tb_mem;
       if (double_flips == 0 || egr_poison_seen == 0) fail("SRAM double-bit errors");
     end
     if (test == "poison" && poison_reads == 0) fail("no poison seen");
+    if (test.substr(0, 4) == "snoop") begin
+      $display("snoop: %0d snoop data writes, %0d poison writes, %0d fetches from another buffer",
+               snoop_writes, poison_writes, foreign_fetches);
+      if (snoop_writes == 0 || poison_writes == 0 || foreign_fetches == 0) fail("no snoop traffic");
+    end
     check_end();
     $display("%0d operations, %0d corrected reads, %0d poison reads, %0d records, %0d write-backs",
              completed, corrected_reads, poison_reads, err_seen, wb_seen);

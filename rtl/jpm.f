@@ -34,6 +34,9 @@ rtl/core/jpm_trk_alloc.sv
 rtl/core/jpm_trk_check.sv
 rtl/core/jpm_trk_ready.sv
 rtl/core/jpm_trk_rsp.sv
+rtl/core/jpm_trk_look.sv
+rtl/core/jpm_trk_evq.sv
+rtl/core/jpm_trk_errq.sv
 rtl/core/jpm_trk_table.sv
 rtl/core/jpm_trk_sweep.sv
 rtl/core/jpm_trk.sv

@@ -95,6 +95,7 @@ module jpm_top
   logic [NUM_HOSTS-1:0] dec_err_valid;
   err_rec_t [NUM_HOSTS-1:0] dec_err;
   logic [NUM_HOSTS-1:0] dec_sram_sec;
+  logic dec_init_done;
   logic init_done;
 
   // Extent commands
@@ -175,6 +176,49 @@ module jpm_top
   logic scrub_err_valid;
   err_rec_t scrub_err;
 
+  // Coherence: lookups, results and set frees per slice
+  logic [NUM_AXI-1:0] look_valid;
+  coh_req_t [NUM_AXI-1:0] look;
+  logic [NUM_AXI-1:0] look_ready;
+  logic [NUM_AXI-1:0] res_valid;
+  coh_rsp_t [NUM_AXI-1:0] res;
+  logic [NUM_AXI-1:0] set_free_valid;
+  logic [NUM_AXI-1:0][8:0] set_free_set;
+
+  // Coherence: snoops and answers per host
+  logic [NUM_HOSTS-1:0] snoop_done_valid;
+  snoop_done_t [NUM_HOSTS-1:0] snoop_done;
+  logic [NUM_HOSTS-1:0] snoop_valid;
+  snoop_t [NUM_HOSTS-1:0] snoop;
+  logic [NUM_HOSTS-1:0] snoop_ready;
+  logic [NUM_HOSTS-1:0] snoop_ans_valid;
+  snoop_ans_t [NUM_HOSTS-1:0] snoop_ans;
+  logic [NUM_HOSTS-1:0] snoop_drop_valid;
+  snoop_slot_t [NUM_HOSTS-1:0] snoop_drop_slot;
+  logic [NUM_HOSTS-1:0] coh_fail;
+  logic [NUM_HOSTS-1:0][3:0] coh_reason;
+  logic [NUM_HOSTS-1:0] flit_running;
+  logic [NUM_HOSTS-1:0] snoop_credit_full;
+  logic [NUM_HOSTS-1:0] snoop_data_held;
+  logic [NUM_HOSTS-1:0] snoop_ans_pending;
+
+  // Coherence: shared-extent table and status
+  shx_entry_t [SHX_ENTRIES-1:0] shx;
+  logic [6:0] shx_used;
+  logic coh_clearing;
+  logic coh_lost;
+  logic [NUM_HOSTS-1:0][5:0] snoops_out;
+  logic [NUM_HOSTS-1:0] snoop_sent;
+  logic [NUM_HOSTS-1:0] snoop_data;
+  logic [NUM_AXI-1:0] filter_sec;
+  logic [NUM_AXI-1:0] coh_err_valid;
+  err_rec_t [NUM_AXI-1:0] coh_err;
+  logic [NUM_HOSTS-1:0] stale_wb;
+  logic evict_taken;
+  logic trk_glob_err_valid;
+  err_rec_t trk_glob_err;
+  logic trk_glob_err_drop;
+
   // Error record sources
   logic [NUM_HOSTS-1:0][2:0] host_err_valid;
   err_rec_t [NUM_HOSTS-1:0][2:0] host_err;
@@ -226,7 +270,20 @@ module jpm_top
         .o_err              (port_err[h]),
         .o_sram_sec         (port_sram_sec[h]),
         .o_ingress_sec      (ingress_sram_sec[h]),
-        .o_credit_room      (credit_room[h])
+        .o_credit_room      (credit_room[h]),
+        .o_snoop_ans_valid  (snoop_ans_valid[h]),
+        .o_snoop_ans        (snoop_ans[h]),
+        .i_snoop_valid      (snoop_valid[h]),
+        .i_snoop            (snoop[h]),
+        .o_snoop_ready      (snoop_ready[h]),
+        .i_snoop_drop_valid (snoop_drop_valid[h]),
+        .i_snoop_drop_slot  (snoop_drop_slot[h]),
+        .i_coh_fail         (coh_fail[h]),
+        .i_coh_reason       (coh_reason[h]),
+        .o_flit_running     (flit_running[h]),
+        .o_snoop_credit_full(snoop_credit_full[h]),
+        .o_snoop_data_held  (snoop_data_held[h]),
+        .o_snoop_ans_pending(snoop_ans_pending[h])
     );
 
     // Collect the host's error records
@@ -256,7 +313,7 @@ module jpm_top
       .o_cmd_result     (cmd_result),
       .i_state_sel      (state_sel),
       .o_state          (ext_state),
-      .o_init_done      (init_done),
+      .o_init_done      (dec_init_done),
       .o_zero_valid     (zero_valid),
       .o_zero_ext       (zero_ext),
       .i_zero_ready     (zero_ready),
@@ -267,11 +324,19 @@ module jpm_top
       .o_err_valid      (dec_err_valid),
       .o_err            (dec_err),
       .o_sram_sec       (),
-      .o_host_sec       (dec_sram_sec)
+      .o_host_sec       (dec_sram_sec),
+      .i_coh_lost       (coh_lost),
+      .o_shx            (shx),
+      .o_shx_used       (shx_used)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  jpm_trk u_trk (
+  // Enable the ports once the extent tables and the filter are both written
+  assign init_done = dec_init_done && !coh_clearing;
+
+  jpm_trk #(
+      .FILTER_SETS(FILTER_SETS)
+  ) u_trk (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_cfg              (cfg),
@@ -305,7 +370,62 @@ module jpm_top
       .o_wdb_release_valid(wdb_release_valid),
       .o_wdb_release_slot (wdb_release_slot),
       .o_err_valid        (trk_err_valid),
-      .o_err              (trk_err)
+      .o_err              (trk_err),
+      .o_look_valid       (look_valid),
+      .o_look             (look),
+      .i_look_ready       (look_ready),
+      .i_res_valid        (res_valid),
+      .i_res              (res),
+      .i_set_free_valid   (set_free_valid),
+      .i_set_free_set     (set_free_set),
+      .i_snoop_done_valid (snoop_done_valid),
+      .i_snoop_done       (snoop_done),
+      .o_stale_wb         (stale_wb),
+      .o_evict_taken      (evict_taken),
+      .o_err_valid_glob   (trk_glob_err_valid),
+      .o_err_glob         (trk_glob_err),
+      .o_err_drop_glob    (trk_glob_err_drop)
+  );
+
+  jpm_coh #(
+      .EXTENT_LOG2(EXTENT_LOG2),
+      .DEVICE_LOG2(DEVICE_LOG2),
+      .FILTER_SETS(FILTER_SETS),
+      .FILTER_WAYS(FILTER_WAYS)
+  ) u_coh (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_look_valid       (look_valid),
+      .i_look             (look),
+      .o_look_ready       (look_ready),
+      .o_res_valid        (res_valid),
+      .o_res              (res),
+      .o_set_free_valid   (set_free_valid),
+      .o_set_free_set     (set_free_set),
+      .o_snoop_done_valid (snoop_done_valid),
+      .o_snoop_done       (snoop_done),
+      .i_shx              (shx),
+      .o_snoop_valid      (snoop_valid),
+      .o_snoop            (snoop),
+      .i_snoop_ready      (snoop_ready),
+      .i_snoop_ans_valid  (snoop_ans_valid),
+      .i_snoop_ans        (snoop_ans),
+      .o_snoop_drop_valid (snoop_drop_valid),
+      .o_snoop_drop_slot  (snoop_drop_slot),
+      .o_coh_fail         (coh_fail),
+      .o_coh_reason       (coh_reason),
+      .i_fail_stop        (fail_stop),
+      .i_snoop_ans_pending(snoop_ans_pending),
+      .i_flit_running     (flit_running),
+      .i_snoop_credit_full(snoop_credit_full),
+      .o_clearing         (coh_clearing),
+      .o_lost             (coh_lost),
+      .o_snoops_out       (snoops_out),
+      .o_snoop_sent       (snoop_sent),
+      .o_snoop_data       (snoop_data),
+      .o_sram_sec         (filter_sec),
+      .o_err_valid        (coh_err_valid),
+      .o_err              (coh_err)
   );
 
   jpm_mem u_mem (
@@ -416,7 +536,8 @@ module jpm_top
       .o_err            (scrub_err)
   );
 
-  // Collect global error records and SRAM events
+  // Collect global error records: the memory managers, then scrub. The register block
+  // queues the filter slices' records and then the tracker unit's after these.
   assign glob_err_valid = {scrub_err_valid, mem_err_valid};
   assign glob_err = {scrub_err, mem_err};
 
@@ -458,7 +579,23 @@ module jpm_top
       .i_ingress_sec    (ingress_sram_sec),
       .i_mem_sec        (mem_sram_sec),
       .o_irq_host       (o_irq_host),
-      .o_irq_global     (o_irq_global)
+      .o_irq_global     (o_irq_global),
+      .i_shx            (shx),
+      .i_shx_used       (shx_used),
+      .i_coh_clearing   (coh_clearing),
+      .i_coh_lost       (coh_lost),
+      .i_snoops_out     (snoops_out),
+      .i_snoop_sent     (snoop_sent),
+      .i_snoop_data     (snoop_data),
+      .i_filter_sec     (filter_sec),
+      .i_coh_err_valid  (coh_err_valid),
+      .i_coh_err        (coh_err),
+      .i_stale_wb       (stale_wb),
+      .i_evict_taken    (evict_taken),
+      .i_trk_err_valid  (trk_glob_err_valid),
+      .i_trk_err        (trk_glob_err),
+      .i_trk_err_drop   (trk_glob_err_drop),
+      .i_snoop_data_held(snoop_data_held)
   );
 
   // Assertions

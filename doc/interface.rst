@@ -1220,34 +1220,39 @@ and invalidates the copies of other hosts (back-invalidation) when a host
 needs the line. Private extents, described in the sections above, keep their
 behaviour, latency and throughput exactly.
 
-This version of the RTL does not implement shared extents. This section
-specifies them ahead of their RTL, and ``VERSION`` will read a minor version
-of 1 or more in a block that implements them. Until then the block treats
-the new fields and messages as the released specification says:
+This version of the RTL implements shared extents, and ``VERSION`` reads a
+minor version of 1. A block of minor version 0 does not implement them, so
+you must read ``VERSION`` before you map a shared extent, because such a
+block would map it as a private one. The leave of a member, the sweeps and
+the snoop timeout are left to a later version, and this version handles the
+events that need them as follows:
 
 .. list-table::
    :header-rows: 1
 
-   * - Input
+   * - Event
      - Outcome in this version
-   * - ``SHARED`` bit of ``EXT_CMD``
-     - Ignored, so a MAP with it set runs as a private MAP. It is refused
-       unless the extent is CLEAN
-   * - Registers added for shared extents
-     - Not decoded. An access answers ``PSLVERR`` and a write is dropped
-   * - New bits of existing registers
-     - Read zero, and writes to them are ignored
-   * - Opcodes 4 to 7 from a host
-     - Malformed. The port fail-stops with ``REASON`` malformed flit
-   * - Nonzero ``credit_c`` in a flit header from a host
-     - Malformed, as a nonzero reserved field
-   * - Control word bits 47:41 from a host
-     - Ignored. The block sends zero in them
-   * - BI_SNP
-     - Never sent
-
-You must therefore read ``VERSION`` before you map a shared extent, because
-this version would map it as a private one.
+   * - UNMAP of a member
+     - Refused, with ``RESULT`` refused. A host stays a member until the
+       block is reset
+   * - A snoop unanswered past ``SNOOP_TIMEOUT``
+     - No fail-stop. The snoop waits for its answer. ``SNOOP_TIMEOUT``
+       reads and writes as specified and has no other effect
+   * - A member's port fail-stops
+     - Its outstanding and unsent snoops complete without data, and a
+       tracker whose snoop went to it as the E holder writes the line
+       poisoned with record code 19, as specified. No sweep follows, so the
+       filter still records the host. A later lookup that would snoop it
+       while its port is fail-stopped counts the snoop as answered at once
+       without data, and writes the line poisoned if the host was E
+   * - ``PORT_RESTART`` of a member
+     - Accepted without a sweep, once no snoop data of the port waits to be
+       written. A line that the host held E and that no lookup reached
+       while the port was fail-stopped is then snooped as usual and keeps
+       the value that memory holds, without poison. You should therefore
+       not restart the port of a member that may hold dirty lines
+   * - ``SWEEP`` of ``COH_HOST_STATUS``
+     - Reads 0
 
 Membership
 ^^^^^^^^^^

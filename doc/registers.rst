@@ -665,13 +665,14 @@ Shared extents
 --------------
 
 The fields and registers of this section serve shared extents, which the
-interface specification describes under Shared extents. This version of the
-RTL does not implement them. The registers below are not decoded, so an
-access to one answers ``PSLVERR`` and a write to it is dropped, and the new
-fields of existing registers read zero and ignore writes. ``SHARED`` in
-``EXT_CMD`` is therefore ignored, and a MAP with it set runs as a private
-MAP. A block that implements shared extents reads a minor version of 1 or
-more in ``VERSION``, and you must check it before you map a shared extent.
+interface specification describes under Shared extents. A block that
+implements them reads a minor version of 1 or more in ``VERSION``, as this
+version does. A block of minor version 0 does not decode the registers below,
+so an access to one answers ``PSLVERR``, its new fields of existing registers
+read zero, and it runs a MAP with ``SHARED`` set as a private MAP. You must
+therefore check ``VERSION`` before you map a shared extent. The interface
+specification lists what this version leaves to a later one (Shared extents,
+Outcome in this version).
 
 .. list-table:: Fields added to existing registers
    :header-rows: 1

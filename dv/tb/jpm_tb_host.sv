@@ -2,6 +2,7 @@
 
 module jpm_tb_host
   import jpm_tb_pkg::*;
+  import jpm_tb_cache_pkg::*;
 #(
     parameter int HOST = 0,
     parameter bit CHIP_SIDE = 1'b0
@@ -258,6 +259,25 @@ module jpm_tb_host
   longint my_ret_a;
   longint my_ret_b;
 
+  // Shared extents: the cache, class C and snoop answers
+  jpm_tb_cache cache = new(HOST);
+  int snoop_limit;
+  bit hold_c;
+  bit expect_class_c;
+  bit coh_live[256];
+  longint coh_pin[256];
+  longint sent_c;
+  longint peer_ret_c;
+  bit [7:0] peer_field_c;
+  int peer_limit_c;
+  longint recv_c;
+  longint my_ret_c;
+  longint snoops_received;
+  longint answers_sent;
+  longint answer_lines_sent;
+  longint max_answer_wait;
+  longint late_answers;
+
   // Chip side of the loopback self-test
   typedef struct {
     tb_msg_t message;
@@ -267,6 +287,22 @@ module jpm_tb_host
   bit [511:0] chip_memory[bit [39:0]];
   longint chip_req_pin[256];
   longint chip_rsp_pin[256];
+
+  // Snoop directory of the chip side, one host, for the coherent self-test
+  bit chip_coherent;
+  int chip_snoop_per_mille;
+  int chip_snoop_max;
+  int chip_dir[bit [39:0]];
+  bit [39:0] chip_lines[$];
+  tb_msg_t chip_in_q[$];
+  bit chip_snoop_busy[TB_SNOOP_IDS];
+  bit [39:0] chip_snoop_addr[TB_SNOOP_IDS];
+  bit chip_snoop_e[TB_SNOOP_IDS];
+  int chip_snoops_out;
+  longint chip_snoops_sent;
+  longint chip_answers;
+  longint chip_answer_lines;
+  longint chip_stale_wbs;
 
   // Report a rule broken by the partner
   function automatic void fail(input string message);
@@ -309,6 +345,17 @@ module jpm_tb_host
   // Leave a share of cycles empty on every lane, which the receiver skips
   function automatic void set_gaps(input int percent);
     gap_percent = percent;
+  endfunction
+
+  // Snoop limit sent in the next training word, 1 to 128
+  function automatic void set_snoop_limit(input int limit);
+    if (limit < 1 || limit > TB_SNOOP_LIMIT_MAX) fail($sformatf("snoop limit %0d outside 1 to 128", limit));
+    else snoop_limit = limit;
+  endfunction
+
+  // Stop returning host class-C credits, and return the backlog when released
+  function automatic void hold_snoop_credits(input bit on);
+    hold_c = on;
   endfunction
 
   function automatic void hold_credits(input bit on);
@@ -492,6 +539,7 @@ module jpm_tb_host
   function automatic void drop_session();
     flush_requests();
     lose_outstanding();
+    cache.lose_all();
     session = 1'b0;
     fresh_link_state();
     train_after_flit();
@@ -529,6 +577,15 @@ module jpm_tb_host
     rx_next_new = '0;
     sent_field_a = '0;
     sent_field_b = '0;
+    sent_c = 0;
+    peer_ret_c = 0;
+    peer_field_c = '0;
+    recv_c = 0;
+    my_ret_c = 0;
+    for (int tag = 0; tag < 256; tag++) coh_live[tag] = 1'b0;
+    chip_in_q.delete();
+    for (int id = 0; id < TB_SNOOP_IDS; id++) chip_snoop_busy[id] = 1'b0;
+    chip_snoops_out = 0;
   endfunction
 
   function automatic void reset_agent();
@@ -557,6 +614,7 @@ module jpm_tb_host
     flits_delivered = 0;
     req_q.delete();
     lose_outstanding();
+    cache.lose_all();
     dut_tx_stop_cycle = -1;
     bad_flit_pin = -1;
     bad_flit_pins.delete();
@@ -579,6 +637,12 @@ module jpm_tb_host
     crc1_run = 0;
     peer_limit_a = 0;
     peer_limit_b = 0;
+    peer_limit_c = 0;
+    snoops_received = 0;
+    answers_sent = 0;
+    answer_lines_sent = 0;
+    max_answer_wait = 0;
+    late_answers = 0;
     fill_left = 0;
     fill_done = 1'b0;
     reset_fault_knobs();
@@ -599,6 +663,16 @@ module jpm_tb_host
     bucket_leak = TB_BUCKET_LEAK;
     bucket_thresh = TB_BUCKET_THRESH;
     train_timeout = TB_TRAIN_TIMEOUT;
+    snoop_limit = TB_SNOOP_LIMIT;
+    hold_c = 1'b0;
+    expect_class_c = 1'b0;
+    chip_coherent = 1'b0;
+    chip_snoop_per_mille = 0;
+    chip_snoop_max = 4;
+    chip_snoops_sent = 0;
+    chip_answers = 0;
+    chip_answer_lines = 0;
+    chip_stale_wbs = 0;
     powered_off = 1'b0;
     mute_pending = 1'b0;
     muted = 1'b0;
@@ -665,7 +739,7 @@ module jpm_tb_host
 
   // Credit class of a message
   function automatic bit class_b(input bit [3:0] opcode);
-    return opcode == TB_OP_WR_FULL || opcode == TB_OP_WR_PART || opcode == TB_OP_RD_DATA;
+    return tb_coh_class(opcode) == 1;
   endfunction
 
   // Receive lanes in training: align, deskew and check blocks
@@ -886,14 +960,14 @@ module jpm_tb_host
       return;
     end
     crc1_run = 0;
-    problem = tb_check_header(header);
+    problem = tb_coh_check_header(header);
     if (problem != "") begin
       fail({"malformed flit header: ", problem});
       return;
     end
 
     take_ack(header.ack_seq, header.ack_status);
-    take_credits(header.credit_a, header.credit_b);
+    take_credits(header.credit_a, header.credit_b, header.reserved[7:0]);
     if (header.kind == TB_FLIT_DATA && (!rx_seen_any || tb_seq_diff(header.seq, rx_next_new) < 128)) begin
       rx_seen_any = 1'b1;
       rx_next_new = header.seq + 8'd1;
@@ -1014,9 +1088,14 @@ module jpm_tb_host
   endfunction
 
   // Credits returned by the partner, cumulative modulo 256
-  function automatic void take_credits(input bit [7:0] field_a, input bit [7:0] field_b);
+  function automatic void take_credits(input bit [7:0] field_a, input bit [7:0] field_b, input bit [7:0] field_c);
     int delta_a = tb_seq_diff(field_a, peer_field_a);
     int delta_b = tb_seq_diff(field_b, peer_field_b);
+    int delta_c = tb_seq_diff(field_c, peer_field_c);
+    if (delta_c > sent_c - peer_ret_c)
+      fail($sformatf("%0d class C credits returned with %0d outstanding", delta_c, sent_c - peer_ret_c));
+    peer_field_c = field_c;
+    peer_ret_c += delta_c;
     if (delta_a > sent_a - peer_ret_a)
       fail($sformatf("%0d class A credits returned with %0d outstanding", delta_a, sent_a - peer_ret_a));
     if (delta_b > sent_b - peer_ret_b)
@@ -1030,13 +1109,21 @@ module jpm_tb_host
   // Release the messages of an in-order flit
   function automatic void deliver_flit(input tb_flit_t flit, input longint pin_cycle);
     tb_msg_t messages[$];
-    string problem = tb_unpack_body(flit, CHIP_SIDE, messages);
+    string problem = tb_coh_unpack(flit, CHIP_SIDE, messages);
     if (problem != "") begin
       fail({"malformed flit: ", problem});
       return;
     end
     flits_delivered++;
     foreach (messages[i]) begin
+      if (tb_coh_class(messages[i].opcode) == 2) begin
+        recv_c++;
+        if (recv_c - my_ret_c > (CHIP_SIDE ? TB_CHIP_CREDIT_C : snoop_limit))
+          fail($sformatf("%s beyond the class C limit", tb_coh_name(messages[i].opcode)));
+        if (CHIP_SIDE) chip_take_answer(messages[i]);
+        else take_snoop(messages[i], pin_cycle);
+        continue;
+      end
       if (class_b(messages[i].opcode)) begin
         recv_b++;
         if (recv_b - my_ret_b > (CHIP_SIDE ? TB_CHIP_CREDIT_B : host_limit_b))
@@ -1054,6 +1141,17 @@ module jpm_tb_host
       if (CHIP_SIDE) begin
         chip_req_pin[messages[i].tag] = pin_cycle;
         chip_take_request(messages[i]);
+      end else if (coh_live[messages[i].tag]) begin
+        coh_live[messages[i].tag] = 1'b0;
+        if (messages[i].opcode == TB_OP_RD_DATA) begin
+          if (messages[i].status == TB_ST_ERROR && messages[i].data != '0)
+            fail($sformatf("RD_DATA with ERROR for cache tag %0d carries data", messages[i].tag));
+          rx_data_lines++;
+          cache.take_read_data(messages[i].tag, messages[i].status, messages[i].data, pin_cycle);
+        end else begin
+          if (messages[i].status == TB_ST_POISON) fail($sformatf("CPL with POISON for cache tag %0d", messages[i].tag));
+          cache.take_cpl(messages[i].tag, messages[i].status, pin_cycle);
+        end
       end
       else take_response(messages[i], pin_cycle);
     end
@@ -1086,27 +1184,115 @@ module jpm_tb_host
     live_count--;
   endfunction
 
-  // Chip side: store writes and answer after a short delay
+  // Chip side: take a request, at once or behind the snoops of the directory
   function automatic void chip_take_request(input tb_msg_t message);
+    if (chip_coherent) chip_in_q.push_back(message);
+    else chip_answer_request(message);
+    if (class_b(message.opcode)) my_ret_b++;
+    else my_ret_a++;
+  endfunction
+
+  // Chip side: store writes and answer after a short delay
+  function automatic void chip_answer_request(input tb_msg_t message);
     pending_rsp_t pending;
     bit [511:0] line = chip_memory.exists(message.addr) ? chip_memory[message.addr] : '0;
+    bit stale = chip_coherent && message.opcode == TB_OP_WB && chip_state(message.addr) != TB_LS_E;
     pending.message = message;
     pending.message.addr = '0;
     pending.message.mask = '1;
     pending.message.status = TB_ST_OK;
     pending.ready = cycle + $urandom_range(60, 10);
-    if (message.opcode == TB_OP_RD_REQ) begin
+    if (message.opcode == TB_OP_RD_REQ || message.opcode == TB_OP_RD_OWN) begin
       pending.message.opcode = TB_OP_RD_DATA;
       pending.message.data = line;
     end else begin
       for (int i = 0; i < 64; i++) if (message.mask[i]) line[8*i+:8] = message.data[8*i+:8];
-      chip_memory[message.addr] = line;
+      if (stale) chip_stale_wbs++;
+      else chip_memory[message.addr] = line;
       pending.message.opcode = TB_OP_CPL;
       pending.message.data = '0;
     end
+    if (chip_coherent) begin
+      if (!chip_dir.exists(message.addr)) chip_lines.push_back(message.addr);
+      case (message.opcode)
+        TB_OP_RD_REQ: chip_dir[message.addr] = TB_LS_S;
+        TB_OP_RD_OWN: chip_dir[message.addr] = TB_LS_E;
+        default: if (!stale) chip_dir[message.addr] = TB_LS_I;
+      endcase
+    end
     chip_rsp_q.push_back(pending);
-    if (class_b(message.opcode)) my_ret_b++;
-    else my_ret_a++;
+  endfunction
+
+  function automatic int chip_state(input bit [39:0] addr);
+    return chip_dir.exists(addr) ? chip_dir[addr] : TB_LS_I;
+  endfunction
+
+  function automatic bit chip_snooping(input bit [39:0] addr);
+    for (int id = 0; id < TB_SNOOP_IDS; id++) if (chip_snoop_busy[id] && chip_snoop_addr[id] == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Chip side: free the entry and send BI_SNP behind every response queued before it
+  function automatic void chip_send_snoop(input bit [39:0] addr);
+    pending_rsp_t pending;
+    int id = 0;
+    while (chip_snoop_busy[id]) id++;
+    chip_snoop_busy[id] = 1'b1;
+    chip_snoop_addr[id] = addr;
+    chip_snoop_e[id] = chip_state(addr) == TB_LS_E;
+    chip_dir[addr] = TB_LS_I;
+    chip_snoops_out++;
+    chip_snoops_sent++;
+    pending.message = '{opcode: TB_OP_BI_SNP, tag: 8'(id), status: TB_ST_OK, addr: addr, mask: '1, data: '0};
+    pending.ready = cycle;
+    chip_rsp_q.push_back(pending);
+  endfunction
+
+  // Chip side: an answer writes its data and frees the snoop at once
+  function automatic void chip_take_answer(input tb_msg_t message);
+    int id = message.tag;
+    my_ret_c = recv_c;
+    if (id >= TB_SNOOP_IDS || !chip_snoop_busy[id]) begin
+      fail($sformatf("%s for snoop id %0d, which is not outstanding", tb_coh_name(message.opcode), id));
+      return;
+    end
+    chip_answers++;
+    if (message.opcode == TB_OP_BI_RSP_DATA) begin
+      chip_answer_lines++;
+      if (!chip_snoop_e[id]) fail($sformatf("BI_RSP_DATA for snoop id %0d of line %h, which the host held S", id,
+                                            chip_snoop_addr[id]));
+      else chip_memory[chip_snoop_addr[id]] = message.data;
+    end
+    chip_snoop_busy[id] = 1'b0;
+    chip_snoops_out--;
+  endfunction
+
+  // Chip side: random snoops of held lines, and requests in order, each
+  // waiting for the snoops of its line. An uncached write of a held line
+  // snoops it first.
+  function automatic void chip_step();
+    if (chip_snoop_per_mille > 0 && chip_snoops_out < chip_snoop_max && chip_lines.size() > 0 &&
+        $urandom_range(999) < chip_snoop_per_mille) begin
+      bit [39:0] addr = chip_lines[$urandom_range(chip_lines.size() - 1)];
+      if (chip_state(addr) != TB_LS_I && !chip_snooping(addr)) chip_send_snoop(addr);
+    end
+    while (chip_in_q.size() > 0) begin
+      tb_msg_t message = chip_in_q[0];
+      if (chip_snooping(message.addr)) return;
+      if ((message.opcode == TB_OP_WR_FULL || message.opcode == TB_OP_WR_PART) && chip_state(message.addr) != TB_LS_I)
+      begin
+        if (chip_snoops_out < TB_SNOOP_IDS) chip_send_snoop(message.addr);
+        return;
+      end
+      void'(chip_in_q.pop_front());
+      chip_answer_request(message);
+    end
+  endfunction
+
+  // Host side: a BI_SNP goes to the cache, after every message before it
+  function automatic void take_snoop(input tb_msg_t message, input longint pin_cycle);
+    snoops_received++;
+    cache.take_snoop(message.tag, message.addr, pin_cycle);
   endfunction
 
   // Messages for a new flit, in queue order, within credits
@@ -1118,18 +1304,65 @@ module jpm_tb_host
       while (chip_rsp_q.size() > 0 && chip_rsp_q[0].ready <= cycle && slots < TB_HDR_SLOTS) begin
         tb_msg_t message = chip_rsp_q[0].message;
         bit data = message.opcode == TB_OP_RD_DATA;
+        bit snoop = message.opcode == TB_OP_BI_SNP;
         if (data && lines == TB_DATA_SLOTS) break;
-        if (data ? sent_b - peer_ret_b >= peer_limit_b : sent_a - peer_ret_a >= peer_limit_a) break;
+        if (snoop ? sent_c - peer_ret_c >= peer_limit_c
+                  : data ? sent_b - peer_ret_b >= peer_limit_b : sent_a - peer_ret_a >= peer_limit_a) break;
         void'(chip_rsp_q.pop_front());
-        if (data) sent_b++;
+        if (snoop) sent_c++;
+        else if (data) sent_b++;
         else sent_a++;
         lines += data;
         slots++;
         messages.push_back(message);
-        chip_rsp_pin[message.tag] = last_beat_pin();
-        send_count[message.tag] = 1;
+        if (!snoop) begin
+          chip_rsp_pin[message.tag] = last_beat_pin();
+          send_count[message.tag] = 1;
+        end
       end
       return;
+    end
+
+    // Snoop answers go first, so no request that waits for credits holds them up
+    while (cache.ans_q.size() > 0 && cache.ans_q[0].ready <= cycle && slots < TB_HDR_SLOTS) begin
+      tb_answer_t answer = cache.ans_q[0];
+      bit data = answer.message.opcode == TB_OP_BI_RSP_DATA;
+      longint waited = cycle - answer.taken;
+      if (data && lines == TB_DATA_SLOTS) break;
+      if (sent_c - peer_ret_c >= peer_limit_c) break;
+      void'(cache.ans_q.pop_front());
+      sent_c++;
+      lines += data;
+      slots++;
+      messages.push_back(answer.message);
+      answers_sent++;
+      answer_lines_sent += data;
+      if (waited > max_answer_wait) max_answer_wait = waited;
+      if (waited > TB_ANSWER_BOUND) begin
+        late_answers++;
+        $display("[%0d] host %0d: answer to snoop id %0d packed %0d cycles after its BI_SNP", cycle, HOST,
+                 answer.message.tag, waited);
+      end
+      cache.answered(answer, tx_flit_pin);
+    end
+
+    // Requests of the cache
+    while (cache.out_q.size() > 0) begin
+      tb_msg_t message = cache.out_q[0];
+      bit data = tb_coh_has_data(message.opcode);
+      int need = message.opcode == TB_OP_WR_PART ? 2 : 1;
+      if (slots + need > TB_HDR_SLOTS || (data && lines == TB_DATA_SLOTS)) break;
+      if (data ? sent_b - peer_ret_b >= peer_limit_b : sent_a - peer_ret_a >= peer_limit_a) break;
+      void'(cache.out_q.pop_front());
+      if (live[message.tag]) fail($sformatf("cache tag %0d is live for a private request", message.tag));
+      if (data) sent_b++;
+      else sent_a++;
+      lines += data;
+      slots += need;
+      messages.push_back(message);
+      coh_live[message.tag] = 1'b1;
+      coh_pin[message.tag] = tx_flit_pin;
+      cache.sent(message, tx_flit_pin);
     end
 
     while (req_q.size() > 0) begin
@@ -1142,6 +1375,8 @@ module jpm_tb_host
       if (data ? sent_b - peer_ret_b >= peer_limit_b && !over : sent_a - peer_ret_a >= peer_limit_a) break;
       if (data && sent_b - peer_ret_b >= peer_limit_b) overrun_sent++;
       void'(req_q.pop_front());
+      if (coh_live[request.tag] || cache.owns(request.tag))
+        fail($sformatf("private request on tag %0d, which the cache holds", request.tag));
       message.opcode = request.op == TB_RD ? TB_OP_RD_REQ : request.op == TB_WR_FULL ? TB_OP_WR_FULL : TB_OP_WR_PART;
       message.tag = request.tag;
       message.status = TB_ST_OK;
@@ -1185,7 +1420,7 @@ module jpm_tb_host
     endcase
     body = tb_pack_body(messages);
     case (kind)
-      BAD_OPCODE: body[64+:4] = 4'd5;
+      BAD_OPCODE: body[64+:4] = 4'd11;
       BAD_SLOT_RESERVED: body[64+14] = 1'b1;
       BAD_AFTER_EMPTY: begin
         body[128+:64] = body[64+:64];
@@ -1235,6 +1470,8 @@ module jpm_tb_host
     end
     header.credit_a = 8'(my_ret_a);
     header.credit_b = 8'(my_ret_b);
+    if (!hold_c || CHIP_SIDE) my_ret_c = recv_c > my_ret_c ? recv_c : my_ret_c;
+    header.reserved[7:0] = 8'(my_ret_c);
 
     if (tx_ptr != tail_seq) begin
       header.kind = TB_FLIT_DATA;
@@ -1272,7 +1509,7 @@ module jpm_tb_host
             $display("[%0d] host %0d: request with a live tag, last beat at the pins in cycle %0d", cycle, HOST,
                      bad_flit_pin);
           end
-          if (new_data) body = tb_pack_body(messages);
+          if (new_data) body = tb_coh_pack(messages);
         end
       end
       if (new_data) begin
@@ -1289,7 +1526,9 @@ module jpm_tb_host
         replay_body[tail_seq] = body;
         replay_bad[tail_seq] = bad;
         replay_tags[tail_seq].delete();
-        foreach (messages[i]) replay_tags[tail_seq].push_back(messages[i].tag);
+        foreach (messages[i])
+          if (tb_coh_class(messages[i].opcode) != 2 && !coh_live[messages[i].tag])
+            replay_tags[tail_seq].push_back(messages[i].tag);
         tail_seq++;
         tx_ptr = tail_seq;
         flits_sent++;
@@ -1306,7 +1545,7 @@ module jpm_tb_host
     case (bad)
       BAD_FLIT_TYPE: header.kind = 2'd3;
       BAD_ACK_STATUS: header.ack_status = 2'd3;
-      BAD_HDR_RESERVED: header.reserved = 12'h1;
+      BAD_HDR_RESERVED: header.reserved[8] = 1'b1;
       default: ;
     endcase
     tx_flit = tb_seal_flit(body, header);
@@ -1409,8 +1648,13 @@ module jpm_tb_host
   function automatic void take_config(input tb_ctrl_t control);
     peer_limit_a = control.credit_a;
     peer_limit_b = control.credit_b;
+    peer_limit_c = int'(control.reserved) + 1;
     if (!CHIP_SIDE && (control.credit_a != TB_CHIP_CREDIT_A || control.credit_b != TB_CHIP_CREDIT_B))
       fail($sformatf("the block grants %0d and %0d credits", control.credit_a, control.credit_b));
+
+    // A block without shared extents sends zero, which reads as a limit of one
+    if (!CHIP_SIDE && peer_limit_c != TB_CHIP_CREDIT_C && (expect_class_c || peer_limit_c != 1))
+      fail($sformatf("the block grants %0d class C credits", peer_limit_c));
     if (session && control.resume) begin
       int span = tb_seq_diff(tail_seq, ack_ptr);
       if (tb_seq_diff(control.next_seq, ack_ptr) > span)
@@ -1426,6 +1670,7 @@ module jpm_tb_host
       $display("[%0d] host %0d: partner started afresh, session dropped with %0d requests outstanding",
                cycle, HOST, live_count);
       lose_outstanding();
+      cache.lose_all();
       fresh_link_state();
       session = 1'b0;
     end else if (!session && !control.resume) begin
@@ -1449,9 +1694,10 @@ module jpm_tb_host
       for (int lane = 0; lane < TB_LANES; lane++) begin
         bit [63:0] control = '0;
         if (tx_block_word == 1)
-          control = tb_ctrl_word(lane, block_state, block_good, session, expected_seq,
-                                 8'(CHIP_SIDE ? TB_CHIP_CREDIT_A : host_limit_a),
-                                 8'(CHIP_SIDE ? TB_CHIP_CREDIT_B : host_limit_b));
+          control = tb_coh_ctrl_word(tb_ctrl_word(lane, block_state, block_good, session, expected_seq,
+                                                  8'(CHIP_SIDE ? TB_CHIP_CREDIT_A : host_limit_a),
+                                                  8'(CHIP_SIDE ? TB_CHIP_CREDIT_B : host_limit_b)),
+                                     7'(CHIP_SIDE ? TB_CHIP_CREDIT_C - 1 : snoop_limit - 1));
         data[lane] = tb_block_word(lane, tx_block_word, control);
         valid[lane] = 1'b1;
       end
@@ -1507,6 +1753,7 @@ module jpm_tb_host
     header.ack_status = discard && !acks_frozen ? TB_ACK_IGNORED : TB_ACK_GOOD;
     header.credit_a = 8'(my_ret_a);
     header.credit_b = 8'(my_ret_b);
+    header.reserved[7:0] = 8'(my_ret_c);
     for (int i = 2; i < TB_CRC2_LO / 32; i++) body[32*i+:32] = $urandom();
     return tb_seal_flit(body, header);
   endfunction
@@ -1567,8 +1814,11 @@ module jpm_tb_host
       tx_lane_data <= '0;
       tx_lane_valid <= '0;
     end else begin
+      cache.tick(cycle);
       watch_pins();
       receive_cycle();
+      if (CHIP_SIDE && chip_coherent) chip_step();
+      while (cache.problems.size() > 0) fail(cache.problems.pop_front());
 
       // Fall silent only between flits, so the last flit sent is whole. A
       // lane skewed toward the block holds the end of that flit in the cable

@@ -4,19 +4,12 @@ package jpm_tb_cache_pkg;
 
   import jpm_tb_pkg::*;
 
-  // Shared-extent messages
-  localparam bit [3:0] TB_OP_RD_OWN = 4'd4;
-  localparam bit [3:0] TB_OP_WB = 4'd5;
-  localparam bit [3:0] TB_OP_BI_RSP = 4'd6;
-  localparam bit [3:0] TB_OP_BI_RSP_DATA = 4'd7;
-  localparam bit [3:0] TB_OP_BI_SNP = 4'd10;
+  // Status of an operation given up with its session
   localparam bit [1:0] TB_ST_LOST = 2'd3;
 
   // Class C and snoops
-  localparam int TB_CHIP_CREDIT_C = 16;
   localparam int TB_SNOOP_LIMIT = 32;
   localparam int TB_SNOOP_LIMIT_MAX = 128;
-  localparam int TB_SNOOP_IDS = 32;
   localparam int TB_ANSWER_BOUND = 1024;
   localparam int TB_RESULTS_KEPT = 4096;
 
@@ -37,7 +30,9 @@ package jpm_tb_cache_pkg;
     CE_WRITE_CPL,
     CE_DROP,
     CE_STORE,
-    CE_LOST
+    CE_LOST,
+    CE_RAW_SENT,
+    CE_RAW_RSP
   } tb_coh_event_e;
 
   typedef struct {
@@ -102,19 +97,8 @@ package jpm_tb_cache_pkg;
     bit [39:0]  addr;
     bit [511:0] data;
     int         op;
+    bit         raw;
   } tb_tag_use_t;
-
-  function automatic bit tb_coh_request(input bit [3:0] opcode);
-    return tb_is_request(opcode) || opcode == TB_OP_RD_OWN || opcode == TB_OP_WB;
-  endfunction
-
-  function automatic bit tb_coh_answer(input bit [3:0] opcode);
-    return opcode == TB_OP_BI_RSP || opcode == TB_OP_BI_RSP_DATA;
-  endfunction
-
-  function automatic bit tb_coh_has_data(input bit [3:0] opcode);
-    return tb_has_data(opcode) || opcode == TB_OP_WB || opcode == TB_OP_BI_RSP_DATA;
-  endfunction
 
   // Credit class of a message: 0 A, 1 B, 2 C
   function automatic int tb_coh_class(input bit [3:0] opcode);
@@ -122,107 +106,6 @@ package jpm_tb_cache_pkg;
     if (opcode == TB_OP_WR_FULL || opcode == TB_OP_WR_PART || opcode == TB_OP_WB || opcode == TB_OP_RD_DATA)
       return 1;
     return 0;
-  endfunction
-
-  function automatic string tb_coh_name(input bit [3:0] opcode);
-    case (opcode)
-      TB_OP_RD_OWN: return "RD_OWN";
-      TB_OP_WB: return "WB";
-      TB_OP_BI_RSP: return "BI_RSP";
-      TB_OP_BI_RSP_DATA: return "BI_RSP_DATA";
-      TB_OP_BI_SNP: return "BI_SNP";
-      default: return tb_msg_name(opcode);
-    endcase
-  endfunction
-
-  // Message body of a flit with the shared-extent messages
-  function automatic tb_flit_t tb_coh_pack(input tb_msg_t messages[$]);
-    tb_flit_t body = '0;
-    int slot = 0;
-    int data_slot = 0;
-    foreach (messages[i]) begin
-      tb_slot_t header = '0;
-      header.opcode = messages[i].opcode;
-      header.tag = messages[i].tag;
-      header.status = messages[i].status;
-      header.addr = messages[i].addr;
-      body[64+64*slot+:64] = 64'(header);
-      slot++;
-      if (messages[i].opcode == TB_OP_WR_PART) begin
-        body[64+64*slot+:64] = messages[i].mask;
-        slot++;
-      end
-      if (tb_coh_has_data(messages[i].opcode) && data_slot < TB_DATA_SLOTS) begin
-        body[448+512*data_slot+:512] = messages[i].data;
-        data_slot++;
-      end
-    end
-    return body;
-  endfunction
-
-  // Unpack and check the slots of a flit, with the shared-extent messages
-  // legal in each direction. Returns an empty string for a good flit.
-  function automatic string tb_coh_unpack(input tb_flit_t flit, input bit from_host, output tb_msg_t messages[$]);
-    int slot = 0;
-    int data_slot = 0;
-    bit ended = 1'b0;
-    messages = {};
-    while (slot < TB_HDR_SLOTS) begin
-      tb_slot_t header = tb_slot_t'(flit[64+64*slot+:64]);
-      tb_msg_t message;
-      bit legal;
-      if (header.opcode == TB_OP_EMPTY) begin
-        if (64'(header) != '0) return $sformatf("EMPTY slot %0d has nonzero bits", slot);
-        ended = 1'b1;
-        slot++;
-        continue;
-      end
-      if (ended) return $sformatf("slot %0d follows an EMPTY slot", slot);
-      legal = from_host ? tb_coh_request(header.opcode) || tb_coh_answer(header.opcode)
-                        : header.opcode == TB_OP_CPL || header.opcode == TB_OP_RD_DATA || header.opcode == TB_OP_BI_SNP;
-      if (!legal) return $sformatf("opcode %0d in slot %0d", header.opcode, slot);
-      if (header.reserved != '0) return $sformatf("reserved bits in slot %0d", slot);
-      if ((from_host || header.opcode == TB_OP_BI_SNP) && header.status != '0)
-        return $sformatf("status in %s slot %0d", tb_coh_name(header.opcode), slot);
-      if (!from_host && header.status > TB_ST_POISON) return $sformatf("status %0d in slot %0d", header.status, slot);
-      if (!from_host && header.opcode != TB_OP_BI_SNP && header.addr != '0)
-        return $sformatf("address in response slot %0d", slot);
-      if (tb_coh_answer(header.opcode) && header.addr != '0)
-        return $sformatf("address in %s slot %0d", tb_coh_name(header.opcode), slot);
-      message = '{opcode: header.opcode, tag: header.tag, status: header.status, addr: header.addr, mask: '1,
-                  data: '0};
-      if (header.opcode == TB_OP_WR_PART) begin
-        if (slot == TB_HDR_SLOTS - 1) return "WR_PART in the last slot";
-        message.mask = flit[64+64*(slot+1)+:64];
-        slot++;
-      end
-      if (tb_coh_has_data(header.opcode)) begin
-        if (data_slot == TB_DATA_SLOTS) return "more than three data-bearing messages";
-        message.data = flit[448+512*data_slot+:512];
-        data_slot++;
-      end
-      messages.push_back(message);
-      slot++;
-    end
-    return "";
-  endfunction
-
-  // Header rules with class C: bits 43:36 carry credit_c and 47:44 are reserved
-  function automatic string tb_coh_check_header(input tb_flit_hdr_t header);
-    if (header.kind > TB_FLIT_DATA) return $sformatf("flit type %0d", header.kind);
-    if (header.ack_status > TB_ACK_IGNORED) return "ack status 3";
-    if (header.reserved[11:8] != '0) return "header bits 47:44 set";
-    return "";
-  endfunction
-
-  // Control word with credit_c in bits 47:41
-  function automatic bit [63:0] tb_coh_ctrl_word(input bit [63:0] word, input bit [6:0] credit_c);
-    tb_ctrl_t control = tb_ctrl_t'(word);
-    bit [63:0] raw;
-    control.reserved = credit_c;
-    raw = 64'(control);
-    control.crc = tb_crc16(raw[47:0], TB_CTRL_CRC_INIT);
-    return 64'(control);
   endfunction
 
   class jpm_tb_cache;
@@ -237,6 +120,7 @@ package jpm_tb_cache_pkg;
     int answer_delay_max = 0;
     int extent_log2 = 12;
     bit record_events = 1'b1;
+    bit keep_log = 1'b0;
     bit member[int];
 
     // Lines, operations and tags
@@ -258,6 +142,7 @@ package jpm_tb_cache_pkg;
 
     // Events and errors for the checker and the agent
     tb_coh_event_t events[$];
+    tb_coh_event_t log[$];
     event changed;
     longint serial = 0;
     string problems[$];
@@ -337,6 +222,7 @@ package jpm_tb_cache_pkg;
       record.pin = pin;
       record.serial = serial++;
       events.push_back(record);
+      if (keep_log) log.push_back(record);
     endfunction
 
     function void touch(bit [39:0] addr);
@@ -423,6 +309,24 @@ package jpm_tb_cache_pkg;
       return post(OP_EVICT, addr, '0, '0);
     endfunction
 
+    // A request on a cache tag outside the cache rules, which leaves the
+    // line alone. Its response is only recorded, as CE_RAW_RSP.
+    function int post_raw(bit [3:0] opcode, bit [39:0] addr, bit [511:0] data = '0, bit [63:0] mask = '1);
+      int id;
+      if (!(opcode inside {TB_OP_RD_REQ, TB_OP_RD_OWN, TB_OP_WR_FULL, TB_OP_WR_PART, TB_OP_WB})) begin
+        problem($sformatf("raw request with opcode %0d", opcode));
+        return -1;
+      end
+      if (tag_pool.size() == 0) begin
+        problem("raw request with every cache tag in use");
+        return -1;
+      end
+      id = next_op++;
+      results[id] = '{done: 1'b0, status: TB_ST_OK, data: '0};
+      void'(issue(opcode, addr, data, mask, id, 1'b1));
+      return id;
+    endfunction
+
     // Blocking forms
     task automatic wait_op(int id);
       while (!op_done(id)) @(changed);
@@ -460,15 +364,22 @@ package jpm_tb_cache_pkg;
       while (!idle()) @(changed);
     endtask
 
-    // Evict every line that is held, then wait for every write-back
+    // Let every operation end, then evict every line that is held and wait
+    // for every write-back
     task automatic flush();
-      int ids[$];
-      foreach (line_list[i]) if (lines[line_list[i]].state != TB_LS_I) ids.push_back(post_evict(line_list[i]));
-      foreach (ids[i]) begin
-        wait_op(ids[i]);
-        forget(ids[i]);
-      end
-      wait_idle();
+      bit dirty;
+      do begin
+        int ids[$];
+        wait_idle();
+        foreach (line_list[i]) if (lines[line_list[i]].state != TB_LS_I) ids.push_back(post_evict(line_list[i]));
+        foreach (ids[i]) begin
+          wait_op(ids[i]);
+          forget(ids[i]);
+        end
+        wait_idle();
+        dirty = 1'b0;
+        foreach (line_list[i]) dirty |= lines[line_list[i]].dirty;
+      end while (dirty);
     endtask
 
     function void finish(int id, bit [1:0] status, bit [511:0] data);
@@ -482,11 +393,12 @@ package jpm_tb_cache_pkg;
     endfunction
 
     // Queue a request on a free tag of the cache
-    function bit [7:0] issue(bit [3:0] opcode, bit [39:0] addr, bit [511:0] data, bit [63:0] mask, int op);
+    function bit [7:0] issue(bit [3:0] opcode, bit [39:0] addr, bit [511:0] data, bit [63:0] mask, int op,
+                             bit raw = 1'b0);
       tb_msg_t message;
       int tag = tag_pool.pop_front();
       tag_busy[tag] = 1'b1;
-      tag_use[tag] = '{opcode: opcode, addr: addr, data: data, op: op};
+      tag_use[tag] = '{opcode: opcode, addr: addr, data: data, op: op, raw: raw};
       message = '{opcode: opcode, tag: 8'(tag), status: TB_ST_OK, addr: addr, mask: mask, data: data};
       out_q.push_back(message);
       return 8'(tag);
@@ -606,6 +518,11 @@ package jpm_tb_cache_pkg;
 
     // The agent packed one of the cache's requests
     function void sent(tb_msg_t message, longint pin);
+      if (tag_use[message.tag].raw) begin
+        note(CE_RAW_SENT, message.addr, message.opcode, message.tag, TB_ST_OK, message.data, message.mask, TB_LS_I,
+             1'b0, pin);
+        return;
+      end
       case (message.opcode)
         TB_OP_WB: begin
           wbs++;
@@ -629,7 +546,11 @@ package jpm_tb_cache_pkg;
       tb_tag_use_t usage = tag_use[tag];
       bit [39:0] addr = usage.addr;
       if (usage.opcode != TB_OP_RD_REQ && usage.opcode != TB_OP_RD_OWN) begin
-        problem($sformatf("RD_DATA for cache tag %0d, a %s", tag, tb_coh_name(usage.opcode)));
+        problem($sformatf("RD_DATA for cache tag %0d, a %s", tag, tb_msg_name(usage.opcode)));
+        return;
+      end
+      if (usage.raw) begin
+        take_raw(tag, TB_OP_RD_DATA, status, data, pin);
         return;
       end
       release_tag(tag);
@@ -664,7 +585,11 @@ package jpm_tb_cache_pkg;
       tb_tag_use_t usage = tag_use[tag];
       bit [39:0] addr = usage.addr;
       if (usage.opcode == TB_OP_RD_REQ || usage.opcode == TB_OP_RD_OWN) begin
-        problem($sformatf("CPL for cache tag %0d, a %s", tag, tb_coh_name(usage.opcode)));
+        problem($sformatf("CPL for cache tag %0d, a %s", tag, tb_msg_name(usage.opcode)));
+        return;
+      end
+      if (usage.raw) begin
+        take_raw(tag, TB_OP_CPL, status, '0, pin);
         return;
       end
       release_tag(tag);
@@ -679,12 +604,19 @@ package jpm_tb_cache_pkg;
       if (usage.op >= 0) finish(usage.op, status, '0);
     endfunction
 
+    function void take_raw(bit [7:0] tag, bit [3:0] opcode, bit [1:0] status, bit [511:0] data, longint pin);
+      tb_tag_use_t usage = tag_use[tag];
+      release_tag(tag);
+      note(CE_RAW_RSP, usage.addr, opcode, tag, status, data, '0, state_of(usage.addr), dirty_of(usage.addr), pin);
+      finish(usage.op, status, data);
+    endfunction
+
     // Newest write-back of a line that waits for its CPL
     function bit saved_wb(bit [39:0] addr, output bit [511:0] data);
       bit found = 1'b0;
       data = '0;
       foreach (tag_use[t]) begin
-        if (tag_busy[t] && tag_use[t].opcode == TB_OP_WB && tag_use[t].addr == addr) begin
+        if (tag_busy[t] && !tag_use[t].raw && tag_use[t].opcode == TB_OP_WB && tag_use[t].addr == addr) begin
           data = tag_use[t].data;
           found = 1'b1;
         end

@@ -31,7 +31,12 @@ module jpm_tb_host
   localparam int BAD_ACK_STATUS = 6;
   localparam int BAD_HDR_RESERVED = 7;
   localparam int BAD_EMPTY_BITS = 8;
-  localparam int BAD_KINDS = 9;
+  localparam int BAD_OPCODE_CPL = 9;
+  localparam int BAD_OPCODE_SNP = 10;
+  localparam int BAD_OPCODE_TOP = 11;
+  localparam int BAD_ANSWER_ADDR = 12;
+  localparam int BAD_FOUR_COH_LINES = 13;
+  localparam int BAD_KINDS = 14;
   localparam bit [7:0] BAD_TAG = 8'hF8;
 
   localparam int DESKEW_SLACK = 2;
@@ -960,14 +965,14 @@ module jpm_tb_host
       return;
     end
     crc1_run = 0;
-    problem = tb_coh_check_header(header);
+    problem = tb_check_header(header);
     if (problem != "") begin
       fail({"malformed flit header: ", problem});
       return;
     end
 
     take_ack(header.ack_seq, header.ack_status);
-    take_credits(header.credit_a, header.credit_b, header.reserved[7:0]);
+    take_credits(header.credit_a, header.credit_b, header.credit_c);
     if (header.kind == TB_FLIT_DATA && (!rx_seen_any || tb_seq_diff(header.seq, rx_next_new) < 128)) begin
       rx_seen_any = 1'b1;
       rx_next_new = header.seq + 8'd1;
@@ -1109,7 +1114,7 @@ module jpm_tb_host
   // Release the messages of an in-order flit
   function automatic void deliver_flit(input tb_flit_t flit, input longint pin_cycle);
     tb_msg_t messages[$];
-    string problem = tb_coh_unpack(flit, CHIP_SIDE, messages);
+    string problem = tb_unpack_body(flit, CHIP_SIDE, messages);
     if (problem != "") begin
       fail({"malformed flit: ", problem});
       return;
@@ -1119,7 +1124,7 @@ module jpm_tb_host
       if (tb_coh_class(messages[i].opcode) == 2) begin
         recv_c++;
         if (recv_c - my_ret_c > (CHIP_SIDE ? TB_CHIP_CREDIT_C : snoop_limit))
-          fail($sformatf("%s beyond the class C limit", tb_coh_name(messages[i].opcode)));
+          fail($sformatf("%s beyond the class C limit", tb_msg_name(messages[i].opcode)));
         if (CHIP_SIDE) chip_take_answer(messages[i]);
         else take_snoop(messages[i], pin_cycle);
         continue;
@@ -1164,7 +1169,7 @@ module jpm_tb_host
       fail($sformatf("%s for tag %0d, which is not live", tb_msg_name(message.opcode), message.tag));
       return;
     end
-    if (read != (live_req[message.tag].op == TB_RD)) begin
+    if (read != (live_req[message.tag].op inside {TB_RD, TB_RD_OWN})) begin
       fail($sformatf("%s for tag %0d, a %s", tb_msg_name(message.opcode), message.tag,
                      live_req[message.tag].op.name()));
       return;
@@ -1253,7 +1258,7 @@ module jpm_tb_host
     int id = message.tag;
     my_ret_c = recv_c;
     if (id >= TB_SNOOP_IDS || !chip_snoop_busy[id]) begin
-      fail($sformatf("%s for snoop id %0d, which is not outstanding", tb_coh_name(message.opcode), id));
+      fail($sformatf("%s for snoop id %0d, which is not outstanding", tb_msg_name(message.opcode), id));
       return;
     end
     chip_answers++;
@@ -1349,7 +1354,7 @@ module jpm_tb_host
     // Requests of the cache
     while (cache.out_q.size() > 0) begin
       tb_msg_t message = cache.out_q[0];
-      bit data = tb_coh_has_data(message.opcode);
+      bit data = tb_has_data(message.opcode);
       int need = message.opcode == TB_OP_WR_PART ? 2 : 1;
       if (slots + need > TB_HDR_SLOTS || (data && lines == TB_DATA_SLOTS)) break;
       if (data ? sent_b - peer_ret_b >= peer_limit_b : sent_a - peer_ret_a >= peer_limit_a) break;
@@ -1368,7 +1373,7 @@ module jpm_tb_host
     while (req_q.size() > 0) begin
       tb_req_t request = req_q[0];
       tb_msg_t message;
-      bit data = request.op != TB_RD;
+      bit data = !(request.op inside {TB_RD, TB_RD_OWN});
       int need = request.op == TB_WR_PART ? 2 : 1;
       bit over = overrun_active && data && overrun_sent < overrun_extra;
       if (slots + need > TB_HDR_SLOTS || (data && lines == TB_DATA_SLOTS)) break;
@@ -1377,7 +1382,13 @@ module jpm_tb_host
       void'(req_q.pop_front());
       if (coh_live[request.tag] || cache.owns(request.tag))
         fail($sformatf("private request on tag %0d, which the cache holds", request.tag));
-      message.opcode = request.op == TB_RD ? TB_OP_RD_REQ : request.op == TB_WR_FULL ? TB_OP_WR_FULL : TB_OP_WR_PART;
+      case (request.op)
+        TB_RD: message.opcode = TB_OP_RD_REQ;
+        TB_RD_OWN: message.opcode = TB_OP_RD_OWN;
+        TB_WR_FULL: message.opcode = TB_OP_WR_FULL;
+        TB_WB: message.opcode = TB_OP_WB;
+        default: message.opcode = TB_OP_WR_PART;
+      endcase
       message.tag = request.tag;
       message.status = TB_ST_OK;
       message.addr = request.addr;
@@ -1416,6 +1427,24 @@ module jpm_tb_host
           message.tag++;
         end
       end
+      BAD_ANSWER_ADDR: begin
+        message.opcode = TB_OP_BI_RSP;
+        message.tag = '0;
+        message.addr = 40'h1;
+        messages.push_back(message);
+      end
+      BAD_FOUR_COH_LINES: begin
+        message.opcode = TB_OP_WB;
+        messages.push_back(message);
+        message.opcode = TB_OP_BI_RSP_DATA;
+        message.tag = '0;
+        messages.push_back(message);
+        message.opcode = TB_OP_WR_FULL;
+        message.tag = BAD_TAG + 8'd1;
+        messages.push_back(message);
+        message.tag++;
+        messages.push_back(message);
+      end
       default: messages.push_back(message);
     endcase
     body = tb_pack_body(messages);
@@ -1428,6 +1457,9 @@ module jpm_tb_host
       end
       BAD_PART_LAST: body[64+64*5+:64] = {40'd0, 10'd0, 2'd0, BAD_TAG + 8'd5, TB_OP_WR_PART};
       BAD_EMPTY_BITS: body[128+:64] = 64'h100;
+      BAD_OPCODE_CPL: body[64+:4] = TB_OP_CPL;
+      BAD_OPCODE_SNP: body[64+:4] = TB_OP_BI_SNP;
+      BAD_OPCODE_TOP: body[64+:4] = 4'd15;
       default: ;
     endcase
     return body;
@@ -1471,7 +1503,7 @@ module jpm_tb_host
     header.credit_a = 8'(my_ret_a);
     header.credit_b = 8'(my_ret_b);
     if (!hold_c || CHIP_SIDE) my_ret_c = recv_c > my_ret_c ? recv_c : my_ret_c;
-    header.reserved[7:0] = 8'(my_ret_c);
+    header.credit_c = 8'(my_ret_c);
 
     if (tx_ptr != tail_seq) begin
       header.kind = TB_FLIT_DATA;
@@ -1509,7 +1541,7 @@ module jpm_tb_host
             $display("[%0d] host %0d: request with a live tag, last beat at the pins in cycle %0d", cycle, HOST,
                      bad_flit_pin);
           end
-          if (new_data) body = tb_coh_pack(messages);
+          if (new_data) body = tb_pack_body(messages);
         end
       end
       if (new_data) begin
@@ -1545,7 +1577,7 @@ module jpm_tb_host
     case (bad)
       BAD_FLIT_TYPE: header.kind = 2'd3;
       BAD_ACK_STATUS: header.ack_status = 2'd3;
-      BAD_HDR_RESERVED: header.reserved[8] = 1'b1;
+      BAD_HDR_RESERVED: header.reserved = 4'h1;
       default: ;
     endcase
     tx_flit = tb_seal_flit(body, header);
@@ -1648,7 +1680,7 @@ module jpm_tb_host
   function automatic void take_config(input tb_ctrl_t control);
     peer_limit_a = control.credit_a;
     peer_limit_b = control.credit_b;
-    peer_limit_c = int'(control.reserved) + 1;
+    peer_limit_c = int'(control.credit_c) + 1;
     if (!CHIP_SIDE && (control.credit_a != TB_CHIP_CREDIT_A || control.credit_b != TB_CHIP_CREDIT_B))
       fail($sformatf("the block grants %0d and %0d credits", control.credit_a, control.credit_b));
 
@@ -1694,10 +1726,10 @@ module jpm_tb_host
       for (int lane = 0; lane < TB_LANES; lane++) begin
         bit [63:0] control = '0;
         if (tx_block_word == 1)
-          control = tb_coh_ctrl_word(tb_ctrl_word(lane, block_state, block_good, session, expected_seq,
-                                                  8'(CHIP_SIDE ? TB_CHIP_CREDIT_A : host_limit_a),
-                                                  8'(CHIP_SIDE ? TB_CHIP_CREDIT_B : host_limit_b)),
-                                     7'(CHIP_SIDE ? TB_CHIP_CREDIT_C - 1 : snoop_limit - 1));
+          control = tb_ctrl_word(lane, block_state, block_good, session, expected_seq,
+                                 8'(CHIP_SIDE ? TB_CHIP_CREDIT_A : host_limit_a),
+                                 8'(CHIP_SIDE ? TB_CHIP_CREDIT_B : host_limit_b),
+                                 7'(CHIP_SIDE ? TB_CHIP_CREDIT_C - 1 : snoop_limit - 1));
         data[lane] = tb_block_word(lane, tx_block_word, control);
         valid[lane] = 1'b1;
       end
@@ -1753,7 +1785,7 @@ module jpm_tb_host
     header.ack_status = discard && !acks_frozen ? TB_ACK_IGNORED : TB_ACK_GOOD;
     header.credit_a = 8'(my_ret_a);
     header.credit_b = 8'(my_ret_b);
-    header.reserved[7:0] = 8'(my_ret_c);
+    header.credit_c = 8'(my_ret_c);
     for (int i = 2; i < TB_CRC2_LO / 32; i++) body[32*i+:32] = $urandom();
     return tb_seal_flit(body, header);
   endfunction

@@ -2,6 +2,7 @@
 
 module jpm_tb_host_loop;
   import jpm_tb_pkg::*;
+  import jpm_tb_cache_pkg::*;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -24,6 +25,20 @@ module jpm_tb_host_loop;
   bit pausing;
   bit [7:0] last_rsp_tag;
   longint last_rsp_pin;
+  int last_tag = 255;
+
+  // Shared lines through the cache model, each line's value after every
+  // store and uncached write posted so far
+  localparam bit [39:0] COH_BASE = 40'h10000;
+  localparam int COH_LINES = 48;
+  typedef struct {
+    int         id;
+    bit [39:0]  addr;
+    bit [511:0] expected;
+  } coh_load_t;
+  bit [511:0] coh_value[bit [39:0]];
+  coh_load_t coh_loads[$];
+  int coh_checked;
 
   // The four PHY models of the loop, two in each direction
   localparam int CABLES = 4;
@@ -153,7 +168,7 @@ module jpm_tb_host_loop;
     tb_req_t request;
     int tag;
     bit line_busy;
-    do tag = $urandom_range(255, 0); while (busy[tag]);
+    do tag = $urandom_range(last_tag, 0); while (busy[tag]);
     request.tag = 8'(tag);
     do begin
       request.addr = 40'($urandom_range(1023, 0));
@@ -183,6 +198,80 @@ module jpm_tb_host_loop;
       issue(50);
       if ($urandom_range(3, 0) == 0) @(posedge clk);
     end
+  endtask
+
+  // Loads of the cache must return every store and write posted before them
+  always @(posedge clk) begin
+    for (int i = 0; i < coh_loads.size(); i++) begin
+      automatic coh_load_t load = coh_loads[i];
+      if (!u_host.cache.op_done(load.id)) continue;
+      if (u_host.cache.op_status(load.id) != TB_ST_OK)
+        fail($sformatf("load of line %h ended with status %0d", load.addr, u_host.cache.op_status(load.id)));
+      else if (u_host.cache.op_data(load.id) !== load.expected)
+        fail($sformatf("load of line %h returned %h, expected %h", load.addr, u_host.cache.op_data(load.id),
+                       load.expected));
+      u_host.cache.forget(load.id);
+      coh_loads.delete(i);
+      coh_checked++;
+      i--;
+    end
+  end
+
+  function automatic bit [511:0] random_line();
+    bit [511:0] line;
+    for (int w = 0; w < 16; w++) line[32*w+:32] = $urandom();
+    return line;
+  endfunction
+
+  // Random loads, stores, uncached writes and evictions of a few shared lines
+  task automatic coh_traffic(input int count);
+    for (int n = 0; n < count; n++) begin
+      bit [39:0] addr = COH_BASE + 40'($urandom_range(COH_LINES - 1, 0));
+      bit [511:0] value = coh_value.exists(addr) ? coh_value[addr] : '0;
+      bit [511:0] data = random_line();
+      bit [63:0] mask = $urandom_range(1, 0) ? '1 : {$urandom(), $urandom()};
+      int choice = $urandom_range(99, 0);
+      while (u_host.cache.ops.size() > 64) @(posedge clk);
+      if (choice < 40) begin
+        coh_loads.push_back('{id: u_host.cache.post_load(addr), addr: addr, expected: value});
+      end else if (choice < 85) begin
+        for (int i = 0; i < 64; i++) if (mask[i]) value[8*i+:8] = data[8*i+:8];
+        coh_value[addr] = value;
+        if (choice < 70) u_host.cache.forget(u_host.cache.post_store(addr, data, mask));
+        else u_host.cache.forget(u_host.cache.post_write(addr, data, mask));
+      end else begin
+        u_host.cache.forget(u_host.cache.post_evict(addr));
+      end
+      if ($urandom_range(3, 0) == 0) @(posedge clk);
+    end
+  endtask
+
+  // Write every dirty line back, then memory must hold the last value of each line
+  task automatic coh_finish();
+    int wrong = 0;
+    u_host.cache.flush();
+    repeat (200) @(posedge clk);
+    foreach (coh_value[addr]) begin
+      bit [511:0] stored = u_chip.chip_memory.exists(addr) ? u_chip.chip_memory[addr] : '0;
+      if (stored !== coh_value[addr]) begin
+        wrong++;
+        fail($sformatf("line %h holds %h after the flush, expected %h", addr, stored, coh_value[addr]));
+      end
+    end
+    if (coh_loads.size() != 0) fail($sformatf("%0d loads never finished", coh_loads.size()));
+    if (u_chip.chip_snoops_sent != u_chip.chip_answers || u_host.snoops_received != u_host.answers_sent)
+      fail($sformatf("%0d snoops sent, %0d received, %0d answers sent, %0d taken", u_chip.chip_snoops_sent,
+                     u_host.snoops_received, u_host.answers_sent, u_chip.chip_answers));
+    if (u_host.late_answers != 0) fail($sformatf("%0d answers later than the bound", u_host.late_answers));
+    if (u_chip.chip_snoops_sent == 0 || u_chip.chip_answer_lines == 0 || u_host.cache.wbs == 0 ||
+        u_chip.chip_stale_wbs == 0)
+      fail("the run made no snoop, no snoop data, no write-back or no stale write-back");
+    $display("[%0d] cache: %0d loads checked (%0d hits), %0d stores, %0d writes, %0d WBs (%0d stale), %0d drops",
+             u_host.cycle, coh_checked, u_host.cache.hits, u_host.cache.stores, u_host.cache.writes,
+             u_host.cache.wbs, u_chip.chip_stale_wbs, u_host.cache.drops);
+    $display("[%0d] snoops: %0d sent, %0d with data, longest answer wait %0d cycles, %0d lines compared", u_host.cycle,
+             u_chip.chip_snoops_sent, u_chip.chip_answer_lines, u_host.max_answer_wait, coh_value.size());
+    checked += coh_checked;
   endtask
 
   task automatic drain(input int max_cycles);
@@ -296,8 +385,22 @@ module jpm_tb_host_loop;
       $display("lane %0d at %0d UI toward the host and lane %0d toward the chip", slow, TB_MAX_SKEW, fast);
     end
 
+    // A chip side with a snoop directory, and a host whose snoop limit is small
+    // enough for the chip side to wait for class-C credits
+    if (test == "loop_coh") begin
+      last_tag = 127;
+      u_host.set_snoop_limit(2);
+      u_host.cache.own_load_pct = 30;
+      u_host.cache.set_evictions(20);
+      u_host.cache.set_answer_delay(0, 40);
+      u_chip.chip_coherent = 1'b1;
+      u_chip.chip_snoop_per_mille = 30;
+      u_chip.chip_snoop_max = 6;
+    end
+
     // Check the cables wherever no lane fault or bit error changes the words
-    cable_check = test == "loop_basic" || test == "loop_gaps" || test == "loop_silence" || test == "loop_pause";
+    cable_check = test == "loop_basic" || test == "loop_gaps" || test == "loop_silence" || test == "loop_pause" ||
+        test == "loop_coh";
 
     if (test == "loop_gaps") begin
       u_host.set_gaps(5);
@@ -331,10 +434,18 @@ module jpm_tb_host_loop;
         end
         while (pausing) traffic(100, 64);
       join
+    end else if (test == "loop_coh") begin
+      if (u_host.peer_limit_c != TB_CHIP_CREDIT_C || u_chip.peer_limit_c != 2)
+        fail($sformatf("class C limits %0d and %0d", u_host.peer_limit_c, u_chip.peer_limit_c));
+      fork
+        traffic(1500, 48);
+        coh_traffic(6000);
+      join
     end else begin
       traffic(test == "loop_basic" ? 400 : test == "loop_noise" ? 20000 : 1500, 64);
     end
     drain(30000);
+    if (test == "loop_coh") coh_finish();
     pausing = 1'b0;
     if (test == "loop_pause") begin
       if (u_host.retrains != 0 || u_chip.retrains != 0 || u_host.crc_errors != 0 || u_chip.crc_errors != 0 ||

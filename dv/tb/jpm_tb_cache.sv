@@ -327,6 +327,18 @@ package jpm_tb_cache_pkg;
       return id;
     endfunction
 
+    // An answer outside the host obligations, with any snoop id, data and
+    // address field, queued behind the answers already waiting
+    function void post_answer(bit [3:0] opcode, bit [7:0] id, bit [511:0] data = '0, bit [39:0] addr = '0);
+      tb_answer_t answer;
+      answer.message = '{opcode: opcode, tag: id, status: TB_ST_OK, addr: addr, mask: '1, data: data};
+      answer.addr = '0;
+      answer.taken = now;
+      answer.ready = now;
+      ans_q.push_back(answer);
+      ->changed;
+    endfunction
+
     // Blocking forms
     task automatic wait_op(int id);
       while (!op_done(id)) @(changed);

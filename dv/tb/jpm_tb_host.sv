@@ -270,7 +270,7 @@ module jpm_tb_host
   bit hold_c;
   bit expect_class_c;
   bit coh_live[256];
-  longint coh_pin[256];
+  int answer_overrun_left;
   longint sent_c;
   longint peer_ret_c;
   bit [7:0] peer_field_c;
@@ -510,17 +510,25 @@ module jpm_tb_host
     bad_seq_offset = offset;
   endfunction
 
-  // Send write requests past the write-request limit, or return more
-  // read-data credits than were received
+  // Send write requests or snoop answers past their limits, or return more
+  // read-data or class-C credits than were received
   function automatic void overrun_credits(input int kind = 0, input int extra = 4);
-    if (kind == 0) begin
-      overrun_active = 1'b1;
-      overrun_extra = extra;
-      overrun_sent = 0;
-    end else begin
-      my_ret_b += TB_HOST_CREDIT_MAX + 1;
-      mark_next_flit = 1'b1;
-    end
+    case (kind)
+      0: begin
+        overrun_active = 1'b1;
+        overrun_extra = extra;
+        overrun_sent = 0;
+      end
+      1: begin
+        my_ret_b += TB_HOST_CREDIT_MAX + 1;
+        mark_next_flit = 1'b1;
+      end
+      2: answer_overrun_left = extra;
+      default: begin
+        my_ret_c += 1;
+        mark_next_flit = 1'b1;
+      end
+    endcase
   endfunction
 
   // Two reads with one tag in one flit, or one more if the tag is live
@@ -637,6 +645,7 @@ module jpm_tb_host
     malformed_pending = -1;
     bad_seq_pending = 1'b0;
     overrun_active = 1'b0;
+    answer_overrun_left = 0;
     bucket = 0;
     bucket_timer = 0;
     crc1_run = 0;
@@ -1334,7 +1343,11 @@ module jpm_tb_host
       bit data = answer.message.opcode == TB_OP_BI_RSP_DATA;
       longint waited = cycle - answer.taken;
       if (data && lines == TB_DATA_SLOTS) break;
-      if (sent_c - peer_ret_c >= peer_limit_c) break;
+      if (sent_c - peer_ret_c >= peer_limit_c) begin
+        if (answer_overrun_left == 0) break;
+        answer_overrun_left--;
+        overrun_sent++;
+      end
       void'(cache.ans_q.pop_front());
       sent_c++;
       lines += data;
@@ -1366,7 +1379,6 @@ module jpm_tb_host
       slots += need;
       messages.push_back(message);
       coh_live[message.tag] = 1'b1;
-      coh_pin[message.tag] = tx_flit_pin;
       cache.sent(message, tx_flit_pin);
     end
 

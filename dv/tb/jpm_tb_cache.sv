@@ -679,6 +679,17 @@ package jpm_tb_cache_pkg;
            TB_LS_I, 1'b0, pin);
     endfunction
 
+    // Coherence lost: drop every line, dirty ones too, without a write-back
+    function void drop_all();
+      foreach (lines[addr]) begin
+        if (lines[addr].state == TB_LS_I) continue;
+        note(CE_DROP, addr, TB_OP_EMPTY, 0, TB_ST_OK, lines[addr].data, '0, lines[addr].state, lines[addr].dirty, now);
+        lines[addr].state = TB_LS_I;
+        lines[addr].dirty = 1'b0;
+        drops++;
+      end
+    endfunction
+
     // A fresh bring-up: drop every line without writing it back, and give
     // up every request and answer of the old session
     function void lose_all();

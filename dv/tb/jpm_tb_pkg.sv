@@ -28,8 +28,13 @@ package jpm_tb_pkg;
   localparam bit [3:0] TB_OP_RD_REQ = 4'd1;
   localparam bit [3:0] TB_OP_WR_FULL = 4'd2;
   localparam bit [3:0] TB_OP_WR_PART = 4'd3;
+  localparam bit [3:0] TB_OP_RD_OWN = 4'd4;
+  localparam bit [3:0] TB_OP_WB = 4'd5;
+  localparam bit [3:0] TB_OP_BI_RSP = 4'd6;
+  localparam bit [3:0] TB_OP_BI_RSP_DATA = 4'd7;
   localparam bit [3:0] TB_OP_CPL = 4'd8;
   localparam bit [3:0] TB_OP_RD_DATA = 4'd9;
+  localparam bit [3:0] TB_OP_BI_SNP = 4'd10;
   localparam bit [1:0] TB_ST_OK = 2'd0;
   localparam bit [1:0] TB_ST_ERROR = 2'd1;
   localparam bit [1:0] TB_ST_POISON = 2'd2;
@@ -49,6 +54,8 @@ package jpm_tb_pkg;
   // Credits and link defaults
   localparam int TB_CHIP_CREDIT_A = 128;
   localparam int TB_CHIP_CREDIT_B = 96;
+  localparam int TB_CHIP_CREDIT_C = 16;
+  localparam int TB_SNOOP_IDS = 32;
   localparam int TB_HOST_CREDIT_MAX = 128;
   localparam int TB_REPLAY_WINDOW = 64;
   localparam int TB_BUCKET_LEAK = 256;
@@ -72,7 +79,8 @@ package jpm_tb_pkg;
 
   typedef struct packed {
     bit [15:0] crc1;
-    bit [11:0] reserved;
+    bit [3:0]  reserved;
+    bit [7:0]  credit_c;
     bit [7:0]  credit_b;
     bit [7:0]  credit_a;
     bit [1:0]  ack_status;
@@ -91,7 +99,7 @@ package jpm_tb_pkg;
 
   typedef struct packed {
     bit [15:0] crc;
-    bit [6:0]  reserved;
+    bit [6:0]  credit_c;
     bit [7:0]  credit_b;
     bit [7:0]  credit_a;
     bit [7:0]  next_seq;
@@ -105,7 +113,9 @@ package jpm_tb_pkg;
   typedef enum {
     TB_RD,
     TB_WR_FULL,
-    TB_WR_PART
+    TB_WR_PART,
+    TB_RD_OWN,
+    TB_WB
   } tb_req_op_e;
 
   typedef struct {
@@ -247,7 +257,7 @@ package jpm_tb_pkg;
   function automatic bit [63:0] tb_ctrl_word(input int lane, input bit [2:0] state,
                                              input bit [8:0] rx_good, input bit resume,
                                              input bit [7:0] next_seq, input bit [7:0] credit_a,
-                                             input bit [7:0] credit_b);
+                                             input bit [7:0] credit_b, input bit [6:0] credit_c = '0);
     tb_ctrl_t control = '0;
     bit [63:0] raw;
     control.lane = 4'(lane);
@@ -257,6 +267,7 @@ package jpm_tb_pkg;
     control.next_seq = next_seq;
     control.credit_a = credit_a;
     control.credit_b = credit_b;
+    control.credit_c = credit_c;
     raw = 64'(control);
     control.crc = tb_crc16(raw[47:0], TB_CTRL_CRC_INIT);
     return 64'(control);
@@ -292,11 +303,18 @@ package jpm_tb_pkg;
   endfunction
 
   function automatic bit tb_is_request(input bit [3:0] opcode);
-    return opcode == TB_OP_RD_REQ || opcode == TB_OP_WR_FULL || opcode == TB_OP_WR_PART;
+    return opcode == TB_OP_RD_REQ || opcode == TB_OP_WR_FULL || opcode == TB_OP_WR_PART ||
+        opcode == TB_OP_RD_OWN || opcode == TB_OP_WB;
+  endfunction
+
+  // Snoop answers, which take no tag and get no response
+  function automatic bit tb_is_answer(input bit [3:0] opcode);
+    return opcode == TB_OP_BI_RSP || opcode == TB_OP_BI_RSP_DATA;
   endfunction
 
   function automatic bit tb_has_data(input bit [3:0] opcode);
-    return opcode == TB_OP_WR_FULL || opcode == TB_OP_WR_PART || opcode == TB_OP_RD_DATA;
+    return opcode == TB_OP_WR_FULL || opcode == TB_OP_WR_PART || opcode == TB_OP_RD_DATA ||
+        opcode == TB_OP_WB || opcode == TB_OP_BI_RSP_DATA;
   endfunction
 
   function automatic int tb_msg_slots(input bit [3:0] opcode);
@@ -371,15 +389,21 @@ package jpm_tb_pkg;
         continue;
       end
       if (ended) return $sformatf("slot %0d follows an EMPTY slot", slot);
-      if (from_host && !tb_is_request(header.opcode))
+      if (from_host && !tb_is_request(header.opcode) && !tb_is_answer(header.opcode))
         return $sformatf("opcode %0d in slot %0d", header.opcode, slot);
-      if (!from_host && header.opcode != TB_OP_CPL && header.opcode != TB_OP_RD_DATA)
+      if (!from_host && header.opcode != TB_OP_CPL && header.opcode != TB_OP_RD_DATA &&
+          header.opcode != TB_OP_BI_SNP)
         return $sformatf("opcode %0d in slot %0d", header.opcode, slot);
       if (header.reserved != '0) return $sformatf("reserved bits in slot %0d", slot);
       if (from_host && header.status != '0) return $sformatf("status in request slot %0d", slot);
+      if (from_host && tb_is_answer(header.opcode) && header.addr != '0)
+        return $sformatf("address in snoop answer slot %0d", slot);
+      if (!from_host && header.opcode == TB_OP_BI_SNP && header.status != '0)
+        return $sformatf("status in BI_SNP slot %0d", slot);
       if (!from_host && header.status > TB_ST_POISON)
         return $sformatf("status %0d in slot %0d", header.status, slot);
-      if (!from_host && header.addr != '0) return $sformatf("address in response slot %0d", slot);
+      if (!from_host && header.opcode != TB_OP_BI_SNP && header.addr != '0)
+        return $sformatf("address in response slot %0d", slot);
       message = '{
           opcode: header.opcode,
           tag: header.tag,
@@ -423,8 +447,13 @@ package jpm_tb_pkg;
       TB_OP_RD_REQ: return "RD_REQ";
       TB_OP_WR_FULL: return "WR_FULL";
       TB_OP_WR_PART: return "WR_PART";
+      TB_OP_RD_OWN: return "RD_OWN";
+      TB_OP_WB: return "WB";
+      TB_OP_BI_RSP: return "BI_RSP";
+      TB_OP_BI_RSP_DATA: return "BI_RSP_DATA";
       TB_OP_CPL: return "CPL";
       TB_OP_RD_DATA: return "RD_DATA";
+      TB_OP_BI_SNP: return "BI_SNP";
       default: return $sformatf("opcode%0d", opcode);
     endcase
   endfunction

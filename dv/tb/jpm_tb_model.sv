@@ -8,13 +8,58 @@ package jpm_tb_model_pkg;
   localparam int NUM_HOSTS = 4;
   localparam int NUM_INDICES = 2048;
   localparam int NUM_TAGS = 256;
+  localparam int SHARED_ENTRIES = 64;
+
+  // Version and shared-extent registers
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam bit [11:0] REG_EXT_MEMBER0 = 12'h030;
+  localparam bit [11:0] REG_SNOOP_TIMEOUT = 12'h04C;
+  localparam bit [11:0] REG_SRAM_SEC_FILTER = 12'h0B4;
+  localparam bit [11:0] REG_COH_STATUS = 12'h0C0;
+  localparam bit [11:0] REG_COH_EVICTIONS = 12'h0C4;
+  localparam bit [11:0] REG_COH_POISONS = 12'h0C8;
+  localparam bit [31:0] EXT_CMD_SHARED = 32'h0000_0004;
+  localparam int EXT_STATUS_SHARED_BIT = 6;
+  localparam int EXT_STATE_MEMBERS_SHIFT = 24;
+  localparam int EXT_STATE_LEAVING_SHIFT = 28;
+  localparam int MEMBER_BIT = 0;
+  localparam int MEMBER_LEAVING_BIT = 1;
+  localparam int MEMBER_RW_BIT = 2;
+  localparam int MEMBER_INDEX_SHIFT = 8;
+  localparam int COH_LOST_BIT = 8;
+  localparam int COH_CLEARING_BIT = 9;
+  localparam int SNOOP_TIMEOUT_RESET = 16;
+  localparam int ER_LEAVING = 18;
+  localparam int ER_COH_POISON = 19;
+  localparam int ER_FILTER_ECC = 20;
+
+  function automatic bit [11:0] reg_ext_member(int host);
+    return REG_EXT_MEMBER0 + 12'(host) * 12'h004;
+  endfunction
+
+  function automatic bit [11:0] reg_coh_host_status(int host);
+    return 12'h300 + 12'(host) * 12'h010;
+  endfunction
+
+  function automatic bit [11:0] reg_coh_snoops(int host);
+    return 12'h304 + 12'(host) * 12'h010;
+  endfunction
+
+  function automatic bit [11:0] reg_coh_snoop_data(int host);
+    return 12'h308 + 12'(host) * 12'h010;
+  endfunction
+
+  function automatic bit [11:0] reg_coh_stale_wbs(int host);
+    return 12'h30C + 12'(host) * 12'h010;
+  endfunction
 
   typedef enum int {
     XS_DIRTY = 0,
     XS_ZEROING = 1,
     XS_CLEAN = 2,
     XS_OWNED = 3,
-    XS_DRAINING = 4
+    XS_DRAINING = 4,
+    XS_SHARED = 5
   } extent_state_e;
 
   typedef enum int {
@@ -30,12 +75,21 @@ package jpm_tb_model_pkg;
     bit            rw;
   } owner_t;
 
+  // Members of a SHARED extent
+  typedef struct {
+    bit [NUM_HOSTS-1:0] members;
+    bit [NUM_HOSTS-1:0] leaving;
+    bit [NUM_HOSTS-1:0] rw;
+    int                 index[NUM_HOSTS];
+  } share_t;
+
   typedef struct {
     bit valid;
     bit rw;
     int device_extent;
     bit map_pending;
     int unmap_group;
+    bit shared;
   } table_entry_t;
 
   // One request in flight and what its response must be
@@ -48,6 +102,8 @@ package jpm_tb_model_pkg;
     line_data_t data;
     bit         may_error;
     bit         may_poison;
+    bit         shared;
+    int         record;
     int         group;
     int         order;
     longint     sent_cycle;
@@ -73,6 +129,9 @@ package jpm_tb_model_pkg;
     bit           lenient_reads = 0;
 
     owner_t       owner[];
+    share_t       share[];
+    int           shared_entries = 0;
+    bit           coh_lost = 0;
     table_entry_t table_entry[NUM_HOSTS][NUM_INDICES];
     line_data_t   memory[longint];
     bit           poisoned[longint];
@@ -96,6 +155,8 @@ package jpm_tb_model_pkg;
     longint       latency_sum;
     longint       latency_count;
     tb_rsp_t      last_response[NUM_HOSTS];
+    expect_t      last_checked;
+    longint       shared_sent[NUM_HOSTS];
 
     function new(int extent_log2, int device_log2);
       this.extent_log2 = extent_log2;
@@ -103,6 +164,7 @@ package jpm_tb_model_pkg;
       lines_per_extent = 1 << (extent_log2 - 6);
       num_extents = 1 << (device_log2 - extent_log2);
       owner = new[num_extents];
+      share = new[num_extents];
       reset();
     endfunction
 
@@ -113,9 +175,17 @@ package jpm_tb_model_pkg;
 
     // Reset clears maps, traffic and the device
     function void reset();
-      foreach (owner[x]) owner[x] = '{XS_DIRTY, 0, 0, 0};
+      foreach (owner[x]) begin
+        owner[x] = '{XS_DIRTY, 0, 0, 0};
+        share[x].members = '0;
+        share[x].leaving = '0;
+        share[x].rw = '0;
+        for (int h = 0; h < NUM_HOSTS; h++) share[x].index[h] = 0;
+      end
+      shared_entries = 0;
+      coh_lost = 0;
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        for (int i = 0; i < NUM_INDICES; i++) table_entry[h][i] = '{0, 0, 0, 0, -1};
+        for (int i = 0; i < NUM_INDICES; i++) table_entry[h][i] = '{0, 0, 0, 0, -1, 0};
         abandon_host(h);
       end
       memory.delete();
@@ -164,6 +234,74 @@ package jpm_tb_model_pkg;
             owner[device_extent].index == index;
         default: return 0;
       endcase
+    endfunction
+
+    // MAP with SHARED
+    function bit shared_map_accepted(int host, int index, int device_extent);
+      if (device_extent >= num_extents || index >= NUM_INDICES) return 0;
+      if (table_entry[host][index].valid || coh_lost) return 0;
+      if (owner[device_extent].state == XS_CLEAN) return shared_entries < SHARED_ENTRIES;
+      return owner[device_extent].state == XS_SHARED && !share[device_extent].members[host];
+    endfunction
+
+    function void end_shared_map(int host, int index, int device_extent, bit rw, bit accepted);
+      table_entry[host][index].map_pending = 0;
+      if (!accepted) return;
+      if (owner[device_extent].state != XS_SHARED) shared_entries++;
+      table_entry[host][index] = '{1, rw, device_extent, 0, -1, 1};
+      owner[device_extent] = '{XS_SHARED, 0, 0, 0};
+      share[device_extent].members[host] = 1;
+      share[device_extent].leaving[host] = 0;
+      share[device_extent].rw[host] = rw;
+      share[device_extent].index[host] = index;
+    endfunction
+
+    // EXT_STATE and EXT_MEMBERh of an extent, as the register map gives them
+    function bit [31:0] ext_state_value(int device_extent);
+      owner_t entry = owner[device_extent];
+      if (entry.state == XS_SHARED) begin
+        return 32'(XS_SHARED) | (32'(share[device_extent].members) << EXT_STATE_MEMBERS_SHIFT) |
+            (32'(share[device_extent].leaving) << EXT_STATE_LEAVING_SHIFT);
+      end
+      if (entry.state != XS_OWNED && entry.state != XS_DRAINING) return 32'(entry.state);
+      return 32'(entry.state) | (32'(entry.host) << 4) | (32'(entry.index) << 8) | (32'(entry.rw) << 20);
+    endfunction
+
+    function bit [31:0] ext_member_value(int device_extent, int host);
+      if (owner[device_extent].state != XS_SHARED || !share[device_extent].members[host]) return '0;
+      return (32'(1) << MEMBER_BIT) | (32'(share[device_extent].leaving[host]) << MEMBER_LEAVING_BIT) |
+          (32'(share[device_extent].rw[host]) << MEMBER_RW_BIT) |
+          (32'(share[device_extent].index[host]) << MEMBER_INDEX_SHIFT);
+    endfunction
+
+    // Device extent and line of a host line of a shared extent, or -1
+    function longint shared_line(int host, bit [39:0] line);
+      int index = index_of(line);
+      if (index >= NUM_INDICES || !table_entry[host][index].valid || !table_entry[host][index].shared) return -1;
+      return (longint'(table_entry[host][index].device_extent) << (extent_log2 - 6)) |
+          (longint'(line) & (lines_per_extent - 1));
+    endfunction
+
+    function bit is_shared_line(longint device_line);
+      longint device_extent = device_line >> (extent_log2 - 6);
+      return device_extent < num_extents && owner[device_extent].state == XS_SHARED;
+    endfunction
+
+    // Record code that translation gives a request, 0 when it passes
+    function int record_code(int host, tb_req_op_e op, bit [39:0] line);
+      int index = index_of(line);
+      bit writes = op != TB_RD && op != TB_RD_OWN;
+      table_entry_t entry;
+      if (index >= NUM_INDICES) return 1;
+      entry = table_entry[host][index];
+      if (!entry.valid) return 2;
+      if (!entry.shared) return (writes && !entry.rw) ? 3 : 0;
+      if (share[entry.device_extent].leaving[host]) begin
+        if (op != TB_WB) return ER_LEAVING;
+        return entry.rw ? 0 : 3;
+      end
+      if (op != TB_RD && !entry.rw) return 3;
+      return 0;
     endfunction
 
     function void zero_started(int device_extent);
@@ -286,9 +424,10 @@ package jpm_tb_model_pkg;
       entry.serial = sent[host];
       entry.device_line = -1;
 
-      if (index >= NUM_INDICES) error = 1;
-      else if (!table_entry[host][index].valid) error = 1;
-      else if (request.op != TB_RD && !table_entry[host][index].rw) error = 1;
+      entry.shared = 0;
+      entry.record = record_code(host, request.op, request.addr);
+      error = entry.record != 0;
+      if (index < NUM_INDICES && table_entry[host][index].valid && table_entry[host][index].shared) entry.shared = 1;
 
       if (!error) begin
         longint offset = longint'(request.addr) & (lines_per_extent - 1);
@@ -300,16 +439,20 @@ package jpm_tb_model_pkg;
 
       if (error) begin
         entry.status = TB_ST_ERROR;
+      end else if (entry.shared) begin
+        // The coherence checker judges the data of a shared line
+        entry.status = TB_ST_OK;
+        shared_sent[host]++;
       end else begin
         line_data_t view;
         bit [1:0] view_status = read_view(entry.device_line, view);
         case (request.op)
-          TB_RD: begin
+          TB_RD, TB_RD_OWN: begin
             entry.status = view_status;
             entry.data = view;
             if (lenient_reads) entry.may_poison = 1;
           end
-          TB_WR_FULL: begin
+          TB_WR_FULL, TB_WB: begin
             entry.status = TB_ST_OK;
             memory[entry.device_line] = request.data;
             poisoned[entry.device_line] = 0;
@@ -365,6 +508,7 @@ package jpm_tb_model_pkg;
         return;
       end
       entry = inflight[host][response.tag];
+      last_checked = entry;
       last_response[host] = response;
       live[host][response.tag] = 0;
       free_tags[host].push_back(response.tag);
@@ -372,7 +516,7 @@ package jpm_tb_model_pkg;
       received[host]++;
       if (first_response_cycle[host] == 0) first_response_cycle[host] = cycle;
       last_response_cycle[host] = cycle;
-      is_read = entry.request.op == TB_RD;
+      is_read = entry.request.op == TB_RD || entry.request.op == TB_RD_OWN;
       what = $sformatf("host %0d tag %0d %s line %h", host, response.tag, entry.request.op.name(),
                        entry.request.addr);
 
@@ -409,7 +553,7 @@ package jpm_tb_model_pkg;
         latency_sum += response.t_rsp_pin - response.t_req_pin;
         latency_count++;
       end
-      if (response.data != entry.data) begin
+      if (!entry.shared && response.data != entry.data) begin
         int other = foreign_signature(host, response.data);
         if (other >= 0) report($sformatf("%s: LEAK, data carries host %0d's signature", what, other));
         else report($sformatf("%s: data mismatch\n  seen     %h\n  expected %h", what, response.data, entry.data));

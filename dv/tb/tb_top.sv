@@ -1,15 +1,19 @@
 // Top-level testbench
 
-// A test line can shrink the extents further with -GEXTENT_LOG2 and -GDEVICE_LOG2
+// A test line can shrink the extents further with -GEXTENT_LOG2 and -GDEVICE_LOG2, and the
+// snoop filter with -GFILTER_SETS and -GFILTER_WAYS
 module tb_top #(
     parameter int EXTENT_LOG2 = 12,
-    parameter int DEVICE_LOG2 = 23
+    parameter int DEVICE_LOG2 = 23,
+    parameter int FILTER_SETS = 512,
+    parameter int FILTER_WAYS = 8
 );
 
   import jpm_tb_pkg::*;
   import jpm_tb_ecc_pkg::*;
   import jpm_tb_model_pkg::*;
   import jpm_tb_regs_pkg::*;
+  import jpm_tb_coh_pkg::*;
 
   localparam int HOSTS = 4;
   localparam int PORTS = 4;
@@ -24,6 +28,7 @@ module tb_top #(
   int                                    errors = 0;
   bit                                    finishing = 0;
   jpm_tb_model                           model;
+  jpm_tb_coh_check                       coh;
 
   // Traffic settings, changed by the tests
   int                                    targets           [HOSTS][$];
@@ -97,7 +102,9 @@ module tb_top #(
 
   jpm_top #(
       .EXTENT_LOG2(EXTENT_LOG2),
-      .DEVICE_LOG2(DEVICE_LOG2)
+      .DEVICE_LOG2(DEVICE_LOG2),
+      .FILTER_SETS(FILTER_SETS),
+      .FILTER_WAYS(FILTER_WAYS)
   ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -174,7 +181,7 @@ module tb_top #(
         u_host.rsp_q.delete();
       end
       while (send_q[h].size() != 0) u_host.send(send_q[h].pop_front());
-      while (u_host.rsp_q.size() != 0) model.check_response(h, u_host.rsp_q.pop_front(), cycle);
+      while (u_host.rsp_q.size() != 0) check_host_response(h, u_host.rsp_q.pop_front());
     end
 
     // Random traffic of this host, started by run_traffic
@@ -237,6 +244,34 @@ module tb_top #(
         .o_rlast  (rlast[p]),
         .o_ruser  (ruser[p])
     );
+  end
+
+  // AXI traffic of the shared lines, for the coherence checker
+  for (genvar p = 0; p < PORTS; p++) begin : g_axi_watch
+    longint         read_line [64][$];
+    longint         write_line[$];
+    line_data_t     write_data[$];
+    line_user_t     write_user[$];
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        for (int id = 0; id < 64; id++) read_line[id].delete();
+        write_line.delete();
+        write_data.delete();
+        write_user.delete();
+      end else begin
+        if (arvalid[p] && arready[p]) read_line[arid[p]].push_back(longint'(araddr[p] >> 6));
+        if (rvalid[p] && rready[p] && read_line[rid[p]].size() != 0)
+          coh.axi_read(p, read_line[rid[p]].pop_front(), rdata[p], ruser[p], cycle);
+        if (awvalid[p] && awready[p]) write_line.push_back(longint'(awaddr[p] >> 6));
+        if (wvalid[p] && wready[p]) begin
+          write_data.push_back(wdata[p]);
+          write_user.push_back(wuser[p]);
+        end
+        while (write_line.size() != 0 && write_data.size() != 0)
+          coh.axi_write(p, write_line.pop_front(), write_data.pop_front(), write_user.pop_front(), cycle);
+      end
+    end
   end
 
   jpm_tb_probe u_probe ();
@@ -593,7 +628,86 @@ module tb_top #(
     request.tag = 8'(tag);
     request.t_issue = cycle;
     model.expect_request(host, request, cycle);
+    if (model.inflight[host][tag].shared && model.inflight[host][tag].status == TB_ST_OK)
+      coh.request_sent(host, request.op, model.inflight[host][tag].device_line, request.data, request.mask, cycle);
     host_send(host, request);
+  endtask
+
+  // Score a response, and show the checker those of shared lines
+  function automatic void check_host_response(int host, tb_rsp_t response);
+    expect_t entry;
+    bit live = model.live[host][response.tag];
+    model.check_response(host, response, cycle);
+    if (!live) return;
+    entry = model.last_checked;
+    if (!entry.shared || entry.status != TB_ST_OK) return;
+    coh.response_seen(host, entry.request.op, entry.device_line, response.status, response.data,
+                      entry.sent_cycle, cycle);
+  endfunction
+
+  // Run MAP with SHARED and compare its result with the model
+  task automatic ext_command_shared(int host, int index, int device_extent, bit rw, output bit accepted);
+    bit [31:0] status;
+    bit expected = model.shared_map_accepted(host, index, device_extent);
+    longint start = cycle;
+    apb_write(REG_EXT_HOST, 32'(host));
+    apb_write(REG_EXT_INDEX, 32'(index));
+    apb_write(REG_EXT_DEV, 32'(device_extent));
+    apb_write(REG_EXT_RW, 32'(rw));
+    apb_write(REG_EXT_CMD, 32'(CMD_MAP) | EXT_CMD_SHARED);
+    do begin
+      apb_read(REG_EXT_STATUS, status);
+      if (cycle - start > 100000) begin
+        fail($sformatf("MAP with SHARED of extent %0d still busy", device_extent));
+        accepted = 0;
+        return;
+      end
+    end while (status & EXT_STATUS_BUSY);
+    accepted = status[2:1] == 2'(EXT_RESULT_OK);
+    if (!status[EXT_STATUS_SHARED_BIT]) fail("EXT_STATUS.SHARED low after a MAP with SHARED");
+    if (accepted != expected) begin
+      fail($sformatf("MAP with SHARED host %0d index %0d extent %0d: result %0d, expected %s", host, index,
+                     device_extent, status[2:1], expected ? "OK" : "REFUSED"));
+    end
+  endtask
+
+  // ZERO if needed and wait CLEAN unless already shared, then MAP with SHARED
+  task automatic map_shared(int host, int index, int device_extent, bit rw);
+    bit accepted;
+    extent_state_e state;
+    int owner_host;
+    int owner_index;
+    if (model.owner[device_extent].state != XS_SHARED) begin
+      extent_state(device_extent, state, owner_host, owner_index);
+      if (state == XS_DIRTY) begin
+        ext_command(CMD_ZERO, host, index, device_extent, rw, accepted);
+        if (accepted) model.zero_started(device_extent);
+      end
+      if (model.owner[device_extent].state inside {XS_DIRTY, XS_ZEROING, XS_DRAINING}) begin
+        wait_extent_state(device_extent, XS_CLEAN, 200000);
+        model.extent_clean(device_extent);
+      end
+    end
+    model.begin_map(host, index);
+    while (model.live_to_index(host, index)) @(posedge clk);
+    ext_command_shared(host, index, device_extent, rw, accepted);
+    model.end_shared_map(host, index, device_extent, rw, accepted);
+  endtask
+
+  // EXT_STATE and EXT_MEMBERh of an extent against the model
+  task automatic check_members(int device_extent);
+    bit [31:0] value;
+    apb_write(REG_EXT_QUERY, 32'(device_extent));
+    apb_read(REG_EXT_STATE, value);
+    if (value != model.ext_state_value(device_extent))
+      fail($sformatf("EXT_STATE of extent %0d reads %h, expected %h", device_extent, value,
+                     model.ext_state_value(device_extent)));
+    for (int h = 0; h < HOSTS; h++) begin
+      apb_read(reg_ext_member(h), value);
+      if (value != model.ext_member_value(device_extent, h))
+        fail($sformatf("EXT_MEMBER%0d of extent %0d reads %h, expected %h", h, device_extent, value,
+                       model.ext_member_value(device_extent, h)));
+    end
   endtask
 
   task automatic send_one(int host, tb_req_op_e op, bit [39:0] line);
@@ -659,7 +773,8 @@ module tb_top #(
   task automatic finish_test();
     int total;
     finishing = 1;
-    total = errors + model.errors;
+    total = errors + model.errors + coh.errors;
+    if (coh.reads_checked + coh.writes_checked != 0) $display("coherence: %s", coh.summary());
     for (int h = 0; h < HOSTS; h++) begin
       $display("host %0d: %0d sent, %0d answered, %0d read lines; link: %s", h, model.sent[h], model.received[h],
                model.read_lines[h], link_summary(h));
@@ -682,12 +797,14 @@ module tb_top #(
   `include "tests_spec.svh"
   `include "tests_gap.svh"
   `include "tests_fair.svh"
+  `include "tests_coh_use.svh"
 
   initial begin
     string name;
     bit handled;
     handled = 0;
     model = new(EXTENT_LOG2, DEVICE_LOG2);
+    coh = new(model);
     if (self_check() != 0) fail("line code self-check failed");
     void'($value$plusargs("max_cycles=%d", watchdog_limit));
     if (!$value$plusargs("test=%s", name)) name = "mem_smoke";
@@ -700,6 +817,7 @@ module tb_top #(
     if (!handled) run_spec_test(name, handled);
     if (!handled) run_gap_test(name, handled);
     if (!handled) run_fair_test(name, handled);
+    if (!handled) run_coh_use_test(name, handled);
     if (!handled) fail($sformatf("no test named %s", name));
     finish_test();
   end

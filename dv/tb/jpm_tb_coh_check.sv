@@ -1,0 +1,522 @@
+// Coherence checker
+
+package jpm_tb_coh_pkg;
+
+  import jpm_tb_pkg::*;
+  import jpm_tb_ecc_pkg::*;
+  import jpm_tb_model_pkg::*;
+
+  localparam int COH_HOSTS = 4;
+  localparam int BEATS_KEPT = 256;
+
+  typedef enum int {
+    HOLD_I,
+    HOLD_S,
+    HOLD_E
+  } hold_e;
+
+  typedef enum int {
+    HW_FULL,
+    HW_PART,
+    HW_WB,
+    HW_SNOOP
+  } host_write_e;
+
+  typedef enum int {
+    CK_SWMR,
+    CK_MEMBER,
+    CK_SPURIOUS,
+    CK_ANSWER,
+    CK_READ,
+    CK_ORDER,
+    CK_WRITE,
+    CK_LOST,
+    CK_KINDS
+  } check_e;
+
+  // What the hosts hold of one line, as their links show it
+  typedef struct {
+    hold_e state[COH_HOSTS];
+    bit    recorded[COH_HOSTS];
+    bit    read_out[COH_HOSTS];
+  } view_t;
+
+  // One AXI read of a line and whether every earlier dirty line had reached memory
+  typedef struct {
+    longint     cycle;
+    line_data_t data;
+    bit         good;
+    bit         clean;
+  } beat_t;
+
+  // A host's data on its way to memory
+  typedef struct {
+    int          host;
+    host_write_e kind;
+    line_data_t  data;
+    bit [63:0]   mask;
+    longint      cycle;
+  } host_write_t;
+
+  class jpm_tb_coh_check;
+
+    jpm_tb_model model;
+    string       name;
+    int          errors = 0;
+    int          found[CK_KINDS];
+    int          max_messages = 40;
+    bit          quiet = 0;
+
+    view_t       view[longint];
+    line_data_t  memory[longint];
+    beat_t       beats[longint][$];
+    host_write_t pending[longint][$];
+    longint      snoop_line[COH_HOSTS][TB_SNOOP_IDS];
+    bit          snoop_out[COH_HOSTS][TB_SNOOP_IDS];
+    hold_e       snoop_prior[COH_HOSTS][TB_SNOOP_IDS];
+
+    // Counts
+    longint      grants[COH_HOSTS];
+    longint      exclusive_grants[COH_HOSTS];
+    longint      snoops[COH_HOSTS];
+    longint      snoop_data[COH_HOSTS];
+    longint      stale_wbs[COH_HOSTS];
+    longint      writebacks[COH_HOSTS];
+    longint      uncached_writes[COH_HOSTS];
+    longint      reads_checked;
+    longint      writes_checked;
+    longint      rewrites;
+
+    function new(jpm_tb_model model, string name = "coh");
+      this.model = model;
+      this.name = name;
+      foreach (found[k]) found[k] = 0;
+      for (int h = 0; h < COH_HOSTS; h++) begin
+        grants[h] = 0;
+        exclusive_grants[h] = 0;
+        snoops[h] = 0;
+        snoop_data[h] = 0;
+        stale_wbs[h] = 0;
+        writebacks[h] = 0;
+        uncached_writes[h] = 0;
+        for (int id = 0; id < TB_SNOOP_IDS; id++) snoop_out[h][id] = 0;
+      end
+    endfunction
+
+    function void report(check_e kind, longint line, string message);
+      errors++;
+      found[kind]++;
+      if (!quiet && errors <= max_messages) $display("ERROR %s %s line %h: %s", name, kind.name(), line, message);
+    endfunction
+
+    function view_t line_view(longint line);
+      view_t fresh;
+      if (view.exists(line)) return view[line];
+      for (int h = 0; h < COH_HOSTS; h++) begin
+        fresh.state[h] = HOLD_I;
+        fresh.recorded[h] = 0;
+        fresh.read_out[h] = 0;
+      end
+      return fresh;
+    endfunction
+
+    function line_data_t memory_value(longint line);
+      return memory.exists(line) ? memory[line] : '0;
+    endfunction
+
+    // Single writer or many readers
+    function void check_holders(longint line, string when);
+      view_t entry = line_view(line);
+      int exclusive = 0;
+      int shared = 0;
+      for (int h = 0; h < COH_HOSTS; h++) begin
+        if (entry.state[h] == HOLD_E) exclusive++;
+        if (entry.state[h] == HOLD_S) shared++;
+      end
+      if (exclusive > 1 || (exclusive == 1 && shared > 0)) begin
+        report(CK_SWMR, line, $sformatf("%s: %0d E and %0d S holders", when, exclusive, shared));
+      end
+    endfunction
+
+    // Dirty data sent before now that has not reached memory
+    function int dirty_waiting(longint line, longint cycle);
+      int count = 0;
+      if (!pending.exists(line)) return 0;
+      for (int k = 0; k < pending[line].size(); k++) begin
+        if ((pending[line][k].kind == HW_SNOOP || pending[line][k].kind == HW_WB) && pending[line][k].cycle < cycle)
+          count++;
+      end
+      return count;
+    endfunction
+
+    // Host events
+
+    function void request_sent(int host, tb_req_op_e op, longint line, line_data_t data, bit [63:0] mask,
+                               longint cycle);
+      view_t entry = line_view(line);
+      host_write_t write;
+      write.host = host;
+      write.data = data;
+      write.mask = '1;
+      write.cycle = cycle;
+      case (op)
+        TB_RD, TB_RD_OWN: begin
+          entry.read_out[host] = 1;
+          view[line] = entry;
+          return;
+        end
+        TB_WR_FULL: write.kind = HW_FULL;
+        TB_WR_PART: begin
+          write.kind = HW_PART;
+          write.mask = mask;
+        end
+        default: begin
+          write.kind = HW_WB;
+          entry.state[host] = HOLD_I;
+          view[line] = entry;
+          writebacks[host]++;
+        end
+      endcase
+      if (op != TB_WB) uncached_writes[host]++;
+      pending[line].push_back(write);
+    endfunction
+
+    function void response_seen(int host, tb_req_op_e op, longint line, bit [1:0] status, line_data_t data,
+                                longint sent_cycle, longint cycle);
+      view_t entry = line_view(line);
+      if (op == TB_WB) begin
+        // The filter no longer names a host whose WB is done
+        entry.recorded[host] = 0;
+        view[line] = entry;
+        return;
+      end
+      if (op != TB_RD && op != TB_RD_OWN) return;
+      entry.read_out[host] = 0;
+      entry.recorded[host] = 1;
+      if (status != TB_ST_OK) begin
+        entry.state[host] = HOLD_I;
+        view[line] = entry;
+        return;
+      end
+      for (int h = 0; h < COH_HOSTS; h++) begin
+        if (h == host) continue;
+        if (op == TB_RD_OWN && entry.state[h] != HOLD_I)
+          report(CK_SWMR, line, $sformatf("host %0d granted E while host %0d holds %s", host, h,
+                                          entry.state[h].name()));
+        if (op == TB_RD && entry.state[h] == HOLD_E)
+          report(CK_SWMR, line, $sformatf("host %0d granted S while host %0d holds E", host, h));
+      end
+      entry.state[host] = op == TB_RD_OWN ? HOLD_E : HOLD_S;
+      view[line] = entry;
+      grants[host]++;
+      if (op == TB_RD_OWN) exclusive_grants[host]++;
+      check_holders(line, "grant");
+      check_read(host, line, data, sent_cycle, cycle);
+    endfunction
+
+    // The data must be what memory held at one of the read's R beats, with no dirty line waiting then
+    function void check_read(int host, longint line, line_data_t data, longint sent_cycle, longint cycle);
+      bit matched = 0;
+      bit matched_early = 0;
+      reads_checked++;
+      if (beats.exists(line)) begin
+        for (int k = 0; k < beats[line].size(); k++) begin
+          beat_t beat = beats[line][k];
+          if (beat.cycle < sent_cycle || beat.cycle > cycle || !beat.good || beat.data != data) continue;
+          if (beat.clean) matched = 1;
+          else matched_early = 1;
+        end
+      end
+      if (matched) return;
+      if (matched_early) begin
+        report(CK_ORDER, line, $sformatf("host %0d read data that memory gave while dirty data of the line waited",
+                                         host));
+      end else begin
+        report(CK_READ, line, $sformatf("host %0d read data that no R beat gave since cycle %0d\n  seen   %h\n  memory %h",
+                                        host, sent_cycle, data, memory_value(line)));
+      end
+    endfunction
+
+    function void snoop_seen(int host, int id, bit [39:0] host_line, longint cycle);
+      longint line = model.shared_line(host, host_line);
+      view_t entry;
+      snoops[host]++;
+      if (id < 0 || id >= TB_SNOOP_IDS) begin
+        report(CK_MEMBER, host_line, $sformatf("host %0d snooped with id %0d", host, id));
+        return;
+      end
+      if (snoop_out[host][id]) report(CK_SPURIOUS, line, $sformatf("host %0d snooped with id %0d, already outstanding",
+                                                                    host, id));
+      snoop_out[host][id] = 1;
+      snoop_line[host][id] = line;
+      if (line < 0) begin
+        report(CK_MEMBER, host_line, $sformatf("host %0d snooped at a line of no shared extent it is a member of", host));
+        return;
+      end
+      entry = line_view(line);
+      if (!entry.recorded[host])
+        report(CK_SPURIOUS, line, $sformatf("host %0d snooped with no grant since its last snoop", host));
+      check_holders(line, "snoop");
+      snoop_prior[host][id] = entry.state[host];
+      entry.state[host] = HOLD_I;
+      entry.recorded[host] = 0;
+      view[line] = entry;
+    endfunction
+
+    function void answer_sent(int host, int id, bit with_data, line_data_t data, longint cycle);
+      longint line;
+      bit wb_waiting = 0;
+      if (id < 0 || id >= TB_SNOOP_IDS || !snoop_out[host][id]) begin
+        report(CK_ANSWER, -1, $sformatf("host %0d answered snoop id %0d, which it was not sent", host, id));
+        return;
+      end
+      snoop_out[host][id] = 0;
+      line = snoop_line[host][id];
+      if (line < 0) return;
+      if (!with_data) return;
+      snoop_data[host]++;
+
+      // A crossed WB is dropped as stale, and its data travels as snoop data
+      if (pending.exists(line)) begin
+        for (int k = 0; k < pending[line].size(); k++) begin
+          if (pending[line][k].kind == HW_WB && pending[line][k].host == host) begin
+            if (pending[line][k].data != data)
+              report(CK_ANSWER, line, $sformatf("host %0d answered with data other than its waiting WB", host));
+            pending[line].delete(k);
+            stale_wbs[host]++;
+            wb_waiting = 1;
+            break;
+          end
+        end
+      end
+      if (!wb_waiting && snoop_prior[host][id] != HOLD_E)
+        report(CK_ANSWER, line, $sformatf("host %0d sent snoop data for a line it was not granted E", host));
+      pending[line].push_back('{host, HW_SNOOP, data, '1, cycle});
+    endfunction
+
+    // Memory events
+
+    function void axi_read(int port, longint port_line, line_data_t data, line_user_t user, longint cycle);
+      longint line = device_line(port, port_line);
+      beat_t beat;
+      line_data_t corrected;
+      int device;
+      if (!model.is_shared_line(line)) return;
+      beat.cycle = cycle;
+      beat.good = decode_line(data, user, corrected, device) != DEC_UNCORRECTABLE;
+      beat.data = corrected;
+      beat.clean = dirty_waiting(line, cycle) == 0;
+      beats[line].push_back(beat);
+      while (beats[line].size() > BEATS_KEPT) void'(beats[line].pop_front());
+    endfunction
+
+    function void axi_write(int port, longint port_line, line_data_t data, line_user_t user, longint cycle);
+      longint line = device_line(port, port_line);
+      line_data_t current;
+      int hit = -1;
+      if (!model.is_shared_line(line)) return;
+      writes_checked++;
+      current = memory_value(line);
+      if (user != encode_line(data)) begin
+        report(CK_WRITE, line, "poisoned line written");
+        memory[line] = data;
+        return;
+      end
+      if (pending.exists(line)) begin
+        for (int k = 0; k < pending[line].size(); k++) begin
+          host_write_t write = pending[line][k];
+          line_data_t expected = write.data;
+          if (write.kind == HW_PART) begin
+            expected = current;
+            for (int b = 0; b < 64; b++) if (write.mask[b]) expected[8*b+:8] = write.data[8*b+:8];
+          end
+          if (expected == data) begin
+            hit = k;
+            break;
+          end
+        end
+      end
+      if (hit >= 0) begin
+        pending[line].delete(hit);
+      end else if (data == current) begin
+        rewrites++;
+      end else begin
+        report(CK_WRITE, line, $sformatf("write matches no host's data\n  written %h\n  memory  %h", data, current));
+      end
+      memory[line] = data;
+      if (dirty_waiting(line, cycle) != 0)
+        report(CK_ORDER, line, "write reached memory ahead of dirty data sent earlier");
+    endfunction
+
+    function longint device_line(int port, longint port_line);
+      return ((port_line >> 2) << 4) | (longint'(port) << 2) | (port_line & 3);
+    endfunction
+
+    // Every host write must have reached memory or been dropped as stale
+    function void final_check();
+      foreach (pending[line]) begin
+        for (int k = 0; k < pending[line].size(); k++) begin
+          report(CK_LOST, line, $sformatf("%s of host %0d sent at cycle %0d never reached memory",
+                                          pending[line][k].kind.name(), pending[line][k].host,
+                                          pending[line][k].cycle));
+        end
+      end
+    endfunction
+
+    function string summary();
+      longint total_grants = 0;
+      longint total_snoops = 0;
+      longint total_data = 0;
+      longint total_stale = 0;
+      for (int h = 0; h < COH_HOSTS; h++) begin
+        total_grants += grants[h];
+        total_snoops += snoops[h];
+        total_data += snoop_data[h];
+        total_stale += stale_wbs[h];
+      end
+      return $sformatf("%0d grants, %0d snoops, %0d snoop data, %0d stale WBs, %0d reads and %0d writes checked, %0d errors",
+                       total_grants, total_snoops, total_data, total_stale, reads_checked, writes_checked, errors);
+    endfunction
+
+  endclass
+
+  // Self-test scenario: one line of a shared extent passed between hosts 0 and 1
+  typedef enum int {
+    SC_CLEAN,
+    SC_NO_SNOOP,
+    SC_NON_MEMBER,
+    SC_NEVER_GRANTED,
+    SC_SHARER_DATA,
+    SC_BAD_DATA,
+    SC_EARLY_READ,
+    SC_FOREIGN_WRITE,
+    SC_LOST_WB,
+    SC_STALE_WB,
+    SC_EARLY_WRITE,
+    SC_KINDS
+  } scenario_e;
+
+  function automatic line_data_t scenario_data(int seed);
+    line_data_t data;
+    for (int w = 0; w < 16; w++) data[32*w+:32] = 32'(seed * 32'h9E37_79B1 + w * 32'h85EB_CA6B);
+    return data;
+  endfunction
+
+  // Run the scenario with one event corrupted and return the checker
+  function automatic jpm_tb_coh_check run_scenario(jpm_tb_model model, scenario_e scenario);
+    jpm_tb_coh_check check = new(model, $sformatf("coh self-test %s", scenario.name()));
+    bit [39:0] line0 = model.host_line(1, 3);
+    bit [39:0] line1 = model.host_line(5, 3);
+    bit [39:0] line3 = model.host_line(7, 3);
+    longint line = model.shared_line(0, line0);
+    int port = int'((line >> 2) & 3);
+    longint port_line = ((line >> 4) << 2) | (line & 3);
+    line_data_t zero = '0;
+    line_data_t d1 = scenario_data(1);
+    line_data_t d2 = scenario_data(2);
+    line_data_t d3 = scenario_data(3);
+    line_data_t part = scenario_data(4);
+    bit [63:0] mask = 64'h00FF_0000_F0F0_0001;
+    line_data_t merged = d1;
+    line_data_t seen;
+    check.quiet = 1;
+    for (int b = 0; b < 64; b++) if (mask[b]) merged[8*b+:8] = part[8*b+:8];
+
+    // Host 0 takes the line E and writes d1 in its cache
+    check.request_sent(0, TB_RD_OWN, line, zero, '0, 10);
+    check.axi_read(port, port_line, zero, encode_line(zero), 20);
+    check.response_seen(0, TB_RD_OWN, line, TB_ST_OK, zero, 10, 30);
+
+    // Host 1 reads, host 0 gives up d1
+    check.request_sent(1, TB_RD, line, zero, '0, 40);
+    if (scenario != SC_NO_SNOOP) begin
+      check.snoop_seen(0, 3, line0, 50);
+      check.answer_sent(0, 3, 1, d1, 60);
+      if (scenario == SC_EARLY_READ) begin
+        check.axi_read(port, port_line, zero, encode_line(zero), 62);
+      end
+      if (scenario == SC_EARLY_WRITE) check.axi_write(port, port_line, zero, encode_line(zero), 65);
+      seen = scenario == SC_FOREIGN_WRITE ? d1 ^ 1 : d1;
+      check.axi_write(port, port_line, seen, encode_line(seen), 70);
+      check.axi_read(port, port_line, d1, encode_line(d1), 80);
+    end
+    if (scenario == SC_NON_MEMBER) check.snoop_seen(2, 9, model.host_line(1, 3), 85);
+    if (scenario == SC_NEVER_GRANTED) check.snoop_seen(3, 9, line3, 85);
+    seen = (scenario == SC_NO_SNOOP || scenario == SC_EARLY_READ) ? zero : d1;
+    if (scenario == SC_BAD_DATA) seen[100] = !seen[100];
+    check.response_seen(1, TB_RD, line, TB_ST_OK, seen, 40, 90);
+    if (scenario == SC_NO_SNOOP || scenario == SC_EARLY_READ) return check;
+
+    // Host 0 reads again, so both share it
+    check.request_sent(0, TB_RD, line, zero, '0, 100);
+    check.axi_read(port, port_line, d1, encode_line(d1), 110);
+    check.response_seen(0, TB_RD, line, TB_ST_OK, d1, 100, 120);
+
+    // Host 1 writes part of the line uncached, and both sharers are snooped
+    check.request_sent(1, TB_WR_PART, line, part, mask, 130);
+    check.snoop_seen(0, 4, line0, 140);
+    check.answer_sent(0, 4, 0, zero, 142);
+    check.snoop_seen(1, 5, line1, 140);
+    check.answer_sent(1, 5, scenario == SC_SHARER_DATA, d1, 142);
+    check.axi_write(port, port_line, merged, encode_line(merged), 150);
+    check.response_seen(1, TB_WR_PART, line, TB_ST_OK, zero, 130, 160);
+    if (scenario == SC_SHARER_DATA) return check;
+
+    // Host 1 takes it E and writes d2 back, which crosses host 0's RD_OWN
+    check.request_sent(1, TB_RD_OWN, line, zero, '0, 200);
+    check.axi_read(port, port_line, merged, encode_line(merged), 210);
+    check.response_seen(1, TB_RD_OWN, line, TB_ST_OK, merged, 200, 220);
+    check.request_sent(1, TB_WB, line, d2, '1, 230);
+    check.request_sent(0, TB_RD_OWN, line, zero, '0, 235);
+    check.snoop_seen(1, 6, line1, 240);
+    check.answer_sent(1, 6, 1, d2, 245);
+    check.axi_write(port, port_line, d2, encode_line(d2), 250);
+    check.axi_read(port, port_line, d2, encode_line(d2), 260);
+    check.response_seen(0, TB_RD_OWN, line, TB_ST_OK, d2, 235, 270);
+    check.response_seen(1, TB_WB, line, TB_ST_OK, zero, 230, 280);
+
+    // Host 0 writes d3 back
+    check.request_sent(0, TB_WB, line, d3, '1, 290);
+    if (scenario != SC_LOST_WB) check.axi_write(port, port_line, d3, encode_line(d3), 295);
+    if (scenario == SC_STALE_WB) check.axi_write(port, port_line, d2, encode_line(d2), 298);
+    check.response_seen(0, TB_WB, line, TB_ST_OK, zero, 290, 300);
+    check.final_check();
+    return check;
+  endfunction
+
+  // Each corrupted scenario must raise its own check, and the clean one none
+  function automatic int coh_self_test();
+    jpm_tb_model model = new(12, 14);
+    int failures = 0;
+    check_e wanted[SC_KINDS];
+    wanted[SC_CLEAN] = CK_KINDS;
+    wanted[SC_NO_SNOOP] = CK_SWMR;
+    wanted[SC_NON_MEMBER] = CK_MEMBER;
+    wanted[SC_NEVER_GRANTED] = CK_SPURIOUS;
+    wanted[SC_SHARER_DATA] = CK_ANSWER;
+    wanted[SC_BAD_DATA] = CK_READ;
+    wanted[SC_EARLY_READ] = CK_ORDER;
+    wanted[SC_FOREIGN_WRITE] = CK_WRITE;
+    wanted[SC_LOST_WB] = CK_LOST;
+    wanted[SC_STALE_WB] = CK_WRITE;
+    wanted[SC_EARLY_WRITE] = CK_ORDER;
+
+    // Extent 2 shared by hosts 0 and 1, and read-only by host 3
+    model.end_shared_map(0, 1, 2, 1, 1);
+    model.end_shared_map(1, 5, 2, 1, 1);
+    model.end_shared_map(3, 7, 2, 0, 1);
+    for (int k = 0; k < SC_KINDS; k++) begin
+      scenario_e scenario = scenario_e'(k);
+      jpm_tb_coh_check check = run_scenario(model, scenario);
+      bit ok;
+      if (scenario == SC_CLEAN) ok = check.errors == 0 && check.stale_wbs[1] == 1 && check.snoop_data[0] == 1 &&
+          check.grants[0] == 3 && check.grants[1] == 2;
+      else ok = check.found[wanted[k]] > 0;
+      $display("coh self-test %s %s: %0d errors (%s)", scenario.name(), ok ? "ok" : "FAILED", check.errors,
+               scenario == SC_CLEAN ? "none expected" : wanted[k].name());
+      if (!ok) failures++;
+    end
+    return failures;
+  endfunction
+
+endpackage

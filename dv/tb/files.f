@@ -5,6 +5,7 @@ dv/tb/jpm_tb_regs.sv
 dv/tb/jpm_tb_model.sv
 dv/tb/jpm_tb_coh_check.sv
 dv/tb/jpm_tb_phy.sv
+dv/tb/jpm_tb_cache.sv
 dv/tb/jpm_tb_host.sv
 dv/tb/jpm_tb_axi_mem.sv
 dv/tb/jpm_tb_apb.sv

@@ -174,6 +174,11 @@ module tb_top #(
 
     assign link_up[h] = u_host.link_up;
 
+    // Show the checker what this host's cache sent and received
+    always @(posedge clk) begin
+      while (u_host.cache.events.size() != 0) coh_event(h, u_host.cache.events.pop_front());
+    end
+
     // Drop traffic in reset, because the model forgets it there
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -632,6 +637,78 @@ module tb_top #(
       coh.request_sent(host, request.op, model.inflight[host][tag].device_line, request.data, request.mask, cycle);
     host_send(host, request);
   endtask
+
+  // One event of a host's cache, on a line of a shared extent
+  longint coh_read_cycle[HOSTS][256];
+  longint coh_lost_events = 0;
+
+  // A test can corrupt one event on its way to the checker, to show that the checker catches it
+  string  coh_corrupt = "";
+  bit     coh_corrupted = 0;
+
+  function automatic void corrupt_event(int host, ref jpm_tb_cache_pkg::tb_coh_event_t record);
+    if (coh_corrupted) return;
+    case (coh_corrupt)
+      "data":
+      if (record.kind == jpm_tb_cache_pkg::CE_GRANT && record.status == TB_ST_OK) begin
+        record.data[7] = !record.data[7];
+        coh_corrupted = 1;
+      end
+      "grant":
+      if (record.kind == jpm_tb_cache_pkg::CE_GRANT && record.status == TB_ST_OK && record.opcode == TB_OP_RD_REQ &&
+          model.shared_line(host, record.addr) >= 0) begin
+        view_t view = coh.line_view(model.shared_line(host, record.addr));
+        for (int h = 0; h < HOSTS; h++) begin
+          if (h != host && view.state[h] != HOLD_I) coh_corrupted = 1;
+        end
+        if (coh_corrupted) record.opcode = TB_OP_RD_OWN;
+      end
+      "member":
+      if (record.kind == jpm_tb_cache_pkg::CE_SNOOP) begin
+        record.addr = record.addr + (40'd1 << (EXTENT_LOG2 - 6 + 10));
+        coh_corrupted = 1;
+      end
+      "writeback":
+      if (record.kind == jpm_tb_cache_pkg::CE_WB_SENT) begin
+        record.data[300] = !record.data[300];
+        coh_corrupted = 1;
+      end
+      default: ;
+    endcase
+    if (coh_corrupted) progress($sformatf("corrupted a %s event of host %0d for the checker", record.kind.name(), host));
+  endfunction
+
+  function automatic void coh_event(int host, jpm_tb_cache_pkg::tb_coh_event_t record);
+    longint line;
+    tb_req_op_e op;
+    if (coh_corrupt != "") corrupt_event(host, record);
+    line = model.shared_line(host, record.addr);
+    op = record.opcode == TB_OP_RD_OWN ? TB_RD_OWN : TB_RD;
+    case (record.kind)
+      jpm_tb_cache_pkg::CE_SNOOP: coh.snoop_seen(host, int'(record.tag), record.addr, record.cycle);
+      jpm_tb_cache_pkg::CE_ANSWER:
+      coh.answer_sent(host, int'(record.tag), record.opcode == TB_OP_BI_RSP_DATA, record.data, record.cycle);
+      jpm_tb_cache_pkg::CE_LOST: coh_lost_events++;
+      default: begin
+        if (line < 0) return;
+        case (record.kind)
+          jpm_tb_cache_pkg::CE_READ_SENT: begin
+            coh_read_cycle[host][record.tag] = record.cycle;
+            coh.request_sent(host, op, line, '0, '0, record.cycle);
+          end
+          jpm_tb_cache_pkg::CE_GRANT:
+          coh.response_seen(host, op, line, record.status, record.data, coh_read_cycle[host][record.tag],
+                            record.cycle);
+          jpm_tb_cache_pkg::CE_WB_SENT: coh.request_sent(host, TB_WB, line, record.data, '1, record.cycle);
+          jpm_tb_cache_pkg::CE_WB_CPL: coh.response_seen(host, TB_WB, line, record.status, '0, 0, record.cycle);
+          jpm_tb_cache_pkg::CE_WRITE_SENT:
+          coh.request_sent(host, record.opcode == TB_OP_WR_PART ? TB_WR_PART : TB_WR_FULL, line, record.data,
+                           record.mask, record.cycle);
+          default: ;
+        endcase
+      end
+    endcase
+  endfunction
 
   // Score a response, and show the checker those of shared lines
   function automatic void check_host_response(int host, tb_rsp_t response);

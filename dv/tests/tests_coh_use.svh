@@ -1,5 +1,16 @@
 // Shared-extent use case
 
+localparam int COH_USE_EXTENTS = 4;
+localparam int COH_USE_FIRST_EXTENT = 200;
+localparam int COH_USE_FIRST_INDEX = 100;
+localparam int COH_CACHE_TAG_FIRST = 128;
+localparam int COH_CACHE_TAG_LAST = 247;
+
+// Each host maps shared extent k at its own index, so translation differs per host
+function automatic int coh_use_index(int host, int k);
+  return COH_USE_FIRST_INDEX + 8 * host + k;
+endfunction
+
 // Run the checker on recorded event sequences, each with one event corrupted
 task automatic test_coh_check_selftest();
   /*verilator no_inline_task*/
@@ -9,10 +20,212 @@ task automatic test_coh_check_selftest();
   if (failures != 0) fail($sformatf("%0d checker self-test scenarios did not end as expected", failures));
 endtask
 
+// Cache of one host
+function automatic jpm_tb_cache_pkg::jpm_tb_cache host_cache(int host);
+  case (host)
+    0: return g_host[0].u_host.cache;
+    1: return g_host[1].u_host.cache;
+    2: return g_host[2].u_host.cache;
+    default: return g_host[3].u_host.cache;
+  endcase
+endfunction
+
+// Random shared operations of one host through its cache
+task automatic coh_use_host(int host, int count, int window, int hot, output int failed);
+  /*verilator no_inline_task*/
+  jpm_tb_cache_pkg::jpm_tb_cache cache = host_cache(host);
+  int open_ids[$];
+  int posted = 0;
+  failed = 0;
+  while (posted < count || open_ids.size() != 0) begin
+    // Collect finished operations
+    for (int k = open_ids.size() - 1; k >= 0; k--) begin
+      if (!cache.op_done(open_ids[k])) continue;
+      if (cache.op_status(open_ids[k]) != TB_ST_OK) begin
+        failed++;
+        fail($sformatf("host %0d shared operation %0d ended with status %0d", host, open_ids[k],
+                       cache.op_status(open_ids[k])));
+      end
+      cache.forget(open_ids[k]);
+      open_ids.delete(k);
+    end
+
+    // Post the next one while the window has room
+    if (posted < count && open_ids.size() < window) begin
+      int k = $urandom_range(COH_USE_EXTENTS - 1);
+      int offset = ($urandom_range(99) < hot) ? $urandom_range(3) : $urandom_range(LINES_PER_EXTENT - 1);
+      bit [39:0] line = model.host_line(coh_use_index(host, k), offset);
+      line_data_t data;
+      bit [63:0] mask = '1;
+      int pick = $urandom_range(99);
+      for (int w = 0; w < 16; w++) data[32*w+:32] = $urandom();
+      if (pick < 35) begin
+        open_ids.push_back(cache.post_load(line));
+      end else if (pick < 60) begin
+        if ($urandom_range(99) < 40) mask = {$urandom(), $urandom()};
+        open_ids.push_back(cache.post_store(line, data, mask));
+      end else if (pick < 70) begin
+        open_ids.push_back(cache.post_write(line, data, '1));
+      end else if (pick < 80) begin
+        mask = {$urandom(), $urandom()};
+        if (mask == '1 || mask == '0) mask = 64'h0F0F_0000_00FF_0001;
+        open_ids.push_back(cache.post_write(line, data, mask));
+      end else begin
+        open_ids.push_back(cache.post_evict(line));
+      end
+      posted++;
+      if (posted % 200 == 0) progress($sformatf("host %0d posted %0d shared operations", host, posted));
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Four hosts share four extents through their caches beside private traffic
+task automatic test_coh_use();
+  /*verilator no_inline_task*/
+  int count = 600;
+  int private_count = 1500;
+  int window = 16;
+  int failed[HOSTS];
+  bit [31:0] value;
+  longint start;
+  longint evictions;
+  longint snoops_read[HOSTS];
+  longint data_read[HOSTS];
+  longint stale_read[HOSTS];
+  bit small_filter = FILTER_SETS <= 8;
+  check_e wanted = CK_KINDS;
+  void'($value$plusargs("count=%d", count));
+  if ($value$plusargs("coh_corrupt=%s", coh_corrupt)) begin
+    case (coh_corrupt)
+      "data": wanted = CK_READ;
+      "grant": wanted = CK_SWMR;
+      "member": wanted = CK_MEMBER;
+      "writeback": wanted = CK_WRITE;
+      default: fail($sformatf("no event corruption named %s", coh_corrupt));
+    endcase
+    coh.quiet = 1;
+  end
+  void'($value$plusargs("private_count=%d", private_count));
+  progress($sformatf("shared-extent use case, filter of %0d sets and %0d ways per slice", FILTER_SETS,
+                     FILTER_WAYS));
+
+  bring_up(4'b1111);
+  apb_read(REG_VERSION, value);
+  if (value != VERSION_VALUE) fail($sformatf("VERSION reads %h, expected %h", value, VERSION_VALUE));
+  apb_read(REG_COH_STATUS, value);
+  if (value != 0) fail($sformatf("COH_STATUS reads %h after INIT_DONE, expected 0", value));
+
+  // Shared extents, every host a read-write member
+  for (int k = 0; k < COH_USE_EXTENTS; k++) begin
+    for (int h = 0; h < HOSTS; h++) map_shared(h, coh_use_index(h, k), COH_USE_FIRST_EXTENT + k, 1);
+    check_members(COH_USE_FIRST_EXTENT + k);
+  end
+  apb_read(REG_COH_STATUS, value);
+  if (value[6:0] != 7'(COH_USE_EXTENTS))
+    fail($sformatf("COH_STATUS.SHARED_ENTRIES reads %0d, expected %0d", value[6:0], COH_USE_EXTENTS));
+  for (int h = 0; h < HOSTS; h++) begin
+    jpm_tb_cache_pkg::jpm_tb_cache cache = host_cache(h);
+    cache.set_extent_log2(EXTENT_LOG2);
+    for (int k = 0; k < COH_USE_EXTENTS; k++) cache.add_member(coh_use_index(h, k));
+    cache.set_tags(COH_CACHE_TAG_FIRST, COH_CACHE_TAG_LAST);
+    cache.own_load_pct = 20;
+    cache.set_evictions(2);
+    cache.set_answer_delay(0, 40);
+    for (int t = COH_CACHE_TAG_FIRST; t <= COH_CACHE_TAG_LAST; t++) void'(model.take_chosen_tag(h, t));
+  end
+
+  // Private extents of every host, as in the released tests
+  map_host_extents(4'b1111, 2);
+
+  progress("BER 1e-6 with bursts up to 16 bits, memory backpressure");
+  set_memory(80, 10);
+  for (int h = 0; h < HOSTS; h++) host_set_ber(h, 1.0e-6, 16);
+
+  // Private traffic runs in the background while the caches work
+  for (int h = 0; h < HOSTS; h++) begin
+    traffic_read_pct[h] = 50;
+    traffic_part_pct[h] = 30;
+    traffic_left[h] = private_count;
+  end
+  start = cycle;
+  fork
+    coh_use_host(0, count, window, 30, failed[0]);
+    coh_use_host(1, count, window, 30, failed[1]);
+    coh_use_host(2, count, window, 30, failed[2]);
+    coh_use_host(3, count, window, 30, failed[3]);
+  join
+  progress($sformatf("shared operations done in %0d cycles", cycle - start));
+
+  // Write every dirty line back, then let the private traffic finish
+  begin
+    jpm_tb_cache_pkg::jpm_tb_cache cache0 = host_cache(0);
+    jpm_tb_cache_pkg::jpm_tb_cache cache1 = host_cache(1);
+    jpm_tb_cache_pkg::jpm_tb_cache cache2 = host_cache(2);
+    jpm_tb_cache_pkg::jpm_tb_cache cache3 = host_cache(3);
+    fork
+      cache0.flush();
+      cache1.flush();
+      cache2.flush();
+      cache3.flush();
+    join
+  end
+  progress("caches flushed");
+  for (int h = 0; h < HOSTS; h++) while (traffic_left[h] > 0) @(posedge clk);
+  drain_and_check();
+  for (int h = 0; h < HOSTS; h++) host_set_ber(h, 0.0, 1);
+  repeat (500) @(posedge clk);
+  coh.final_check();
+  if (coh_lost_events != 0) fail($sformatf("%0d caches lost their lines to a new session", coh_lost_events));
+
+  // Counters against what the checker saw
+  apb_read(REG_COH_EVICTIONS, value);
+  evictions = value;
+  for (int h = 0; h < HOSTS; h++) begin
+    apb_read(reg_coh_snoops(h), value);
+    snoops_read[h] = value;
+    apb_read(reg_coh_snoop_data(h), value);
+    data_read[h] = value;
+    apb_read(reg_coh_stale_wbs(h), value);
+    stale_read[h] = value;
+    $display("host %0d: %0d grants (%0d E), %0d snoops (COH_SNOOPS %0d), %0d snoop data (COH_SNOOP_DATA %0d), %0d stale WBs (COH_STALE_WBS %0d), %0d WBs, %0d uncached writes",
+             h, coh.grants[h], coh.exclusive_grants[h], coh.snoops[h], snoops_read[h], coh.snoop_data[h],
+             data_read[h], coh.stale_wbs[h], stale_read[h], coh.writebacks[h], coh.uncached_writes[h]);
+    if (snoops_read[h] != coh.snoops[h])
+      fail($sformatf("host %0d: COH_SNOOPS reads %0d, the host took %0d BI_SNP", h, snoops_read[h], coh.snoops[h]));
+    if (data_read[h] != coh.snoop_data[h])
+      fail($sformatf("host %0d: COH_SNOOP_DATA reads %0d, the host sent %0d BI_RSP_DATA", h, data_read[h],
+                     coh.snoop_data[h]));
+    if (stale_read[h] != coh.stale_wbs[h])
+      fail($sformatf("host %0d: COH_STALE_WBS reads %0d, %0d WBs crossed a snoop", h, stale_read[h],
+                     coh.stale_wbs[h]));
+    if (failed[h] != 0) fail($sformatf("host %0d: %0d shared operations failed", h, failed[h]));
+    apb_read(reg_coh_host_status(h), value);
+    if (value[5:0] != 0 || value[17:16] != 0)
+      fail($sformatf("host %0d: COH_HOST_STATUS reads %h with nothing outstanding", h, value));
+  end
+  $display("COH_EVICTIONS %0d", evictions);
+  if (small_filter && evictions < 100)
+    fail($sformatf("only %0d evictions with a filter of %0d sets", evictions, FILTER_SETS));
+  if (!small_filter && evictions != 0)
+    fail($sformatf("%0d evictions, though no set of the full filter fills", evictions));
+  progress($sformatf("coherence: %s", coh.summary()));
+
+  // A corrupted event must raise its check, and then the checker's count is no failure
+  if (wanted != CK_KINDS) begin
+    progress($sformatf("checker found %0d %s after the corrupted event, %0d errors in all", coh.found[wanted],
+                       wanted.name(), coh.errors));
+    if (!coh_corrupted) fail("the event to corrupt never came");
+    else if (coh.found[wanted] == 0) fail($sformatf("the checker missed the corrupted event (%s)", wanted.name()));
+    coh.errors = 0;
+  end
+endtask
+
 task automatic run_coh_use_test(string name, output bit handled);
   handled = 1;
   case (name)
     "coh_use_selftest": test_coh_check_selftest();
+    "coh_use": test_coh_use();
     default: handled = 0;
   endcase
 endtask

@@ -799,6 +799,9 @@ module tb_top #(
   `include "tests_fair.svh"
   `include "tests_coh_use.svh"
 
+  // Directed shared-extent tests and figures
+  `include "tests_coh.svh"
+
   initial begin
     string name;
     bit handled;
@@ -818,6 +821,7 @@ module tb_top #(
     if (!handled) run_gap_test(name, handled);
     if (!handled) run_fair_test(name, handled);
     if (!handled) run_coh_use_test(name, handled);
+    if (!handled) run_coh_test(name, handled);
     if (!handled) fail($sformatf("no test named %s", name));
     finish_test();
   end

@@ -1,0 +1,1708 @@
+// Shared-extent tests
+
+// Registers of shared extents
+localparam bit [11:0] COH_REG_MEMBER0 = 12'h030;
+localparam bit [11:0] COH_REG_STATUS = 12'h0C0;
+localparam bit [11:0] COH_REG_EVICTIONS = 12'h0C4;
+localparam bit [11:0] COH_REG_POISONS = 12'h0C8;
+localparam bit [11:0] COH_HOST_BASE = 12'h300;
+localparam bit [11:0] COH_HOST_STATUS = 12'h000;
+localparam bit [11:0] COH_HOST_SNOOPS = 12'h004;
+localparam bit [11:0] COH_HOST_SNOOP_DATA = 12'h008;
+localparam bit [11:0] COH_HOST_STALE_WBS = 12'h00C;
+localparam bit [31:0] COH_CMD_SHARED = 32'h4;
+localparam int COH_STATE_SHARED = 5;
+localparam int COH_TABLE_ENTRIES = 64;
+
+// The host agents sit in a generate loop, so each access names its instance
+`define JPM_COH_DO(h, call) \
+  case (h) \
+    0: g_host[0].u_host.call; \
+    1: g_host[1].u_host.call; \
+    2: g_host[2].u_host.call; \
+    default: g_host[3].u_host.call; \
+  endcase
+
+// Counter snapshot: snoops, snoop data and stale write-backs of each host, then evictions
+localparam int COH_CTR_SNOOPS = 0;
+localparam int COH_CTR_DATA = 4;
+localparam int COH_CTR_STALE = 8;
+localparam int COH_CTR_EVICT = 12;
+localparam int COH_COUNTERS = 13;
+
+// Shared extents mapped by these tests, by slot
+localparam int COH_SLOTS = 64;
+localparam int COH_FIRST_DEV = 300;
+localparam int COH_FIRST_INDEX = 32;
+
+// Lines a test reads in its figures
+localparam int COH_CACHE_TAG_LAST = 247;
+
+int coh_slot_dev[COH_SLOTS];
+bit [3:0] coh_slot_members[COH_SLOTS];
+int coh_slot_count = 0;
+longint coh_mark[COH_COUNTERS];
+
+function automatic jpm_tb_cache_pkg::jpm_tb_cache coh_cache(int host);
+  case (host)
+    0: return g_host[0].u_host.cache;
+    1: return g_host[1].u_host.cache;
+    2: return g_host[2].u_host.cache;
+    default: return g_host[3].u_host.cache;
+  endcase
+endfunction
+
+function automatic bit [11:0] coh_host_reg(int host, bit [11:0] offset);
+  return COH_HOST_BASE + 12'h010 * 12'(host) + offset;
+endfunction
+
+// Host extent index of a host in a shared slot, different on every host
+function automatic int coh_index(int host, int slot);
+  return COH_FIRST_INDEX + 4 * slot + host;
+endfunction
+
+function automatic bit [39:0] coh_line(int host, int slot, int offset);
+  return model.host_line(coh_index(host, slot), offset);
+endfunction
+
+function automatic longint coh_device_line(int slot, int offset);
+  return (longint'(coh_slot_dev[slot]) << (EXTENT_LOG2 - 6)) | longint'(offset);
+endfunction
+
+// Offset of the n-th line of an extent on one AXI port, so that lines of one slice share a filter set
+function automatic int coh_slice_offset(int slice, int n);
+  return 16 * (n / 4) + 4 * slice + n % 4;
+endfunction
+
+function automatic bit [511:0] coh_data(int host);
+  line_data_t data;
+  for (int w = 0; w < 16; w++) data[32*w+:32] = $urandom();
+  return model.sign_data(host, data);
+endfunction
+
+function automatic bit [63:0] coh_mask();
+  bit [63:0] mask = {$urandom(), $urandom()};
+  if (mask == '0 || mask == '1) mask = 64'h00FF_0F0F_F0F0_FF00;
+  return mask;
+endfunction
+
+function automatic bit [511:0] coh_merge(bit [511:0] old, bit [511:0] data, bit [63:0] mask);
+  bit [511:0] merged = old;
+  for (int b = 0; b < 64; b++) if (mask[b]) merged[8*b+:8] = data[8*b+:8];
+  return merged;
+endfunction
+
+// Registers
+task automatic coh_read_counters(output longint values[COH_COUNTERS]);
+  bit [31:0] value;
+  for (int h = 0; h < HOSTS; h++) begin
+    apb_read(coh_host_reg(h, COH_HOST_SNOOPS), value);
+    values[COH_CTR_SNOOPS+h] = value;
+    apb_read(coh_host_reg(h, COH_HOST_SNOOP_DATA), value);
+    values[COH_CTR_DATA+h] = value;
+    apb_read(coh_host_reg(h, COH_HOST_STALE_WBS), value);
+    values[COH_CTR_STALE+h] = value;
+  end
+  apb_read(COH_REG_EVICTIONS, value);
+  values[COH_CTR_EVICT] = value;
+endtask
+
+task automatic coh_mark_counters();
+  coh_read_counters(coh_mark);
+endtask
+
+// Counter changes since the last mark
+task automatic coh_counter_deltas(output longint deltas[COH_COUNTERS]);
+  longint now[COH_COUNTERS];
+  coh_read_counters(now);
+  for (int n = 0; n < COH_COUNTERS; n++) deltas[n] = now[n] - coh_mark[n];
+endtask
+
+function automatic string coh_deltas_text(longint deltas[COH_COUNTERS]);
+  return $sformatf("snoops %0d/%0d/%0d/%0d, snoop data %0d/%0d/%0d/%0d, stale WBs %0d/%0d/%0d/%0d, evictions %0d",
+                   deltas[0], deltas[1], deltas[2], deltas[3], deltas[4], deltas[5], deltas[6], deltas[7],
+                   deltas[8], deltas[9], deltas[10], deltas[11], deltas[12]);
+endfunction
+
+// Compare the snoops of each host since the mark with what the case needs
+task automatic coh_expect_snoops(int expected[HOSTS], string what);
+  longint deltas[COH_COUNTERS];
+  coh_counter_deltas(deltas);
+  for (int h = 0; h < HOSTS; h++) begin
+    if (expected[h] >= 0 && deltas[COH_CTR_SNOOPS+h] != expected[h])
+      fail($sformatf("%s: %0d snoops of host %0d, expected %0d (%s)", what, deltas[COH_CTR_SNOOPS+h], h,
+                     expected[h], coh_deltas_text(deltas)));
+  end
+endtask
+
+// Bring the hosts up on a block that implements shared extents
+task automatic coh_bring_up(bit [HOSTS-1:0] mask);
+  bit [31:0] value;
+  apb_read(REG_VERSION, value);
+  progress($sformatf("VERSION %h", value));
+  if (value[15:0] == 0) fail("VERSION minor is 0: the block does not implement shared extents");
+  bring_up(mask);
+  apb_read(COH_REG_STATUS, value);
+  if (value[9]) fail("COH_STATUS.CLEARING still set after INIT_DONE");
+  if (value[8]) fail("COH_STATUS.LOST set after reset");
+  if (value[6:0] != 0) fail($sformatf("COH_STATUS.SHARED_ENTRIES reads %0d after reset", value[6:0]));
+  for (int h = 0; h < HOSTS; h++) begin
+    jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(h);
+    cache.set_extent_log2(EXTENT_LOG2);
+    cache.keep_log = 1;
+  end
+  coh_slot_count = 0;
+endtask
+
+// One extent command with SHARED as given, its result compared with what the test expects
+task automatic coh_command(extent_command_e op, bit shared, int host, int index, int device_extent, bit rw,
+                           bit expected, string what);
+  bit [31:0] status;
+  longint start = cycle;
+  bit accepted;
+  if (op == CMD_MAP && shared) begin
+    if (model.shared_map_accepted(host, index, device_extent) != expected)
+      fail($sformatf("%s: the reference model expects %s", what, expected ? "REFUSED" : "OK"));
+    model.begin_map(host, index);
+  end
+  apb_write(REG_EXT_HOST, 32'(host));
+  apb_write(REG_EXT_INDEX, 32'(index));
+  apb_write(REG_EXT_DEV, 32'(device_extent));
+  apb_write(REG_EXT_RW, 32'(rw));
+  apb_write(REG_EXT_CMD, 32'(op) | (shared ? COH_CMD_SHARED : 32'h0));
+  do begin
+    apb_read(REG_EXT_STATUS, status);
+    if (cycle - start > 100000) begin
+      fail($sformatf("%s: command still busy", what));
+      return;
+    end
+  end while (status & EXT_STATUS_BUSY);
+  accepted = status[2:1] == 2'(EXT_RESULT_OK);
+  if (op == CMD_MAP && shared) model.end_shared_map(host, index, device_extent, rw, accepted);
+  if (status[2:1] != (expected ? 2'(EXT_RESULT_OK) : 2'(EXT_RESULT_REFUSED)))
+    fail($sformatf("%s: RESULT %0d, expected %s", what, status[2:1], expected ? "OK" : "REFUSED"));
+  if (status[5:4] != 2'(op)) fail($sformatf("%s: EXT_STATUS.OP reads %0d", what, status[5:4]));
+  if (status[6] != shared) fail($sformatf("%s: EXT_STATUS.SHARED reads %0d", what, status[6]));
+endtask
+
+// Zero a DIRTY extent and wait for CLEAN, keeping the model in step
+task automatic coh_make_clean(int device_extent);
+  extent_state_e state;
+  int owner_host;
+  int owner_index;
+  bit accepted;
+  extent_state(device_extent, state, owner_host, owner_index);
+  if (state == XS_DIRTY) begin
+    ext_command(CMD_ZERO, 0, 0, device_extent, 0, accepted);
+    if (accepted) model.zero_started(device_extent);
+  end
+  wait_extent_state(device_extent, XS_CLEAN, 200000);
+  model.extent_clean(device_extent);
+endtask
+
+// Share a new slot among the hosts in the mask, read-write unless named in ro
+task automatic coh_share(bit [HOSTS-1:0] mask, bit [HOSTS-1:0] ro, output int slot);
+  slot = coh_slot_count++;
+  coh_slot_dev[slot] = COH_FIRST_DEV + slot;
+  coh_slot_members[slot] = mask;
+  for (int h = 0; h < HOSTS; h++) begin
+    if (!mask[h]) continue;
+    map_shared(h, coh_index(h, slot), coh_slot_dev[slot], !ro[h]);
+    coh_cache(h).add_member(coh_index(h, slot));
+  end
+endtask
+
+// Several slots at once: start every zero-fill before the first MAP
+task automatic coh_share_many(bit [HOSTS-1:0] mask, int count, output int first);
+  first = coh_slot_count;
+  for (int n = 0; n < count; n++) begin
+    extent_state_e state;
+    int owner_host;
+    int owner_index;
+    bit accepted;
+    int device_extent = COH_FIRST_DEV + first + n;
+    extent_state(device_extent, state, owner_host, owner_index);
+    if (state != XS_DIRTY) continue;
+    ext_command(CMD_ZERO, 0, 0, device_extent, 0, accepted);
+    if (accepted) model.zero_started(device_extent);
+  end
+  for (int n = 0; n < count; n++) begin
+    int slot;
+    coh_share(mask, 4'b0000, slot);
+  end
+  progress($sformatf("%0d shared extents on hosts %b, slots %0d to %0d", count, mask, first, first + count - 1));
+endtask
+
+// Cache operations
+task automatic coh_wait_op(int host, int id, longint max_cycles, string what);
+  longint start = cycle;
+  jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(host);
+  while (!cache.op_done(id)) begin
+    if (cycle - start > max_cycles) begin
+      fail($sformatf("%s: host %0d operation not done after %0d cycles", what, host, max_cycles));
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic coh_wait_idle(bit [HOSTS-1:0] mask, longint max_cycles, string what);
+  longint start = cycle;
+  for (int h = 0; h < HOSTS; h++) begin
+    jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(h);
+    if (!mask[h]) continue;
+    while (!cache.idle()) begin
+      if (cycle - start > max_cycles) begin
+        fail($sformatf("%s: host %0d cache still busy after %0d cycles, %0d outstanding", what, h, max_cycles,
+                       cache.outstanding()));
+        return;
+      end
+      @(posedge clk);
+    end
+  end
+endtask
+
+// Load through the cache and compare with the line the test expects
+task automatic coh_load_check(int host, bit [39:0] line, bit [511:0] expected, string what);
+  bit [511:0] data;
+  bit [1:0] status;
+  coh_cache(host).load(line, data, status);
+  if (status != TB_ST_OK) fail($sformatf("%s: host %0d load of %h got status %0d", what, host, line, status));
+  else if (data != expected)
+    fail($sformatf("%s: host %0d load of %h\n  seen     %h\n  expected %h", what, host, line, data, expected));
+endtask
+
+task automatic coh_load_own_check(int host, bit [39:0] line, bit [511:0] expected, string what);
+  jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(host);
+  int keep = cache.own_load_pct;
+  cache.own_load_pct = 100;
+  coh_load_check(host, line, expected, what);
+  cache.own_load_pct = keep;
+endtask
+
+// Event log of one host
+function automatic int coh_find(int host, jpm_tb_cache_pkg::tb_coh_event_e kind, bit [39:0] line,
+                                longint after_serial);
+  jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(host);
+  foreach (cache.log[i]) begin
+    if (cache.log[i].kind == kind && cache.log[i].addr == line && cache.log[i].serial > after_serial) return i;
+  end
+  return -1;
+endfunction
+
+function automatic int coh_count_events(int host, jpm_tb_cache_pkg::tb_coh_event_e kind, bit [39:0] line);
+  jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(host);
+  int count = 0;
+  foreach (cache.log[i]) if (cache.log[i].kind == kind && cache.log[i].addr == line) count++;
+  return count;
+endfunction
+
+function automatic jpm_tb_cache_pkg::tb_coh_event_t coh_event(int host, int position);
+  jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(host);
+  return cache.log[position];
+endfunction
+
+function automatic void coh_clear_logs();
+  for (int h = 0; h < HOSTS; h++) begin
+    jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(h);
+    cache.log.delete();
+  end
+endfunction
+
+// Every recorded holder must be snooped: the writer writes each line uncached, and every reader must then load
+// the new value, which a cache that kept a copy with no filter record would not do
+task automatic coh_probe(int slot, int offsets[$], int writer, bit [HOSTS-1:0] readers, string what);
+  bit [511:0] written[$];
+  int ids[$];
+  jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(writer);
+  foreach (offsets[n]) begin
+    bit [511:0] data = coh_data(writer);
+    written.push_back(data);
+    ids.push_back(cache.post_write(coh_line(writer, slot, offsets[n]), data, '1));
+  end
+  foreach (ids[n]) begin
+    coh_wait_op(writer, ids[n], 20000, what);
+    if (cache.op_status(ids[n]) != TB_ST_OK)
+      fail($sformatf("%s: probe write of offset %0d got status %0d", what, offsets[n], cache.op_status(ids[n])));
+  end
+  for (int h = 0; h < HOSTS; h++) begin
+    if (!readers[h]) continue;
+    foreach (offsets[n]) coh_load_check(h, coh_line(h, slot, offsets[n]), written[n], {what, ", probe read"});
+  end
+endtask
+
+// Hosts' class-A and class-B grants to the block, sent in CONFIG
+task automatic coh_credit_limits(int host, int completions, int read_data);
+  `JPM_COH_DO(host, set_credit_limits(completions, read_data))
+endtask
+
+task automatic coh_hold_credits(int host, bit on);
+  `JPM_COH_DO(host, hold_credits(on))
+endtask
+
+// MAP with SHARED against the specification's table, and the registers that show membership
+task automatic test_coh_map_shared();
+  /*verilator no_inline_task*/
+  bit [31:0] value;
+  int first_dev = COH_FIRST_DEV;
+  int full_first = COH_FIRST_DEV + 8;
+  coh_bring_up(4'b1111);
+
+  progress("MAP with SHARED of a DIRTY extent");
+  coh_command(CMD_MAP, 1, 0, 40, first_dev, 1, 0, "MAP SHARED of a DIRTY extent");
+  coh_make_clean(first_dev);
+
+  progress("first member of a CLEAN extent");
+  coh_command(CMD_MAP, 1, 0, 40, first_dev, 1, 1, "MAP SHARED, first member");
+  coh_check_state(first_dev, 4'b0001);
+  coh_check_member(first_dev, 0, 1, 1, 40);
+  coh_check_member(first_dev, 1, 0, 0, 0);
+  coh_check_entries(1);
+
+  progress("more members, one read-only");
+  coh_command(CMD_MAP, 1, 1, 41, first_dev, 0, 1, "MAP SHARED, read-only member");
+  coh_command(CMD_MAP, 1, 2, 40, first_dev, 1, 1, "MAP SHARED, third member at the first one's index");
+  coh_check_state(first_dev, 4'b0111);
+  coh_check_member(first_dev, 1, 1, 0, 41);
+  coh_check_member(first_dev, 2, 1, 1, 40);
+  coh_check_entries(1);
+
+  progress("refused: a member again, an index in use, private commands on a SHARED extent");
+  coh_command(CMD_MAP, 1, 1, 42, first_dev, 1, 0, "MAP SHARED of a host already a member");
+  coh_command(CMD_MAP, 1, 3, 42, first_dev, 1, 1, "MAP SHARED of the fourth member");
+  coh_make_clean(first_dev + 1);
+  coh_command(CMD_MAP, 1, 3, 42, first_dev + 1, 1, 0, "MAP SHARED at an index already valid");
+  coh_command(CMD_MAP, 0, 3, 43, first_dev, 1, 0, "private MAP of a SHARED extent");
+  coh_command(CMD_ZERO, 0, 3, 43, first_dev, 1, 0, "ZERO of a SHARED extent");
+  coh_check_state(first_dev, 4'b1111);
+  coh_check_entries(1);
+
+  progress("refused: MAP with SHARED of an OWNED extent");
+  map_extent(0, 1, first_dev + 2, 1);
+  coh_command(CMD_MAP, 1, 1, 44, first_dev + 2, 1, 0, "MAP SHARED of an OWNED extent");
+  coh_check_owned(first_dev + 2, 0, 1);
+
+  progress("a second shared extent from a CLEAN one");
+  coh_command(CMD_MAP, 1, 3, 45, first_dev + 1, 0, 1, "MAP SHARED of a second extent");
+  coh_check_state(first_dev + 1, 4'b1000);
+  coh_check_member(first_dev + 1, 3, 1, 0, 45);
+  coh_check_entries(2);
+
+  // Fill the shared-extent table, then a CLEAN extent must be refused while a new member still joins
+  progress("fill the shared-extent table");
+  for (int n = 0; n < COH_TABLE_ENTRIES - 2; n++) begin
+    extent_state_e state;
+    int owner_host;
+    int owner_index;
+    bit accepted;
+    extent_state(full_first + n, state, owner_host, owner_index);
+    if (state == XS_DIRTY) begin
+      ext_command(CMD_ZERO, 0, 0, full_first + n, 0, accepted);
+      if (accepted) model.zero_started(full_first + n);
+    end
+  end
+  for (int n = 0; n < COH_TABLE_ENTRIES - 2; n++) begin
+    coh_make_clean(full_first + n);
+    coh_command(CMD_MAP, 1, 0, 100 + n, full_first + n, 1, 1, $sformatf("MAP SHARED into table entry %0d", n + 2));
+  end
+  coh_check_entries(COH_TABLE_ENTRIES);
+  coh_make_clean(full_first + COH_TABLE_ENTRIES);
+  coh_command(CMD_MAP, 1, 0, 99, full_first + COH_TABLE_ENTRIES, 1, 0, "MAP SHARED with the table full");
+  coh_check_clean(full_first + COH_TABLE_ENTRIES);
+  coh_command(CMD_MAP, 1, 1, 99, full_first, 1, 1, "new member of a shared extent with the table full");
+  coh_check_state(full_first, 4'b0011);
+  coh_check_entries(COH_TABLE_ENTRIES);
+
+  // The MAP took its place in the host's stream: a read of the new member gets the zero-filled line
+  progress("members read the zero-filled lines");
+  for (int h = 0; h < HOSTS; h++) coh_cache(h).add_member(h == 1 ? 41 : h == 3 ? 42 : 40);
+  coh_cache(1).add_member(99);
+  coh_cache(0).add_member(100);
+  for (int offset = 0; offset < 4; offset++) begin
+    coh_load_check(0, model.host_line(40, offset), '0, "member 0");
+    coh_load_check(1, model.host_line(41, offset), '0, "read-only member 1");
+    coh_load_check(1, model.host_line(99, offset), '0, "member 1 of the last extent");
+    coh_load_check(0, model.host_line(100, offset), '0, "member 0 of the last extent");
+  end
+  check_port_active(0);
+  check_port_active(1);
+endtask
+
+task automatic coh_check_state(int device_extent, bit [3:0] members);
+  bit [31:0] value;
+  apb_write(REG_EXT_QUERY, 32'(device_extent));
+  apb_read(REG_EXT_STATE, value);
+  if (int'(value[2:0]) != COH_STATE_SHARED || value[27:24] != members || value[31:28] != 0 ||
+      value[5:4] != 0 || value[18:8] != 0 || value[20] != 0)
+    fail($sformatf("extent %0d: EXT_STATE %h, expected SHARED with members %b and no LEAVING, HOST, INDEX or RW",
+                   device_extent, value, members));
+endtask
+
+task automatic coh_check_member(int device_extent, int host, bit member, bit rw, int index);
+  bit [31:0] value;
+  bit [31:0] expected = member ? (32'h1 | (rw ? 32'h4 : 32'h0) | (32'(index) << 8)) : 32'h0;
+  apb_write(REG_EXT_QUERY, 32'(device_extent));
+  apb_read(COH_REG_MEMBER0 + 12'(4 * host), value);
+  if (value != expected)
+    fail($sformatf("extent %0d: EXT_MEMBER%0d reads %h, expected %h", device_extent, host, value, expected));
+endtask
+
+task automatic coh_check_entries(int count);
+  bit [31:0] value;
+  apb_read(COH_REG_STATUS, value);
+  if (int'(value[6:0]) != count) fail($sformatf("COH_STATUS.SHARED_ENTRIES reads %0d, expected %0d", value[6:0], count));
+endtask
+
+task automatic coh_check_owned(int device_extent, int host, int index);
+  extent_state_e state;
+  int owner_host;
+  int owner_index;
+  extent_state(device_extent, state, owner_host, owner_index);
+  if (state != XS_OWNED || owner_host != host || owner_index != index)
+    fail($sformatf("extent %0d: %s host %0d index %0d, expected OWNED by host %0d index %0d", device_extent,
+                   state.name(), owner_host, owner_index, host, index));
+endtask
+
+task automatic coh_check_clean(int device_extent);
+  extent_state_e state;
+  int owner_host;
+  int owner_index;
+  extent_state(device_extent, state, owner_host, owner_index);
+  if (state != XS_CLEAN) fail($sformatf("extent %0d: %s, expected CLEAN", device_extent, state.name()));
+endtask
+
+
+// Position of an event in a host's log, failing the case when it is missing
+function automatic int coh_need(int host, jpm_tb_cache_pkg::tb_coh_event_e kind, bit [39:0] line, string what);
+  int position = coh_find(host, kind, line, -1);
+  if (position < 0) fail($sformatf("%s: host %0d logged no %s for line %h", what, host, kind.name(), line));
+  return position;
+endfunction
+
+// A read and then an uncached write of the same line by one host, sent before the read's data returns.
+// The write must snoop the writer after its RD_DATA, and leave no entry, so another host's RD_OWN snoops nobody
+task automatic coh_read_then_write(bit own, bit partial, int rounds, int gap_step, string what);
+  int slot;
+  coh_bring_up(4'b0111);
+  coh_share(4'b0111, 4'b0000, slot);
+  for (int round = 0; round < rounds; round++) begin
+    jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(0);
+    jpm_tb_cache_pkg::tb_coh_event_t grant;
+    jpm_tb_cache_pkg::tb_coh_event_t snoop;
+    jpm_tb_cache_pkg::tb_coh_event_t written;
+    jpm_tb_cache_pkg::tb_coh_event_t sent;
+    bit dirty = own && round % 2 == 1;
+    int offset = round % LINES_PER_EXTENT;
+    int gap = gap_step * round % 64;
+    bit [39:0] line = coh_line(0, slot, offset);
+    bit [511:0] older = coh_data(2);
+    bit [511:0] stored = coh_data(0);
+    bit [63:0] store_mask = coh_mask();
+    bit [511:0] data = coh_data(0);
+    bit [63:0] mask = partial ? coh_mask() : '1;
+    bit [511:0] held = dirty ? coh_merge(older, stored, store_mask) : older;
+    bit [511:0] expected = coh_merge(held, data, mask);
+    bit [1:0] status;
+    int read_id;
+    int write_id;
+    int positions[4];
+    string label = $sformatf("%s round %0d", what, round);
+
+    // A known line, written by host 2
+    coh_cache(2).write(coh_line(2, slot, offset), older, '1, status);
+    if (status != TB_ST_OK) fail($sformatf("%s: setup write got status %0d", label, status));
+    coh_wait_idle(4'b0111, 20000, label);
+    coh_mark_counters();
+    coh_clear_logs();
+    progress($sformatf("%s: %s then %s, %0d cycles apart%s", label, own ? "RD_OWN" : "RD_REQ",
+                       partial ? "WR_PART" : "WR_FULL", gap, dirty ? ", the line stored to on arrival" : ""));
+
+    // The read through the cache, the write raw, since the cache would wait for the data
+    cache.own_load_pct = own ? 100 : 0;
+    read_id = dirty ? cache.post_store(line, stored, store_mask) : cache.post_load(line);
+    repeat (gap) @(posedge clk);
+    write_id = cache.post_raw(partial ? TB_OP_WR_PART : TB_OP_WR_FULL, line, data, mask);
+    coh_wait_op(0, read_id, 20000, label);
+    coh_wait_op(0, write_id, 20000, label);
+    coh_wait_idle(4'b0001, 20000, label);
+    cache.own_load_pct = 0;
+    if (cache.op_status(read_id) != TB_ST_OK || cache.op_status(write_id) != TB_ST_OK)
+      fail($sformatf("%s: read status %0d, write status %0d", label, cache.op_status(read_id),
+                     cache.op_status(write_id)));
+    if (cache.op_data(read_id) != (dirty ? held : older))
+      fail($sformatf("%s: the read returned %h, expected %h", label, cache.op_data(read_id), dirty ? held : older));
+
+    // The write left before the data came back, the snoop came after the data, and the CPL after the snoop
+    positions[0] = coh_need(0, jpm_tb_cache_pkg::CE_RAW_SENT, line, label);
+    positions[1] = coh_need(0, jpm_tb_cache_pkg::CE_GRANT, line, label);
+    positions[2] = coh_need(0, jpm_tb_cache_pkg::CE_SNOOP, line, label);
+    positions[3] = coh_need(0, jpm_tb_cache_pkg::CE_RAW_RSP, line, label);
+    if (positions[0] >= 0 && positions[1] >= 0 && positions[2] >= 0 && positions[3] >= 0) begin
+      sent = coh_event(0, positions[0]);
+      grant = coh_event(0, positions[1]);
+      snoop = coh_event(0, positions[2]);
+      written = coh_event(0, positions[3]);
+      if (sent.cycle >= grant.cycle)
+        fail($sformatf("%s: the write left at cycle %0d, after the data at %0d; the case was not reached", label,
+                       sent.cycle, grant.cycle));
+      if (snoop.serial < grant.serial)
+        fail($sformatf("%s: BI_SNP at cycle %0d came before the RD_DATA at %0d", label, snoop.cycle, grant.cycle));
+      if (written.serial < snoop.serial)
+        fail($sformatf("%s: the write's CPL at cycle %0d came before the BI_SNP at %0d", label, written.cycle,
+                       snoop.cycle));
+      if (snoop.opcode != (dirty ? TB_OP_BI_RSP_DATA : TB_OP_BI_RSP))
+        fail($sformatf("%s: snoop answered with opcode %0d", label, snoop.opcode));
+    end
+    if (coh_count_events(0, jpm_tb_cache_pkg::CE_SNOOP, line) != 1)
+      fail($sformatf("%s: %0d snoops of the writer", label, coh_count_events(0, jpm_tb_cache_pkg::CE_SNOOP, line)));
+    if (cache.state_of(line) != jpm_tb_cache_pkg::TB_LS_I)
+      fail($sformatf("%s: the writer still holds the line in state %s", label, cache.state_of(line).name()));
+    coh_expect_snoops('{1, 0, 0, 0}, label);
+
+    // The write freed the entry: RD_OWN of host 1 snoops nobody, then host 2's read snoops host 1 only
+    coh_mark_counters();
+    coh_load_own_check(1, coh_line(1, slot, offset), expected, {label, ", RD_OWN of host 1"});
+    coh_expect_snoops('{0, 0, 0, 0}, {label, ", RD_OWN of host 1"});
+    coh_load_check(2, coh_line(2, slot, offset), expected, {label, ", RD_REQ of host 2"});
+    coh_expect_snoops('{0, 1, 0, 0}, {label, ", RD_REQ of host 2"});
+  end
+endtask
+
+task automatic test_coh_own_then_partial();
+  /*verilator no_inline_task*/
+  coh_read_then_write(1, 1, 12, 5, "RD_OWN then WR_PART");
+endtask
+
+task automatic test_coh_read_then_full();
+  /*verilator no_inline_task*/
+  coh_read_then_write(0, 0, 12, 5, "RD_REQ then WR_FULL");
+endtask
+
+// The message model's counterexample sends both in one flit
+task automatic test_coh_model_read_then_partial();
+  /*verilator no_inline_task*/
+  coh_read_then_write(0, 1, 4, 0, "RD_REQ and WR_PART in one flit");
+endtask
+
+task automatic test_coh_model_own_then_partial();
+  /*verilator no_inline_task*/
+  coh_read_then_write(1, 1, 4, 0, "RD_OWN and WR_PART in one flit");
+endtask
+
+// Consume a host's completion and read-data credits while it holds them
+task automatic coh_use_credits(int host, int slot, int first_offset, int count, string what);
+  jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(host);
+  int ids[$];
+  for (int n = 0; n < count; n++) begin
+    ids.push_back(cache.post_load(coh_line(host, slot, first_offset + n)));
+    ids.push_back(cache.post_write(coh_line(host, slot, first_offset + count + n), coh_data(host), '1));
+  end
+  foreach (ids[n]) coh_wait_op(host, ids[n], 5000, what);
+endtask
+
+// Host 0 withholds its credits, so its response waits; the BI_SNP that host 1's request makes must still reach
+// host 0 after that response (review case S11)
+task automatic test_coh_own_credit_hold();
+  /*verilator no_inline_task*/
+  int slot;
+  int hold_cycles = 3000;
+  bit [511:0] stored = coh_data(0);
+  bit [63:0] store_mask = coh_mask();
+  bit [511:0] written = coh_data(0);
+  jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
+  jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
+  int own_id;
+  int read_id;
+  int write_id;
+  int other_id;
+  int positions[3];
+  longint deltas[COH_COUNTERS];
+  coh_credit_limits(0, 2, 2);
+  coh_bring_up(4'b0011);
+  coh_share(4'b0011, 4'b0000, slot);
+
+  progress("RD_OWN of host 0 with its read-data credits held, then RD_REQ of host 1");
+  coh_hold_credits(0, 1);
+  coh_use_credits(0, slot, 32, 2, "first credit use");
+  coh_mark_counters();
+  coh_clear_logs();
+  own_id = cache0.post_store(coh_line(0, slot, 0), stored, store_mask);
+  repeat (300) @(posedge clk);
+  other_id = cache1.post_load(coh_line(1, slot, 0));
+  repeat (hold_cycles) @(posedge clk);
+  if (cache0.op_done(own_id) || cache1.op_done(other_id))
+    fail("an operation completed although host 0's RD_DATA could not be sent");
+  coh_counter_deltas(deltas);
+  if (deltas[COH_CTR_SNOOPS] != 0 || coh_count_events(0, jpm_tb_cache_pkg::CE_SNOOP, coh_line(0, slot, 0)) != 0)
+    fail("host 0 was snooped while its RD_DATA waited for credits");
+  coh_hold_credits(0, 0);
+  coh_wait_op(0, own_id, 10000, "RD_OWN after the hold");
+  coh_wait_op(1, other_id, 10000, "RD_REQ after the hold");
+  positions[0] = coh_need(0, jpm_tb_cache_pkg::CE_GRANT, coh_line(0, slot, 0), "RD_OWN");
+  positions[1] = coh_need(0, jpm_tb_cache_pkg::CE_SNOOP, coh_line(0, slot, 0), "RD_OWN");
+  if (positions[0] >= 0 && positions[1] >= 0) begin
+    if (coh_event(0, positions[1]).serial < coh_event(0, positions[0]).serial)
+      fail("host 0 received the BI_SNP before the RD_DATA of its RD_OWN");
+    if (coh_event(0, positions[1]).opcode != TB_OP_BI_RSP_DATA)
+      fail("host 0 did not answer with its stored line");
+  end
+  if (cache1.op_data(other_id) != coh_merge('0, stored, store_mask) || cache1.op_status(other_id) != TB_ST_OK)
+    fail($sformatf("host 1 read %h with status %0d, expected host 0's stored line", cache1.op_data(other_id),
+                   cache1.op_status(other_id)));
+  coh_expect_snoops('{1, 0, 0, 0}, "RD_OWN with credits held");
+
+  progress("WR_FULL and RD_REQ of host 0 with both its credit kinds held, then RD_OWN of host 1");
+  coh_hold_credits(0, 1);
+  coh_use_credits(0, slot, 40, 2, "second credit use");
+  coh_mark_counters();
+  coh_clear_logs();
+  write_id = cache0.post_raw(TB_OP_WR_FULL, coh_line(0, slot, 1), written, '1);
+  read_id = cache0.post_load(coh_line(0, slot, 1));
+  repeat (300) @(posedge clk);
+  other_id = cache1.post_store(coh_line(1, slot, 1), coh_data(1), coh_mask());
+  repeat (hold_cycles) @(posedge clk);
+  if (cache0.op_done(write_id) || cache0.op_done(read_id) || cache1.op_done(other_id))
+    fail("an operation completed although host 0's responses could not be sent");
+  coh_counter_deltas(deltas);
+  if (deltas[COH_CTR_SNOOPS] != 0) fail("host 0 was snooped while its responses waited for credits");
+  coh_hold_credits(0, 0);
+  coh_wait_op(0, write_id, 10000, "WR_FULL after the hold");
+  coh_wait_op(0, read_id, 10000, "RD_REQ after the hold");
+  coh_wait_op(1, other_id, 10000, "RD_OWN after the hold");
+  positions[0] = coh_need(0, jpm_tb_cache_pkg::CE_RAW_RSP, coh_line(0, slot, 1), "WR_FULL");
+  positions[1] = coh_need(0, jpm_tb_cache_pkg::CE_GRANT, coh_line(0, slot, 1), "RD_REQ");
+  positions[2] = coh_need(0, jpm_tb_cache_pkg::CE_SNOOP, coh_line(0, slot, 1), "RD_REQ");
+  if (positions[0] >= 0 && positions[1] >= 0 && positions[2] >= 0) begin
+    if (coh_event(0, positions[2]).serial < coh_event(0, positions[0]).serial)
+      fail("host 0 received the BI_SNP before the CPL of its WR_FULL");
+    if (coh_event(0, positions[2]).serial < coh_event(0, positions[1]).serial)
+      fail("host 0 received the BI_SNP before the RD_DATA of its RD_REQ");
+  end
+  if (cache0.op_data(read_id) != written) fail("host 0 did not read its own full write");
+  if (cache1.op_status(other_id) != TB_ST_OK) fail("host 1's store failed");
+  coh_expect_snoops('{1, 0, 0, 0}, "WR_FULL and RD_REQ with credits held");
+  coh_wait_idle(4'b0011, 10000, "end");
+  check_port_active(0);
+  check_port_active(1);
+endtask
+
+// Host 0 writes back a dirty line while host 1 reads it, at a sweep of offsets. Where host 1's lookup comes
+// first, host 0 answers from the saved WB data and its WB is stale. Either way exactly one line reaches memory
+task automatic test_coh_wb_cross();
+  /*verilator no_inline_task*/
+  int slot;
+  int crossed = 0;
+  int rounds = 24;
+  jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
+  jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
+  void'($value$plusargs("rounds=%d", rounds));
+  coh_bring_up(4'b0111);
+  coh_share(4'b0111, 4'b0000, slot);
+  for (int round = 0; round < rounds; round++) begin
+    int offset = round % LINES_PER_EXTENT;
+    int delay = -20 + 6 * round;
+    bit own = round % 2 == 0;
+    bit [511:0] dirty = coh_data(0);
+    bit [511:0] later = coh_data(1);
+    bit [1:0] status;
+    int read_id;
+    int evict_id;
+    int position;
+    longint writes_before;
+    longint deltas[COH_COUNTERS];
+    string label = $sformatf("round %0d, WB %0d cycles after host 1's %s", round, delay, own ? "RD_OWN" : "RD_REQ");
+
+    cache0.store(coh_line(0, slot, offset), dirty, '1, status);
+    coh_wait_idle(4'b0111, 20000, label);
+    coh_mark_counters();
+    coh_clear_logs();
+    writes_before = memory_lines() - memory_reads();
+
+    cache1.own_load_pct = own ? 100 : 0;
+    if (delay < 0) begin
+      evict_id = cache0.post_evict(coh_line(0, slot, offset));
+      repeat (-delay) @(posedge clk);
+      read_id = cache1.post_load(coh_line(1, slot, offset));
+    end else begin
+      read_id = cache1.post_load(coh_line(1, slot, offset));
+      repeat (delay) @(posedge clk);
+      evict_id = cache0.post_evict(coh_line(0, slot, offset));
+    end
+    coh_wait_op(1, read_id, 20000, label);
+    coh_wait_op(0, evict_id, 20000, label);
+    coh_wait_idle(4'b0011, 20000, label);
+    cache1.own_load_pct = 0;
+    coh_counter_deltas(deltas);
+
+    if (cache1.op_status(read_id) != TB_ST_OK || cache1.op_data(read_id) != dirty)
+      fail($sformatf("%s: host 1 read status %0d, data %s", label, cache1.op_status(read_id),
+                     cache1.op_data(read_id) == dirty ? "as written" : "not host 0's dirty line"));
+    if (memory_lines() - memory_reads() - writes_before != 1)
+      fail($sformatf("%s: %0d lines written to memory, expected exactly 1", label,
+                     memory_lines() - memory_reads() - writes_before));
+    position = coh_find(0, jpm_tb_cache_pkg::CE_WB_CPL, coh_line(0, slot, offset), -1);
+    if (position >= 0 && coh_event(0, position).status != TB_ST_OK) fail($sformatf("%s: WB got status %0d", label,
+                                                                                coh_event(0, position).status));
+    if (deltas[COH_CTR_STALE] == 1) begin
+      int sent = coh_need(0, jpm_tb_cache_pkg::CE_WB_SENT, coh_line(0, slot, offset), label);
+      int snoop = coh_need(0, jpm_tb_cache_pkg::CE_SNOOP, coh_line(0, slot, offset), label);
+      crossed++;
+      if (position < 0) fail($sformatf("%s: stale WB without a CPL", label));
+      if (sent >= 0 && snoop >= 0 && position >= 0) begin
+        jpm_tb_cache_pkg::tb_coh_event_t answer = coh_event(0, snoop);
+        if (!(coh_event(0, sent).serial < answer.serial && answer.serial < coh_event(0, position).serial))
+          fail($sformatf("%s: the BI_SNP did not arrive between the WB and its CPL", label));
+        if (answer.opcode != TB_OP_BI_RSP_DATA || answer.data != dirty)
+          fail($sformatf("%s: crossing snoop answered with opcode %0d and %s data", label, answer.opcode,
+                         answer.data == dirty ? "the WB" : "other"));
+      end
+      if (deltas[COH_CTR_DATA] != 1) fail($sformatf("%s: stale WB but COH_SNOOP_DATA moved by %0d", label,
+                                                    deltas[COH_CTR_DATA]));
+    end else if (deltas[COH_CTR_STALE] != 0) begin
+      fail($sformatf("%s: %s", label, coh_deltas_text(deltas)));
+    end
+    progress($sformatf("%s: %s, %s", label, deltas[COH_CTR_STALE] == 1 ? "crossed" : "not crossed",
+                       coh_deltas_text(deltas)));
+
+    // The stale WB must not come back over a later write of host 1
+    if (own) begin
+      cache1.store(coh_line(1, slot, offset), later, '1, status);
+      cache1.evict(coh_line(1, slot, offset));
+      coh_load_check(2, coh_line(2, slot, offset), later, {label, ", read after host 1's write-back"});
+    end else begin
+      coh_load_check(2, coh_line(2, slot, offset), dirty, {label, ", read by host 2"});
+    end
+  end
+  measure("coh_wb_crossings", real'(crossed), "rounds", "at least 1");
+  if (crossed == 0) fail("no WB crossed a BI_SNP in any round; the case was not reached");
+endtask
+
+// Serial numbers of the first events of a line in a host's log, or -1
+function automatic longint coh_serial(int host, jpm_tb_cache_pkg::tb_coh_event_e kind, bit [39:0] line);
+  int position = coh_find(host, kind, line, -1);
+  jpm_tb_cache_pkg::tb_coh_event_t found;
+  if (position < 0) return -1;
+  found = coh_event(host, position);
+  return found.serial;
+endfunction
+
+// A snoop reaches host 0 while its own read of the line is outstanding, at a sweep of offsets. The host
+// answers BI_RSP, and its read, which passes the filter after the snoop, returns the newer data
+task automatic test_coh_snoop_read_wait();
+  /*verilator no_inline_task*/
+  int slot;
+  int rounds = 16;
+  int hits[2] = '{0, 0};
+  jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
+  void'($value$plusargs("rounds=%d", rounds));
+  coh_bring_up(4'b0111);
+  coh_share(4'b0111, 4'b0000, slot);
+  for (int round = 0; round < 2 * rounds; round++) begin
+    // Case 0: host 0 upgrades an S line while host 2 writes it. Case 1: host 0 reads again after a silent
+    // drop while host 1 takes the line E and stores to it
+    int kind = round % 2;
+    int offset = round % LINES_PER_EXTENT;
+    int delay = -10 + 6 * (round / 2);
+    int other = kind == 0 ? 2 : 1;
+    bit [39:0] line = coh_line(0, slot, offset);
+    bit [511:0] older = coh_data(2);
+    bit [511:0] theirs = coh_data(other);
+    bit [63:0] their_mask = kind == 0 ? '1 : coh_mask();
+    bit [511:0] mine = coh_data(0);
+    bit [63:0] my_mask = coh_mask();
+    bit [511:0] newer = coh_merge(older, theirs, their_mask);
+    bit [1:0] status;
+    int my_id;
+    int their_id;
+    longint sent;
+    longint snooped;
+    longint granted;
+    bit [511:0] expected_grant;
+    bit [511:0] expected_final;
+    string label = $sformatf("%s round %0d, host 0 %0d cycles after host %0d",
+                             kind == 0 ? "upgrade" : "read after drop", round / 2, delay, other);
+
+    coh_cache(2).write(coh_line(2, slot, offset), older, '1, status);
+    coh_load_check(0, line, older, {label, ", setup"});
+    if (kind == 1) cache0.evict(line);
+    coh_wait_idle(4'b0111, 20000, label);
+    coh_clear_logs();
+
+    // Host 0's read races the other host's request
+    begin
+      jpm_tb_cache_pkg::jpm_tb_cache them = coh_cache(other);
+      if (delay < 0) begin
+        my_id = kind == 0 ? cache0.post_store(line, mine, my_mask) : cache0.post_load(line);
+        repeat (-delay) @(posedge clk);
+        their_id = kind == 0 ? them.post_write(coh_line(other, slot, offset), theirs, their_mask) :
+            them.post_store(coh_line(other, slot, offset), theirs, their_mask);
+      end else begin
+        their_id = kind == 0 ? them.post_write(coh_line(other, slot, offset), theirs, their_mask) :
+            them.post_store(coh_line(other, slot, offset), theirs, their_mask);
+        repeat (delay) @(posedge clk);
+        my_id = kind == 0 ? cache0.post_store(line, mine, my_mask) : cache0.post_load(line);
+      end
+      coh_wait_op(0, my_id, 20000, label);
+      coh_wait_op(other, their_id, 20000, label);
+      coh_wait_idle(4'b0111, 20000, label);
+      if (them.op_status(their_id) != TB_ST_OK) fail($sformatf("%s: host %0d got status %0d", label, other,
+                                                               them.op_status(their_id)));
+    end
+
+    // Order at host 0: the snoop came before its read was sent, while it waited, or after its data
+    sent = coh_serial(0, jpm_tb_cache_pkg::CE_READ_SENT, line);
+    snooped = coh_serial(0, jpm_tb_cache_pkg::CE_SNOOP, line);
+    granted = coh_serial(0, jpm_tb_cache_pkg::CE_GRANT, line);
+    if (sent < 0 || granted < 0) begin
+      fail($sformatf("%s: host 0 logged no read or no grant", label));
+      continue;
+    end
+    if (snooped < 0) begin
+      fail($sformatf("%s: host 0 was never snooped", label));
+      continue;
+    end
+    if (snooped > granted) begin
+      expected_grant = older;
+      expected_final = kind == 0 ? newer : coh_merge(older, theirs, their_mask);
+    end else begin
+      expected_grant = newer;
+      expected_final = kind == 0 ? coh_merge(newer, mine, my_mask) : newer;
+    end
+    if (sent < snooped && snooped < granted) begin
+      int position = coh_find(0, jpm_tb_cache_pkg::CE_SNOOP, line, -1);
+      jpm_tb_cache_pkg::tb_coh_event_t answer = coh_event(0, position);
+      hits[kind]++;
+      if (answer.opcode != TB_OP_BI_RSP)
+        fail($sformatf("%s: snoop with the read outstanding answered with opcode %0d", label, answer.opcode));
+    end
+    begin
+      int position = coh_find(0, jpm_tb_cache_pkg::CE_GRANT, line, -1);
+      jpm_tb_cache_pkg::tb_coh_event_t grant = coh_event(0, position);
+      if (grant.status != TB_ST_OK || grant.data != expected_grant)
+        fail($sformatf("%s: host 0's read returned status %0d and %s", label, grant.status,
+                       grant.data == older ? "the older line" : grant.data == newer ? "the newer line" : "other data"));
+    end
+    progress($sformatf("%s: snoop %s", label, snooped < sent ? "before the read" : snooped < granted ?
+                       "while the read waited" : "after the data"));
+    coh_load_check(1 + kind, coh_line(1 + kind, slot, offset), expected_final, {label, ", final read"});
+  end
+  measure("coh_snoop_read_wait_upgrades", real'(hits[0]), "rounds", "at least 1");
+  measure("coh_snoop_read_wait_rereads", real'(hits[1]), "rounds", "at least 1");
+  if (hits[0] == 0) fail("no snoop reached host 0 while its RD_OWN waited; the case was not reached");
+  if (hits[1] == 0) fail("no snoop reached host 0 while its RD_REQ waited; the case was not reached");
+endtask
+
+// Two hosts read one line back to back: neither is snooped, both read the last write, and a later RD_OWN
+// snoops both
+task automatic test_coh_read_pair();
+  /*verilator no_inline_task*/
+  int slot;
+  jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
+  jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
+  coh_bring_up(4'b1111);
+  coh_share(4'b1111, 4'b0000, slot);
+  for (int round = 0; round < 14; round++) begin
+    int offset = round;
+    int delay = round % 7 - 3;
+    bit [511:0] data = coh_data(2);
+    bit [1:0] status;
+    int first;
+    int second;
+    string label = $sformatf("round %0d, host 1 %0d cycles after host 0", round, delay);
+    coh_cache(2).write(coh_line(2, slot, offset), data, '1, status);
+    coh_wait_idle(4'b0100, 20000, label);
+    coh_mark_counters();
+    if (delay < 0) begin
+      second = cache1.post_load(coh_line(1, slot, offset));
+      repeat (-delay) @(posedge clk);
+      first = cache0.post_load(coh_line(0, slot, offset));
+    end else begin
+      first = cache0.post_load(coh_line(0, slot, offset));
+      repeat (delay) @(posedge clk);
+      second = cache1.post_load(coh_line(1, slot, offset));
+    end
+    coh_wait_op(0, first, 20000, label);
+    coh_wait_op(1, second, 20000, label);
+    if (cache0.op_data(first) != data || cache1.op_data(second) != data || cache0.op_status(first) != TB_ST_OK ||
+        cache1.op_status(second) != TB_ST_OK)
+      fail($sformatf("%s: a reader did not get the last write", label));
+    if (cache0.state_of(coh_line(0, slot, offset)) != jpm_tb_cache_pkg::TB_LS_S ||
+        cache1.state_of(coh_line(1, slot, offset)) != jpm_tb_cache_pkg::TB_LS_S)
+      fail($sformatf("%s: a reader does not hold the line S", label));
+    coh_expect_snoops('{0, 0, 0, 0}, {label, ", two reads"});
+    coh_mark_counters();
+    coh_load_own_check(3, coh_line(3, slot, offset), data, {label, ", RD_OWN of host 3"});
+    coh_expect_snoops('{1, 1, 0, 0}, {label, ", RD_OWN of host 3"});
+  end
+
+  // Sixteen lines read by all four hosts in the same order
+  progress("four hosts read sixteen lines in the same order");
+  begin
+    bit [511:0] lines[16];
+    int ids[HOSTS][16];
+    for (int n = 0; n < 16; n++) begin
+      bit [1:0] status;
+      lines[n] = coh_data(3);
+      coh_cache(3).write(coh_line(3, slot, 32 + n), lines[n], '1, status);
+    end
+    coh_wait_idle(4'b1000, 20000, "setup");
+    coh_mark_counters();
+    for (int n = 0; n < 16; n++) begin
+      for (int h = 0; h < HOSTS; h++) ids[h][n] = coh_cache(h).post_load(coh_line(h, slot, 32 + n));
+    end
+    for (int h = 0; h < HOSTS; h++) begin
+      for (int n = 0; n < 16; n++) begin
+        jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(h);
+        coh_wait_op(h, ids[h][n], 20000, "same-order reads");
+        if (cache.op_data(ids[h][n]) != lines[n] || cache.op_status(ids[h][n]) != TB_ST_OK)
+          fail($sformatf("host %0d read of line %0d: status %0d, wrong data %0d", h, 32 + n,
+                         cache.op_status(ids[h][n]), cache.op_data(ids[h][n]) != lines[n]));
+      end
+    end
+    coh_expect_snoops('{0, 0, 0, 0}, "same-order reads");
+  end
+endtask
+
+// A read-only member may read. Its RD_OWN, writes and WB get ERROR and record code 3 and never reach the filter
+task automatic coh_expect_refused(int host, int id, bit [39:0] line, string what);
+  jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(host);
+  int position;
+  jpm_tb_cache_pkg::tb_coh_event_t sent;
+  coh_wait_op(host, id, 5000, what);
+  if (cache.op_status(id) != TB_ST_ERROR) fail($sformatf("%s: status %0d, expected ERROR", what, cache.op_status(id)));
+  position = cache.log.size() - 1;
+  while (position >= 0 && !(cache.log[position].addr == line &&
+                            cache.log[position].kind inside {jpm_tb_cache_pkg::CE_READ_SENT,
+                                                             jpm_tb_cache_pkg::CE_WRITE_SENT,
+                                                             jpm_tb_cache_pkg::CE_RAW_SENT}))
+    position--;
+  if (position < 0) begin
+    fail($sformatf("%s: no request of line %h in the log", what, line));
+    return;
+  end
+  sent = coh_event(host, position);
+  expect_record(host, ER_READONLY, sent.tag, line, 1);
+endtask
+
+task automatic test_coh_readonly();
+  /*verilator no_inline_task*/
+  int slot;
+  bit [511:0] data = coh_data(0);
+  bit [1:0] status;
+  jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
+  longint writes_before;
+  bit [39:0] line;
+  coh_bring_up(4'b0011);
+  coh_share(4'b0011, 4'b0010, slot);
+  coh_cache(0).write(coh_line(0, slot, 0), data, '1, status);
+  coh_wait_idle(4'b0001, 5000, "setup");
+  clear_records(1);
+
+  progress("read-only member reads");
+  coh_load_check(1, coh_line(1, slot, 0), data, "RD_REQ of the read-only member");
+  coh_mark_counters();
+  writes_before = memory_lines() - memory_reads();
+  line = coh_line(1, slot, 0);
+
+  progress("read-only member: RD_OWN, WR_FULL, WR_PART and WB");
+  cache1.own_load_pct = 100;
+  cache1.evict(line);
+  coh_expect_refused(1, cache1.post_load(line), line, "RD_OWN of a read-only member");
+  cache1.own_load_pct = 0;
+  if (cache1.state_of(line) != jpm_tb_cache_pkg::TB_LS_I) fail("the read-only member holds the line after ERROR");
+  coh_expect_refused(1, cache1.post_write(line, coh_data(1), '1), line, "WR_FULL of a read-only member");
+  coh_expect_refused(1, cache1.post_write(line, coh_data(1), coh_mask()), line, "WR_PART of a read-only member");
+  coh_expect_refused(1, cache1.post_raw(TB_OP_WB, line, coh_data(1), '1), line, "WB of a read-only member");
+  line = coh_line(1, slot, 1);
+  cache1.own_load_pct = 100;
+  coh_expect_refused(1, cache1.post_load(line), line, "RD_OWN of a fresh line");
+  cache1.own_load_pct = 0;
+  if (memory_lines() - memory_reads() != writes_before)
+    fail($sformatf("%0d lines written by refused requests", memory_lines() - memory_reads() - writes_before));
+
+  // Nothing entered the filter: RD_OWN of host 0 snoops only the earlier sharer of line 0, and nobody on line 1
+  coh_load_own_check(0, coh_line(0, slot, 1), '0, "RD_OWN of the fresh line by host 0");
+  coh_expect_snoops('{0, 0, 0, 0}, "RD_OWN after the refused requests");
+  coh_load_own_check(0, coh_line(0, slot, 0), data, "RD_OWN of line 0 by host 0");
+  coh_expect_snoops('{0, 1, 0, 0}, "RD_OWN of the line the read-only member had read");
+  check_port_active(1);
+endtask
+
+// RD_OWN and WB on a private extent run as RD_REQ and WR_FULL, with no snoop and no filter work
+task automatic test_coh_private_own();
+  /*verilator no_inline_task*/
+  longint deltas[COH_COUNTERS];
+  int count = 400;
+  void'($value$plusargs("count=%d", count));
+  coh_bring_up(4'b0011);
+  map_extent(0, 0, 10, 1);
+  map_extent(0, 1, 11, 0);
+  map_extent(1, 0, 12, 1);
+  clear_records(0);
+  coh_mark_counters();
+
+  progress("directed RD_OWN and WB on a private extent");
+  for (int offset = 0; offset < 8; offset++) send_one(0, TB_WB, model.host_line(0, offset));
+  for (int offset = 0; offset < 8; offset++) send_one(0, TB_RD_OWN, model.host_line(0, offset));
+  send_one(0, TB_WR_PART, model.host_line(0, 1));
+  send_one(0, TB_RD_OWN, model.host_line(0, 1));
+  send_one(0, TB_WB, model.host_line(0, 2));
+  send_one(0, TB_RD, model.host_line(0, 2));
+  wait_host_idle(0, 10000);
+
+  progress("read-only private extent: RD_OWN reads, WB is refused");
+  send_one(0, TB_RD_OWN, model.host_line(1, 3));
+  wait_host_idle(0, 5000);
+  send_one(0, TB_WB, model.host_line(1, 3));
+  wait_host_idle(0, 5000);
+  expect_record(0, ER_READONLY, model.last_response[0].tag, model.host_line(1, 3), 1);
+
+  progress($sformatf("%0d random requests of two hosts, RD_OWN and WB among them", count));
+  for (int n = 0; n < count; n++) begin
+    for (int h = 0; h < 2; h++) begin
+      tb_req_op_e op;
+      case ($urandom_range(4))
+        0: op = TB_RD;
+        1: op = TB_RD_OWN;
+        2: op = TB_WR_FULL;
+        3: op = TB_WR_PART;
+        default: op = TB_WB;
+      endcase
+      send_one(h, op, model.host_line(0, $urandom_range(LINES_PER_EXTENT - 1)));
+    end
+  end
+  drain_and_check();
+  coh_counter_deltas(deltas);
+  progress(coh_deltas_text(deltas));
+  for (int n = 0; n < COH_COUNTERS; n++)
+    if (deltas[n] != 0) fail($sformatf("private traffic moved the coherence counters: %s", coh_deltas_text(deltas)));
+  for (int h = 0; h < 2; h++) begin
+    jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(h);
+    if (cache.snoops != 0) fail($sformatf("host %0d received %0d BI_SNP on private extents", h, cache.snoops));
+  end
+  check_port_active(0);
+  check_port_active(1);
+endtask
+
+// Host-to-chip header bits 47:44 and opcodes above 7 fail-stop the port, as a malformed flit does, while
+// members of a shared extent carry on
+task automatic test_coh_malformed();
+  /*verilator no_inline_task*/
+  longint worst = 0;
+  int slot;
+  // Header bit 44, opcodes 11, 8, 10 and 15, a BI_RSP with an address, and four data-bearing messages with a WB
+  // and a BI_RSP_DATA among them
+  int kinds[$] = '{7, 0, 9, 10, 11, 12, 13};
+  link_bring_up(4'hF);
+  link_map_all(4'hF);
+  map_extent(2, 1, 20, 1);
+  coh_bring_up(4'b1111);
+  coh_share(4'b0011, 4'b0000, slot);
+
+  // Members keep snooping each other, so their class-C credit returns run through the test
+  fork
+    begin
+      for (int n = 0; n < 200; n++) begin
+        bit [1:0] status;
+        int host = n % 2;
+        coh_cache(host).store(coh_line(host, slot, n % 16), coh_data(host), coh_mask(), status);
+        if (status != TB_ST_OK) fail($sformatf("member %0d store got status %0d", host, status));
+      end
+    end
+    begin
+      foreach (kinds[n]) link_bad_case($sformatf("malformed flit of kind %0d", kinds[n]), kinds[n],
+                                       LINK_REASON_MALFORMED, worst);
+    end
+  join
+  measure("coh_malformed_fail_stop", real'(worst), "cycles", "at most 64");
+  run_traffic(4'b0100, 100, 50, 30);
+  drain_and_check();
+  coh_probe(slot, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15}, 0, 4'b0010, "members after the faults");
+  for (int h = 0; h < HOSTS; h++) check_port_active(h);
+endtask
+
+// Loads of a list of lines per host, as fast as the cache's tags allow
+bit [39:0] coh_work[HOSTS][$];
+int coh_posted[HOSTS];
+int coh_work_limit = 240;
+
+task automatic coh_reader(int host);
+  jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(host);
+  coh_posted[host] = 0;
+  while (coh_posted[host] < coh_work[host].size()) begin
+    if (cache.outstanding() < coh_work_limit && cache.ops.size() < coh_work_limit) begin
+      void'(cache.post_load(coh_work[host][coh_posted[host]]));
+      coh_posted[host]++;
+    end else begin
+      @(posedge clk);
+    end
+  end
+endtask
+
+task automatic coh_start_readers(bit [HOSTS-1:0] mask);
+  for (int h = 0; h < HOSTS; h++) begin
+    if (!mask[h]) continue;
+    fork
+      automatic int host = h;
+      coh_reader(host);
+    join_none
+  end
+endtask
+
+function automatic bit coh_all_posting(bit [HOSTS-1:0] mask);
+  for (int h = 0; h < HOSTS; h++) if (mask[h] && coh_posted[h] >= coh_work[h].size()) return 0;
+  return 1;
+endfunction
+
+function automatic longint coh_grants();
+  longint total = 0;
+  for (int h = 0; h < HOSTS; h++) begin
+    jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(h);
+    total += cache.grants;
+  end
+  return total;
+endfunction
+
+// Four hosts read shared lines with RD_REQ only. The memory share is taken as mem_measure takes it: lines on
+// the four ports against 4 x 5/6 a cycle, while every host still has reads to send
+task automatic coh_bandwidth(string label, output real share);
+  longint start_cycle;
+  longint start_lines;
+  share = -1.0;
+  coh_start_readers(4'b1111);
+  repeat (500) @(posedge clk);
+  start_cycle = cycle;
+  start_lines = memory_lines();
+  while (coh_all_posting(4'b1111) && cycle - start_cycle < 4000) @(posedge clk);
+  if (cycle <= start_cycle) fail($sformatf("%s: a host ran out of reads before the window opened", label));
+  else share = 100.0 * real'(memory_lines() - start_lines) / (real'(cycle - start_cycle) * PORTS * 5.0 / 6.0);
+  wait fork;
+  coh_wait_idle(4'b1111, 50000, label);
+endtask
+
+task automatic test_coh_measure();
+  /*verilator no_inline_task*/
+  int count = 2000;
+  int per_host;
+  int first;
+  int idle_slot;
+  longint worst = 0;
+  longint deltas[COH_COUNTERS];
+  real share;
+  void'($value$plusargs("count=%d", count));
+  per_host = (count + LINES_PER_EXTENT - 1) / LINES_PER_EXTENT;
+  coh_bring_up(4'b1111);
+  for (int h = 0; h < HOSTS; h++) coh_cache(h).set_tags(0, COH_CACHE_TAG_LAST);
+  coh_share_many(4'b1111, 5 * per_host + 1, first);
+  idle_slot = first + 5 * per_host;
+  coh_mark_counters();
+
+  // Idle reads, four of a line with no entry and four of a line that another host shares
+  progress("idle read latency of shared lines");
+  for (int n = 0; n < 8; n++) begin
+    longint reads_before[PORTS];
+    longint total;
+    longint memory;
+    int offset = 8 * n;
+    bit [39:0] line = coh_line(0, idle_slot, offset);
+    int sent;
+    int grant;
+    if (n >= 4) begin
+      coh_load_check(1, coh_line(1, idle_slot, offset), '0, "sharer before the idle read");
+      repeat (200) @(posedge clk);
+    end
+    memory_read_counts(reads_before);
+    coh_load_check(0, line, '0, "idle read");
+    sent = coh_need(0, jpm_tb_cache_pkg::CE_READ_SENT, line, "idle read");
+    grant = coh_need(0, jpm_tb_cache_pkg::CE_GRANT, line, "idle read");
+    if (sent < 0 || grant < 0) continue;
+    total = coh_event(0, grant).pin - coh_event(0, sent).pin;
+    memory = memory_last_read_latency(reads_before);
+    progress($sformatf("read %0d (%s): %0d cycles pin to pin, %0d in memory", n, n < 4 ? "no entry" : "shared",
+                       total, memory));
+    if (total - memory > worst) worst = total - memory;
+    repeat (200) @(posedge clk);
+  end
+  measure("coh_idle_read_latency", real'(worst), "cycles", "<= 48");
+  if (worst > TB_LATENCY_LIMIT) fail($sformatf("idle shared read latency %0d cycles, limit %0d", worst,
+                                               TB_LATENCY_LIMIT));
+
+  // Each host on lines of its own
+  progress($sformatf("four hosts read %0d shared lines each, on lines of their own", count));
+  for (int h = 0; h < HOSTS; h++) begin
+    coh_work[h].delete();
+    for (int n = 0; n < count; n++)
+      coh_work[h].push_back(coh_line(h, first + h * per_host + n / LINES_PER_EXTENT, n % LINES_PER_EXTENT));
+  end
+  coh_bandwidth("own lines", share);
+  measure("coh_memory_share_own_lines", share, "%", ">= 80");
+  if (share < 80.0) fail($sformatf("reads of own shared lines use %0.1f%% of the memory bandwidth, target 80%%",
+                                   share));
+
+  // All four on the same lines in the same order
+  progress($sformatf("four hosts read the same %0d shared lines in the same order", count));
+  for (int h = 0; h < HOSTS; h++) begin
+    coh_work[h].delete();
+    for (int n = 0; n < count; n++)
+      coh_work[h].push_back(coh_line(h, first + 4 * per_host + n / LINES_PER_EXTENT, n % LINES_PER_EXTENT));
+  end
+  coh_bandwidth("same lines", share);
+  measure("coh_memory_share_same_lines", share, "%", ">= 80");
+  if (share < 80.0) fail($sformatf("reads of the same shared lines use %0.1f%% of the memory bandwidth, target 80%%",
+                                   share));
+
+  // The figures hold only for reads that snoop nobody
+  coh_counter_deltas(deltas);
+  progress(coh_deltas_text(deltas));
+  for (int n = 0; n < COH_COUNTERS; n++)
+    if (deltas[n] != 0) fail($sformatf("the reads snooped, evicted or dropped: %s", coh_deltas_text(deltas)));
+endtask
+
+// Every read a miss whose victim is clean and held by one host. The filter is cut to FILTER_SETS sets so that
+// the warm-up is short. The rate is bound by the eight eviction trackers and the snoop round trip, not by the
+// number of sets, and with 4 x FILTER_SETS sets against at most eight evictions in flight, a set rarely has
+// every way evicting, so the rate is that of the full filter
+task automatic test_coh_evict_rate();
+  /*verilator no_inline_task*/
+  int count = 2048;
+  int capacity;
+  int fill_slots;
+  int run_slots;
+  int first;
+  longint first_cycle = -1;
+  longint last_cycle = -1;
+  longint grants_before;
+  longint deltas[COH_COUNTERS];
+  void'($value$plusargs("count=%d", count));
+  capacity = 4 * FILTER_SETS * FILTER_WAYS;
+  fill_slots = capacity / LINES_PER_EXTENT;
+  run_slots = count / LINES_PER_EXTENT;
+  if (capacity % (4 * LINES_PER_EXTENT) != 0 || count % (4 * LINES_PER_EXTENT) != 0)
+    fail("filter size and count must fill whole extents on each host");
+  coh_bring_up(4'b1111);
+  coh_share_many(4'b1111, fill_slots + run_slots, first);
+
+  // Fill every way once, each line held by one host
+  progress($sformatf("fill the %0d ways of the filter", capacity));
+  for (int h = 0; h < HOSTS; h++) begin
+    coh_work[h].delete();
+    for (int s = h; s < fill_slots; s += HOSTS)
+      for (int offset = 0; offset < LINES_PER_EXTENT; offset++) coh_work[h].push_back(coh_line(h, first + s, offset));
+  end
+  coh_start_readers(4'b1111);
+  wait fork;
+  coh_wait_idle(4'b1111, 100000, "fill");
+  coh_mark_counters();
+
+  // New lines only, from every host
+  progress($sformatf("%0d reads beyond the filter", count));
+  for (int h = 0; h < HOSTS; h++) begin
+    coh_work[h].delete();
+    for (int s = fill_slots + h; s < fill_slots + run_slots; s += HOSTS)
+      for (int offset = 0; offset < LINES_PER_EXTENT; offset++) coh_work[h].push_back(coh_line(h, first + s, offset));
+  end
+  grants_before = coh_grants();
+  coh_start_readers(4'b1111);
+  while (coh_grants() - grants_before < count * 9 / 10 && !finishing) begin
+    @(posedge clk);
+    if (first_cycle < 0 && coh_grants() - grants_before >= count / 10) first_cycle = cycle;
+  end
+  last_cycle = cycle;
+  wait fork;
+  coh_wait_idle(4'b1111, 100000, "reads beyond the filter");
+  coh_counter_deltas(deltas);
+  progress(coh_deltas_text(deltas));
+  if (deltas[COH_CTR_EVICT] != count)
+    fail($sformatf("%0d evictions for %0d reads beyond the filter; every read must evict", deltas[COH_CTR_EVICT],
+                   count));
+  for (int h = 0; h < HOSTS; h++)
+    if (deltas[COH_CTR_DATA+h] != 0) fail($sformatf("host %0d answered with data, but every victim is clean", h));
+  if (first_cycle < 0 || last_cycle <= first_cycle) fail("eviction rate not measured");
+  else begin
+    real rate = 0.8 * real'(count) / real'(last_cycle - first_cycle);
+    measure("coh_evict_rate", rate, "lines/cycle", ">= 0.07");
+    if (rate < 0.07) fail($sformatf("%0.4f lines per cycle beyond the filter, target 0.07", rate));
+  end
+endtask
+
+// Offsets of the lines of slice 0, which with one filter set all meet in that set
+function automatic int coh_set_line(int n);
+  return coh_slice_offset(0, n % (LINES_PER_EXTENT / 4));
+endfunction
+
+// Slot and offset of the n-th line of slice 0 over several slots
+task automatic coh_set_pick(int slots[$], int n, output int slot, output int offset);
+  int per_slot = LINES_PER_EXTENT / 4;
+  slot = slots[(n / per_slot) % slots.size()];
+  offset = coh_set_line(n % per_slot);
+endtask
+
+// One set of one way holds line 0, dirty at host 0, when host 1's miss on line 1 makes it the victim. Host 0's
+// WB, alone and then with a read of line 0 behind it, reaches the head of line 0's chain ahead of the eviction
+// tracker, at a sweep of offsets. With the WB alone the order shows in the counters: the eviction found no holder
+// and the WB was not stale. The read goes in the same flit as the WB, so at the same offset it meets the same order
+task automatic coh_reinstall_round(int slots[$], int round, int delay, bit with_read, output bit reached);
+  int slot[2];
+  int offset[2];
+  bit [511:0] dirty = coh_data(0);
+  bit [1:0] status;
+  int miss_id;
+  int evict_id;
+  int read_id;
+  longint deltas[COH_COUNTERS];
+  jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
+  jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
+  string label = $sformatf("round %0d, WB%s %0d cycles after the miss", round, with_read ? " and read" : "", delay);
+  coh_set_pick(slots, 4 * round + 2 * with_read, slot[0], offset[0]);
+  coh_set_pick(slots, 4 * round + 2 * with_read + 1, slot[1], offset[1]);
+  cache0.store(coh_line(0, slot[0], offset[0]), dirty, '1, status);
+  coh_wait_idle(4'b0111, 20000, label);
+  coh_mark_counters();
+  if (delay < 0) begin
+    evict_id = cache0.post_evict(coh_line(0, slot[0], offset[0]));
+    if (with_read) read_id = cache0.post_raw(TB_OP_RD_REQ, coh_line(0, slot[0], offset[0]), '0, '0);
+    repeat (-delay) @(posedge clk);
+    miss_id = cache1.post_load(coh_line(1, slot[1], offset[1]));
+  end else begin
+    miss_id = cache1.post_load(coh_line(1, slot[1], offset[1]));
+    repeat (delay) @(posedge clk);
+    evict_id = cache0.post_evict(coh_line(0, slot[0], offset[0]));
+    if (with_read) read_id = cache0.post_raw(TB_OP_RD_REQ, coh_line(0, slot[0], offset[0]), '0, '0);
+  end
+  coh_wait_op(1, miss_id, 20000, label);
+  coh_wait_op(0, evict_id, 20000, label);
+  if (with_read) begin
+    coh_wait_op(0, read_id, 20000, label);
+    if (cache0.op_status(read_id) != TB_ST_OK || cache0.op_data(read_id) != dirty)
+      fail($sformatf("%s: the read of line 0 got status %0d and %s", label, cache0.op_status(read_id),
+                     cache0.op_data(read_id) == dirty ? "the written-back data" : "other data"));
+  end
+  coh_wait_idle(4'b0111, 20000, label);
+  coh_counter_deltas(deltas);
+  if (cache1.op_status(miss_id) != TB_ST_OK || cache1.op_data(miss_id) != '0)
+    fail($sformatf("%s: the miss got status %0d", label, cache1.op_status(miss_id)));
+  reached = deltas[COH_CTR_EVICT] == 1 && deltas[COH_CTR_STALE] == 0 && deltas[COH_CTR_SNOOPS] == 0;
+  progress($sformatf("%s: %s", label, coh_deltas_text(deltas)));
+  coh_probe(slot[0], '{offset[0]}, 2, 4'b0011, label);
+  coh_probe(slot[1], '{offset[1]}, 2, 4'b0011, label);
+endtask
+
+task automatic test_coh_model_victim_reinstall();
+  /*verilator no_inline_task*/
+  int slots[$];
+  int first;
+  int rounds = 24;
+  int reached = 0;
+  void'($value$plusargs("rounds=%d", rounds));
+  if (FILTER_SETS != 1 || FILTER_WAYS != 1) fail("this test needs a filter of one set of one way");
+  coh_bring_up(4'b0111);
+  coh_share_many(4'b0111, 8, first);
+  for (int n = 0; n < 8; n++) slots.push_back(first + n);
+  for (int round = 0; round < rounds; round++) begin
+    bit alone;
+    bit unused;
+    int delay = -12 + 4 * round;
+    coh_reinstall_round(slots, round, delay, 0, alone);
+    coh_reinstall_round(slots, round, delay, 1, unused);
+    if (alone) reached++;
+  end
+  measure("coh_victim_reinstall_rounds", real'(reached), "rounds", "at least 1");
+  if (reached == 0) fail("the WB never reached the victim line's head ahead of its eviction; case not reached");
+endtask
+
+// One set of one way and three lines. Host 0's miss on line 0 evicts host 1's line 1, and host 2 misses on
+// line 2 while the way is evicting. The way must go to line 0, and line 2 must evict it in turn
+task automatic test_coh_model_victim_steal();
+  /*verilator no_inline_task*/
+  int slots[$];
+  int first;
+  int rounds = 20;
+  int reached = 0;
+  jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
+  jpm_tb_cache_pkg::jpm_tb_cache cache2 = coh_cache(2);
+  void'($value$plusargs("rounds=%d", rounds));
+  if (FILTER_SETS != 1 || FILTER_WAYS != 1) fail("this test needs a filter of one set of one way");
+  coh_bring_up(4'b1111);
+  coh_share_many(4'b1111, 4, first);
+  for (int n = 0; n < 4; n++) slots.push_back(first + n);
+  for (int round = 0; round < rounds; round++) begin
+    int slot[3];
+    int offset[3];
+    int delay = 4 * round;
+    int ids[2];
+    longint deltas[COH_COUNTERS];
+    longint pins[3];
+    int position;
+    string label = $sformatf("round %0d, line 2 missed %0d cycles after line 0", round, delay);
+    for (int k = 0; k < 3; k++) coh_set_pick(slots, 3 * round + k, slot[k], offset[k]);
+
+    coh_load_check(1, coh_line(1, slot[1], offset[1]), '0, {label, ", line 1"});
+    coh_wait_idle(4'b1111, 20000, label);
+    coh_mark_counters();
+    coh_clear_logs();
+    ids[0] = cache0.post_load(coh_line(0, slot[0], offset[0]));
+    repeat (delay) @(posedge clk);
+    ids[1] = cache2.post_load(coh_line(2, slot[2], offset[2]));
+    coh_wait_op(0, ids[0], 20000, label);
+    coh_wait_op(2, ids[1], 20000, label);
+    coh_wait_idle(4'b1111, 20000, label);
+    coh_counter_deltas(deltas);
+    if (cache0.op_data(ids[0]) != '0 || cache2.op_data(ids[1]) != '0) fail($sformatf("%s: a miss read data", label));
+    if (deltas[COH_CTR_EVICT] != 2)
+      fail($sformatf("%s: %0d evictions, expected 2 (%s)", label, deltas[COH_CTR_EVICT], coh_deltas_text(deltas)));
+
+    // Reached when line 2 came in after line 0's lookup and before host 1's answer reached the block
+    position = coh_find(0, jpm_tb_cache_pkg::CE_READ_SENT, coh_line(0, slot[0], offset[0]), -1);
+    pins[0] = position >= 0 ? coh_event(0, position).pin : -1;
+    position = coh_find(2, jpm_tb_cache_pkg::CE_READ_SENT, coh_line(2, slot[2], offset[2]), -1);
+    pins[2] = position >= 0 ? coh_event(2, position).pin : -1;
+    position = coh_find(1, jpm_tb_cache_pkg::CE_ANSWER, coh_line(1, slot[1], offset[1]), -1);
+    pins[1] = position >= 0 ? coh_event(1, position).pin : -1;
+    if (pins[0] < 0 || pins[1] < 0 || pins[2] < 0) fail($sformatf("%s: events missing from the logs", label));
+    else if (pins[2] > pins[0] + 16 && pins[2] < pins[1]) reached++;
+    progress($sformatf("%s: %s", label, coh_deltas_text(deltas)));
+    for (int k = 0; k < 3; k++) coh_probe(slot[k], '{offset[k]}, 3, 4'b0111, label);
+  end
+  measure("coh_victim_steal_rounds", real'(reached), "rounds", "at least 1");
+  if (reached == 0) fail("line 2 never missed while the way was evicting; case not reached");
+endtask
+
+// One set of one way. While the only way is evicting and the snooped host waits to answer, a miss of another
+// line must leave the coherence queue, so an uncached write of a line with no entry still completes
+task automatic test_coh_model_all_ways_evicting();
+  /*verilator no_inline_task*/
+  int slot;
+  int offsets[5];
+  int store_id;
+  int miss_id;
+  int victim_id;
+  int write_id;
+  int write_done;
+  int answer;
+  bit [511:0] stored = coh_data(0);
+  bit [511:0] written = coh_data(2);
+  longint deltas[COH_COUNTERS];
+  jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
+  jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
+  jpm_tb_cache_pkg::jpm_tb_cache cache2 = coh_cache(2);
+  if (FILTER_SETS != 1 || FILTER_WAYS != 1) fail("this test needs a filter of one set of one way");
+  coh_bring_up(4'b0111);
+  coh_share(4'b0111, 4'b0000, slot);
+  for (int k = 0; k < 5; k++) offsets[k] = coh_set_line(k);
+
+  progress("host 0 holds line 0, then its RD_OWN of line 2 evicts it and it answers 600 cycles late");
+  coh_load_check(0, coh_line(0, slot, offsets[0]), '0, "line 0");
+  coh_wait_idle(4'b0111, 20000, "setup");
+  coh_mark_counters();
+  coh_clear_logs();
+  cache0.set_answer_delay(600, 600);
+  store_id = cache0.post_store(coh_line(0, slot, offsets[2]), stored, '1);
+  repeat (150) @(posedge clk);
+  progress("host 1 misses on line 1 while the way is evicting, and host 2 writes line 3, which has no entry");
+  miss_id = cache1.post_load(coh_line(1, slot, offsets[1]));
+  repeat (50) @(posedge clk);
+  write_id = cache2.post_write(coh_line(2, slot, offsets[3]), written, '1);
+  victim_id = cache1.post_load(coh_line(1, slot, offsets[0]));
+  coh_wait_op(2, write_id, 2000, "write of a line with no entry");
+  write_done = coh_find(2, jpm_tb_cache_pkg::CE_WRITE_CPL, coh_line(2, slot, offsets[3]), -1);
+  coh_wait_op(0, store_id, 20000, "RD_OWN of line 2");
+  coh_wait_op(1, miss_id, 20000, "miss on line 1");
+  coh_wait_op(1, victim_id, 20000, "read of line 0");
+  coh_wait_idle(4'b0111, 20000, "end");
+  cache0.set_answer_delay(0, 0);
+  answer = coh_find(0, jpm_tb_cache_pkg::CE_ANSWER, coh_line(0, slot, offsets[0]), -1);
+  if (write_done < 0 || answer < 0) fail("the write's CPL or host 0's answer is missing from the logs");
+  else begin
+    longint completed = coh_event(2, write_done).cycle;
+    longint answered = coh_event(0, answer).cycle;
+    progress($sformatf("write completed at cycle %0d, host 0 answered at cycle %0d", completed, answered));
+    if (completed >= answered)
+      fail("the write of a line with no entry waited for the eviction; a miss held the coherence queue");
+  end
+  coh_counter_deltas(deltas);
+  progress(coh_deltas_text(deltas));
+  if (deltas[COH_CTR_EVICT] != 3)
+    fail($sformatf("%0d evictions, expected 3: line 0, then line 2 and line 1 in either order",
+                   deltas[COH_CTR_EVICT]));
+  if (cache1.op_data(miss_id) != '0 || cache1.op_data(victim_id) != '0) fail("host 1 read other data than zeros");
+  coh_probe(slot, '{offsets[0], offsets[1], offsets[2], offsets[3]}, 2, 4'b0011, "end");
+  coh_load_check(1, coh_line(1, slot, offsets[4]), '0, "a fifth line");
+endtask
+
+// One set of two ways. Two hosts miss on two lines of the set in consecutive cycles, at a sweep of offsets. Both
+// entries must survive, so an uncached write of each line snoops its reader
+task automatic test_coh_model_same_set_back_to_back();
+  /*verilator no_inline_task*/
+  int slots[$];
+  int first;
+  int rounds = 18;
+  jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
+  jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
+  void'($value$plusargs("rounds=%d", rounds));
+  if (FILTER_SETS != 1 || FILTER_WAYS != 2) fail("this test needs a filter of one set of two ways");
+  coh_bring_up(4'b1011);
+  coh_share_many(4'b1011, 4, first);
+  for (int n = 0; n < 4; n++) slots.push_back(first + n);
+  for (int round = 0; round < rounds; round++) begin
+    int slot[2];
+    int offset[2];
+    int delay = round % 9 - 4;
+    int ids[2];
+    bit [511:0] data[2];
+    bit [1:0] status;
+    longint deltas[COH_COUNTERS];
+    string label = $sformatf("round %0d, host 1 %0d cycles after host 0", round, delay);
+    coh_set_pick(slots, 2 * round, slot[0], offset[0]);
+    coh_set_pick(slots, 2 * round + 1, slot[1], offset[1]);
+    coh_mark_counters();
+    if (delay < 0) begin
+      ids[1] = cache1.post_load(coh_line(1, slot[1], offset[1]));
+      repeat (-delay) @(posedge clk);
+      ids[0] = cache0.post_load(coh_line(0, slot[0], offset[0]));
+    end else begin
+      ids[0] = cache0.post_load(coh_line(0, slot[0], offset[0]));
+      repeat (delay) @(posedge clk);
+      ids[1] = cache1.post_load(coh_line(1, slot[1], offset[1]));
+    end
+    coh_wait_op(0, ids[0], 20000, label);
+    coh_wait_op(1, ids[1], 20000, label);
+    coh_counter_deltas(deltas);
+    if (deltas[COH_CTR_EVICT] != 0) fail($sformatf("%s: %0d evictions with two free ways", label,
+                                                   deltas[COH_CTR_EVICT]));
+
+    // Each write must snoop its reader, and each reader must then read the write
+    coh_mark_counters();
+    for (int k = 0; k < 2; k++) begin
+      data[k] = coh_data(3);
+      coh_cache(3).write(coh_line(3, slot[k], offset[k]), data[k], '1, status);
+    end
+    coh_expect_snoops('{1, 1, 0, 0}, {label, ", writes after the reads"});
+    coh_load_check(0, coh_line(0, slot[0], offset[0]), data[0], label);
+    coh_load_check(1, coh_line(1, slot[1], offset[1]), data[1], label);
+
+    // Free both ways for the next round
+    for (int k = 0; k < 2; k++) coh_cache(3).write(coh_line(3, slot[k], offset[k]), coh_data(3), '1, status);
+    coh_wait_idle(4'b1011, 20000, label);
+  end
+endtask
+
+// One set of two ways: the case of review row S4 at a sweep of offsets, then random traffic of four hosts on
+// lines of that set, each ending with every line written by one host and read by the others
+task automatic test_coh_one_set();
+  /*verilator no_inline_task*/
+  int slot;
+  int rounds = 18;
+  int count = 300;
+  int lines[$];
+  void'($value$plusargs("rounds=%d", rounds));
+  void'($value$plusargs("count=%d", count));
+  if (FILTER_SETS != 1 || FILTER_WAYS != 2) fail("this test needs a filter of one set of two ways");
+  coh_bring_up(4'b1111);
+  coh_share(4'b1111, 4'b0000, slot);
+  for (int n = 0; n < 8; n++) lines.push_back(coh_set_line(n));
+
+  // Both ways dirty at host 1, host 0 misses, host 1 writes both back and host 2 misses on a fourth line
+  for (int round = 0; round < rounds; round++) begin
+    int victims[2] = '{lines[0], lines[1]};
+    int x = lines[2];
+    int y = lines[3];
+    int delay = -8 + 4 * (round / 3);
+    int third = 4 * (round % 3);
+    int ids[4];
+    bit [1:0] status;
+    longint deltas[COH_COUNTERS];
+    string label = $sformatf("S4 round %0d, write-backs %0d and miss %0d cycles after the first miss", round, delay,
+                             delay + third);
+    for (int k = 0; k < 2; k++) coh_cache(1).store(coh_line(1, slot, victims[k]), coh_data(1), '1, status);
+    coh_wait_idle(4'b1111, 20000, label);
+    coh_mark_counters();
+    if (delay < 0) begin
+      ids[1] = coh_cache(1).post_evict(coh_line(1, slot, victims[0]));
+      ids[2] = coh_cache(1).post_evict(coh_line(1, slot, victims[1]));
+      repeat (-delay) @(posedge clk);
+      ids[0] = coh_cache(0).post_load(coh_line(0, slot, x));
+    end else begin
+      ids[0] = coh_cache(0).post_load(coh_line(0, slot, x));
+      repeat (delay) @(posedge clk);
+      ids[1] = coh_cache(1).post_evict(coh_line(1, slot, victims[0]));
+      ids[2] = coh_cache(1).post_evict(coh_line(1, slot, victims[1]));
+    end
+    repeat (third) @(posedge clk);
+    ids[3] = coh_cache(2).post_load(coh_line(2, slot, y));
+    coh_wait_op(0, ids[0], 20000, label);
+    coh_wait_op(1, ids[1], 20000, label);
+    coh_wait_op(1, ids[2], 20000, label);
+    coh_wait_op(2, ids[3], 20000, label);
+    coh_wait_idle(4'b1111, 20000, label);
+    coh_counter_deltas(deltas);
+    progress($sformatf("%s: %s", label, coh_deltas_text(deltas)));
+    coh_probe(slot, '{victims[0], victims[1], x, y}, 3, 4'b0111, label);
+  end
+
+  // Random loads, RD_OWN loads, stores, uncached writes, write-backs and drops of eight lines by four hosts
+  progress($sformatf("%0d random operations per host on eight lines of one set", count));
+  for (int h = 0; h < HOSTS; h++) begin
+    jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(h);
+    cache.own_load_pct = 30;
+    cache.set_evictions(20);
+  end
+  for (int h = 0; h < HOSTS; h++) begin
+    fork
+      automatic int host = h;
+      coh_storm(host, slot, lines, count);
+    join_none
+  end
+  wait fork;
+  for (int h = 0; h < HOSTS; h++) begin
+    jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(h);
+    cache.own_load_pct = 0;
+    cache.set_evictions(0);
+  end
+  coh_wait_idle(4'b1111, 50000, "random operations");
+  coh_probe(slot, lines, 3, 4'b0111, "after the random operations");
+  coh_probe(slot, lines, 0, 4'b1110, "after the random operations");
+endtask
+
+task automatic coh_storm(int host, int slot, int lines[$], int count);
+  jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(host);
+  for (int n = 0; n < count; n++) begin
+    bit [39:0] line = coh_line(host, slot, lines[$urandom_range(lines.size() - 1)]);
+    int pick = $urandom_range(99);
+    while (cache.ops.size() >= 4) @(posedge clk);
+    if (pick < 35) void'(cache.post_load(line));
+    else if (pick < 60) void'(cache.post_store(line, coh_data(host), coh_mask()));
+    else if (pick < 75) void'(cache.post_write(line, coh_data(host), $urandom_range(1) ? '1 : coh_mask()));
+    else void'(cache.post_evict(line));
+    repeat ($urandom_range(20)) @(posedge clk);
+    if (n % 100 == 99) progress($sformatf("host %0d: %0d random operations posted", host, n + 1));
+  end
+endtask
+
+
+task automatic run_coh_test(string name, output bit handled);
+  handled = 1;
+  case (name)
+    "coh_map_shared": test_coh_map_shared();
+    "coh_own_then_partial": test_coh_own_then_partial();
+    "coh_read_then_full": test_coh_read_then_full();
+    "coh_model_read_then_partial": test_coh_model_read_then_partial();
+    "coh_model_own_then_partial": test_coh_model_own_then_partial();
+    "coh_own_credit_hold": test_coh_own_credit_hold();
+    "coh_wb_cross": test_coh_wb_cross();
+    "coh_snoop_read_wait": test_coh_snoop_read_wait();
+    "coh_read_pair": test_coh_read_pair();
+    "coh_readonly": test_coh_readonly();
+    "coh_private_own": test_coh_private_own();
+    "coh_malformed": test_coh_malformed();
+    "coh_measure": test_coh_measure();
+    "coh_evict_rate": test_coh_evict_rate();
+    "coh_model_victim_reinstall": test_coh_model_victim_reinstall();
+    "coh_model_victim_steal": test_coh_model_victim_steal();
+    "coh_model_all_ways_evicting": test_coh_model_all_ways_evicting();
+    "coh_model_same_set_back_to_back": test_coh_model_same_set_back_to_back();
+    "coh_one_set": test_coh_one_set();
+    default: handled = 0;
+  endcase
+endtask
+
+`undef JPM_COH_DO

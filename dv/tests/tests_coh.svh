@@ -302,6 +302,14 @@ function automatic jpm_tb_cache_pkg::tb_coh_event_t coh_event(int host, int posi
   return cache.log[position];
 endfunction
 
+function automatic void coh_keep_logs(bit on);
+  for (int h = 0; h < HOSTS; h++) begin
+    jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(h);
+    cache.keep_log = on;
+    cache.log.delete();
+  end
+endfunction
+
 function automatic void coh_clear_logs();
   for (int h = 0; h < HOSTS; h++) begin
     jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(h);
@@ -1224,6 +1232,7 @@ task automatic test_coh_measure();
     repeat (200) @(posedge clk);
   end
   measure("coh_idle_read_latency", real'(worst), "cycles", "<= 48");
+  coh_keep_logs(0);
   if (worst > TB_LATENCY_LIMIT) fail($sformatf("idle shared read latency %0d cycles, limit %0d", worst,
                                                TB_LATENCY_LIMIT));
 
@@ -1280,6 +1289,7 @@ task automatic test_coh_evict_rate();
   if (capacity % (4 * LINES_PER_EXTENT) != 0 || count % (4 * LINES_PER_EXTENT) != 0)
     fail("filter size and count must fill whole extents on each host");
   coh_bring_up(4'b1111);
+  coh_keep_logs(0);
   coh_share_many(4'b1111, fill_slots + run_slots, first);
 
   // Fill every way once, each line held by one host

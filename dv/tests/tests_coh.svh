@@ -1689,6 +1689,174 @@ task automatic coh_storm(int host, int slot, int lines[$], int count);
 endtask
 
 
+// The filter is written invalid before INIT_DONE, whatever its RAM held (review row S24). Run with a random
+// initial state: reads that touch every set of every slice must then find no entry, snoop nobody and evict
+// nothing, and no filter word may correct or fail
+task automatic test_coh_reset_filter();
+  /*verilator no_inline_task*/
+  bit [31:0] value;
+  bit [31:0] status;
+  int first;
+  int slots;
+  int clearing_seen = 0;
+  longint deltas[COH_COUNTERS];
+
+  // CLEARING while the extent tables and the filter are written, then INIT_DONE
+  do begin
+    apb_read(COH_REG_STATUS, value);
+    if (value[9]) clearing_seen++;
+    apb_read(REG_STATUS, status);
+  end while (!status[0] && cycle < 20000);
+  apb_read(COH_REG_STATUS, value);
+  progress($sformatf("INIT_DONE at cycle %0d, CLEARING seen in %0d reads, COH_STATUS %h", cycle, clearing_seen,
+                     value));
+  if (clearing_seen == 0) fail("COH_STATUS.CLEARING never read 1 before INIT_DONE");
+  if (value[9] || value[8]) fail($sformatf("COH_STATUS %h at INIT_DONE: CLEARING or LOST set", value));
+  apb_read(REG_SRAM_SEC_FILTER, value);
+  if (value != 0) fail($sformatf("SRAM_SEC_FILTER reads %0d after reset", value));
+
+  // One line in every set of every slice, read once by host 0 and once by host 1
+  slots = 4 * FILTER_SETS / LINES_PER_EXTENT;
+  if (slots == 0) slots = 1;
+  coh_bring_up(4'b0011);
+  coh_share_many(4'b0011, slots, first);
+  coh_mark_counters();
+  for (int h = 0; h < 2; h++) begin
+    coh_work[h].delete();
+    for (int s = 0; s < slots; s++)
+      for (int offset = 0; offset < LINES_PER_EXTENT; offset++) coh_work[h].push_back(coh_line(h, first + s, offset));
+  end
+  coh_keep_logs(0);
+  coh_start_readers(4'b0001);
+  wait fork;
+  coh_wait_idle(4'b0001, 100000, "reads of host 0");
+  coh_start_readers(4'b0010);
+  wait fork;
+  coh_wait_idle(4'b0010, 100000, "reads of host 1");
+  coh_counter_deltas(deltas);
+  progress(coh_deltas_text(deltas));
+  for (int n = 0; n < COH_COUNTERS; n++)
+    if (deltas[n] != 0) fail($sformatf("reads of a cleared filter snooped or evicted: %s", coh_deltas_text(deltas)));
+  apb_read(COH_REG_STATUS, value);
+  if (value[8]) fail("COH_STATUS.LOST set by the first lookups");
+  apb_read(REG_SRAM_SEC_FILTER, value);
+  if (value != 0) fail($sformatf("SRAM_SEC_FILTER reads %0d after the first lookups", value));
+  for (int h = 0; h < 2; h++) begin
+    jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(h);
+    if (cache.grants != slots * LINES_PER_EXTENT)
+      fail($sformatf("host %0d got %0d lines of %0d", h, cache.grants, slots * LINES_PER_EXTENT));
+  end
+endtask
+
+// Snoop limits of 1, 128, the released partner's zero, and the default, each read back from SNOOP_LIMIT, and
+// 64 snoops of each host that its agent checks against its limit (review row S7)
+task automatic test_coh_snoop_limit();
+  /*verilator no_inline_task*/
+  int limits[HOSTS] = '{1, 128, 1, 32};
+  int slot;
+  int lines = 64;
+  bit [31:0] value;
+  longint deltas[COH_COUNTERS];
+  for (int h = 0; h < HOSTS; h++) begin
+    apb_read(coh_host_reg(h, COH_HOST_STATUS), value);
+    if (value[15:8] != 0) fail($sformatf("host %0d: SNOOP_LIMIT reads %0d before the first bring-up", h, value[15:8]));
+  end
+  g_host[0].u_host.set_snoop_limit(1);
+  g_host[1].u_host.set_snoop_limit(128);
+  g_host[2].u_host.set_snoop_limit(1);
+  coh_bring_up(4'b1111);
+  for (int h = 0; h < HOSTS; h++) begin
+    apb_read(coh_host_reg(h, COH_HOST_STATUS), value);
+    if (int'(value[15:8]) != limits[h])
+      fail($sformatf("host %0d: SNOOP_LIMIT reads %0d, expected %0d", h, value[15:8], limits[h]));
+  end
+  coh_share(4'b1111, 4'b0000, slot);
+
+  // Every host reads every line, then each line is written uncached, which snoops all four
+  for (int h = 0; h < HOSTS; h++) begin
+    coh_work[h].delete();
+    for (int offset = 0; offset < lines; offset++) coh_work[h].push_back(coh_line(h, slot, offset));
+  end
+  coh_start_readers(4'b1111);
+  wait fork;
+  coh_wait_idle(4'b1111, 50000, "reads");
+  coh_mark_counters();
+  fork
+    begin
+      jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(3);
+      int ids[$];
+      for (int offset = 0; offset < lines; offset++)
+        ids.push_back(cache.post_write(coh_line(3, slot, offset), coh_data(3), '1));
+      foreach (ids[n]) coh_wait_op(3, ids[n], 50000, "uncached writes");
+    end
+    begin
+      int most[HOSTS] = '{0, 0, 0, 0};
+      repeat (200) begin
+        for (int h = 0; h < HOSTS; h++) begin
+          apb_read(coh_host_reg(h, COH_HOST_STATUS), value);
+          if (int'(value[5:0]) > most[h]) most[h] = int'(value[5:0]);
+        end
+      end
+      for (int h = 0; h < HOSTS; h++) begin
+        progress($sformatf("host %0d: at most %0d snoops outstanding seen, limit %0d", h, most[h], limits[h]));
+        if (most[h] > 32) fail($sformatf("host %0d: %0d snoops outstanding, more than the snoop table", h, most[h]));
+      end
+    end
+  join
+  coh_wait_idle(4'b1111, 50000, "snoops");
+  coh_counter_deltas(deltas);
+  progress(coh_deltas_text(deltas));
+  for (int h = 0; h < 3; h++)
+    if (deltas[COH_CTR_SNOOPS+h] != lines) fail($sformatf("host %0d: %0d snoops, expected %0d", h,
+                                                          deltas[COH_CTR_SNOOPS+h], lines));
+  for (int h = 0; h < HOSTS; h++) check_port_active(h);
+endtask
+
+// One set full of host 1's lines, then twice as many misses as eviction trackers while other hosts read and
+// write the victim lines ahead of their eviction trackers (review row S17). Everything must complete
+task automatic test_coh_evict_backlog();
+  /*verilator no_inline_task*/
+  int first;
+  int victims[$];
+  int misses[$];
+  int ids[HOSTS][$];
+  longint deltas[COH_COUNTERS];
+  if (FILTER_SETS != 1 || FILTER_WAYS > LINES_PER_EXTENT / 4) fail("this test needs a filter of one set");
+  coh_bring_up(4'b1111);
+  coh_share_many(4'b1111, 2, first);
+  for (int n = 0; n < FILTER_WAYS; n++) victims.push_back(coh_set_line(n));
+  for (int n = 0; n < LINES_PER_EXTENT / 4; n++) misses.push_back(coh_set_line(n));
+
+  progress($sformatf("host 1 holds the %0d ways, half of them dirty", FILTER_WAYS));
+  foreach (victims[n]) begin
+    bit [1:0] status;
+    if (n % 2 == 0) coh_cache(1).store(coh_line(1, first, victims[n]), coh_data(1), '1, status);
+    else coh_load_check(1, coh_line(1, first, victims[n]), '0, "fill");
+  end
+  coh_wait_idle(4'b0010, 20000, "fill");
+  coh_mark_counters();
+
+  progress($sformatf("%0d misses of host 0, with reads and writes of the victim lines by hosts 2 and 3 among them",
+                     misses.size()));
+  foreach (misses[n]) begin
+    ids[0].push_back(coh_cache(0).post_load(coh_line(0, first + 1, misses[n])));
+    if (n < victims.size()) begin
+      ids[2].push_back(coh_cache(2).post_load(coh_line(2, first, victims[n])));
+      ids[3].push_back(coh_cache(3).post_write(coh_line(3, first, victims[victims.size() - 1 - n]), coh_data(3),
+                                              coh_mask()));
+    end
+  end
+  for (int h = 0; h < HOSTS; h++)
+    for (int n = 0; n < ids[h].size(); n++) coh_wait_op(h, ids[h][n], 50000, "backlog");
+  coh_wait_idle(4'b1111, 50000, "backlog");
+  coh_counter_deltas(deltas);
+  progress(coh_deltas_text(deltas));
+  if (deltas[COH_CTR_EVICT] < misses.size())
+    fail($sformatf("%0d evictions for %0d misses into a full set", deltas[COH_CTR_EVICT], misses.size()));
+  coh_probe(first, victims, 0, 4'b1110, "victim lines");
+  coh_probe(first + 1, misses, 1, 4'b1101, "missed lines");
+endtask
+
 task automatic run_coh_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -1711,6 +1879,9 @@ task automatic run_coh_test(string name, output bit handled);
     "coh_model_all_ways_evicting": test_coh_model_all_ways_evicting();
     "coh_model_same_set_back_to_back": test_coh_model_same_set_back_to_back();
     "coh_one_set": test_coh_one_set();
+    "coh_reset_filter": test_coh_reset_filter();
+    "coh_snoop_limit": test_coh_snoop_limit();
+    "coh_evict_backlog": test_coh_evict_backlog();
     default: handled = 0;
   endcase
 endtask

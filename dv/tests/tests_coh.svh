@@ -6,7 +6,7 @@ localparam bit [11:0] COH_REG_STATUS = 12'h0C0;
 localparam bit [11:0] COH_REG_EVICTIONS = 12'h0C4;
 localparam bit [11:0] COH_REG_POISONS = 12'h0C8;
 localparam bit [11:0] COH_HOST_BASE = 12'h300;
-localparam bit [11:0] COH_HOST_STATUS = 12'h000;
+localparam bit [11:0] COH_HOST_STATUS_REG = 12'h000;
 localparam bit [11:0] COH_HOST_SNOOPS = 12'h004;
 localparam bit [11:0] COH_HOST_SNOOP_DATA = 12'h008;
 localparam bit [11:0] COH_HOST_STALE_WBS = 12'h00C;
@@ -36,7 +36,7 @@ localparam int COH_FIRST_DEV = 300;
 localparam int COH_FIRST_INDEX = 32;
 
 // Lines a test reads in its figures
-localparam int COH_CACHE_TAG_LAST = 247;
+localparam int COH_ALL_TAGS_LAST = 247;
 
 int coh_slot_dev[COH_SLOTS];
 bit [3:0] coh_slot_members[COH_SLOTS];
@@ -297,7 +297,7 @@ function automatic int coh_count_events(int host, jpm_tb_cache_pkg::tb_coh_event
   return count;
 endfunction
 
-function automatic jpm_tb_cache_pkg::tb_coh_event_t coh_event(int host, int position);
+function automatic jpm_tb_cache_pkg::tb_coh_event_t coh_logged(int host, int position);
   jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(host);
   return cache.log[position];
 endfunction
@@ -546,10 +546,10 @@ task automatic coh_read_then_write(bit own, bit partial, int rounds, int gap_ste
     positions[2] = coh_need(0, jpm_tb_cache_pkg::CE_SNOOP, line, label);
     positions[3] = coh_need(0, jpm_tb_cache_pkg::CE_RAW_RSP, line, label);
     if (positions[0] >= 0 && positions[1] >= 0 && positions[2] >= 0 && positions[3] >= 0) begin
-      sent = coh_event(0, positions[0]);
-      grant = coh_event(0, positions[1]);
-      snoop = coh_event(0, positions[2]);
-      written = coh_event(0, positions[3]);
+      sent = coh_logged(0, positions[0]);
+      grant = coh_logged(0, positions[1]);
+      snoop = coh_logged(0, positions[2]);
+      written = coh_logged(0, positions[3]);
       if (sent.cycle >= grant.cycle)
         fail($sformatf("%s: the write left at cycle %0d, after the data at %0d; the case was not reached", label,
                        sent.cycle, grant.cycle));
@@ -649,9 +649,9 @@ task automatic test_coh_own_credit_hold();
   positions[0] = coh_need(0, jpm_tb_cache_pkg::CE_GRANT, coh_line(0, slot, 0), "RD_OWN");
   positions[1] = coh_need(0, jpm_tb_cache_pkg::CE_SNOOP, coh_line(0, slot, 0), "RD_OWN");
   if (positions[0] >= 0 && positions[1] >= 0) begin
-    if (coh_event(0, positions[1]).serial < coh_event(0, positions[0]).serial)
+    if (coh_logged(0, positions[1]).serial < coh_logged(0, positions[0]).serial)
       fail("host 0 received the BI_SNP before the RD_DATA of its RD_OWN");
-    if (coh_event(0, positions[1]).opcode != TB_OP_BI_RSP_DATA)
+    if (coh_logged(0, positions[1]).opcode != TB_OP_BI_RSP_DATA)
       fail("host 0 did not answer with its stored line");
   end
   if (cache1.op_data(other_id) != coh_merge('0, stored, store_mask) || cache1.op_status(other_id) != TB_ST_OK)
@@ -681,9 +681,9 @@ task automatic test_coh_own_credit_hold();
   positions[1] = coh_need(0, jpm_tb_cache_pkg::CE_GRANT, coh_line(0, slot, 1), "RD_REQ");
   positions[2] = coh_need(0, jpm_tb_cache_pkg::CE_SNOOP, coh_line(0, slot, 1), "RD_REQ");
   if (positions[0] >= 0 && positions[1] >= 0 && positions[2] >= 0) begin
-    if (coh_event(0, positions[2]).serial < coh_event(0, positions[0]).serial)
+    if (coh_logged(0, positions[2]).serial < coh_logged(0, positions[0]).serial)
       fail("host 0 received the BI_SNP before the CPL of its WR_FULL");
-    if (coh_event(0, positions[2]).serial < coh_event(0, positions[1]).serial)
+    if (coh_logged(0, positions[2]).serial < coh_logged(0, positions[1]).serial)
       fail("host 0 received the BI_SNP before the RD_DATA of its RD_REQ");
   end
   if (cache0.op_data(read_id) != written) fail("host 0 did not read its own full write");
@@ -749,16 +749,16 @@ task automatic test_coh_wb_cross();
       fail($sformatf("%s: %0d lines written to memory, expected exactly 1", label,
                      memory_lines() - memory_reads() - writes_before));
     position = coh_find(0, jpm_tb_cache_pkg::CE_WB_CPL, coh_line(0, slot, offset), -1);
-    if (position >= 0 && coh_event(0, position).status != TB_ST_OK) fail($sformatf("%s: WB got status %0d", label,
-                                                                                coh_event(0, position).status));
+    if (position >= 0 && coh_logged(0, position).status != TB_ST_OK) fail($sformatf("%s: WB got status %0d", label,
+                                                                                coh_logged(0, position).status));
     if (deltas[COH_CTR_STALE] == 1) begin
       int sent = coh_need(0, jpm_tb_cache_pkg::CE_WB_SENT, coh_line(0, slot, offset), label);
       int snoop = coh_need(0, jpm_tb_cache_pkg::CE_SNOOP, coh_line(0, slot, offset), label);
       crossed++;
       if (position < 0) fail($sformatf("%s: stale WB without a CPL", label));
       if (sent >= 0 && snoop >= 0 && position >= 0) begin
-        jpm_tb_cache_pkg::tb_coh_event_t answer = coh_event(0, snoop);
-        if (!(coh_event(0, sent).serial < answer.serial && answer.serial < coh_event(0, position).serial))
+        jpm_tb_cache_pkg::tb_coh_event_t answer = coh_logged(0, snoop);
+        if (!(coh_logged(0, sent).serial < answer.serial && answer.serial < coh_logged(0, position).serial))
           fail($sformatf("%s: the BI_SNP did not arrive between the WB and its CPL", label));
         if (answer.opcode != TB_OP_BI_RSP_DATA || answer.data != dirty)
           fail($sformatf("%s: crossing snoop answered with opcode %0d and %s data", label, answer.opcode,
@@ -790,7 +790,7 @@ function automatic longint coh_serial(int host, jpm_tb_cache_pkg::tb_coh_event_e
   int position = coh_find(host, kind, line, -1);
   jpm_tb_cache_pkg::tb_coh_event_t found;
   if (position < 0) return -1;
-  found = coh_event(host, position);
+  found = coh_logged(host, position);
   return found.serial;
 endfunction
 
@@ -878,14 +878,14 @@ task automatic test_coh_snoop_read_wait();
     end
     if (sent < snooped && snooped < granted) begin
       int position = coh_find(0, jpm_tb_cache_pkg::CE_SNOOP, line, -1);
-      jpm_tb_cache_pkg::tb_coh_event_t answer = coh_event(0, position);
+      jpm_tb_cache_pkg::tb_coh_event_t answer = coh_logged(0, position);
       hits[kind]++;
       if (answer.opcode != TB_OP_BI_RSP)
         fail($sformatf("%s: snoop with the read outstanding answered with opcode %0d", label, answer.opcode));
     end
     begin
       int position = coh_find(0, jpm_tb_cache_pkg::CE_GRANT, line, -1);
-      jpm_tb_cache_pkg::tb_coh_event_t grant = coh_event(0, position);
+      jpm_tb_cache_pkg::tb_coh_event_t grant = coh_logged(0, position);
       if (grant.status != TB_ST_OK || grant.data != expected_grant)
         fail($sformatf("%s: host 0's read returned status %0d and %s", label, grant.status,
                        grant.data == older ? "the older line" : grant.data == newer ? "the newer line" : "other data"));
@@ -988,7 +988,7 @@ task automatic coh_expect_refused(int host, int id, bit [39:0] line, string what
     fail($sformatf("%s: no request of line %h in the log", what, line));
     return;
   end
-  sent = coh_event(host, position);
+  sent = coh_logged(host, position);
   expect_record(host, ER_READONLY, sent.tag, line, 1);
 endtask
 
@@ -1200,7 +1200,7 @@ task automatic test_coh_measure();
   void'($value$plusargs("count=%d", count));
   per_host = (count + LINES_PER_EXTENT - 1) / LINES_PER_EXTENT;
   coh_bring_up(4'b1111);
-  for (int h = 0; h < HOSTS; h++) coh_cache(h).set_tags(0, COH_CACHE_TAG_LAST);
+  for (int h = 0; h < HOSTS; h++) coh_cache(h).set_tags(0, COH_ALL_TAGS_LAST);
   coh_share_many(4'b1111, 5 * per_host + 1, first);
   idle_slot = first + 5 * per_host;
   coh_mark_counters();
@@ -1224,7 +1224,7 @@ task automatic test_coh_measure();
     sent = coh_need(0, jpm_tb_cache_pkg::CE_READ_SENT, line, "idle read");
     grant = coh_need(0, jpm_tb_cache_pkg::CE_GRANT, line, "idle read");
     if (sent < 0 || grant < 0) continue;
-    total = coh_event(0, grant).pin - coh_event(0, sent).pin;
+    total = coh_logged(0, grant).pin - coh_logged(0, sent).pin;
     memory = memory_last_read_latency(reads_before);
     progress($sformatf("read %0d (%s): %0d cycles pin to pin, %0d in memory", n, n < 4 ? "no entry" : "shared",
                        total, memory));
@@ -1463,11 +1463,11 @@ task automatic test_coh_model_victim_steal();
 
     // Reached when line 2 came in after line 0's lookup and before host 1's answer reached the block
     position = coh_find(0, jpm_tb_cache_pkg::CE_READ_SENT, coh_line(0, slot[0], offset[0]), -1);
-    pins[0] = position >= 0 ? coh_event(0, position).pin : -1;
+    pins[0] = position >= 0 ? coh_logged(0, position).pin : -1;
     position = coh_find(2, jpm_tb_cache_pkg::CE_READ_SENT, coh_line(2, slot[2], offset[2]), -1);
-    pins[2] = position >= 0 ? coh_event(2, position).pin : -1;
+    pins[2] = position >= 0 ? coh_logged(2, position).pin : -1;
     position = coh_find(1, jpm_tb_cache_pkg::CE_ANSWER, coh_line(1, slot[1], offset[1]), -1);
-    pins[1] = position >= 0 ? coh_event(1, position).pin : -1;
+    pins[1] = position >= 0 ? coh_logged(1, position).pin : -1;
     if (pins[0] < 0 || pins[1] < 0 || pins[2] < 0) fail($sformatf("%s: events missing from the logs", label));
     else if (pins[2] > pins[0] + 16 && pins[2] < pins[1]) reached++;
     progress($sformatf("%s: %s", label, coh_deltas_text(deltas)));
@@ -1523,8 +1523,8 @@ task automatic test_coh_model_all_ways_evicting();
   answer = coh_find(0, jpm_tb_cache_pkg::CE_ANSWER, coh_line(0, slot, offsets[0]), -1);
   if (write_done < 0 || answer < 0) fail("the write's CPL or host 0's answer is missing from the logs");
   else begin
-    longint completed = coh_event(2, write_done).cycle;
-    longint answered = coh_event(0, answer).cycle;
+    longint completed = coh_logged(2, write_done).cycle;
+    longint answered = coh_logged(0, answer).cycle;
     progress($sformatf("write completed at cycle %0d, host 0 answered at cycle %0d", completed, answered));
     if (completed >= answered)
       fail("the write of a line with no entry waited for the eviction; a miss held the coherence queue");
@@ -1758,7 +1758,7 @@ task automatic test_coh_snoop_limit();
   bit [31:0] value;
   longint deltas[COH_COUNTERS];
   for (int h = 0; h < HOSTS; h++) begin
-    apb_read(coh_host_reg(h, COH_HOST_STATUS), value);
+    apb_read(coh_host_reg(h, COH_HOST_STATUS_REG), value);
     if (value[15:8] != 0) fail($sformatf("host %0d: SNOOP_LIMIT reads %0d before the first bring-up", h, value[15:8]));
   end
   g_host[0].u_host.set_snoop_limit(1);
@@ -1766,7 +1766,7 @@ task automatic test_coh_snoop_limit();
   g_host[2].u_host.set_snoop_limit(1);
   coh_bring_up(4'b1111);
   for (int h = 0; h < HOSTS; h++) begin
-    apb_read(coh_host_reg(h, COH_HOST_STATUS), value);
+    apb_read(coh_host_reg(h, COH_HOST_STATUS_REG), value);
     if (int'(value[15:8]) != limits[h])
       fail($sformatf("host %0d: SNOOP_LIMIT reads %0d, expected %0d", h, value[15:8], limits[h]));
   end
@@ -1793,7 +1793,7 @@ task automatic test_coh_snoop_limit();
       int most[HOSTS] = '{0, 0, 0, 0};
       repeat (200) begin
         for (int h = 0; h < HOSTS; h++) begin
-          apb_read(coh_host_reg(h, COH_HOST_STATUS), value);
+          apb_read(coh_host_reg(h, COH_HOST_STATUS_REG), value);
           if (int'(value[5:0]) > most[h]) most[h] = int'(value[5:0]);
         end
       end

@@ -194,7 +194,8 @@ module jpm_msg_tx
       o_flit.data[line] = LINE_CNT_W'(line) < line_count_r[!fill_r] ? line_r[!fill_r][line] : '0;
     end
   end
-  assign seal = !i_stop && (!sealed_r || send) && (hdr_count_r[fill_r] != '0 || pack || snoop_pack);
+  assign seal = !i_stop && (!sealed_r || send) &&
+      (hdr_count_r[fill_r] != '0 || pack || snoop_pack);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_stop) begin

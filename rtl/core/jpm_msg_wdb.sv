@@ -256,7 +256,8 @@ module jpm_msg_wdb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid && !rd_snoop |-> busy_r[i_rd_slot]);
   a_read_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> 32'(i_rd_slot) < WDB_WORDS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_valid |-> 32'(i_rd_slot) < WDB_WORDS);
   a_snoop_read_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid && rd_snoop |-> i_rd_last &&

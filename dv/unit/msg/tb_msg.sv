@@ -902,7 +902,8 @@ module tb_msg;
     bit held;
     if (rst_n && !in_reset && !fail_stop) begin
       if (credit_c !== cred_t'(c_now + c_next_prev)) begin
-        report_error($sformatf("credit_c %0d, expected %0d", credit_c, cred_t'(c_now + c_next_prev)));
+        report_error($sformatf("credit_c %0d, expected %0d", credit_c,
+                               cred_t'(c_now + c_next_prev)));
       end
       held = 0;
       foreach (tb_snoop_busy[slot]) held |= tb_snoop_busy[slot];
@@ -1506,7 +1507,9 @@ module tb_msg;
     snoops_left = count / 2;
     test_random(count);
     $display("cycle %0d: %0d snoop answers, %0d BI_SNP received", cycle, ans_sent, snoops_received);
-    if (ans_sent < count / 10 || snoops_received != count / 2) report_error("too little coherence traffic");
+    if (ans_sent < count / 10 || snoops_received != count / 2) begin
+      report_error("too little coherence traffic");
+    end
   endtask
 
   task automatic test_snoop_answers();
@@ -1730,7 +1733,9 @@ module tb_msg;
     pct_snoop = 0;
     auto_left = 40;
     start = cycle;
-    while (!(rsp_valid && !rsp_ready && rsp_pool.size() > 4) && cycle - start < 3000) @(posedge clk);
+    while (!(rsp_valid && !rsp_ready && rsp_pool.size() > 4) && cycle - start < 3000) begin
+      @(posedge clk);
+    end
     if (!(rsp_valid && !rsp_ready)) report_error("responses never waited for credits");
     received_before = snoops_received;
     snoops_left = 20;

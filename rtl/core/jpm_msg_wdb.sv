@@ -143,49 +143,6 @@ module jpm_msg_wdb
     end
   end
 
-  // Offer the lowest free snoop data slots
-  always_comb begin
-    int found;
-    found = 0;
-    o_snoop_free_slot = '0;
-    for (int index = 0; index < WDB_SNOOP_SLOTS; index++) begin
-      if (!snoop_busy_r[index] && found < LINES_PER_FLIT) begin
-        o_snoop_free_slot[found] = SNOOP_SLOT_W'(index);
-        found++;
-      end
-    end
-  end
-
-  assign snoop_free_count = (SNOOP_SLOT_W + 1)'(WDB_SNOOP_SLOTS - $countones(snoop_busy_r));
-
-  // Take snoop data slots on allocation, free them on a last read or a drop
-  always_comb begin
-    snoop_taken = '0;
-    for (int index = 0; index < LINES_PER_FLIT; index++) begin
-      if (2'(index) < i_snoop_alloc_count) begin
-        snoop_taken[o_snoop_free_slot[index]] = 1'b1;
-      end
-    end
-    snoop_freed = '0;
-    if (rd_snoop_last) begin
-      snoop_freed[SNOOP_SLOT_W'(i_rd_slot - WDB_IDX_W'(WDB_SLOTS))] = 1'b1;
-    end
-    if (i_snoop_drop_valid) begin
-      snoop_freed[i_snoop_drop_slot] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      snoop_busy_r <= '0;
-    end else begin
-      snoop_busy_r <= (snoop_busy_r & ~snoop_freed) | snoop_taken;
-    end
-  end
-
-  assign o_snoop_freed = 2'(rd_snoop_last) + 2'(i_snoop_drop_valid);
-  assign o_snoop_held = |snoop_busy_r;
-
   // Buffer with SECDED over data and mask
   jpm_secded_enc #(
       .DATA_W(DATA_W)
@@ -237,6 +194,49 @@ module jpm_msg_wdb
       {o_rd_mask, o_rd_data} <= rd_fixed;
     end
   end
+
+  // Offer the lowest free snoop data slots
+  always_comb begin
+    int found;
+    found = 0;
+    o_snoop_free_slot = '0;
+    for (int index = 0; index < WDB_SNOOP_SLOTS; index++) begin
+      if (!snoop_busy_r[index] && found < LINES_PER_FLIT) begin
+        o_snoop_free_slot[found] = SNOOP_SLOT_W'(index);
+        found++;
+      end
+    end
+  end
+
+  assign snoop_free_count = (SNOOP_SLOT_W + 1)'(WDB_SNOOP_SLOTS - $countones(snoop_busy_r));
+
+  // Take snoop data slots on allocation, free them on a last read or a drop
+  always_comb begin
+    snoop_taken = '0;
+    for (int index = 0; index < LINES_PER_FLIT; index++) begin
+      if (2'(index) < i_snoop_alloc_count) begin
+        snoop_taken[o_snoop_free_slot[index]] = 1'b1;
+      end
+    end
+    snoop_freed = '0;
+    if (rd_snoop_last) begin
+      snoop_freed[SNOOP_SLOT_W'(i_rd_slot - WDB_IDX_W'(WDB_SLOTS))] = 1'b1;
+    end
+    if (i_snoop_drop_valid) begin
+      snoop_freed[i_snoop_drop_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snoop_busy_r <= '0;
+    end else begin
+      snoop_busy_r <= (snoop_busy_r & ~snoop_freed) | snoop_taken;
+    end
+  end
+
+  assign o_snoop_freed = 2'(rd_snoop_last) + 2'(i_snoop_drop_valid);
+  assign o_snoop_held = |snoop_busy_r;
 
   // Assertions
   a_alloc_available :

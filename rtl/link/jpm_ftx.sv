@@ -26,7 +26,7 @@ module jpm_ftx
     output logic       o_flit_ready,
     input  cred_t      i_credit_a,
     input  cred_t      i_credit_b,
-    input  cred_t      i_credit_c,
+    input  cred_t      i_credit_c = '0,
 
     // Acks received, from jpm_frx
     input logic       i_ack_valid,

@@ -60,6 +60,13 @@ module jpm_dec_host_check
     input logic                   s2_range_r,
     input logic     [ENTRY_W-1:0] s2_entry,
     input logic                   s2_ded_r,
+
+    // The membership found for the entry in stage 2
+    input logic     s2_hit_r,
+    input shx_idx_t s2_shx_r,
+    input ext_idx_t s2_shx_dev_r,
+    input logic     s2_shx_rw_r,
+    input logic     s2_shx_leaving_r,
     input logic     [ENTRY_W-1:0] cmd_entry
 );
 
@@ -273,6 +280,18 @@ module jpm_dec_host_check
   assign unmap_word_ok = cmd_state_r != HC_APPLY || !cmd_ok_r || i_cmd.op != XC_UNMAP ||
       !cmd_word_data[ENTRY_W-1] || cmd_word_data[EXT_IDX_W-1:0] != i_cmd.dev || cmd_write_r;
 
+  // Tie the membership found in stage 2 to the shared-extent table, which changes only
+  // while the pipeline is empty
+  logic member_ok;
+  shx_entry_t stage_entry;
+
+  assign stage_entry = i_shx[s2_shx_r];
+  assign member_ok = !s2_valid_r || !s2_hit_r || (stage_entry.valid && stage_entry.member[HOST] &&
+      stage_entry.index[HOST] == s2_index_r && stage_entry.dev == s2_shx_dev_r &&
+      stage_entry.rw[HOST] == s2_shx_rw_r && stage_entry.leaving[HOST] == s2_shx_leaving_r);
+
+  l_member :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) member_ok);
   l_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !lemmas_on || table_ok);
   l_read :

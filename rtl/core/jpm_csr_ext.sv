@@ -73,10 +73,10 @@ module jpm_csr_ext
   // Hold a command until jpm_dec reports it done
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmd_valid_r   <= 1'b0;
-      cmd_r         <= '0;
-      cmd_result_r  <= XR_OK;
-      cmd_last_op_r <= XC_NONE;
+      cmd_valid_r       <= 1'b0;
+      cmd_r             <= '0;
+      cmd_result_r      <= XR_OK;
+      cmd_last_op_r     <= XC_NONE;
       cmd_last_shared_r <= 1'b0;
     end else if (cmd_valid_r) begin
       if (i_cmd_done) begin
@@ -84,29 +84,29 @@ module jpm_csr_ext
         cmd_result_r <= i_cmd_result;
       end
     end else if (i_write && i_paddr == A_EXT_CMD && i_pwdata[1:0] != XC_NONE) begin
-      cmd_valid_r   <= 1'b1;
-      cmd_r.op      <= i_pwdata[1:0];
-      cmd_r.host    <= ext_host_r;
-      cmd_r.index   <= ext_index_r;
-      cmd_r.dev     <= ext_dev_r;
-      cmd_r.rw      <= ext_rw_r;
-      cmd_r.shared  <= i_pwdata[2];
-      cmd_last_op_r <= i_pwdata[1:0];
+      cmd_valid_r       <= 1'b1;
+      cmd_r.op          <= i_pwdata[1:0];
+      cmd_r.host        <= ext_host_r;
+      cmd_r.index       <= ext_index_r;
+      cmd_r.dev         <= ext_dev_r;
+      cmd_r.rw          <= ext_rw_r;
+      cmd_r.shared      <= i_pwdata[2];
+      cmd_last_op_r     <= i_pwdata[1:0];
       cmd_last_shared_r <= i_pwdata[2];
     end
   end
 
-  assign o_cmd_valid   = i_rst_n && cmd_valid_r;
-  assign o_cmd         = cmd_r;
+  assign o_cmd_valid       = i_rst_n && cmd_valid_r;
+  assign o_cmd             = cmd_r;
 
-  assign o_ext_host    = ext_host_r;
-  assign o_ext_index   = ext_index_r;
-  assign o_ext_dev     = ext_dev_r;
-  assign o_ext_rw      = ext_rw_r;
-  assign o_query       = query_r;
-  assign o_cmd_busy    = cmd_valid_r;
-  assign o_cmd_result  = cmd_result_r;
-  assign o_cmd_last_op = cmd_last_op_r;
+  assign o_ext_host        = ext_host_r;
+  assign o_ext_index       = ext_index_r;
+  assign o_ext_dev         = ext_dev_r;
+  assign o_ext_rw          = ext_rw_r;
+  assign o_query           = query_r;
+  assign o_cmd_busy        = cmd_valid_r;
+  assign o_cmd_result      = cmd_result_r;
+  assign o_cmd_last_op     = cmd_last_op_r;
   assign o_cmd_last_shared = cmd_last_shared_r;
 
   // Assertions

@@ -232,9 +232,8 @@ module jpm_dec
 
   // ZERO needs only whether its extent is DIRTY. The command holds i_cmd steady, and
   // DIRTY is left only by ZERO, so a value one cycle old is safe. MAP and UNMAP read
-  // the owner inside the host pipeline.
-  // MAP with SHARED joins the entry of a SHARED extent or takes a free one for a CLEAN
-  // extent. Both states are left only by commands, so the same one-cycle-old read serves.
+  // the owner inside the host pipeline. MAP with SHARED also needs to know here whether
+  // it joins the entry of a SHARED extent, and SHARED too is left only by commands.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmd_dirty_r  <= 1'b0;
@@ -472,10 +471,14 @@ module jpm_dec
         owner_r[shx_r[e].dev[INDEX_W-1:0]].index == ext_idx_t'(e) && shx_r[e].member != '0 &&
         (shx_r[e].leaving & ~shx_r[e].member) == '0);
   end
-  a_shx_free_known :
+  a_shx_free_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_state_r == CS_HOST && cmd_ack && cmd_ok && cmd_map_shared && !cmd_shared_r |->
-      shx_free_r && !shx_r[shx_free_idx_r].valid);
+      cmd_state_r == CS_HOST |-> shx_free_r == shx_free && shx_free_idx_r == shx_free_idx);
+  a_cmd_shared_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_state_r == CS_HOST |->
+      cmd_shared_r == (owner_r[i_cmd.dev[INDEX_W-1:0]].state == XS_SHARED) &&
+      (!cmd_shared_r || cmd_shx_r == owner_r[i_cmd.dev[INDEX_W-1:0]].index[SHX_IDX_W-1:0]));
   a_one_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (host_cmd_ack & (host_cmd_ack - 1'b1)) == '0);

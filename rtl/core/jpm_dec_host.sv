@@ -23,7 +23,7 @@ module jpm_dec_host
 
     input owner_t [EXTENTS-1:0] i_owner,
 
-    // Shared-extent table and whether an entry is free
+    // Shared-extent table, a free entry in it, and lost coherence
     input shx_entry_t [SHX_ENTRIES-1:0] i_shx,
     input logic                         i_shx_free,
     input logic                         i_coh_lost,

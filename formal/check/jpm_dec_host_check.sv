@@ -90,7 +90,7 @@ module jpm_dec_host_check
   // sees RD_OWN as RD_REQ and WB as WR_FULL, and a member passes by the rights table.
   assign private_ok = owner.state == XS_OWNED && owner.host == HOST_W'(HOST) &&
       owner.index == index && out_data.shx == '0 &&
-      (out_data.op == REQ_RD || (owner.rw && out_data.op inside {REQ_WR_FULL, REQ_WR_PART}));
+      (out_data.op == REQ_RD || owner.rw) && !(out_data.op inside {REQ_RD_OWN, REQ_WB});
   assign shared_ok = owner.state == XS_SHARED && owner.index == ext_idx_t'(out_data.shx) &&
       shared_entry.valid && shared_entry.dev == ext_idx_t'(device) &&
       shared_entry.member[HOST] && shared_entry.index[HOST] == index &&
@@ -290,8 +290,33 @@ module jpm_dec_host_check
       stage_entry.index[HOST] == s2_index_r && stage_entry.dev == s2_shx_dev_r &&
       stage_entry.rw[HOST] == s2_shx_rw_r && stage_entry.leaving[HOST] == s2_shx_leaving_r);
 
+  // Give every membership of this host a valid table word that maps the shared extent
+  // with its rights, which with l_table leaves a host at most one place per index.
+  // Simulation checks the words as the unit wrote them, because the testbench flips bits.
+  logic [SHX_ENTRIES-1:0] member_word_ok;
+
+  function automatic logic member_fits(input shx_entry_t shared_of, input logic [WORD_W-1:0] word);
+    return !shared_of.valid || !shared_of.member[HOST] ||
+        (32'(shared_of.index[HOST]) < EXTENTS && word[ENTRY_W-1] &&
+         word[EXT_IDX_W-1:0] == shared_of.dev && word[ENTRY_W-2] == shared_of.rw[HOST]);
+  endfunction
+
+  for (genvar entry = 0; entry < SHX_ENTRIES; entry++) begin : g_member_word
+    if (FORMAL) begin : g_table
+      assign member_word_ok[entry] = member_fits(
+          i_shx[entry], table_word[i_shx[entry].index[HOST][INDEX_W-1:0]]
+      );
+    end else begin : g_shadow
+      assign member_word_ok[entry] = member_fits(
+          i_shx[entry], g_scan.shadow_r[i_shx[entry].index[HOST][INDEX_W-1:0]]
+      );
+    end
+  end
+
   l_member :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) member_ok);
+  l_member_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &member_word_ok);
   l_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !lemmas_on || table_ok);
   l_read :

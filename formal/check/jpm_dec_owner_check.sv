@@ -21,6 +21,7 @@ module jpm_dec_owner_check
     input ext_idx_t                 i_zero_done_ext,
 
     input owner_t   [  EXTENTS-1:0] owner_r,
+    input shx_entry_t [SHX_ENTRIES-1:0] o_shx,
     input logic     [NUM_HOSTS-1:0] drain_busy_r,
     input ext_idx_t [NUM_HOSTS-1:0] drain_ext_r,
     input logic     [  NUM_HOSTS:0] zero_pend_r,
@@ -52,6 +53,7 @@ module jpm_dec_owner_check
   logic [EXTENTS-1:0] owned_ok;
   logic [EXTENTS-1:0] draining_ok;
   logic [EXTENTS-1:0] shared_ok;
+  logic [EXTENTS-1:0] shared_entry_ok;
   logic [EXTENTS-1:0] state_ok;
   logic cmd_held;
   logic zero_done_known;
@@ -124,6 +126,10 @@ module jpm_dec_owner_check
           (previous.state == XS_CLEAN && cmd_here && cmd_prev_r.op == XC_MAP &&
            cmd_prev_r.shared && done_ok);
       state_ok[extent] = current.state <= XS_SHARED;
+      shared_entry_ok[extent] = current.state != XS_SHARED ||
+          (32'(current.index) < SHX_ENTRIES && current.host == '0 && !current.rw &&
+           o_shx[current.index[SHX_IDX_W-1:0]].valid &&
+           o_shx[current.index[SHX_IDX_W-1:0]].dev == ext_idx_t'(extent));
     end
   end
 
@@ -179,6 +185,8 @@ module jpm_dec_owner_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &draining_ok);
   a_shared_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &shared_ok);
+  a_shared_points :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &shared_entry_ok);
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &state_ok);
 

@@ -921,16 +921,14 @@ module tb_coh
     drain(2000);
   endtask
 
-  // Invert bits of a filter word at its next clock edge
-  task automatic flip(int slice, int set, logic [WORD_W-1:0] pattern);
+  // Invert bits of a filter word in the cycle of its next read, so that read sees them
+  task automatic flip_read(int slice, int set, logic [WORD_W-1:0] pattern);
     case (slice)
-      0: u_dut.g_slice[0].u_slice.u_ram.flip_word(set, pattern);
-      1: u_dut.g_slice[1].u_slice.u_ram.flip_word(set, pattern);
-      2: u_dut.g_slice[2].u_slice.u_ram.flip_word(set, pattern);
-      default: u_dut.g_slice[3].u_slice.u_ram.flip_word(set, pattern);
+      0: u_dut.g_slice[0].u_slice.u_ram.flip_next_read(pattern, set);
+      1: u_dut.g_slice[1].u_slice.u_ram.flip_next_read(pattern, set);
+      2: u_dut.g_slice[2].u_slice.u_ram.flip_next_read(pattern, set);
+      default: u_dut.g_slice[3].u_slice.u_ram.flip_next_read(pattern, set);
     endcase
-    @(posedge clk);
-    @(negedge clk);
   endtask
 
   function automatic logic [WORD_W-1:0] way_bit(int way, int position);
@@ -1079,9 +1077,9 @@ module tb_coh
       set = set_of(pool[line]);
       way = $urandom_range(0, FILTER_WAYS - 1);
       other = (way + 1) % FILTER_WAYS;
-      if (round % 2 == 0 || FILTER_WAYS == 1) flip(slice, set, way_bit(way, $urandom_range(0, WAY_BITS - 1)));
-      else flip(slice, set, way_bit(way, $urandom_range(0, WAY_BITS - 1)) | way_bit(other, $urandom_range(0, WAY_BITS - 1)));
       count_before = sec_seen[slice];
+      if (round % 2 == 0 || FILTER_WAYS == 1) flip_read(slice, set, way_bit(way, $urandom_range(0, WAY_BITS - 1)));
+      else flip_read(slice, set, way_bit(way, $urandom_range(0, WAY_BITS - 1)) | way_bit(other, $urandom_range(0, WAY_BITS - 1)));
       one_request(round % 3 == 0 ? CK_RD_OWN : CK_RD_REQ, round % NUM_HOSTS, line);
       if (sec_seen[slice] - count_before != 1) fail($sformatf("%0d corrections counted for one read", sec_seen[slice] - count_before));
       count_before = sec_seen[slice];
@@ -1106,7 +1104,7 @@ module tb_coh
     slice = slice_of(pool[line]);
     set = set_of(pool[line]);
     count_before = sec_seen[slice];
-    flip(slice, set, way_bit(0, $urandom_range(0, WAY_BITS - 1)));
+    flip_read(slice, set, way_bit(0, $urandom_range(0, WAY_BITS - 1)));
     start = cycle;
     while (sec_seen[slice] == count_before && cycle - start < 1024 * FILTER_SETS + 2048) @(posedge clk);
     $display("MEASURE patrol corrected the set after %0d cycles", cycle - start);
@@ -1134,7 +1132,7 @@ module tb_coh
     way = $urandom_range(0, FILTER_WAYS - 1);
     first = $urandom_range(0, WAY_BITS - 1);
     second = (first + $urandom_range(1, WAY_BITS - 1)) % WAY_BITS;
-    flip(slice, set, way_bit(way, first) | way_bit(way, second));
+    flip_read(slice, set, way_bit(way, first) | way_bit(way, second));
     one_request(CK_RD_REQ, 2, line);
     if (err_seen.size() != 1) fail($sformatf("%0d records for one double-bit error", err_seen.size()));
     else if (err_seen[0] != (slice << 10 | set)) fail($sformatf("record address %0h", err_seen[0]));
@@ -1208,7 +1206,11 @@ module tb_coh
     make_pool(4, 16);
     reset_filter();
     bad_answer_percent = 5;
-    run_random(5000);
+    generate_on = 1'b1;
+    repeat (5000) @(posedge clk);
+    bad_answer_percent = 0;
+    generate_on = 1'b0;
+    drain(20_000);
     if (fails_seen == 0) fail("no bad answer was judged");
     for (int host = 0; host < NUM_HOSTS; host++) begin
       if (ef_reason[host].size() != 0) fail($sformatf("host %0d owes %0d fail-stop requests", host, ef_reason[host].size()));

@@ -202,6 +202,7 @@ module tb_coh
   int poison_seen = 0;
   int fails_seen = 0;
   int clearing_cycles = 0;
+  int shared_cycles = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -714,6 +715,12 @@ module tb_coh
       for (int slice = 0; slice < NUM_AXI; slice++) begin
         if (res_valid[slice]) take_result(slice, res[slice]);
       end
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        int deciders;
+        deciders = 0;
+        for (int slice = 0; slice < NUM_AXI; slice++) deciders += int'(res_valid[slice] && res[slice].snoop[host]);
+        if (deciders > 1) shared_cycles++;
+      end
       for (int slice = 0; slice < NUM_AXI; slice++) begin
         if (set_free_valid[slice]) begin
           int set;
@@ -947,6 +954,8 @@ module tb_coh
     if (results_by_res[CR_VICTIM] == 0 && FILTER_SETS * NUM_AXI * FILTER_WAYS < pool_size)
       fail("no victim was chosen");
     if (results_by_res[CR_SNOOP] == 0) fail("no snoop was sent");
+    $display("cycles in which several slices decided snoops of one host: %0d", shared_cycles);
+    if (shared_cycles == 0) fail("no two slices snooped one host in the same cycle");
   endtask
 
   task automatic test_default_size();

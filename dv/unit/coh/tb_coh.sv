@@ -1118,6 +1118,15 @@ module tb_coh
     while (sec_seen[slice] == count_before && cycle - start < 1024 * FILTER_SETS + 2048) @(posedge clk);
     $display("MEASURE patrol corrected the set after %0d cycles", cycle - start);
     if (sec_seen[slice] == count_before) fail("the patrol never corrected the set");
+
+    // The next set in turn is looked up 1,024 cycles later
+    count_before = sec_seen[slice];
+    flip_read(slice, (set + 1) % FILTER_SETS, way_bit(FILTER_WAYS - 1, $urandom_range(0, WAY_BITS - 1)));
+    start = cycle;
+    while (sec_seen[slice] == count_before && cycle - start < 1100) @(posedge clk);
+    $display("MEASURE the next patrol lookup came %0d cycles later", cycle - start);
+    if (cycle - start < 1020 || cycle - start > 1028) fail("the patrol does not look up a set every 1,024 cycles");
+
     count_before = sec_seen[slice];
     one_request(CK_RD_REQ, 1, line);
     if (sec_seen[slice] != count_before) fail("the patrol did not write the set back");
@@ -1210,6 +1219,29 @@ module tb_coh
     if (poison_seen == 0) fail("no lookup met a fail-stopped E holder");
   endtask
 
+  // Slow hosts: snoops back up in the queues, which never hold up a lookup
+  task automatic test_snoop_backlog();
+    int deepest;
+    make_pool(16, 1 << LINE_OFF_W);
+    reset_filter();
+    ready_percent = '{default: 0};
+    answer_delay_max = '{default: 200};
+    active_limit = HOST_TRK;
+    gen_percent = 90;
+    deepest = 0;
+    generate_on = 1'b1;
+    for (int step = 0; step < 20_000; step++) begin
+      @(posedge clk);
+      for (int host = 0; host < NUM_HOSTS; host++) if (es_trk[host].size() > deepest) deepest = es_trk[host].size();
+      if (step == 8000) ready_percent = '{default: 5};
+    end
+    generate_on = 1'b0;
+    ready_percent = '{default: 70};
+    drain(40_000);
+    $display("MEASURE deepest snoop queue %0d", deepest);
+    if (deepest <= SNOOP_IDS) fail("no snoop queue held more than the snoop table");
+  endtask
+
   // Bad answers ask for a fail-stop and drop their data
   task automatic test_snoop_errors();
     make_pool(4, 16);
@@ -1249,6 +1281,7 @@ module tb_coh
       "dbe": test_dbe();
       "fail_stop": test_fail_stop();
       "snoop_errors": test_snoop_errors();
+      "snoop_backlog": test_snoop_backlog();
       default: fail($sformatf("no test %s", test_name));
     endcase
     drain(20_000);

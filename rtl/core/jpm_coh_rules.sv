@@ -8,14 +8,14 @@ module jpm_coh_rules
     localparam int WAY_W       = FILTER_WAY_W
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
-    input coh_req_t                         i_req,
+    input coh_req_t                       i_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [COH_TAG_MAX_W-1:0]     i_tag,
-    input logic     [COH_TAG_MAX_W-1:0]     i_wait_tag,
-    input coh_way_t [  FILTER_WAYS-1:0]     i_ways,
-    input logic     [        WAY_W-1:0]     i_victim_ptr,
-    input host_mask_t                       i_fail_stop,
-    input logic                             i_lost,
+    input logic       [COH_TAG_MAX_W-1:0] i_tag,
+    input logic       [COH_TAG_MAX_W-1:0] i_wait_tag,
+    input coh_way_t   [  FILTER_WAYS-1:0] i_ways,
+    input logic       [        WAY_W-1:0] i_victim_ptr,
+    input host_mask_t                     i_fail_stop,
+    input logic                           i_lost,
 
     output coh_way_t   [FILTER_WAYS-1:0] o_ways,
     output coh_res_e                     o_res,
@@ -108,9 +108,9 @@ module jpm_coh_rules
     coh_way_t result;
     result = '0;
     if (way.evict) begin
-      result       = way;
+      result         = way;
       result.holders = '0;
-      result.excl  = 1'b0;
+      result.excl    = 1'b0;
     end
     return result;
   endfunction
@@ -130,10 +130,10 @@ module jpm_coh_rules
         if (!has_entry && !hit && !free_any) begin
           // No way for the line: reserve a victim, or wait for an eviction
           if (victim_any) begin
-            row_res                       = CR_VICTIM;
-            o_way                         = victim_way;
-            o_victim_taken                = 1'b1;
-            o_ways[victim_way].evict      = 1'b1;
+            row_res                  = CR_VICTIM;
+            o_way                    = victim_way;
+            o_victim_taken           = 1'b1;
+            o_ways[victim_way].evict = 1'b1;
           end else begin
             row_res = CR_FULL;
           end
@@ -165,8 +165,8 @@ module jpm_coh_rules
 
       CK_WRITE: begin
         if (has_entry) begin
-          snoop_set           = holders;
-          o_ways[target_way]  = freed(entry);
+          snoop_set          = holders;
+          o_ways[target_way] = freed(entry);
         end
       end
 
@@ -190,11 +190,11 @@ module jpm_coh_rules
         if (i_req.wait_cancel) begin
           o_ways[target_way] = '0;
         end else begin
-          target         = '0;
-          target.valid   = 1'b1;
-          target.tag     = i_wait_tag;
-          target.holders = host_mask_t'(1) << i_req.wait_host;
-          target.excl    = i_req.wait_own;
+          target             = '0;
+          target.valid       = 1'b1;
+          target.tag         = i_wait_tag;
+          target.holders     = host_mask_t'(1) << i_req.wait_host;
+          target.excl        = i_req.wait_own;
           o_ways[target_way] = target;
         end
       end
@@ -227,6 +227,6 @@ module jpm_coh_rules
   assign o_poison     = snoop_set & i_fail_stop & o_snoop_excl;
 
   // Report snoops where the row goes on to memory
-  assign o_res = row_res == CR_GO && (o_snoop | o_poison) != '0 ? CR_SNOOP : row_res;
+  assign o_res        = row_res == CR_GO && (o_snoop | o_poison) != '0 ? CR_SNOOP : row_res;
 
 endmodule

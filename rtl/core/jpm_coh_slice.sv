@@ -30,10 +30,10 @@ module jpm_coh_slice
     output logic       o_idle,
 
     // Result in the write cycle
-    output logic       o_res_valid,
-    output coh_rsp_t   o_res,
-    output logic       o_set_free_valid,
-    output logic [8:0] o_set_free_set,
+    output logic           o_res_valid,
+    output coh_rsp_t       o_res,
+    output logic           o_set_free_valid,
+    output logic     [8:0] o_set_free_set,
 
     // Snoops decided by the lookup, one per host
     output host_mask_t o_push,
@@ -164,15 +164,15 @@ module jpm_coh_slice
     head_waits   = 1'b0;
     patrol_waits = 1'b0;
     if (s1_valid_r) begin
-      head_waits   |= s1_set_r == head_set;
+      head_waits |= s1_set_r == head_set;
       patrol_waits |= s1_set_r == patrol_set_r;
     end
     if (s2_valid_r) begin
-      head_waits   |= s2_set_r == head_set;
+      head_waits |= s2_set_r == head_set;
       patrol_waits |= s2_set_r == patrol_set_r;
     end
     if (s3_valid_r) begin
-      head_waits   |= s3_set_r == head_set;
+      head_waits |= s3_set_r == head_set;
       patrol_waits |= s3_set_r == patrol_set_r;
     end
   end
@@ -239,9 +239,9 @@ module jpm_coh_slice
 
   // Correct every way at S1
   for (genvar way = 0; way < FILTER_WAYS; way++) begin : g_way
-    logic [DATA_W-1:0] stored;
+    logic [ DATA_W-1:0] stored;
     logic [CHECK_W-1:0] check;
-    logic [DATA_W-1:0] corrected;
+    logic [ DATA_W-1:0] corrected;
 
     assign stored = read_word[way*WAY_BITS+:DATA_W];
     assign check  = read_word[way*WAY_BITS+DATA_W+:CHECK_W];
@@ -266,7 +266,7 @@ module jpm_coh_slice
     end
 
     // Encode the way written back at S3
-    logic [DATA_W-1:0] write_data;
+    logic [ DATA_W-1:0] write_data;
     logic [CHECK_W-1:0] write_check;
 
     assign write_data = {
@@ -363,24 +363,24 @@ module jpm_coh_slice
 
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
-      s3_set_r          <= s2_set_r;
-      s3_ways_r         <= s2_patrol_r ? s2_ways_r : rule_ways;
-      s3_push_excl_r    <= rule_excl;
-      s3_dline_r        <= s2_req_r.dline;
-      s3_rsp_r.trk      <= s2_req_r.trk;
-      s3_rsp_r.res      <= rule_res;
-      s3_rsp_r.snoop    <= rule_snoop;
-      s3_rsp_r.poison   <= rule_poison;
-      s3_rsp_r.way      <= rule_way;
-      s3_rsp_r.victim   <= coh_dline(
+      s3_set_r <= s2_set_r;
+      s3_ways_r <= s2_patrol_r ? s2_ways_r : rule_ways;
+      s3_push_excl_r <= rule_excl;
+      s3_dline_r <= s2_req_r.dline;
+      s3_rsp_r.trk <= s2_req_r.trk;
+      s3_rsp_r.res <= rule_res;
+      s3_rsp_r.snoop <= rule_snoop;
+      s3_rsp_r.poison <= rule_poison;
+      s3_rsp_r.way <= rule_way;
+      s3_rsp_r.victim <= coh_dline(
           PLINE_W'(victim_tag << SETS_LOG2) | PLINE_W'(s2_set_r), 2'(SLICE)
       );
     end
   end
 
   // Write the set back, or clear it
-  assign ram_we    = s3_write_r || i_clear;
-  assign ram_waddr = i_clear ? $bits(ram_waddr)'(i_clear_set) : $bits(ram_waddr)'(s3_set_r);
+  assign ram_we           = s3_write_r || i_clear;
+  assign ram_waddr        = i_clear ? $bits(ram_waddr)'(i_clear_set) : $bits(ram_waddr)'(s3_set_r);
 
   // Give the result in the write cycle
   assign o_res_valid      = s3_res_valid_r;
@@ -404,28 +404,41 @@ module jpm_coh_slice
   a_look_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_look_valid));
   a_look_fields_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_look_valid |-> !$isunknown({i_look.kind, i_look.dline, i_look.trk}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_look_valid |-> !$isunknown(
+      {i_look.kind, i_look.dline, i_look.trk}
+  ));
   a_look_slice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_look_valid |-> i_look.dline[3:2] == 2'(SLICE));
   a_no_start_clearing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !start && o_idle);
   a_set_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      start |-> !($past(start, 1) && $past(start_set, 1) == start_set) &&
-      !($past(start, 2) && $past(start_set, 2) == start_set) &&
-      !($past(start, 3) && $past(start_set, 3) == start_set));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !($past(
+      start, 1
+  ) && $past(
+      start_set, 1
+  ) == start_set) && !($past(
+      start, 2
+  ) && $past(
+      start_set, 2
+  ) == start_set) && !($past(
+      start, 3
+  ) && $past(
+      start_set, 3
+  ) == start_set));
   a_write_after_three :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> ##3 s3_valid_r);
   a_result_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_res_valid |-> !$isunknown({o_res.res, o_res.trk, o_res.snoop, o_res.poison}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid |-> !$isunknown(
+      {o_res.res, o_res.trk, o_res.snoop, o_res.poison}
+  ));
   a_evict_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid_r && !s2_patrol_r && !s2_lost && s2_req_r.kind inside {CK_EVICT1, CK_EVICT2} |->
       s2_ways_r[s2_req_r.way].valid && s2_ways_r[s2_req_r.way].evict &&
-      s2_ways_r[s2_req_r.way].tag == tag_of(s2_req_r.dline));
+      s2_ways_r[s2_req_r.way].tag == tag_of(
+      s2_req_r.dline
+  ));
 
   a_set_free_with_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_set_free_valid |-> o_res_valid);
@@ -441,13 +454,17 @@ module jpm_coh_slice
 
   a_read_hit_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_valid_r && !s2_patrol_r && !s2_lost |-> $onehot0(read_hits));
+      s2_valid_r && !s2_patrol_r && !s2_lost |-> $onehot0(
+      read_hits
+  ));
 
   for (genvar way = 0; way < FILTER_WAYS; way++) begin : g_check
     a_exclusive_one_holder :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         s3_write_r && s3_ways_r[way].valid && s3_ways_r[way].excl |->
-        $onehot(s3_ways_r[way].holders));
+        $onehot(
+        s3_ways_r[way].holders
+    ));
     a_entry_has_holder :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         s3_write_r && s3_ways_r[way].valid && !s3_ways_r[way].evict |->

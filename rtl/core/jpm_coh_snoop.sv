@@ -21,17 +21,17 @@ module jpm_coh_snoop
     input shx_entry_t [SHX_ENTRIES-1:0] i_shx,
 
     // Port
-    output logic        o_snoop_valid,
-    output snoop_t      o_snoop,
-    input  logic        i_snoop_ready,
-    input  logic        i_snoop_ans_valid,
-    input  snoop_ans_t  i_snoop_ans,
-    output logic        o_snoop_drop_valid,
-    output snoop_slot_t o_snoop_drop_slot,
-    output logic        o_coh_fail,
-    output logic [3:0]  o_coh_reason,
-    input  logic        i_fail_stop,
-    input  logic        i_snoop_ans_pending,
+    output logic              o_snoop_valid,
+    output snoop_t            o_snoop,
+    input  logic              i_snoop_ready,
+    input  logic              i_snoop_ans_valid,
+    input  snoop_ans_t        i_snoop_ans,
+    output logic              o_snoop_drop_valid,
+    output snoop_slot_t       o_snoop_drop_slot,
+    output logic              o_coh_fail,
+    output logic        [3:0] o_coh_reason,
+    input  logic              i_fail_stop,
+    input  logic              i_snoop_ans_pending,
 
     // Answered snoops
     output logic        o_done_valid,
@@ -53,8 +53,7 @@ module jpm_coh_snoop
   localparam logic [POS_W-1:0] LAST_POS = POS_W'(TRACKERS - 1);
 
   // Position after a step through the ring
-  function automatic logic [POS_W-1:0] advance(input logic [POS_W-1:0] pos,
-                                               input logic [2:0] step);
+  function automatic logic [POS_W-1:0] advance(input logic [POS_W-1:0] pos, input logic [2:0] step);
     logic [POS_W:0] sum;
     sum = (POS_W + 1)'(pos) + (POS_W + 1)'(step);
     return sum > (POS_W + 1)'(LAST_POS) ? POS_W'(sum - (POS_W + 1)'(TRACKERS)) : POS_W'(sum);
@@ -116,14 +115,14 @@ module jpm_coh_snoop
     offset     = 0;
     for (int slice = 0; slice < NUM_AXI; slice++) begin
       if (i_push[slice]) begin
-        pos         = advance(tail_r, offset);
-        entry.trk   = i_push_trk[slice];
-        entry.excl  = i_push_excl[slice];
-        entry.dline = i_push_dline[slice];
+        pos                             = advance(tail_r, offset);
+        entry.trk                       = i_push_trk[slice];
+        entry.excl                      = i_push_excl[slice];
+        entry.dline                     = i_push_dline[slice];
         bank_we[pos[BANK_SEL_W-1:0]]    = 1'b1;
         bank_waddr[pos[BANK_SEL_W-1:0]] = BANK_ADDR_W'(pos >> BANK_SEL_W);
         bank_wdata[pos[BANK_SEL_W-1:0]] = entry;
-        offset = offset + 1'b1;
+        offset                          = offset + 1'b1;
       end
     end
     push_count = offset;
@@ -234,7 +233,7 @@ module jpm_coh_snoop
 
   // Complete a fail-stopped host's snoops without data, one a cycle, once the answers
   // of flits accepted before the fail-stop have been presented
-  assign flushing = i_fail_stop && !i_snoop_ans_pending && !i_snoop_ans_valid;
+  assign flushing     = i_fail_stop && !i_snoop_ans_pending && !i_snoop_ans_valid;
 
   always_comb begin
     flush_table = 1'b0;
@@ -287,11 +286,11 @@ module jpm_coh_snoop
       o_done.slot  = i_snoop_ans.slot;
     end else if (flush_table) begin
       o_done_valid = 1'b1;
-      o_done.trk   = trk_r[flush_id];
+      o_done.trk = trk_r[flush_id];
       o_done.poison = excl_r[flush_id];
     end else if (flush_front) begin
       o_done_valid = 1'b1;
-      o_done.trk   = front_r.trk;
+      o_done.trk = front_r.trk;
       o_done.poison = front_r.excl;
     end
   end
@@ -330,21 +329,22 @@ module jpm_coh_snoop
   // Assertions
   a_snoop_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_snoop_valid && !i_snoop_ready |=> i_fail_stop || (o_snoop_valid && $stable(o_snoop)));
+      o_snoop_valid && !i_snoop_ready |=> i_fail_stop || (o_snoop_valid && $stable(
+      o_snoop
+  )));
   a_snoop_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_snoop_valid |-> !$isunknown(o_snoop));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_snoop_valid |-> !$isunknown(o_snoop));
   a_done_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_done_valid |-> !$isunknown(o_done));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> !$isunknown(o_done));
   a_fail_with_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_coh_fail |-> o_coh_reason inside {FS_SNOOP_ID, FS_SNOOP_DATA});
   a_no_snoop_failed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fail_stop |-> !o_snoop_valid);
   a_answer_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_snoop_ans_valid |-> !$isunknown(i_snoop_ans));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snoop_ans_valid |-> !$isunknown(
+      i_snoop_ans
+  ));
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(count_r) + 32'(push_count) + 32'(busy_count) <= TRACKERS);

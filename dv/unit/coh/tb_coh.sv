@@ -288,7 +288,8 @@ module tb_coh
   function automatic int used_ways(int key);
     int count;
     count = 0;
-    for (int index = 0; index < key_lines[key].size(); index++) if (m_valid[key_lines[key][index]]) count++;
+    for (int index = 0; index < key_lines[key].size(); index++)
+    if (m_valid[key_lines[key][index]]) count++;
     return count;
   endfunction
 
@@ -387,7 +388,8 @@ module tb_coh
         else exp_res = CR_STALE;
       end
       CK_EVICT1: begin
-        if (!m_valid[line] || !m_evict[line]) fail($sformatf("eviction of line %0h that is not evicting", pool[line]));
+        if (!m_valid[line] || !m_evict[line])
+          fail($sformatf("eviction of line %0h that is not evicting", pool[line]));
         if (entry) begin
           snooped = holders;
           model_free(line);
@@ -417,7 +419,7 @@ module tb_coh
       default: fail("unknown kind");
     endcase
 
-    exp_snoop = snooped & ~host_mask_t'(fail_stop);
+    exp_snoop  = snooped & ~host_mask_t'(fail_stop);
     exp_poison = snooped & host_mask_t'(fail_stop) & excl_mask;
     if (exp_res == CR_GO && (exp_snoop | exp_poison) != '0) exp_res = CR_SNOOP;
   endfunction
@@ -429,11 +431,11 @@ module tb_coh
   endfunction
 
   function automatic void start_tracker(int trk, coh_kind_e kind, int host, int line);
-    t_phase[trk] = P_CHAIN;
-    t_kind[trk] = kind;
-    t_host[trk] = host;
-    t_line[trk] = line;
-    t_left[trk] = '0;
+    t_phase[trk]  = P_CHAIN;
+    t_kind[trk]   = kind;
+    t_host[trk]   = host;
+    t_line[trk]   = line;
+    t_left[trk]   = '0;
     t_cancel[trk] = 1'b0;
     chain[line].push_back(trk);
   endfunction
@@ -462,7 +464,7 @@ module tb_coh
   // The lookup's work is done once its snoops are answered
   function automatic void lookup_done(int trk);
     if (t_kind[trk] == CK_EVICT1) begin
-      t_kind[trk] = CK_EVICT2;
+      t_kind[trk]   = CK_EVICT2;
       t_cancel[trk] = $urandom_range(0, 99) < cancel_percent;
       enter_queue(trk);
     end else begin
@@ -487,7 +489,8 @@ module tb_coh
       return;
     end
     if (inflight[slice][0] != trk) begin
-      fail($sformatf("slice %0d answered tracker %0d, expected %0d", slice, trk, inflight[slice][0]));
+      fail($sformatf("slice %0d answered tracker %0d, expected %0d", slice, trk, inflight[slice][0]
+           ));
       return;
     end
     void'(inflight[slice].pop_front());
@@ -496,21 +499,37 @@ module tb_coh
     key = pool_key[t_line[trk]];
     if (last_result_cycle[slice] >= 0) begin
       if (last_key_cycle[key] == last_result_cycle[slice]) begin
-        if (cycle - last_result_cycle[slice] < min_same_gap) min_same_gap = cycle - last_result_cycle[slice];
+        if (cycle - last_result_cycle[slice] < min_same_gap)
+          min_same_gap = cycle - last_result_cycle[slice];
       end else if (cycle - last_result_cycle[slice] < min_other_gap) begin
         min_other_gap = cycle - last_result_cycle[slice];
       end
     end
     if (last_key_cycle[key] >= 0 && cycle - last_key_cycle[key] < 4)
-      fail($sformatf("set %0d of slice %0d answered %0d cycles after its last lookup", key % FILTER_SETS, slice, cycle - last_key_cycle[key]));
+      fail($sformatf(
+           "set %0d of slice %0d answered %0d cycles after its last lookup",
+           key % FILTER_SETS,
+           slice,
+           cycle - last_key_cycle[key]
+           ));
     last_key_cycle[key] = cycle;
     last_result_cycle[slice] = cycle;
 
     model_lookup(trk, actual, exp_res, exp_snoop, exp_poison, excl_mask);
     if (actual.res != exp_res || actual.snoop != exp_snoop || actual.poison != exp_poison) begin
-      fail($sformatf("tracker %0d %s host %0d line %0h: result %s snoop %b poison %b, expected %s snoop %b poison %b",
-                     trk, t_kind[trk].name(), t_host[trk], pool[t_line[trk]], actual.res.name(),
-                     actual.snoop, actual.poison, exp_res.name(), exp_snoop, exp_poison));
+      fail($sformatf(
+           "tracker %0d %s host %0d line %0h: result %s snoop %b poison %b, expected %s snoop %b poison %b",
+           trk,
+           t_kind[trk].name(),
+           t_host[trk],
+           pool[t_line[trk]],
+           actual.res.name(),
+           actual.snoop,
+           actual.poison,
+           exp_res.name(),
+           exp_snoop,
+           exp_poison
+           ));
     end
     poison_seen += $countones(actual.poison);
 
@@ -526,7 +545,7 @@ module tb_coh
     case (exp_res)
       CR_SNOOP: begin
         t_phase[trk] = P_SNOOP;
-        t_left[trk] = exp_snoop;
+        t_left[trk]  = exp_snoop;
         for (int host = 0; host < NUM_HOSTS; host++) begin
           if (exp_snoop[host]) begin
             es_trk[host].push_back(trk);
@@ -545,10 +564,11 @@ module tb_coh
       end
       CR_FULL: begin
         t_phase[trk] = P_FULL;
-        t_key[trk] = key;
+        t_key[trk]   = key;
       end
       CR_ERROR: begin
-        if (t_kind[trk] == CK_EVICT1 && t_phase[t_wait[trk]] == P_VICTIM) finish_tracker(t_wait[trk]);
+        if (t_kind[trk] == CK_EVICT1 && t_phase[t_wait[trk]] == P_VICTIM)
+          finish_tracker(t_wait[trk]);
         finish_tracker(trk);
       end
       default: lookup_done(trk);
@@ -565,7 +585,7 @@ module tb_coh
       waiting = evict_wait_q.pop_front();
       start_tracker(trk, CK_EVICT1, 0, t_victim[waiting]);
       t_wait[trk] = waiting;
-      t_way[trk] = t_way[waiting];
+      t_way[trk]  = t_way[waiting];
     end
   endfunction
 
@@ -605,22 +625,31 @@ module tb_coh
     int found;
     first = -1;
     found = -1;
-    for (int index = 0; index < es_cycle[host].size(); index++) if (first < 0 || es_cycle[host][index] < first) first = es_cycle[host][index];
+    for (int index = 0; index < es_cycle[host].size(); index++)
+    if (first < 0 || es_cycle[host][index] < first) first = es_cycle[host][index];
     for (int index = 0; index < es_trk[host].size(); index++) begin
-      if (found < 0 && es_cycle[host][index] == first && host_addr(es_line[host][index], host) == message.addr)
+      if (found < 0 && es_cycle[host][index] == first && host_addr(
+              es_line[host][index], host
+          ) == message.addr)
         found = index;
     end
     snoops_sent++;
     if (found < 0) begin
-      fail($sformatf("host %0d got BI_SNP %0h id %0d that is not the next decided", host, message.addr, message.id));
+      fail($sformatf(
+           "host %0d got BI_SNP %0h id %0d that is not the next decided",
+           host,
+           message.addr,
+           message.id
+           ));
       return;
     end
-    if (o_busy[host][message.id]) fail($sformatf("host %0d got id %0d that is outstanding", host, message.id));
+    if (o_busy[host][message.id])
+      fail($sformatf("host %0d got id %0d that is outstanding", host, message.id));
     o_busy[host][message.id] = 1'b1;
-    o_trk[host][message.id] = es_trk[host][found];
+    o_trk[host][message.id]  = es_trk[host][found];
     o_line[host][message.id] = es_line[host][found];
     o_excl[host][message.id] = es_excl[host][found];
-    o_due[host][message.id] = cycle + $urandom_range(1, answer_delay_max[host]);
+    o_due[host][message.id]  = cycle + $urandom_range(1, answer_delay_max[host]);
     es_trk[host].delete(found);
     es_line[host].delete(found);
     es_excl[host].delete(found);
@@ -640,19 +669,29 @@ module tb_coh
     int found;
     int trk;
     dones_seen++;
-    trk = int'(message.trk);
+    trk   = int'(message.trk);
     found = -1;
-    for (int index = 0; index < ed_trk[host].size(); index++) if (found < 0 && ed_trk[host][index] == trk) found = index;
-    if (int'(message.host) != host) fail($sformatf("done of host %0d names host %0d", host, message.host));
+    for (int index = 0; index < ed_trk[host].size(); index++)
+    if (found < 0 && ed_trk[host][index] == trk) found = index;
+    if (int'(message.host) != host)
+      fail($sformatf("done of host %0d names host %0d", host, message.host));
     if (found < 0) begin
       fail($sformatf("unexpected snoop done of host %0d for tracker %0d", host, trk));
       return;
     end
     if (message.data != ed_data[host][found] || message.poison != ed_poison[host][found] ||
         (message.data && int'(message.slot) != ed_slot[host][found]))
-      fail($sformatf("done of host %0d tracker %0d: data %0d slot %0d poison %0d, expected %0d %0d %0d",
-                     host, trk, message.data, message.slot, message.poison, ed_data[host][found],
-                     ed_slot[host][found], ed_poison[host][found]));
+      fail($sformatf(
+           "done of host %0d tracker %0d: data %0d slot %0d poison %0d, expected %0d %0d %0d",
+           host,
+           trk,
+           message.data,
+           message.slot,
+           message.poison,
+           ed_data[host][found],
+           ed_slot[host][found],
+           ed_poison[host][found]
+           ));
     ed_trk[host].delete(found);
     ed_data[host].delete(found);
     ed_slot[host].delete(found);
@@ -674,7 +713,8 @@ module tb_coh
         o_busy[host][id] = 1'b0;
       end
     end
-    for (int index = 0; index < es_trk[host].size(); index++) expect_done(host, es_trk[host][index], 1'b0, 0, es_excl[host][index]);
+    for (int index = 0; index < es_trk[host].size(); index++)
+    expect_done(host, es_trk[host][index], 1'b0, 0, es_excl[host][index]);
     es_trk[host].delete();
     es_line[host].delete();
     es_excl[host].delete();
@@ -707,7 +747,9 @@ module tb_coh
           err_slice.push_back(slice);
           if (err[slice].code != ER_FILTER_ECC || err[slice].tag != '0 ||
               int'(err[slice].addr[11:10]) != slice)
-            fail($sformatf("record code %0d addr %0h from slice %0d", err[slice].code, err[slice].addr, slice));
+            fail($sformatf(
+                 "record code %0d addr %0h from slice %0d", err[slice].code, err[slice].addr, slice
+                 ));
           m_lost = 1'b1;
         end
         if (sram_sec[slice]) sec_seen[slice]++;
@@ -718,7 +760,8 @@ module tb_coh
       for (int host = 0; host < NUM_HOSTS; host++) begin
         int deciders;
         deciders = 0;
-        for (int slice = 0; slice < NUM_AXI; slice++) deciders += int'(res_valid[slice] && res[slice].snoop[host]);
+        for (int slice = 0; slice < NUM_AXI; slice++)
+        deciders += int'(res_valid[slice] && res[slice].snoop[host]);
         if (deciders > 1) shared_cycles++;
       end
       for (int slice = 0; slice < NUM_AXI; slice++) begin
@@ -742,12 +785,24 @@ module tb_coh
         end
       end
       for (int host = 0; host < NUM_HOSTS; host++) begin
-        if (int'(snoops_out[host]) != count_outstanding(host) + int'(answering[host]) && !fail_stop[host])
-          fail($sformatf("host %0d shows %0d snoops out, the host holds %0d", host, snoops_out[host], count_outstanding(host)));
-        if (snoop_valid[host] && fail_stop[host]) fail($sformatf("BI_SNP to fail-stopped host %0d", host));
+        if (int'(snoops_out[host]) != count_outstanding(
+                host
+            ) + int'(answering[host]) && !fail_stop[host])
+          fail($sformatf(
+               "host %0d shows %0d snoops out, the host holds %0d",
+               host,
+               snoops_out[host],
+               count_outstanding(
+                   host
+               )
+               ));
+        if (snoop_valid[host] && fail_stop[host])
+          fail($sformatf("BI_SNP to fail-stopped host %0d", host));
         if (snoop_valid[host] && snoop_ready[host]) take_snoop(host, snoop[host]);
-        if (snoop_sent[host] != (snoop_valid[host] && snoop_ready[host])) fail("snoop count pulse wrong");
-        if (snoop_data[host] != (ans_valid[host] && ans[host].data)) fail("snoop data count pulse wrong");
+        if (snoop_sent[host] != (snoop_valid[host] && snoop_ready[host]))
+          fail("snoop count pulse wrong");
+        if (snoop_data[host] != (ans_valid[host] && ans[host].data))
+          fail("snoop data count pulse wrong");
         if (done_valid[host]) take_done(host, done[host]);
         if (coh_fail[host]) begin
           fails_seen++;
@@ -784,7 +839,8 @@ module tb_coh
   // Drive the filter between edges
   always @(negedge clk) begin
     if (rst_n) begin
-      if (generate_on && $urandom_range(0, 99) < gen_percent && active_count() < active_limit) new_request();
+      if (generate_on && $urandom_range(0, 99) < gen_percent && active_count() < active_limit)
+        new_request();
 
       // Lookups, each held until it is taken
       for (int slice = 0; slice < NUM_AXI; slice++) begin
@@ -821,17 +877,19 @@ module tb_coh
         int ready_ids[$];
         ready_ids.delete();
         snoop_ready[host] <= $urandom_range(0, 99) < ready_percent[host];
-        ans_valid[host] <= 1'b0;
+        ans_valid[host]   <= 1'b0;
         answering[host] = 1'b0;
         if (!fail_stop[host] || ans_pending[host]) begin
-          for (int id = 0; id < SNOOP_IDS; id++) if (o_busy[host][id] && o_due[host][id] <= cycle) ready_ids.push_back(id);
+          for (int id = 0; id < SNOOP_IDS; id++)
+          if (o_busy[host][id] && o_due[host][id] <= cycle) ready_ids.push_back(id);
           if ($urandom_range(0, 999) < 10 * bad_answer_percent) begin
             // An answer whose id is not outstanding
             int id;
             snoop_ans_t message;
-            id = $urandom_range(0, 1) != 0 ? $urandom_range(SNOOP_IDS, 255) : $urandom_range(0, SNOOP_IDS - 1);
+            id = $urandom_range(0, 1) != 0 ? $urandom_range(SNOOP_IDS, 255) :
+                $urandom_range(0, SNOOP_IDS - 1);
             if (id >= SNOOP_IDS || !o_busy[host][id]) begin
-              message.id = tag_t'(id);
+              message.id   = tag_t'(id);
               message.data = $urandom_range(0, 1);
               message.slot = snoop_slot_t'($urandom_range(0, 15));
               ans_valid[host] <= 1'b1;
@@ -842,7 +900,7 @@ module tb_coh
           end else if (ready_ids.size() != 0) begin
             int id;
             snoop_ans_t message;
-            id = ready_ids[$urandom_range(0, ready_ids.size() - 1)];
+            id = ready_ids[$urandom_range(0, ready_ids.size()-1)];
             message.id = tag_t'(id);
             message.slot = snoop_slot_t'($urandom_range(0, 15));
             if (o_excl[host][id]) message.data = $urandom_range(0, 1);
@@ -857,7 +915,7 @@ module tb_coh
               expect_done(host, o_trk[host][id], message.data, int'(message.slot), 1'b0);
             end
             o_busy[host][id] = 1'b0;
-            answering[host] = 1'b1;
+            answering[host]  = 1'b1;
           end
         end
       end
@@ -865,9 +923,10 @@ module tb_coh
   end
 
   task automatic finish_test();
-    $display("results %0d (GO %0d, SNOOP %0d, STALE %0d, VICTIM %0d, FULL %0d, ERROR %0d), snoops %0d, dones %0d, poison %0d",
-             results, results_by_res[0], results_by_res[1], results_by_res[2], results_by_res[3],
-             results_by_res[4], results_by_res[5], snoops_sent, dones_seen, poison_seen);
+    $display(
+        "results %0d (GO %0d, SNOOP %0d, STALE %0d, VICTIM %0d, FULL %0d, ERROR %0d), snoops %0d, dones %0d, poison %0d",
+        results, results_by_res[0], results_by_res[1], results_by_res[2], results_by_res[3],
+        results_by_res[4], results_by_res[5], snoops_sent, dones_seen, poison_seen);
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
     end else begin
@@ -886,18 +945,27 @@ module tb_coh
       @(posedge clk);
       busy = active_count() != 0;
       for (int host = 0; host < NUM_HOSTS; host++) begin
-        busy |= es_trk[host].size() != 0 || ed_trk[host].size() != 0 || count_outstanding(host) != 0;
+        busy |= es_trk[host].size() != 0 || ed_trk[host].size() != 0 ||
+            count_outstanding(host) != 0;
       end
-      for (int slice = 0; slice < NUM_AXI; slice++) busy |= inflight[slice].size() != 0 || look_q[slice].size() != 0;
+      for (int slice = 0; slice < NUM_AXI; slice++)
+      busy |= inflight[slice].size() != 0 || look_q[slice].size() != 0;
       if (!busy) begin
         repeat (4) @(posedge clk);
         return;
       end
     end
-    fail($sformatf("traffic did not drain in %0d cycles, %0d trackers active", limit, active_count()));
+    fail($sformatf("traffic did not drain in %0d cycles, %0d trackers active", limit, active_count()
+         ));
     for (int trk = 0; trk < TRACKERS; trk++) begin
       if (t_phase[trk] != P_FREE && errors < 40)
-        $display("  tracker %0d phase %0d kind %s line %0h", trk, t_phase[trk], t_kind[trk].name(), pool[t_line[trk]]);
+        $display(
+            "  tracker %0d phase %0d kind %s line %0h",
+            trk,
+            t_phase[trk],
+            t_kind[trk].name(),
+            pool[t_line[trk]]
+        );
     end
   endtask
 
@@ -972,7 +1040,8 @@ module tb_coh
     for (int set = 0; set < FILTER_SETS; set++) begin
       for (int slice = 0; slice < NUM_AXI; slice++) begin
         logic [WORD_W-1:0] garbage;
-        for (int bit_index = 0; bit_index < WORD_W; bit_index++) garbage[bit_index] = $urandom_range(0, 1);
+        for (int bit_index = 0; bit_index < WORD_W; bit_index++)
+        garbage[bit_index] = $urandom_range(0, 1);
         case (slice)
           0: u_dut.g_slice[0].u_slice.u_ram.flip_word(set, garbage);
           1: u_dut.g_slice[1].u_slice.u_ram.flip_word(set, garbage);
@@ -1030,9 +1099,11 @@ module tb_coh
     for (int slice = 0; slice < NUM_AXI; slice++) begin
       int span;
       span = last_result_cycle[slice] - first_accept_cycle[slice] + 1;
-      $display("MEASURE slice %0d: %0d lookups in %0d cycles from the first taken to the last result",
-               slice, result_count[slice], span);
-      if (result_count[slice] != count) fail($sformatf("slice %0d gave %0d results", slice, result_count[slice]));
+      $display(
+          "MEASURE slice %0d: %0d lookups in %0d cycles from the first taken to the last result",
+          slice, result_count[slice], span);
+      if (result_count[slice] != count)
+        fail($sformatf("slice %0d gave %0d results", slice, result_count[slice]));
       // One cycle each, three to the first write, and a patrol lookup per 1,024 cycles
       if (span > count + 4 + (count + 1023) / 1024)
         fail($sformatf("slice %0d took %0d cycles for %0d lookups", slice, span, count));
@@ -1051,12 +1122,13 @@ module tb_coh
       for (int index = 0; index < 6; index++) begin
         int line;
         int trk;
-        line = key_lines[0][index % key_lines[0].size()];
+        line = key_lines[0][index%key_lines[0].size()];
         if (chain[line].size() == 0) begin
           trk = free_tracker(0, HOST_TRK - 1);
-          start_tracker(trk, index % 3 == 0 ? CK_RD_OWN : CK_RD_REQ, (round + index) % NUM_HOSTS, line);
+          start_tracker(trk, index % 3 == 0 ? CK_RD_OWN : CK_RD_REQ, (round + index) % NUM_HOSTS,
+                        line);
         end
-        line = key_lines[1 % KEYS][index % key_lines[1 % KEYS].size()];
+        line = key_lines[1%KEYS][index%key_lines[1%KEYS].size()];
         if (chain[line].size() == 0) begin
           trk = free_tracker(0, HOST_TRK - 1);
           start_tracker(trk, CK_RD_REQ, index % NUM_HOSTS, line);
@@ -1087,10 +1159,14 @@ module tb_coh
       way = $urandom_range(0, FILTER_WAYS - 1);
       other = (way + 1) % FILTER_WAYS;
       count_before = sec_seen[slice];
-      if (round % 2 == 0 || FILTER_WAYS == 1) flip_read(slice, set, way_bit(way, $urandom_range(0, WAY_BITS - 1)));
-      else flip_read(slice, set, way_bit(way, $urandom_range(0, WAY_BITS - 1)) | way_bit(other, $urandom_range(0, WAY_BITS - 1)));
+      if (round % 2 == 0 || FILTER_WAYS == 1)
+        flip_read(slice, set, way_bit(way, $urandom_range(0, WAY_BITS - 1)));
+      else
+        flip_read(slice, set, way_bit(way, $urandom_range(0, WAY_BITS - 1)) | way_bit(
+                  other, $urandom_range(0, WAY_BITS - 1)));
       one_request(round % 3 == 0 ? CK_RD_OWN : CK_RD_REQ, round % NUM_HOSTS, line);
-      if (sec_seen[slice] - count_before != 1) fail($sformatf("%0d corrections counted for one read", sec_seen[slice] - count_before));
+      if (sec_seen[slice] - count_before != 1)
+        fail($sformatf("%0d corrections counted for one read", sec_seen[slice] - count_before));
       count_before = sec_seen[slice];
       one_request(CK_RD_REQ, (round + 1) % NUM_HOSTS, line);
       if (sec_seen[slice] != count_before) fail("the correction was not written back");
@@ -1115,17 +1191,20 @@ module tb_coh
     count_before = sec_seen[slice];
     flip_read(slice, set, way_bit(0, $urandom_range(0, WAY_BITS - 1)));
     start = cycle;
-    while (sec_seen[slice] == count_before && cycle - start < 1024 * FILTER_SETS + 2048) @(posedge clk);
+    while (sec_seen[slice] == count_before && cycle - start < 1024 * FILTER_SETS + 2048)
+      @(posedge clk);
     $display("MEASURE patrol corrected the set after %0d cycles", cycle - start);
     if (sec_seen[slice] == count_before) fail("the patrol never corrected the set");
 
     // The next set in turn is looked up 1,024 cycles later
     count_before = sec_seen[slice];
-    flip_read(slice, (set + 1) % FILTER_SETS, way_bit(FILTER_WAYS - 1, $urandom_range(0, WAY_BITS - 1)));
+    flip_read(slice, (set + 1) % FILTER_SETS, way_bit(
+              FILTER_WAYS - 1, $urandom_range(0, WAY_BITS - 1)));
     start = cycle;
     while (sec_seen[slice] == count_before && cycle - start < 1100) @(posedge clk);
     $display("MEASURE the next patrol lookup came %0d cycles later", cycle - start);
-    if (cycle - start < 1020 || cycle - start > 1028) fail("the patrol does not look up a set every 1,024 cycles");
+    if (cycle - start < 1020 || cycle - start > 1028)
+      fail("the patrol does not look up a set every 1,024 cycles");
 
     count_before = sec_seen[slice];
     one_request(CK_RD_REQ, 1, line);
@@ -1152,7 +1231,8 @@ module tb_coh
     second = (first + $urandom_range(1, WAY_BITS - 1)) % WAY_BITS;
     flip_read(slice, set, way_bit(way, first) | way_bit(way, second));
     one_request(CK_RD_REQ, 2, line);
-    if (err_seen.size() != 1) fail($sformatf("%0d records for one double-bit error", err_seen.size()));
+    if (err_seen.size() != 1)
+      fail($sformatf("%0d records for one double-bit error", err_seen.size()));
     else if (err_seen[0] != (slice << 10 | set)) fail($sformatf("record address %0h", err_seen[0]));
     if (!lost) fail("coherence not lost");
     if (results_by_res[CR_ERROR] != 1) fail("the lookup that found the error got no ERROR");
@@ -1167,7 +1247,8 @@ module tb_coh
     clearing_cycles = 0;
     repeat (FILTER_SETS + 20) @(posedge clk);
     if (lost) fail("coherence still lost after every member left");
-    if (clearing_cycles < FILTER_SETS) fail($sformatf("filter cleared in %0d cycles", clearing_cycles));
+    if (clearing_cycles < FILTER_SETS)
+      fail($sformatf("filter cleared in %0d cycles", clearing_cycles));
     make_pool(4, 16);
     model_clear();
     m_lost = 1'b0;
@@ -1198,13 +1279,14 @@ module tb_coh
       @(posedge clk);
     @(negedge clk);
     $display("host 2 holds %0d snoops, %0d queued", count_outstanding(2), es_trk[2].size());
-    if (count_outstanding(2) == 0 || es_trk[2].size() == 0) fail("no snoop waited at host 2 or in its queue");
+    if (count_outstanding(2) == 0 || es_trk[2].size() == 0)
+      fail("no snoop waited at host 2 or in its queue");
 
     // Fail-stop it; its own trackers would be cancelled, so it makes no more requests.
     // Answers of flits taken before the fail-stop still arrive while the port says so.
-    fail_stop[2] = 1'b1;
+    fail_stop[2]   = 1'b1;
     ans_pending[2] = 1'b1;
-    quiet_host[2] = 1'b1;
+    quiet_host[2]  = 1'b1;
     for (int id = 0; id < SNOOP_IDS; id++) if (o_busy[2][id] && id % 4 == 0) o_due[2][id] = cycle;
     late = count_outstanding(2);
     repeat (20) @(negedge clk);
@@ -1232,10 +1314,11 @@ module tb_coh
     generate_on = 1'b1;
     for (int step = 0; step < 20_000; step++) begin
       @(posedge clk);
-      for (int host = 0; host < NUM_HOSTS; host++) if (es_trk[host].size() > deepest) deepest = es_trk[host].size();
+      for (int host = 0; host < NUM_HOSTS; host++)
+      if (es_trk[host].size() > deepest) deepest = es_trk[host].size();
       if (step == 8000) ready_percent = '{default: 5};
     end
-    generate_on = 1'b0;
+    generate_on   = 1'b0;
     ready_percent = '{default: 70};
     drain(40_000);
     $display("MEASURE deepest snoop queue %0d", deepest);
@@ -1254,8 +1337,10 @@ module tb_coh
     drain(20_000);
     if (fails_seen == 0) fail("no bad answer was judged");
     for (int host = 0; host < NUM_HOSTS; host++) begin
-      if (ef_reason[host].size() != 0) fail($sformatf("host %0d owes %0d fail-stop requests", host, ef_reason[host].size()));
-      if (edrop_slot[host].size() != 0) fail($sformatf("host %0d owes %0d drops", host, edrop_slot[host].size()));
+      if (ef_reason[host].size() != 0)
+        fail($sformatf("host %0d owes %0d fail-stop requests", host, ef_reason[host].size()));
+      if (edrop_slot[host].size() != 0)
+        fail($sformatf("host %0d owes %0d drops", host, edrop_slot[host].size()));
     end
   endtask
 
@@ -1263,8 +1348,8 @@ module tb_coh
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     for (int trk = 0; trk < TRACKERS; trk++) begin
       t_phase[trk] = P_FREE;
-      t_way[trk] = 0;
-      t_wait[trk] = 0;
+      t_way[trk]   = 0;
+      t_wait[trk]  = 0;
     end
     foreach (last_key_cycle[key]) last_key_cycle[key] = -1;
     model_clear();

@@ -1076,24 +1076,37 @@ module tb_coh
   // One lookup a cycle per slice when the sets differ
   task automatic test_rate();
     int count;
-    count = FILTER_SETS < HOST_TRK / NUM_AXI ? FILTER_SETS : HOST_TRK / NUM_AXI;
-    make_pool(4 * count / (1 << LINE_OFF_W) + 1, 1 << LINE_OFF_W, 1'b1);
+    int lines [NUM_AXI] [$];
+    int issued[NUM_AXI];
+    count = 4000;
+    make_pool(17, 1 << LINE_OFF_W, 1'b1);
     reset_filter();
     look_gap_percent = 0;
     foreach (last_key_cycle[key]) last_key_cycle[key] = -1;
 
-    // Queue one RD_REQ per set of every slice, count_before the first is taken
-    for (int slice = 0; slice < NUM_AXI; slice++) begin
-      int set_used[int];
-      for (int line = 0; line < pool_size && set_used.size() < count; line++) begin
-        if (slice_of(pool[line]) == slice && !set_used.exists(set_of(pool[line]))) begin
+    // Each slice cycles through lines of distinct sets, so no lookup waits for a set
+    for (int line = 0; line < pool_size; line++) lines[slice_of(pool[line])].push_back(line);
+    for (int slice = 0; slice < NUM_AXI; slice++) issued[slice] = 0;
+
+    // Keep every queue full until each slice has had its lookups
+    while (issued[0] + issued[1] + issued[2] + issued[3] < NUM_AXI * count) begin
+      for (int slice = 0; slice < NUM_AXI; slice++) begin
+        while (issued[slice] < count && look_q[slice].size() < 8) begin
+          int line;
           int trk;
-          set_used[set_of(pool[line])] = 1;
-          trk = free_tracker(0, HOST_TRK - 1);
-          start_tracker(trk, CK_RD_REQ, slice, line);
+          line = lines[slice][issued[slice]%lines[slice].size()];
+          trk  = free_tracker(0, HOST_TRK - 1);
+          if (trk < 0 || chain[line].size() != 0) begin
+            fail("the stream has no tracker or meets its own line");
+            break;
+          end
+          start_tracker(trk, CK_RD_REQ, issued[slice] % NUM_HOSTS, line);
           enter_queue(trk);
+          issued[slice]++;
         end
       end
+      @(negedge clk);
+      if (errors != 0) break;
     end
     drain(20_000);
     for (int slice = 0; slice < NUM_AXI; slice++) begin

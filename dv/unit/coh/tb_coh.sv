@@ -612,7 +612,7 @@ module tb_coh
       kind++;
     end
     host = $urandom_range(0, NUM_HOSTS - 1);
-    if (quiet_host[host]) return;
+    if (quiet_host[host] && kind != CK_SWEEP) return;
     if (kind == CK_SWEEP) trk = free_tracker(SWEEP_BASE, SWEEP_BASE + SWEEP_TRK - 1);
     else trk = free_tracker(0, HOST_TRK - 1);
     if (trk < 0) return;
@@ -1314,6 +1314,27 @@ module tb_coh
     if (poison_seen == 0) fail("no lookup met a fail-stopped E holder");
   endtask
 
+  // Fail-stop a host in the middle of traffic on a small filter, where victims run
+  task automatic test_fail_stop_victims();
+    make_pool(4, 16);
+    reset_filter();
+    answer_delay_max[1] = 400;
+    generate_on = 1'b1;
+    repeat (3000) @(posedge clk);
+    generate_on = 1'b0;
+    while (look_q[0].size() + look_q[1].size() + look_q[2].size() + look_q[3].size() +
+           inflight[0].size() + inflight[1].size() + inflight[2].size() + inflight[3].size() != 0)
+      @(posedge clk);
+    @(negedge clk);
+    $display("host 1 holds %0d snoops, %0d queued", count_outstanding(1), es_trk[1].size());
+    fail_stop[1]  = 1'b1;
+    quiet_host[1] = 1'b1;
+    fail_stop_host(1);
+    run_random(5000);
+    if (poison_seen == 0) fail("no lookup met a fail-stopped E holder");
+    if (results_by_res[CR_VICTIM] == 0) fail("no victim was chosen");
+  endtask
+
   // Slow hosts: snoops back up in the queues, which never hold up a lookup
   task automatic test_snoop_backlog();
     int deepest;
@@ -1380,6 +1401,7 @@ module tb_coh
       "fail_stop": test_fail_stop();
       "snoop_errors": test_snoop_errors();
       "snoop_backlog": test_snoop_backlog();
+      "fail_stop_victims": test_fail_stop_victims();
       default: fail($sformatf("no test %s", test_name));
     endcase
     drain(20_000);

@@ -1696,9 +1696,11 @@ module jpm_tb_host
     if (!CHIP_SIDE && (control.credit_a != TB_CHIP_CREDIT_A || control.credit_b != TB_CHIP_CREDIT_B))
       fail($sformatf("the block grants %0d and %0d credits", control.credit_a, control.credit_b));
 
-    // A block without shared extents sends zero, which reads as a limit of one
+    // A block without shared extents sends zero, which reads as a limit of one.
+    // Once the block has granted 16, it must keep doing so.
     if (!CHIP_SIDE && peer_limit_c != TB_CHIP_CREDIT_C && (expect_class_c || peer_limit_c != 1))
       fail($sformatf("the block grants %0d class C credits", peer_limit_c));
+    if (!CHIP_SIDE && peer_limit_c == TB_CHIP_CREDIT_C) expect_class_c = 1'b1;
     if (session && control.resume) begin
       int span = tb_seq_diff(tail_seq, ack_ptr);
       if (tb_seq_diff(control.next_seq, ack_ptr) > span)

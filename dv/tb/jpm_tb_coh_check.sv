@@ -56,6 +56,8 @@ package jpm_tb_coh_pkg;
     line_data_t  data;
     bit [63:0]   mask;
     longint      cycle;
+    int          tag;
+    bit          optional;
   } host_write_t;
 
   class jpm_tb_coh_check;
@@ -143,7 +145,8 @@ package jpm_tb_coh_pkg;
       int count = 0;
       if (!pending.exists(line)) return 0;
       for (int k = 0; k < pending[line].size(); k++) begin
-        if ((pending[line][k].kind == HW_SNOOP || pending[line][k].kind == HW_WB) && pending[line][k].cycle < cycle)
+        if ((pending[line][k].kind == HW_SNOOP || pending[line][k].kind == HW_WB) && !pending[line][k].optional &&
+            pending[line][k].cycle < cycle)
           count++;
       end
       return count;
@@ -151,14 +154,17 @@ package jpm_tb_coh_pkg;
 
     // Host events
 
+    // A raw WB of a test may be stale with no snoop data to show for it, so it need not reach memory
     function void request_sent(int host, tb_req_op_e op, longint line, line_data_t data, bit [63:0] mask,
-                               longint cycle);
+                               longint cycle, int tag = -1, bit raw = 0);
       view_t entry = line_view(line);
       host_write_t write;
       write.host = host;
       write.data = data;
       write.mask = '1;
       write.cycle = cycle;
+      write.tag = tag;
+      write.optional = raw && op == TB_WB;
       case (op)
         TB_RD, TB_RD_OWN: begin
           entry.read_out[host] = 1;
@@ -182,8 +188,18 @@ package jpm_tb_coh_pkg;
     endfunction
 
     function void response_seen(int host, tb_req_op_e op, longint line, bit [1:0] status, line_data_t data,
-                                longint sent_cycle, longint cycle);
+                                longint sent_cycle, longint cycle, int tag = -1);
       view_t entry = line_view(line);
+
+      // A write refused by translation never reaches memory
+      if (op != TB_RD && op != TB_RD_OWN && status == TB_ST_ERROR && tag >= 0 && pending.exists(line)) begin
+        for (int k = 0; k < pending[line].size(); k++) begin
+          if (pending[line][k].host == host && pending[line][k].tag == tag && pending[line][k].kind != HW_SNOOP) begin
+            pending[line].delete(k);
+            break;
+          end
+        end
+      end
       if (op == TB_WB) begin
         // The filter no longer names a host whose WB is done
         entry.recorded[host] = 0;
@@ -279,7 +295,7 @@ package jpm_tb_coh_pkg;
       // A crossed WB is dropped as stale, and its data travels as snoop data
       if (pending.exists(line)) begin
         for (int k = 0; k < pending[line].size(); k++) begin
-          if (pending[line][k].kind == HW_WB && pending[line][k].host == host) begin
+          if (pending[line][k].kind == HW_WB && pending[line][k].host == host && !pending[line][k].optional) begin
             if (pending[line][k].data != data)
               report(CK_ANSWER, line, $sformatf("host %0d answered with data other than its waiting WB", host));
             pending[line].delete(k);
@@ -291,7 +307,7 @@ package jpm_tb_coh_pkg;
       end
       if (!wb_waiting && snoop_prior[host][id] != HOLD_E)
         report(CK_ANSWER, line, $sformatf("host %0d sent snoop data for a line it was not granted E", host));
-      pending[line].push_back('{host, HW_SNOOP, data, '1, cycle});
+      pending[line].push_back('{host, HW_SNOOP, data, '1, cycle, -1, 0});
     endfunction
 
     // Memory events
@@ -356,6 +372,7 @@ package jpm_tb_coh_pkg;
     function void final_check();
       foreach (pending[line]) begin
         for (int k = 0; k < pending[line].size(); k++) begin
+          if (pending[line][k].optional) continue;
           report(CK_LOST, line, $sformatf("%s of host %0d sent at cycle %0d never reached memory",
                                           pending[line][k].kind.name(), pending[line][k].host,
                                           pending[line][k].cycle));

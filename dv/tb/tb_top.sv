@@ -634,12 +634,14 @@ module tb_top #(
     request.t_issue = cycle;
     model.expect_request(host, request, cycle);
     if (model.inflight[host][tag].shared && model.inflight[host][tag].status == TB_ST_OK)
-      coh.request_sent(host, request.op, model.inflight[host][tag].device_line, request.data, request.mask, cycle);
+      coh.request_sent(host, request.op, model.inflight[host][tag].device_line, request.data, request.mask, cycle,
+                       tag);
     host_send(host, request);
   endtask
 
   // One event of a host's cache, on a line of a shared extent
   longint coh_read_cycle[HOSTS][256];
+  tb_req_op_e coh_raw_op[HOSTS][256];
   longint coh_lost_events = 0;
 
   // A test can corrupt one event on its way to the checker, to show that the checker catches it
@@ -694,16 +696,38 @@ module tb_top #(
         case (record.kind)
           jpm_tb_cache_pkg::CE_READ_SENT: begin
             coh_read_cycle[host][record.tag] = record.cycle;
-            coh.request_sent(host, op, line, '0, '0, record.cycle);
+            coh.request_sent(host, op, line, '0, '0, record.cycle, record.tag);
           end
           jpm_tb_cache_pkg::CE_GRANT:
           coh.response_seen(host, op, line, record.status, record.data, coh_read_cycle[host][record.tag],
-                            record.cycle);
-          jpm_tb_cache_pkg::CE_WB_SENT: coh.request_sent(host, TB_WB, line, record.data, '1, record.cycle);
-          jpm_tb_cache_pkg::CE_WB_CPL: coh.response_seen(host, TB_WB, line, record.status, '0, 0, record.cycle);
+                            record.cycle, record.tag);
+          jpm_tb_cache_pkg::CE_WB_SENT:
+          coh.request_sent(host, TB_WB, line, record.data, '1, record.cycle, record.tag);
+          jpm_tb_cache_pkg::CE_WB_CPL:
+          coh.response_seen(host, TB_WB, line, record.status, '0, 0, record.cycle, record.tag);
           jpm_tb_cache_pkg::CE_WRITE_SENT:
           coh.request_sent(host, record.opcode == TB_OP_WR_PART ? TB_WR_PART : TB_WR_FULL, line, record.data,
-                           record.mask, record.cycle);
+                           record.mask, record.cycle, record.tag);
+          jpm_tb_cache_pkg::CE_WRITE_CPL:
+          coh.response_seen(host, record.opcode == TB_OP_WR_PART ? TB_WR_PART : TB_WR_FULL, line, record.status,
+                            '0, 0, record.cycle, record.tag);
+
+          // Raw requests of a test, which skip the cache but not the filter
+          jpm_tb_cache_pkg::CE_RAW_SENT: begin
+            case (record.opcode)
+              TB_OP_RD_REQ: coh_raw_op[host][record.tag] = TB_RD;
+              TB_OP_RD_OWN: coh_raw_op[host][record.tag] = TB_RD_OWN;
+              TB_OP_WR_FULL: coh_raw_op[host][record.tag] = TB_WR_FULL;
+              TB_OP_WR_PART: coh_raw_op[host][record.tag] = TB_WR_PART;
+              default: coh_raw_op[host][record.tag] = TB_WB;
+            endcase
+            coh_read_cycle[host][record.tag] = record.cycle;
+            coh.request_sent(host, coh_raw_op[host][record.tag], line, record.data, record.mask, record.cycle,
+                             record.tag, 1);
+          end
+          jpm_tb_cache_pkg::CE_RAW_RSP:
+          coh.response_seen(host, coh_raw_op[host][record.tag], line, record.status, record.data,
+                            coh_read_cycle[host][record.tag], record.cycle, record.tag);
           default: ;
         endcase
       end
@@ -719,7 +743,7 @@ module tb_top #(
     entry = model.last_checked;
     if (!entry.shared || entry.status != TB_ST_OK) return;
     coh.response_seen(host, entry.request.op, entry.device_line, response.status, response.data,
-                      entry.sent_cycle, cycle);
+                      entry.sent_cycle, cycle, int'(response.tag));
   endfunction
 
   // Run MAP with SHARED and compare its result with the model

@@ -36,11 +36,19 @@ task automatic coh_use_host(int host, int count, int window, int hot, output int
   jpm_tb_cache_pkg::jpm_tb_cache cache = host_cache(host);
   int open_ids[$];
   int posted = 0;
+  longint last_done = cycle;
   failed = 0;
   while (posted < count || open_ids.size() != 0) begin
+    if (cycle - last_done > 50000) begin
+      fail($sformatf("host %0d: %0d shared operations made no progress for 50,000 cycles", host, open_ids.size()));
+      failed += open_ids.size();
+      return;
+    end
+
     // Collect finished operations
     for (int k = open_ids.size() - 1; k >= 0; k--) begin
       if (!cache.op_done(open_ids[k])) continue;
+      last_done = cycle;
       if (cache.op_status(open_ids[k]) != TB_ST_OK) begin
         failed++;
         fail($sformatf("host %0d shared operation %0d ended with status %0d", host, open_ids[k],
@@ -77,6 +85,24 @@ task automatic coh_use_host(int host, int count, int window, int hot, output int
       if (posted % 200 == 0) progress($sformatf("host %0d posted %0d shared operations", host, posted));
     end
     @(posedge clk);
+  end
+endtask
+
+// Pop every record of a queue. Link noise may retrain a port, and nothing else may raise a record here.
+task automatic coh_use_records(int queue);
+  bit [31:0] status;
+  bit [31:0] rec0;
+  bit [31:0] rec1;
+  apb_read(reg_errq_status(queue), status);
+  if (status[ERRQ_OVERFLOW_BIT]) fail($sformatf("error queue %0d overflowed", queue));
+  for (int n = 0; n < int'(status[4:0]); n++) begin
+    int code;
+    apb_read(reg_errq_rec0(queue), rec0);
+    apb_read(reg_errq_rec1(queue), rec1);
+    code = int'(rec1[20:16]);
+    progress($sformatf("error queue %0d: record code %0d tag %0d address %h", queue, code, rec1[15:8],
+                       {rec1[7:0], rec0}));
+    if (code != 12 && code != 13) fail($sformatf("error queue %0d holds a record of code %0d", queue, code));
   end
 endtask
 
@@ -201,9 +227,11 @@ task automatic test_coh_use();
                      coh.stale_wbs[h]));
     if (failed[h] != 0) fail($sformatf("host %0d: %0d shared operations failed", h, failed[h]));
     apb_read(reg_coh_host_status(h), value);
-    if (value[5:0] != 0 || value[17:16] != 0)
-      fail($sformatf("host %0d: COH_HOST_STATUS reads %h with nothing outstanding", h, value));
+    if (value[5:0] != 0 || value[17:16] != 0 || value[15:8] != 8'(jpm_tb_cache_pkg::TB_SNOOP_LIMIT))
+      fail($sformatf("host %0d: COH_HOST_STATUS reads %h with nothing outstanding and a snoop limit of %0d", h, value,
+                     jpm_tb_cache_pkg::TB_SNOOP_LIMIT));
   end
+  for (int queue = 0; queue <= ERRQ_GLOBAL; queue++) coh_use_records(queue);
   $display("COH_EVICTIONS %0d", evictions);
   if (small_filter && evictions < 100)
     fail($sformatf("only %0d evictions with a filter of %0d sets", evictions, FILTER_SETS));

@@ -1,7 +1,7 @@
 // Shared-extent use case
 
 localparam int COH_USE_EXTENTS = 4;
-localparam int COH_USE_FIRST_EXTENT = 200;
+localparam int COH_USE_FIRST_EXTENT = 1000;
 localparam int COH_USE_FIRST_INDEX = 100;
 localparam int COH_CACHE_TAG_FIRST = 128;
 localparam int COH_CACHE_TAG_LAST = 247;
@@ -109,7 +109,7 @@ endtask
 // Four hosts share four extents through their caches beside private traffic
 task automatic test_coh_use();
   /*verilator no_inline_task*/
-  int count = 600;
+  int count = 1500;
   int private_count = 1500;
   int window = 16;
   int failed[HOSTS];

@@ -217,14 +217,17 @@ task automatic test_coh_use();
     $display("host %0d: %0d grants (%0d E), %0d snoops (COH_SNOOPS %0d), %0d snoop data (COH_SNOOP_DATA %0d), %0d stale WBs (COH_STALE_WBS %0d), %0d WBs, %0d uncached writes",
              h, coh.grants[h], coh.exclusive_grants[h], coh.snoops[h], snoops_read[h], coh.snoop_data[h],
              data_read[h], coh.stale_wbs[h], stale_read[h], coh.writebacks[h], coh.uncached_writes[h]);
-    if (snoops_read[h] != coh.snoops[h])
-      fail($sformatf("host %0d: COH_SNOOPS reads %0d, the host took %0d BI_SNP", h, snoops_read[h], coh.snoops[h]));
-    if (data_read[h] != coh.snoop_data[h])
-      fail($sformatf("host %0d: COH_SNOOP_DATA reads %0d, the host sent %0d BI_RSP_DATA", h, data_read[h],
-                     coh.snoop_data[h]));
-    if (stale_read[h] != coh.stale_wbs[h])
-      fail($sformatf("host %0d: COH_STALE_WBS reads %0d, %0d WBs crossed a snoop", h, stale_read[h],
-                     coh.stale_wbs[h]));
+    // A corrupted event may leave the checker's counts off, so they are compared only in a clean run
+    if (wanted == CK_KINDS) begin
+      if (snoops_read[h] != coh.snoops[h])
+        fail($sformatf("host %0d: COH_SNOOPS reads %0d, the host took %0d BI_SNP", h, snoops_read[h], coh.snoops[h]));
+      if (data_read[h] != coh.snoop_data[h])
+        fail($sformatf("host %0d: COH_SNOOP_DATA reads %0d, the host sent %0d BI_RSP_DATA", h, data_read[h],
+                       coh.snoop_data[h]));
+      if (stale_read[h] != coh.stale_wbs[h])
+        fail($sformatf("host %0d: COH_STALE_WBS reads %0d, %0d WBs crossed a snoop", h, stale_read[h],
+                       coh.stale_wbs[h]));
+    end
     if (failed[h] != 0) fail($sformatf("host %0d: %0d shared operations failed", h, failed[h]));
     apb_read(reg_coh_host_status(h), value);
     if (value[5:0] != 0 || value[17:16] != 0 || value[15:8] != 8'(jpm_tb_cache_pkg::TB_SNOOP_LIMIT))

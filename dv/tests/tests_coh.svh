@@ -1857,6 +1857,49 @@ task automatic test_coh_evict_backlog();
   coh_probe(first + 1, misses, 1, 4'b1101, "missed lines");
 endtask
 
+// A corrected read of a shared line is written back, not dropped, because the scrub engine keeps the
+// write-backs of SHARED extents (review row S26)
+task automatic test_coh_scrub_shared();
+  /*verilator no_inline_task*/
+  int slot;
+  int lines = 8;
+  bit [511:0] data[8];
+  bit [31:0] drops_before;
+  bit [31:0] drops_after;
+  bit [31:0] handed_before;
+  bit [31:0] handed_after;
+  longint writebacks_before;
+  bit [1:0] status;
+  coh_bring_up(4'b0011);
+  coh_share(4'b0011, 4'b0000, slot);
+  for (int n = 0; n < lines; n++) begin
+    data[n] = coh_data(0);
+    coh_cache(0).write(coh_line(0, slot, n), data[n], '1, status);
+  end
+  coh_wait_idle(4'b0001, 20000, "setup");
+  apb_read(REG_SCRUB_DROPS, drops_before);
+  apb_read(REG_SCRUB_WRITEBACKS, handed_before);
+  writebacks_before = memory_writebacks();
+
+  progress($sformatf("%0d shared lines read with one device failed", lines));
+  for (int n = 0; n < lines; n++) begin
+    set_line_fault(coh_device_line(slot, n), 1, FAULT_RANDOM, n, 0, 0);
+    coh_load_check(1, coh_line(1, slot, n), data[n], "corrected read of a shared line");
+    clear_line_fault(coh_device_line(slot, n));
+  end
+  repeat (2000) @(posedge clk);
+  apb_read(REG_SCRUB_DROPS, drops_after);
+  apb_read(REG_SCRUB_WRITEBACKS, handed_after);
+  progress($sformatf("%0d lines written back, SCRUB_WRITEBACKS moved by %0d, SCRUB_DROPS by %0d",
+                     memory_writebacks() - writebacks_before, handed_after - handed_before, drops_after - drops_before));
+  if (drops_after != drops_before) fail($sformatf("%0d write-backs of shared lines dropped", drops_after - drops_before));
+  if (handed_after - handed_before != lines)
+    fail($sformatf("SCRUB_WRITEBACKS moved by %0d for %0d corrected reads", handed_after - handed_before, lines));
+  if (memory_writebacks() - writebacks_before != lines)
+    fail($sformatf("%0d of %0d corrected shared lines written back", memory_writebacks() - writebacks_before, lines));
+  for (int n = 0; n < lines; n++) coh_load_check(0, coh_line(0, slot, n), data[n], "read after the write-back");
+endtask
+
 task automatic run_coh_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -1882,6 +1925,7 @@ task automatic run_coh_test(string name, output bit handled);
     "coh_reset_filter": test_coh_reset_filter();
     "coh_snoop_limit": test_coh_snoop_limit();
     "coh_evict_backlog": test_coh_evict_backlog();
+    "coh_scrub_shared": test_coh_scrub_shared();
     default: handled = 0;
   endcase
 endtask

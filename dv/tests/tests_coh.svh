@@ -1265,6 +1265,49 @@ task automatic test_coh_measure();
   progress(coh_deltas_text(deltas));
   for (int n = 0; n < COH_COUNTERS; n++)
     if (deltas[n] != 0) fail($sformatf("the reads snooped, evicted or dropped: %s", coh_deltas_text(deltas)));
+
+  // The same reads on private extents, printed beside the shared figures so that a miss can be told from a
+  // limit of the links
+  coh_private_reference(count, per_host);
+endtask
+
+task automatic coh_private_reference(int count, int per_host);
+  longint reads_before[PORTS];
+  longint worst = 0;
+  longint start_cycle;
+  longint start_lines;
+  progress("reference: the same reads on private extents");
+  for (int h = 0; h < HOSTS; h++) begin
+    coh_cache(h).set_tags(COH_ALL_TAGS_LAST + 1, COH_ALL_TAGS_LAST + 1);
+    for (int k = 0; k < per_host; k++) map_extent(h, k, 64 * h + 8 + k, 1);
+  end
+  for (int n = 0; n < 8; n++) begin
+    longint total;
+    memory_read_counts(reads_before);
+    send_one(0, TB_RD, model.host_line(n % 4, 8 * n));
+    wait_host_idle(0, 5000);
+    total = model.last_response[0].t_rsp_pin - model.last_response[0].t_req_pin;
+    if (total - memory_last_read_latency(reads_before) > worst) worst = total - memory_last_read_latency(reads_before);
+    repeat (200) @(posedge clk);
+  end
+  measure("coh_idle_read_latency_private", real'(worst), "cycles", "printed");
+  hot_pct = 0;
+  fork
+    run_traffic(4'b1111, count, 100, 0);
+    begin
+      repeat (500) @(posedge clk);
+      start_cycle = cycle;
+      start_lines = memory_lines();
+      while (traffic_left[0] > 0 && traffic_left[1] > 0 && traffic_left[2] > 0 && traffic_left[3] > 0 &&
+             cycle - start_cycle < 4000)
+        @(posedge clk);
+      if (cycle > start_cycle)
+        measure("coh_memory_share_private_reads",
+                100.0 * real'(memory_lines() - start_lines) / (real'(cycle - start_cycle) * PORTS * 5.0 / 6.0), "%",
+                "printed");
+    end
+  join
+  drain_and_check();
 endtask
 
 // Every read a miss whose victim is clean and held by one host. The filter is cut to FILTER_SETS sets so that

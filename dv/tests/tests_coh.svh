@@ -1265,6 +1265,49 @@ task automatic test_coh_measure();
   progress(coh_deltas_text(deltas));
   for (int n = 0; n < COH_COUNTERS; n++)
     if (deltas[n] != 0) fail($sformatf("the reads snooped, evicted or dropped: %s", coh_deltas_text(deltas)));
+
+  // The same reads on private extents, printed beside the shared figures so that a miss can be told from a
+  // limit of the links
+  coh_private_reference(count, per_host);
+endtask
+
+task automatic coh_private_reference(int count, int per_host);
+  longint reads_before[PORTS];
+  longint worst = 0;
+  longint start_cycle;
+  longint start_lines;
+  progress("reference: the same reads on private extents");
+  for (int h = 0; h < HOSTS; h++) begin
+    coh_cache(h).set_tags(COH_ALL_TAGS_LAST + 1, COH_ALL_TAGS_LAST + 1);
+    for (int k = 0; k < per_host; k++) map_extent(h, k, 64 * h + 8 + k, 1);
+  end
+  for (int n = 0; n < 8; n++) begin
+    longint total;
+    memory_read_counts(reads_before);
+    send_one(0, TB_RD, model.host_line(n % 4, 8 * n));
+    wait_host_idle(0, 5000);
+    total = model.last_response[0].t_rsp_pin - model.last_response[0].t_req_pin;
+    if (total - memory_last_read_latency(reads_before) > worst) worst = total - memory_last_read_latency(reads_before);
+    repeat (200) @(posedge clk);
+  end
+  measure("coh_idle_read_latency_private", real'(worst), "cycles", "printed");
+  hot_pct = 0;
+  fork
+    run_traffic(4'b1111, count, 100, 0);
+    begin
+      repeat (500) @(posedge clk);
+      start_cycle = cycle;
+      start_lines = memory_lines();
+      while (traffic_left[0] > 0 && traffic_left[1] > 0 && traffic_left[2] > 0 && traffic_left[3] > 0 &&
+             cycle - start_cycle < 4000)
+        @(posedge clk);
+      if (cycle > start_cycle)
+        measure("coh_memory_share_private_reads",
+                100.0 * real'(memory_lines() - start_lines) / (real'(cycle - start_cycle) * PORTS * 5.0 / 6.0), "%",
+                "printed");
+    end
+  join
+  drain_and_check();
 endtask
 
 // Every read a miss whose victim is clean and held by one host. The filter is cut to FILTER_SETS sets so that
@@ -1857,6 +1900,49 @@ task automatic test_coh_evict_backlog();
   coh_probe(first + 1, misses, 1, 4'b1101, "missed lines");
 endtask
 
+// A corrected read of a shared line is written back, not dropped, because the scrub engine keeps the
+// write-backs of SHARED extents (review row S26)
+task automatic test_coh_scrub_shared();
+  /*verilator no_inline_task*/
+  int slot;
+  int lines = 8;
+  bit [511:0] data[8];
+  bit [31:0] drops_before;
+  bit [31:0] drops_after;
+  bit [31:0] handed_before;
+  bit [31:0] handed_after;
+  longint writebacks_before;
+  bit [1:0] status;
+  coh_bring_up(4'b0011);
+  coh_share(4'b0011, 4'b0000, slot);
+  for (int n = 0; n < lines; n++) begin
+    data[n] = coh_data(0);
+    coh_cache(0).write(coh_line(0, slot, n), data[n], '1, status);
+  end
+  coh_wait_idle(4'b0001, 20000, "setup");
+  apb_read(REG_SCRUB_DROPS, drops_before);
+  apb_read(REG_SCRUB_WRITEBACKS, handed_before);
+  writebacks_before = memory_writebacks();
+
+  progress($sformatf("%0d shared lines read with one device failed", lines));
+  for (int n = 0; n < lines; n++) begin
+    set_line_fault(coh_device_line(slot, n), 1, FAULT_RANDOM, n, 0, 0);
+    coh_load_check(1, coh_line(1, slot, n), data[n], "corrected read of a shared line");
+    clear_line_fault(coh_device_line(slot, n));
+  end
+  repeat (2000) @(posedge clk);
+  apb_read(REG_SCRUB_DROPS, drops_after);
+  apb_read(REG_SCRUB_WRITEBACKS, handed_after);
+  progress($sformatf("%0d lines written back, SCRUB_WRITEBACKS moved by %0d, SCRUB_DROPS by %0d",
+                     memory_writebacks() - writebacks_before, handed_after - handed_before, drops_after - drops_before));
+  if (drops_after != drops_before) fail($sformatf("%0d write-backs of shared lines dropped", drops_after - drops_before));
+  if (handed_after - handed_before != lines)
+    fail($sformatf("SCRUB_WRITEBACKS moved by %0d for %0d corrected reads", handed_after - handed_before, lines));
+  if (memory_writebacks() - writebacks_before != lines)
+    fail($sformatf("%0d of %0d corrected shared lines written back", memory_writebacks() - writebacks_before, lines));
+  for (int n = 0; n < lines; n++) coh_load_check(0, coh_line(0, slot, n), data[n], "read after the write-back");
+endtask
+
 task automatic run_coh_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -1882,6 +1968,7 @@ task automatic run_coh_test(string name, output bit handled);
     "coh_reset_filter": test_coh_reset_filter();
     "coh_snoop_limit": test_coh_snoop_limit();
     "coh_evict_backlog": test_coh_evict_backlog();
+    "coh_scrub_shared": test_coh_scrub_shared();
     default: handled = 0;
   endcase
 endtask

@@ -5,7 +5,10 @@ module jpm_dec
 #(
     parameter int EXTENT_LOG2 = 28,
     parameter int DEVICE_LOG2 = 39,
-    parameter int EXTENTS = EXT_NUM
+    parameter int EXTENTS = EXT_NUM,
+    // Shared-extent table entries built, the rest read invalid. Proofs at a few extents
+    // need no more entries than extents.
+    parameter int SHARED_ENTRIES = SHX_ENTRIES
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -107,6 +110,8 @@ module jpm_dec
   logic cmd_shared_r;
   shx_idx_t cmd_shx_r;
   logic cmd_map_shared;
+  logic shx_write;
+  shx_idx_t shx_write_idx;
 
   // Register query
   owner_t [GROUPS-1:0] query_cand_r;
@@ -281,22 +286,24 @@ module jpm_dec
 
   assign cmd_map_shared = i_cmd.op == XC_MAP && i_cmd.shared;
 
-  // Add the host to the shared-extent entry, a free one for a CLEAN extent
+  // Add the host to the shared-extent entry, a free one for a CLEAN extent. Entries past
+  // SHARED_ENTRIES stay invalid.
+  assign shx_write = cmd_state_r == CS_HOST && cmd_ack && cmd_ok && cmd_map_shared;
+  assign shx_write_idx = cmd_shared_r ? cmd_shx_r : shx_free_idx_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shx_r <= '0;
-    end else if (cmd_state_r == CS_HOST && cmd_ack && cmd_ok && cmd_map_shared) begin
-      if (cmd_shared_r) begin
-        shx_r[cmd_shx_r].member[i_cmd.host] <= 1'b1;
-        shx_r[cmd_shx_r].rw[i_cmd.host]     <= i_cmd.rw;
-        shx_r[cmd_shx_r].index[i_cmd.host]  <= i_cmd.index;
-      end else begin
-        shx_r[shx_free_idx_r]                   <= '0;
-        shx_r[shx_free_idx_r].valid             <= 1'b1;
-        shx_r[shx_free_idx_r].dev               <= i_cmd.dev;
-        shx_r[shx_free_idx_r].member[i_cmd.host] <= 1'b1;
-        shx_r[shx_free_idx_r].rw[i_cmd.host]     <= i_cmd.rw;
-        shx_r[shx_free_idx_r].index[i_cmd.host]  <= i_cmd.index;
+    for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
+      if (!i_rst_n || entry >= SHARED_ENTRIES) begin
+        shx_r[entry] <= '0;
+      end else if (shx_write && shx_write_idx == shx_idx_t'(entry)) begin
+        if (!cmd_shared_r) begin
+          shx_r[entry]       <= '0;
+          shx_r[entry].valid <= 1'b1;
+          shx_r[entry].dev   <= i_cmd.dev;
+        end
+        shx_r[entry].member[i_cmd.host] <= 1'b1;
+        shx_r[entry].rw[i_cmd.host]     <= i_cmd.rw;
+        shx_r[entry].index[i_cmd.host]  <= i_cmd.index;
       end
     end
   end
@@ -306,7 +313,7 @@ module jpm_dec
     shx_free     = 1'b0;
     shx_free_idx = '0;
     shx_used     = '0;
-    for (int entry = SHX_ENTRIES - 1; entry >= 0; entry--) begin
+    for (int entry = SHARED_ENTRIES - 1; entry >= 0; entry--) begin
       if (!shx_r[entry].valid) begin
         shx_free     = 1'b1;
         shx_free_idx = shx_idx_t'(entry);
@@ -464,6 +471,10 @@ module jpm_dec
         i_drain_done[h] |-> owner_r[drain_ext_r[h][INDEX_W-1:0]].state == XS_DRAINING);
   end
   // Every entry in use names a SHARED extent that points back at it
+  if (SHARED_ENTRIES < 1 || SHARED_ENTRIES > SHX_ENTRIES) begin : g_shared_entries_check
+    $error("jpm_dec: %0d shared-extent entries, 1 to %0d allowed", SHARED_ENTRIES, SHX_ENTRIES);
+  end
+
   for (genvar e = 0; e < SHX_ENTRIES; e++) begin : g_shx_assert
     a_shx_owner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,7 +14,7 @@ smtbmc bitwuzla
 
 [script]
 !python3 sva_single.py jpm_dec.sv jpm_dec_host.sv jpm_fifo.sv jpm_ram_1rw.sv
-read_slang --top jpm_dec -G EXTENTS=4 -G EXTENT_LOG2=8 -G DEVICE_LOG2=10 jpm_pkg.sv jpm_ram_1rw.sv jpm_secded_enc.sv jpm_secded_dec.sv jpm_fifo.sv jpm_dec_host.sv jpm_dec.sv jpm_dec_owner_check.sv jpm_dec_host_check.sv bind_formal.sv
+read_slang --top jpm_dec -G EXTENTS=4 -G SHARED_ENTRIES=4 -G EXTENT_LOG2=8 -G DEVICE_LOG2=10 jpm_pkg.sv jpm_ram_1rw.sv jpm_secded_enc.sv jpm_secded_dec.sv jpm_fifo.sv jpm_dec_host.sv jpm_dec.sv jpm_dec_owner_check.sv jpm_dec_host_check.sv bind_formal.sv
 prep -top jpm_dec
 
 [files]

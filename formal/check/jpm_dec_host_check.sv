@@ -352,6 +352,8 @@ module jpm_dec_host_check
   if (HOST == 0) begin : g_cover
     c_translate :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) good);
+    c_translate_shared :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) good && out_data.shared);
   end
 
 endmodule

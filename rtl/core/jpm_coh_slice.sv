@@ -75,6 +75,9 @@ module jpm_coh_slice
   logic queue_full;
   logic queue_empty;
   logic queue_pop;
+  coh_req_t queue_head;
+  logic head_valid;
+  logic pass_through;
   coh_req_t head;
   set_t head_set;
   logic [PATROL_W-1:0] patrol_count_r;
@@ -146,17 +149,21 @@ module jpm_coh_slice
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_look_valid && !queue_full),
+      .i_push (i_look_valid && !queue_full && !pass_through),
       .i_data (i_look),
       .o_full (queue_full),
       .i_pop  (queue_pop),
-      .o_data (head),
+      .o_data (queue_head),
       .o_empty(queue_empty),
       .o_count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_look_ready = !queue_full;
+
+  // Offer the arriving lookup at once when the queue is empty, which saves a cycle of an idle lookup
+  assign head_valid = !queue_empty || i_look_valid;
+  assign head = queue_empty ? i_look : queue_head;
   assign head_set = set_of(head.dline);
 
   // Wait for a set until the cycle after its write
@@ -179,8 +186,9 @@ module jpm_coh_slice
 
   // Choose the start of this cycle, the patrol first
   assign patrol_go = patrol_pending_r && !i_clear && !i_lost && !patrol_waits;
-  assign look_go = !queue_empty && !i_clear && !patrol_go && !head_waits;
-  assign queue_pop = look_go;
+  assign look_go = head_valid && !i_clear && !patrol_go && !head_waits;
+  assign queue_pop = look_go && !queue_empty;
+  assign pass_through = look_go && queue_empty;
   assign start = patrol_go || look_go;
   assign start_set = patrol_go ? patrol_set_r : head_set;
 

@@ -141,6 +141,7 @@ module tb_coh
   int t_way[TRACKERS];
   int t_key[TRACKERS];
   bit t_cancel[TRACKERS];
+  int t_accept[TRACKERS];
   int chain[MAX_LINES][$];
   int look_q[NUM_AXI][$];
   int presented[NUM_AXI] = '{default: -1};
@@ -203,6 +204,7 @@ module tb_coh
   int fails_seen = 0;
   int clearing_cycles = 0;
   int shared_cycles = 0;
+  int min_latency = 1_000_000;
 
   function automatic void fail(string message);
     errors++;
@@ -494,6 +496,10 @@ module tb_coh
       return;
     end
     void'(inflight[slice].pop_front());
+    if (cycle - t_accept[trk] < 3)
+      fail($sformatf(
+           "tracker %0d answered %0d cycles after it was taken", trk, cycle - t_accept[trk]));
+    if (cycle - t_accept[trk] < min_latency) min_latency = cycle - t_accept[trk];
 
     // Time between results of one set and of different sets
     key = pool_key[t_line[trk]];
@@ -737,6 +743,7 @@ module tb_coh
           if (trk != presented[slice]) fail("testbench presented a tracker out of order");
           presented[slice] = -1;
           inflight[slice].push_back(trk);
+          t_accept[trk] = cycle;
           if (first_accept_cycle[slice] < 0) first_accept_cycle[slice] = cycle;
           accepted[slice]++;
         end
@@ -927,6 +934,7 @@ module tb_coh
         "results %0d (GO %0d, SNOOP %0d, STALE %0d, VICTIM %0d, FULL %0d, ERROR %0d), snoops %0d, dones %0d, poison %0d",
         results, results_by_res[0], results_by_res[1], results_by_res[2], results_by_res[3],
         results_by_res[4], results_by_res[5], snoops_sent, dones_seen, poison_seen);
+    $display("MEASURE shortest time from a lookup taken to its result %0d cycles", min_latency);
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
     end else begin

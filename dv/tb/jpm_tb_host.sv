@@ -303,6 +303,8 @@ module jpm_tb_host
   bit chip_snoop_busy[TB_SNOOP_IDS];
   bit [39:0] chip_snoop_addr[TB_SNOOP_IDS];
   bit chip_snoop_e[TB_SNOOP_IDS];
+  longint chip_snoop_order[TB_SNOOP_IDS];
+  longint chip_answers_overtaking;
   int chip_snoops_out;
   longint chip_snoops_sent;
   longint chip_answers;
@@ -687,6 +689,7 @@ module jpm_tb_host
     chip_answers = 0;
     chip_answer_lines = 0;
     chip_stale_wbs = 0;
+    chip_answers_overtaking = 0;
     powered_off = 1'b0;
     mute_pending = 1'b0;
     muted = 1'b0;
@@ -1254,6 +1257,7 @@ module jpm_tb_host
     chip_snoop_busy[id] = 1'b1;
     chip_snoop_addr[id] = addr;
     chip_snoop_e[id] = chip_state(addr) == TB_LS_E;
+    chip_snoop_order[id] = chip_snoops_sent;
     chip_dir[addr] = TB_LS_I;
     chip_snoops_out++;
     chip_snoops_sent++;
@@ -1271,6 +1275,11 @@ module jpm_tb_host
       return;
     end
     chip_answers++;
+    for (int other = 0; other < TB_SNOOP_IDS; other++)
+      if (chip_snoop_busy[other] && chip_snoop_order[other] < chip_snoop_order[id]) begin
+        chip_answers_overtaking++;
+        break;
+      end
     if (message.opcode == TB_OP_BI_RSP_DATA) begin
       chip_answer_lines++;
       if (!chip_snoop_e[id]) fail($sformatf("BI_RSP_DATA for snoop id %0d of line %h, which the host held S", id,
@@ -1337,18 +1346,22 @@ module jpm_tb_host
       return;
     end
 
-    // Snoop answers go first, so no request that waits for credits holds them up
-    while (cache.ans_q.size() > 0 && cache.ans_q[0].ready <= cycle && slots < TB_HDR_SLOTS) begin
-      tb_answer_t answer = cache.ans_q[0];
+    // Snoop answers go first, so no request that waits for credits holds them up.
+    // Each leaves once its delay is over, so with delays they leave out of order.
+    for (int n = 0; n < cache.ans_q.size() && slots < TB_HDR_SLOTS;) begin
+      tb_answer_t answer = cache.ans_q[n];
       bit data = answer.message.opcode == TB_OP_BI_RSP_DATA;
       longint waited = cycle - answer.taken;
-      if (data && lines == TB_DATA_SLOTS) break;
+      if (answer.ready > cycle || (data && lines == TB_DATA_SLOTS)) begin
+        n++;
+        continue;
+      end
       if (sent_c - peer_ret_c >= peer_limit_c) begin
         if (answer_overrun_left == 0) break;
         answer_overrun_left--;
         overrun_sent++;
       end
-      void'(cache.ans_q.pop_front());
+      cache.ans_q.delete(n);
       sent_c++;
       lines += data;
       slots++;

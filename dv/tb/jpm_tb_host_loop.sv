@@ -264,13 +264,14 @@ module jpm_tb_host_loop;
                      u_host.snoops_received, u_host.answers_sent, u_chip.chip_answers));
     if (u_host.late_answers != 0) fail($sformatf("%0d answers later than the bound", u_host.late_answers));
     if (u_chip.chip_snoops_sent == 0 || u_chip.chip_answer_lines == 0 || u_host.cache.wbs == 0 ||
-        u_chip.chip_stale_wbs == 0)
-      fail("the run made no snoop, no snoop data, no write-back or no stale write-back");
+        u_chip.chip_stale_wbs == 0 || u_chip.chip_answers_overtaking == 0)
+      fail("the run made no snoop, snoop data, write-back, stale write-back or answer out of order");
     $display("[%0d] cache: %0d loads checked (%0d hits), %0d stores, %0d writes, %0d WBs (%0d stale), %0d drops",
              u_host.cycle, coh_checked, u_host.cache.hits, u_host.cache.stores, u_host.cache.writes,
              u_host.cache.wbs, u_chip.chip_stale_wbs, u_host.cache.drops);
-    $display("[%0d] snoops: %0d sent, %0d with data, longest answer wait %0d cycles, %0d lines compared", u_host.cycle,
-             u_chip.chip_snoops_sent, u_chip.chip_answer_lines, u_host.max_answer_wait, coh_value.size());
+    $display("[%0d] snoops: %0d sent, %0d with data, %0d answers ahead of an older snoop, longest answer wait %0d",
+             u_host.cycle, u_chip.chip_snoops_sent, u_chip.chip_answer_lines, u_chip.chip_answers_overtaking,
+             u_host.max_answer_wait);
     checked += coh_checked;
   endtask
 

@@ -85,9 +85,7 @@ package jpm_tb_cache_pkg;
     bit             dirty;
     bit [511:0]     data;
     bit             reading;
-    bit             read_own;
     int             wbs;
-    int             writes;
     int             ops[$];
   } tb_line_t;
 
@@ -232,9 +230,7 @@ package jpm_tb_cache_pkg;
       line.dirty = 1'b0;
       line.data = '0;
       line.reading = 1'b0;
-      line.read_own = 1'b0;
       line.wbs = 0;
-      line.writes = 0;
       lines[addr] = line;
       line_list.push_back(addr);
     endfunction
@@ -471,8 +467,7 @@ package jpm_tb_cache_pkg;
               continue;
             end
             lines[addr].reading = 1'b1;
-            lines[addr].read_own = $urandom_range(99) < own_load_pct;
-            void'(issue(lines[addr].read_own ? TB_OP_RD_OWN : TB_OP_RD_REQ, addr, '0, '1, id));
+            void'(issue($urandom_range(99) < own_load_pct ? TB_OP_RD_OWN : TB_OP_RD_REQ, addr, '0, '1, id));
             return;
           end
           OP_STORE: begin
@@ -483,7 +478,6 @@ package jpm_tb_cache_pkg;
               continue;
             end
             lines[addr].reading = 1'b1;
-            lines[addr].read_own = 1'b1;
             void'(issue(TB_OP_RD_OWN, addr, '0, '1, id));
             return;
           end
@@ -491,7 +485,6 @@ package jpm_tb_cache_pkg;
             if (dirty) write_back(addr, -1);
             else if (state != TB_LS_I) drop(addr);
             void'(lines[addr].ops.pop_front());
-            lines[addr].writes++;
             void'(issue(op.mask == '1 ? TB_OP_WR_FULL : TB_OP_WR_PART, addr, op.data, op.mask, id));
           end
           default: begin
@@ -610,7 +603,6 @@ package jpm_tb_cache_pkg;
         lines[addr].wbs--;
         note(CE_WB_CPL, addr, usage.opcode, tag, status, usage.data, '1, lines[addr].state, lines[addr].dirty, pin);
       end else begin
-        lines[addr].writes--;
         note(CE_WRITE_CPL, addr, usage.opcode, tag, status, usage.data, '0, lines[addr].state, lines[addr].dirty, pin);
       end
       if (usage.op >= 0) finish(usage.op, status, '0);
@@ -705,7 +697,6 @@ package jpm_tb_cache_pkg;
         lines[addr].dirty = 1'b0;
         lines[addr].reading = 1'b0;
         lines[addr].wbs = 0;
-        lines[addr].writes = 0;
         lines[addr].ops.delete();
       end
       for (int t = 0; t < 256; t++) if (tag_busy[t]) release_tag(t);

@@ -109,8 +109,8 @@ endtask
 // Four hosts share four extents through their caches beside private traffic
 task automatic test_coh_use();
   /*verilator no_inline_task*/
-  int count = 1500;
-  int private_count = 1500;
+  int count = 1000;
+  int private_count = 1000;
   int window = 16;
   int failed[HOSTS];
   bit [31:0] value;

@@ -151,7 +151,8 @@ module jpm_msg_wdb
       .o_check(wr_check)
   );
 
-  // The read word is registered below, so the RAM need not hold it
+  // The read word is registered below, so the RAM need not hold it. Reads are held off
+  // in reset, where a reader in its power-up state may present any word number.
   jpm_ram_1r1w #(
       .DEPTH(WDB_WORDS),
       .WIDTH(WORD_W),
@@ -161,7 +162,7 @@ module jpm_msg_wdb
       .i_we   (i_wr_valid),
       .i_waddr(i_wr_slot),
       .i_wdata({wr_check, i_wr_mask, i_wr_line}),
-      .i_re   (i_rd_valid),
+      .i_re   (i_rd_valid && i_rst_n),
       .i_raddr(i_rd_slot),
       .o_rdata(rd_word)
   );

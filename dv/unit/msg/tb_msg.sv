@@ -129,6 +129,8 @@ module tb_msg;
   logic snoop_credit_full;
   logic snoop_data_held;
   logic imm_valid;
+  logic noise_valid = 1'b0;
+  wdb_idx_t noise_slot = '0;
   logic dut_rd_valid;
   wdb_idx_t dut_rd_slot;
   logic dut_rd_last;
@@ -230,6 +232,7 @@ module tb_msg;
   int snoops_left = 0;
   bit imm_reads = 0;
   bit hold_snoop_returns = 0;
+  bit reset_noise = 0;
 
   // Host view
   host_flit_t flit_q[$];
@@ -527,9 +530,10 @@ module tb_msg;
 
   // Read a snoop data slot in the cycle its answer is presented, to show the line is there
   assign imm_valid = imm_reads && ans_valid && ans.data;
-  assign dut_rd_valid = imm_valid || wdb_rd_valid;
-  assign dut_rd_slot = imm_valid ? wdb_idx_t'(SNOOP_BASE + int'(ans.slot)) : wdb_rd_slot;
-  assign dut_rd_last = imm_valid || wdb_rd_last;
+  assign dut_rd_valid = noise_valid || imm_valid || wdb_rd_valid;
+  assign dut_rd_slot = noise_valid ? noise_slot :
+      imm_valid ? wdb_idx_t'(SNOOP_BASE + int'(ans.slot)) : wdb_rd_slot;
+  assign dut_rd_last = noise_valid || imm_valid || wdb_rd_last;
 
   // Write data reads and releases, one per cycle, checked two cycles later. Snoop
   // answers are checked here too, so their data slots join the same jobs.
@@ -1005,7 +1009,13 @@ module tb_msg;
     snoop_ready_seen = 0;
     egr_wait   = 0;
     sender_gap = 0;
-    repeat (4) @(posedge clk);
+    // A reader left in a random state may present a read beyond the buffer in reset
+    for (int index = 0; index < 4; index++) begin
+      noise_valid <= reset_noise && index < 3;
+      noise_slot  <= wdb_idx_t'($urandom_range(127, WDB_WORDS));
+      @(posedge clk);
+    end
+    noise_valid <= 1'b0;
     rst_n <= 1'b1;
     in_reset = 0;
     if (quick) begin
@@ -1831,6 +1841,7 @@ module tb_msg;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if ($test$plusargs("ftx_random")) ftx_every_four = 0;
     if ($test$plusargs("link_drops")) link_drops = 1;
+    if ($test$plusargs("reset_noise")) reset_noise = 1;
     $display("test %s", test_name);
     reset_dut();
     case (test_name)

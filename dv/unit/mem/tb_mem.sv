@@ -296,6 +296,7 @@ module tb_mem;
   int pct_internal = 0;
   int pct_snoop = 0;
   int pct_poison = 0;
+  int pct_internal_write = 0;
   int snoop_writes = 0;
   int poison_writes = 0;
   int foreign_fetches = 0;
@@ -376,8 +377,9 @@ module tb_mem;
     read_slverr[dline] = $urandom_range(99, 0) < slverr_pct;
   endfunction
 
-  // Start an operation; returns the tracker or -1. Snoop data comes from the snoop slots of
-  // buffer, or of a random host when buffer is negative.
+  // Start an operation; returns the tracker or -1. Write data comes from the buffer of the
+  // source host, and snoop data, or a write on the internal list, from the buffer given, or
+  // of a random host when buffer is negative.
   function automatic int start_op(op_kind_e kind, int src, dline_t dline, int buffer = -1);
     int trk;
     int wdb_host;
@@ -385,8 +387,10 @@ module tb_mem;
     if (busy.exists(dline) && busy[dline]) return -1;
     if (trk_free.size() == 0) return -1;
     wdb_host = src == SRC_INTERNAL ? 0 : src;
-    if (kind == OP_SNOOP) wdb_host = buffer >= 0 ? buffer : $urandom_range(NUM_HOSTS - 1, 0);
-    if ((kind == OP_WRITE || kind == OP_PART) && wdb_free[src].size() == 0) return -1;
+    if (kind == OP_SNOOP || (src == SRC_INTERNAL && kind inside {OP_WRITE, OP_PART})) begin
+      wdb_host = buffer >= 0 ? buffer : $urandom_range(NUM_HOSTS - 1, 0);
+    end
+    if ((kind == OP_WRITE || kind == OP_PART) && wdb_free[wdb_host].size() == 0) return -1;
     if (kind == OP_SNOOP && snoop_free[wdb_host].size() == 0) return -1;
     trk = trk_free.pop_front();
     ops[trk] = '{
@@ -419,7 +423,7 @@ module tb_mem;
     };
     if (kind inside {OP_WRITE, OP_PART, OP_SNOOP}) begin
       ops[trk].wdb_slot = kind == OP_SNOOP ? snoop_free[wdb_host].pop_front() :
-          wdb_free[src].pop_front();
+          wdb_free[wdb_host].pop_front();
       ops[trk].wdb_error = $urandom_range(99, 0) < wdb_error_pct;
       if (ops[trk].wdb_error) expect_record(ER_WDB_ECC, dline);
       wdb[wdb_host][ops[trk].wdb_slot] = '{
@@ -467,7 +471,7 @@ module tb_mem;
     outstanding[op.src]--;
     completed++;
     completed_by_src[op.src]++;
-    if (op.kind == OP_WRITE || op.kind == OP_PART) wdb_free[op.src].push_back(op.wdb_slot);
+    if (op.kind == OP_WRITE || op.kind == OP_PART) wdb_free[op.wdb_host].push_back(op.wdb_slot);
     if (op.kind == OP_SNOOP) snoop_free[op.wdb_host].push_back(op.wdb_slot);
     trk_free.push_back(trk);
   endfunction
@@ -706,6 +710,9 @@ module tb_mem;
       roll = $urandom_range(99, 0);
       if (roll < pct_snoop) kind = OP_SNOOP;
       else if (roll < pct_snoop + pct_poison) kind = OP_POISON;
+      else if (src == SRC_INTERNAL && roll < pct_snoop + pct_poison + pct_internal_write) begin
+        kind = roll % 2 == 0 ? OP_WRITE : OP_PART;
+      end
       for (int attempt = 0; attempt < 4; attempt++) begin
         dline = pool[host][$urandom_range(POOL_LINES-1, 0)];
         if (only_port >= 0) dline[3:2] = 2'(only_port);
@@ -1372,14 +1379,17 @@ module tb_mem;
       end
       "snoop": begin
         $display("snoop: snoop data from every buffer and poison writes on every list");
+        $display("snoop: internal writes and partial writes from host buffers");
         pct_snoop = 20;
         pct_poison = 10;
+        pct_internal_write = 20;
         set_random(500, 1'b1);
       end
       "snoop_errors": begin
         $display("snoop_errors: snoop data with double-bit errors and AXI error responses");
         pct_snoop = 30;
         pct_poison = 10;
+        pct_internal_write = 20;
         wdb_error_pct = 10;
         slverr_pct = 10;
         set_random(400, 1'b1);
@@ -1398,6 +1408,10 @@ module tb_mem;
         $display("snoop_directed: an internal tracker writes snoop data from host 3");
         run_one(OP_SNOOP, SRC_INTERNAL, line_b, 3);
         run_one(OP_READ, 3, line_b);
+        $display("snoop_directed: an internal tracker writes and partly writes from host 1");
+        run_one(OP_WRITE, SRC_INTERNAL, line_b, 1);
+        run_one(OP_PART, SRC_INTERNAL, line_b, 1);
+        run_one(OP_READ, 2, line_b);
         $display("snoop_directed: host 1 writes the line poisoned with no data");
         run_one(OP_POISON, 1, line_a);
         if (!poisoned(line_a)) fail("poison write left the line good");

@@ -280,6 +280,8 @@ module jpm_trk
   trk_vec_t ev_go_hit;
   trk_vec_t ev_err_hit;
   trk_vec_t link_read;
+  trk_vec_t [NUM_AXI-1:0] look_new;
+  trk_vec_t go_fast;
   logic [NUM_HOSTS-1:0][TRACKERS-1:0] sdone_hit;
 
   // Coherence queues and results
@@ -386,6 +388,14 @@ module jpm_trk
   logic [NUM_ALLOC-1:0] lane_flush;
   logic [NUM_AXI-1:0][NUM_ALLOC-1:0] direct_push;
   issue_t [NUM_ALLOC-1:0] direct_data;
+  logic [NUM_AXI-1:0][NUM_ALLOC-1:0] list_push;
+  logic [NUM_AXI-1:0][NUM_ALLOC-1:0] list_write;
+  issue_t [NUM_AXI-1:0][NUM_ALLOC-1:0] list_data;
+  logic [NUM_AXI-1:0] go_direct;
+  issue_view_t [NUM_AXI-1:0] go_view;
+  logic [NUM_AXI-1:0][ALLOC_W-1:0] go_src;
+  logic [NUM_AXI-1:0] go_write;
+  trk_vec_t go_direct_hit;
   logic [NUM_AXI-1:0][NUM_ALLOC-1:0][NUM_CLASSES-1:0] list_room;
   trk_vec_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_req;
   trk_vec_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_grant;
@@ -636,13 +646,43 @@ module jpm_trk
     end
   end
 
+  // Push a read or write that its lookup let go straight into its list,
+  // unless the line check pushes to the same list in this cycle
+  always_comb begin
+    go_direct_hit = '0;
+    for (int p = 0; p < NUM_AXI; p++) begin
+      go_view[p] = issue_view[res_id[p]];
+      go_src[p] = ALLOC_W'(host_r[res_id[p]]);
+      go_write[p] = go_view[p].kind == IK_WRITE;
+      go_direct[p] = res_valid_r[p] && res_code[p] == CR_GO && !res_evict[p] &&
+          !cancel[res_id[p]] && !direct_push[p][go_src[p]] && !lane_flush[go_src[p]] &&
+          list_room[p][go_src[p]][go_write[p]];
+      if (go_direct[p]) go_direct_hit[res_id[p]] = 1'b1;
+      for (int l = 0; l < NUM_ALLOC; l++) begin
+        list_push[p][l] = direct_push[p][l] || (go_direct[p] && go_src[p] == ALLOC_W'(l));
+        list_write[p][l] = direct_push[p][l] ? res_write[l] : go_write[p];
+        list_data[p][l] = direct_data[l];
+        if (!direct_push[p][l]) begin
+          list_data[p][l].trk = TRK_ID_W'(res_id[p]);
+          list_data[p][l].kind = go_view[p].kind;
+          list_data[p][l].dline = go_view[p].dline;
+          list_data[p][l].wdb_slot = go_view[p].wdb;
+          list_data[p][l].rrb_slot = go_view[p].rrb;
+          list_data[p][l].poison = go_view[p].poison;
+          list_data[p][l].writeback = go_view[p].writeback;
+          list_data[p][l].wdb_host = go_view[p].wdb_host;
+        end
+      end
+    end
+  end
+
   // Offer ready trackers to the lists of their port and class
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
       src_vec[i] = SRC_W'(src_of[i]);
       for (int p = 0; p < NUM_AXI; p++) begin
         for (int k = 0; k < NUM_CLASSES; k++) begin
-          lpick_req[p][k][i] = valid_r[i] && mstate_r[i] == M_READY &&
+          lpick_req[p][k][i] = valid_r[i] && (mstate_r[i] == M_READY || go_fast[i]) &&
               (!cancel[i] || cancel_mem[i]) && !retire_q_r[i] && port_of[i] == 2'(p) &&
               ((eff_kind[i] == IK_WRITE || eff_kind[i] == IK_PWRITE) == (k == CLASS_WR));
         end
@@ -673,9 +713,9 @@ module jpm_trk
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_flush       (lane_flush),
-        .i_direct_valid(direct_push[p]),
-        .i_direct_write(res_write),
-        .i_direct      (direct_data),
+        .i_direct_valid(list_push[p]),
+        .i_direct_write(list_write[p]),
+        .i_direct      (list_data[p]),
         .o_room        (list_room[p]),
         .i_ready       (lpick_req[p]),
         .i_src         (src_vec),
@@ -779,6 +819,7 @@ module jpm_trk
         if (pop_any[p][k]) pop_hit[pop_id[p][k]] = 1'b1;
         list_pick_hit |= lpick_grant[p][k];
       end
+      list_pick_hit |= go_direct_hit;
       ret_pick_hit |= ret_grant[p];
       if (ret_valid_r[p]) ret_exec_hit[ret_id_r[p]] = 1'b1;
       if (rd_done_valid_r[p]) rd_hit[rd_done_id[p]] = 1'b1;
@@ -1095,12 +1136,20 @@ module jpm_trk
 
   assign o_stale_wb = stale_pulse_r;
 
-  // Offer trackers at the head of a shared line to their slice's queue
+  // Offer trackers at the head of a shared line to their slice's queue. A
+  // new tracker that heads its line is offered as the line check resolves
+  // it, to keep the idle read of a shared line within its figure.
   always_comb begin
+    look_new = '0;
+    for (int l = 0; l < NUM_ALLOC; l++) begin
+      if (s2_valid[l] && !res_link[l] && res_shared[l] && !lane_flush[l]) begin
+        look_new[res_port[l]][s2_id[l]] = 1'b1;
+      end
+    end
     for (int p = 0; p < NUM_AXI; p++) begin
       for (int i = 0; i < TRACKERS; i++) begin
-        look_req[p][i] = valid_r[i] && mstate_r[i] == M_COH && cstate_r[i] == C_ENTER &&
-            !cancel[i] && port_of[i] == 2'(p);
+        look_req[p][i] = look_new[p][i] || (valid_r[i] && mstate_r[i] == M_COH &&
+            cstate_r[i] == C_ENTER && !cancel[i] && port_of[i] == 2'(p));
       end
     end
   end
@@ -1176,9 +1225,12 @@ module jpm_trk
   // Decode the results and the answers to tracker vectors
   always_comb begin
     look_pick_hit = '0;
+    for (int p = 0; p < NUM_AXI; p++) look_pick_hit |= look_grant[p];
+  end
+
+  always_comb begin
     res_hit = '0;
     for (int p = 0; p < NUM_AXI; p++) begin
-      look_pick_hit |= look_grant[p];
       res_id[p] = ID_W'(res_r[p].trk);
       res_code[p] = res_r[p].res;
       res_snoop[p] = res_r[p].snoop;
@@ -1192,7 +1244,13 @@ module jpm_trk
       sdone_poison[h] = sdone_r[h].poison;
       if (sdone_valid_r[h]) sdone_hit[h][ID_W'(sdone_r[h].trk)] = 1'b1;
     end
+  end
+
+  always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
+      // Offer a tracker whose lookup let it go to its ready list at once
+      go_fast[i] = res_hit[i] && res_code[port_of[i]] == CR_GO && !is_evict[i] &&
+          !go_direct_hit[i];
       set_hit[i] = set_free_valid_r[port_of[i]] && set_of[i] == set_free_set_r[port_of[i]];
       requeue[i] = cancel_mem[i] && mstate_r[i] == M_LISTED && fail_rise[host_r[i]];
     end
@@ -1311,11 +1369,11 @@ module jpm_trk
     a_read_done_issued :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_done_valid_r[p] |-> valid_r[rd_done_id[p]] && mstate_r[rd_done_id[p]] == M_ISSUED &&
-          (kind_r[rd_done_id[p]] == IK_READ || kind_r[rd_done_id[p]] == IK_PREAD));
+          (eff_kind[rd_done_id[p]] == IK_READ || eff_kind[rd_done_id[p]] == IK_PREAD));
     a_write_done_issued :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_done_valid_r[p] |-> valid_r[wr_done_id[p]] && mstate_r[wr_done_id[p]] == M_ISSUED &&
-          (kind_r[wr_done_id[p]] == IK_WRITE || kind_r[wr_done_id[p]] == IK_PWRITE));
+          (eff_kind[wr_done_id[p]] == IK_WRITE || eff_kind[wr_done_id[p]] == IK_PWRITE));
     a_read_done_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_done_valid_r[p] |-> port_of[rd_done_id[p]] == 2'(p));

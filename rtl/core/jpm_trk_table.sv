@@ -469,6 +469,9 @@ module jpm_trk_table
         rstate_nxt[i] = (i_cancel[i] || !is_host[i]) ? R_SENT : R_PEND;
       end
 
+      // A tracker let go by its lookup may be picked for its list at once
+      if (i_list_pick[i]) mstate_nxt[i] = M_LISTED;
+
       // End the memory work of a shared line, which keeps the line until
       // its response is packed
       if (i_mem_end[i]) mstate_nxt[i] = M_DONE;

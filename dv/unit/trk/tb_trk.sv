@@ -24,7 +24,8 @@ module tb_trk
 
   typedef struct packed {
     logic        drain;
-    logic [1:0]  op;
+    logic        shared;
+    logic [2:0]  op;
     logic [2:0]  err;
     dline_t      dline;
     tag_t        tag;
@@ -40,6 +41,7 @@ module tb_trk
     rrb_idx_t    slot;
     logic [31:0] value;
     logic        poison;
+    logic        data;  // snoop data or poison ahead of the tracker's own operation
   } mem_op_t;
 
   logic clk = 1'b0;
@@ -276,8 +278,8 @@ module tb_trk
     accepted[h]++;
     if (h == 0 && probe_start < 0) probe_start = cycle;
     exp_live[h][t] = 1'b1;
-    exp_is_data[h][t] = item.op == REQ_RD;
-    exp_write[h][t] = item.op != REQ_RD;
+    exp_is_data[h][t] = item.op == REQ_RD || item.op == REQ_RD_OWN;
+    exp_write[h][t] = !exp_is_data[h][t];
     exp_err_req[h][t] = item.err != DE_NONE;
     exp_wdb[h][t] = item.wdb;
     exp_check[h][t] = 1'b0;
@@ -285,7 +287,12 @@ module tb_trk
     exp_value[h][t] = '0;
     if (item.err != DE_NONE) begin
       exp_status[h][t] = RSP_ERROR;
-      if (item.op != REQ_RD) wdb_release_pend[h][item.wdb] = 1'b1;
+      if (exp_write[h][t]) wdb_release_pend[h][item.wdb] = 1'b1;
+      return;
+    end
+    // A shared request takes effect when it passes the filter
+    if (item.shared) begin
+      coh_accept(h, item);
       return;
     end
     ops_expected += (item.op == REQ_WR_PART) ? 2 : 1;
@@ -336,6 +343,7 @@ module tb_trk
       fail($sformatf("host %0d tag %0d response not expected", h, t));
       return;
     end
+    if (exp_shared[h][t]) coh_responded(h, t);
     if (r.is_data != exp_is_data[h][t] || r.status != exp_status[h][t]) begin
       fail($sformatf(
            "host %0d tag %0d got data=%0d status=%0d, expected data=%0d status=%0d",
@@ -355,11 +363,12 @@ module tb_trk
       end else begin
         if (exp_check[h][t] && rrb_data[r.axi_port][r.rrb_slot] != exp_value[h][t]) begin
           fail($sformatf(
-               "host %0d tag %0d read %h, expected %h",
+               "host %0d tag %0d read %h, expected %h (line %h)",
                h,
                t,
                rrb_data[r.axi_port][r.rrb_slot],
-               exp_value[h][t]
+               exp_value[h][t],
+               exp_line[h][t]
                ));
         end
         rrb_busy[r.axi_port][r.rrb_slot] = 1'b0;
@@ -367,7 +376,10 @@ module tb_trk
     end else if (r.has_line) begin
       fail($sformatf("host %0d tag %0d has a line with status %0d", h, t, r.status));
     end
-    if (exp_write[h][t] && !exp_err_req[h][t]) wdb_busy[h][exp_wdb[h][t]] = 1'b0;
+    // A stale or refused write frees its slot through the release port
+    if (exp_write[h][t] && !exp_err_req[h][t] && !wdb_release_pend[h][exp_wdb[h][t]]) begin
+      wdb_busy[h][exp_wdb[h][t]] = 1'b0;
+    end
     exp_live[h][t]   = 1'b0;
     tag_busy[h][t]   = 1'b0;
     drain_tags[h][t] = 1'b0;
@@ -385,6 +397,9 @@ module tb_trk
     if (trk_issued[x.trk]) fail($sformatf("tracker %0d issued twice", x.trk));
     if (s < NUM_HOSTS && failed[s]) fail($sformatf("host %0d issued after fail-stop", s));
     trk_issued[x.trk] = 1'b1;
+    if (trace_line == x.dline)
+      $display("TRACE %0d issue trk %0d kind %0d src %0d wdb %0d host %0d", cycle, x.trk, x.kind, s,
+               x.wdb_slot, x.wdb_host);
     op = '0;
     op.due = cycle + random_latency();
     op.trk = x.trk;
@@ -393,6 +408,7 @@ module tb_trk
     case (x.kind)
       IK_READ, IK_PREAD: begin
         if (x.writeback != (s == SRC_INTERNAL)) fail("write-back flag on the wrong source");
+        coh_own_issue(x.trk);
         slot = -1;
         for (int i = 0; i < rrb_limit; i++) begin
           if (slot < 0 && !rrb_busy[p][i]) slot = i;
@@ -406,8 +422,15 @@ module tb_trk
         rd_pend[p].push_back(op);
       end
       IK_WRITE: begin
-        if (s >= NUM_HOSTS || !wdb_busy[s][x.wdb_slot]) fail("full write names a free WDB slot");
-        op.value = wdb_data[s<NUM_HOSTS?s : 0][x.wdb_slot];
+        if (32'(x.wdb_slot) >= WDB_SLOTS || x.poison) begin
+          coh_data_issue(s, x, op);
+        end else begin
+          coh_own_issue(x.trk);
+          if ((s < NUM_HOSTS && x.wdb_host != HOST_W'(s)) || !wdb_busy[x.wdb_host][x.wdb_slot]) begin
+            fail("full write names a free WDB slot or another host's buffer");
+          end
+          op.value = wdb_data[x.wdb_host][x.wdb_slot];
+        end
         wr_pend[p].push_back(op);
       end
       default: begin
@@ -541,6 +564,8 @@ module tb_trk
       req_valid[h] <= host_enable[h] && host_q[h].size() > 0;
       if (host_q[h].size() > 0) begin
         req[h].drain <= host_q[h][0].drain;
+        req[h].shared <= host_q[h][0].shared;
+        req[h].shx <= '0;
         req[h].op <= req_op_e'(host_q[h][0].op);
         req[h].tag <= host_q[h][0].tag;
         req[h].dline <= host_q[h][0].dline;
@@ -589,6 +614,8 @@ module tb_trk
         rd_pend[p].delete(pick);
         trk_issued[op.trk]   = 1'b0;
         rrb_data[p][op.slot] = mem_read(op.dline);
+        if (trace_line == op.dline)
+          $display("TRACE %0d read done trk %0d value %h", cycle, op.trk, rrb_data[p][op.slot]);
         rrb_pois[p][op.slot] = mem_poison.exists(op.dline);
         rd_done_valid[p] <= 1'b1;
         rd_done[p].trk <= op.trk;
@@ -611,8 +638,11 @@ module tb_trk
         wr_pend[p].delete(pick);
         trk_issued[op.trk] = 1'b0;
         mem[op.dline] = op.value;
+        if (trace_line == op.dline)
+          $display("TRACE %0d write done trk %0d value %h data %0d", cycle, op.trk, op.value, op.data);
         if (op.poison) mem_poison[op.dline] = 1'b1;
         else if (mem_poison.exists(op.dline)) mem_poison.delete(op.dline);
+        if (op.data) coh_data_pend[op.trk] = 1'b0;
         wr_done_valid[p] <= 1'b1;
         wr_done[p].trk   <= op.trk;
         wr_done[p].error <= err_line.exists(op.dline);
@@ -620,10 +650,565 @@ module tb_trk
     end
   end
 
+
+  // Coherence stand-in: filter slices with the rule table, snoop answers
+  // from host models, and order checks per line
+
+  localparam int SET_W = $clog2(FILTER_SETS) > 0 ? $clog2(FILTER_SETS) : 1;
+  localparam int COH_LATENCY = 3;
+
+  typedef struct {
+    int       due;
+    coh_req_t req;
+  } coh_look_t;
+
+  typedef struct {
+    int          due;
+    snoop_done_t done;
+  } coh_answer_t;
+
+  typedef struct {
+    int h;
+    int t;
+    bit rd_req;
+    bit go;
+    bit passed;
+  } coh_entry_t;
+
+  // Filter ways of every slice and set
+  bit fw_valid[NUM_AXI][FILTER_SETS][FILTER_WAYS];
+  dline_t fw_line[NUM_AXI][FILTER_SETS][FILTER_WAYS];
+  bit [NUM_HOSTS-1:0] fw_holders[NUM_AXI][FILTER_SETS][FILTER_WAYS];
+  bit fw_excl[NUM_AXI][FILTER_SETS][FILTER_WAYS];
+  bit fw_evicting[NUM_AXI][FILTER_SETS][FILTER_WAYS];
+  int fw_pointer[NUM_AXI];
+
+  coh_look_t coh_pipe[NUM_AXI][$];
+  coh_answer_t coh_answers[NUM_HOSTS][$];
+  coh_entry_t coh_line[dline_t][$];
+  bit exp_shared[NUM_HOSTS][NUM_TAGS];
+  bit exp_decided[NUM_HOSTS][NUM_TAGS];
+  dline_t exp_line[NUM_HOSTS][NUM_TAGS];
+  req_op_e exp_op[NUM_HOSTS][NUM_TAGS];
+  logic [31:0] exp_data[NUM_HOSTS][NUM_TAGS];
+  bit snoop_slot_busy[NUM_HOSTS][WDB_SNOOP_SLOTS];
+  logic [31:0] snoop_slot_data[NUM_HOSTS][WDB_SNOOP_SLOTS];
+  int coh_snoops_out[TRACKERS];
+  bit coh_data_pend[TRACKERS];
+  bit coh_victim_wait[TRACKERS];
+  int coh_victim_way[TRACKERS];
+  int coh_evict_pass[TRACKERS];
+  int coh_evict_wait[TRACKERS];
+  bit coh_lost = 1'b0;
+  dline_t trace_line = '1;
+  int coh_ready_pct = 80;
+  int coh_dirty_pct = 70;
+  int answer_min = 4;
+  int answer_max = 60;
+
+  // What the runs saw
+  int coh_lookups = 0;
+  int coh_results[8];
+  int coh_early = 0;
+  int coh_data_writes = 0;
+  int coh_stale = 0;
+  int stale_seen = 0;
+  int evicts_seen = 0;
+  int coh_evict1 = 0;
+
+  function automatic int set_of(input dline_t line);
+    logic [PLINE_W-1:0] pline;
+    pline = {line[DLINE_W-1:4], line[1:0]};
+    return int'(pline) % FILTER_SETS;
+  endfunction
+
+  function automatic bit coh_idle();
+    for (int p = 0; p < NUM_AXI; p++) if (coh_pipe[p].size() > 0 || look_valid[p]) return 1'b0;
+    for (int h = 0; h < NUM_HOSTS; h++) if (coh_answers[h].size() > 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A shared request joins its line's order at acceptance
+  function automatic void coh_accept(input int h, input host_item_t item);
+    int t;
+    coh_entry_t e;
+    t = int'(item.tag);
+    exp_shared[h][t] = 1'b1;
+    exp_decided[h][t] = 1'b0;
+    exp_line[h][t] = item.dline;
+    if (trace_line == item.dline)
+      $display("TRACE %0d accept host %0d tag %0d op %0d wdb %0d", cycle, h, t, item.op, item.wdb);
+    exp_op[h][t] = req_op_e'(item.op);
+    exp_data[h][t] = item.value;
+    exp_status[h][t] = RSP_OK;
+    e.h = h;
+    e.t = t;
+    e.rd_req = item.op == REQ_RD;
+    e.go = 1'b0;
+    e.passed = 1'b0;
+    coh_line[item.dline].push_back(e);
+  endfunction
+
+  // A response leaves: the request no longer holds its line
+  function automatic void coh_responded(input int h, input int t);
+    dline_t line;
+    line = exp_line[h][t];
+    exp_shared[h][t] = 1'b0;
+    if (!exp_decided[h][t]) fail($sformatf("host %0d tag %0d answered before its lookup", h, t));
+    if (coh_line.exists(line)) begin
+      for (int i = 0; i < coh_line[line].size(); i++) begin
+        if (coh_line[line][i].h == h && coh_line[line][i].t == t) begin
+          coh_line[line].delete(i);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // A tracker's own memory operation waits for its snoops and snoop data
+  function automatic void coh_own_issue(input trk_id_t trk);
+    if (coh_snoops_out[trk] != 0) fail($sformatf("tracker %0d issued with snoops unanswered", trk));
+    if (coh_data_pend[trk]) fail($sformatf("tracker %0d issued before its snoop data write", trk));
+    if (coh_victim_wait[trk]) fail($sformatf("tracker %0d issued before its victim's eviction", trk));
+  endfunction
+
+  // Snoop data and poison writes read the snooped host's slot once
+  function automatic void coh_data_issue(input int s, input issue_t x, inout mem_op_t op);
+    int slot;
+    op.data = 1'b1;
+    coh_data_writes++;
+    if (!coh_data_pend[x.trk]) fail($sformatf("tracker %0d wrote snoop data it never got", x.trk));
+    if (coh_snoops_out[x.trk] != 0) fail($sformatf("tracker %0d wrote data with snoops out", x.trk));
+    if (x.poison) begin
+      op.poison = 1'b1;
+      op.value = '0;
+      return;
+    end
+    slot = int'(x.wdb_slot) - WDB_SLOTS;
+    if (slot < 0 || !snoop_slot_busy[x.wdb_host][slot]) begin
+      fail($sformatf("tracker %0d reads free snoop slot %0d of host %0d", x.trk, slot, x.wdb_host));
+      return;
+    end
+    op.value = snoop_slot_data[x.wdb_host][slot];
+    snoop_slot_busy[x.wdb_host][slot] = 1'b0;
+  endfunction
+
+  // Send a snoop; an E holder may answer with new data
+  function automatic bit coh_snoop(input trk_id_t trk, input int h, input bit was_e, input dline_t line);
+    coh_answer_t a;
+    int slot;
+    a.due = cycle + answer_min + int'($urandom_range(0, answer_max - answer_min));
+    a.done = '0;
+    a.done.trk = trk;
+    a.done.host = HOST_W'(h);
+    coh_snoops_out[trk]++;
+    slot = -1;
+    if (was_e && $urandom_range(0, 99) < coh_dirty_pct) begin
+      for (int i = 0; i < WDB_SNOOP_SLOTS; i++) if (slot < 0 && !snoop_slot_busy[h][i]) slot = i;
+    end
+    if (slot >= 0) begin
+      snoop_slot_busy[h][slot] = 1'b1;
+      snoop_slot_data[h][slot] = $urandom;
+      ref_mem[line] = snoop_slot_data[h][slot];
+      if (trace_line == line) $display("TRACE %0d snoop data host %0d value %h", cycle, h, ref_mem[line]);
+      a.done.data = 1'b1;
+      a.done.slot = snoop_slot_t'(slot);
+      coh_data_pend[trk] = 1'b1;
+      ops_expected++;
+    end
+    // Keep each host's answers in due order
+    begin
+      int k;
+      k = coh_answers[h].size();
+      while (k > 0 && coh_answers[h][k-1].due > a.due) k--;
+      coh_answers[h].insert(k, a);
+    end
+    return slot >= 0;
+  endfunction
+
+  // Apply a host request's own operation as it passes the filter
+  function automatic void coh_apply(input int h, input int t);
+    dline_t line;
+    line = exp_line[h][t];
+    exp_decided[h][t] = 1'b1;
+    if (trace_line == line)
+      $display("TRACE %0d apply host %0d tag %0d op %0d data %h ref %h", cycle, h, t, exp_op[h][t],
+               exp_data[h][t], ref_read(line));
+    case (exp_op[h][t])
+      REQ_RD, REQ_RD_OWN: begin
+        exp_value[h][t] = ref_read(line);
+        exp_check[h][t] = 1'b1;
+        ops_expected++;
+      end
+      REQ_WR_PART: begin
+        ref_mem[line] = merge(ref_read(line), exp_data[h][t]);
+        ops_expected += 2;
+      end
+      default: begin
+        ref_mem[line] = exp_data[h][t];
+        ops_expected++;
+      end
+    endcase
+  endfunction
+
+  // Find a way for a line with no entry: free, then a victim
+  function automatic int coh_way(input int p, input int set, output int victim);
+    victim = -1;
+    for (int w = 0; w < FILTER_WAYS; w++) if (!fw_valid[p][set][w]) return w;
+    for (int k = 0; k < FILTER_WAYS; k++) begin
+      int w;
+      w = (fw_pointer[p] + k) % FILTER_WAYS;
+      if (!fw_evicting[p][set][w]) begin
+        victim = w;
+        fw_pointer[p] = (w + 1) % FILTER_WAYS;
+        return -1;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Look up one request by the rule table
+  function automatic coh_rsp_t coh_lookup(input int p, input coh_req_t q);
+    coh_rsp_t r;
+    int set;
+    int w;
+    int h;
+    int t;
+    logic [NUM_HOSTS-1:0] holders;
+    bit excl;
+    bit entry;
+    r = '0;
+    r.trk = q.trk;
+    r.res = CR_GO;
+    set = set_of(q.dline);
+    h = int'(q.host);
+    coh_lookups++;
+    if (trace_line == q.dline || (trace_line == q.wait_dline && q.kind == CK_EVICT2))
+      $display("TRACE %0d lookup trk %0d kind %0d host %0d tag %0d ref %h", cycle, q.trk, q.kind,
+               q.host, u_dut.tag_r[q.trk], ref_read(trace_line));
+    if (port_of(q.dline) != p) fail($sformatf("tracker %0d looked up on slice %0d", q.trk, p));
+
+    // Eviction passes work on the reserved way
+    if (q.kind == CK_EVICT1 || q.kind == CK_EVICT2) begin
+      w = int'(q.way);
+      if (32'(q.trk) < EVICT_FIRST || 32'(q.trk) >= EVICT_FIRST + EVICT_TRACKERS)
+        fail($sformatf("tracker %0d is no eviction tracker", q.trk));
+      if (!fw_valid[p][set][w] || !fw_evicting[p][set][w] || fw_line[p][set][w] != q.dline)
+        fail($sformatf("eviction tracker %0d on a way that is not its victim", q.trk));
+      if (coh_evict_wait[q.trk] != int'(q.wait_trk))
+        fail($sformatf("eviction tracker %0d serves tracker %0d, expected %0d", q.trk, q.wait_trk,
+                       coh_evict_wait[q.trk]));
+      if (coh_lost) begin
+        r.res = CR_ERROR;
+        return r;
+      end
+      if (q.kind == CK_EVICT1) begin
+        coh_evict1++;
+        if (coh_evict_pass[q.trk] != 0) fail($sformatf("eviction tracker %0d first pass twice", q.trk));
+        coh_evict_pass[q.trk] = 1;
+        holders = fw_holders[p][set][w];
+        for (int s2 = 0; s2 < NUM_HOSTS; s2++) begin
+          if (holders[s2]) void'(coh_snoop(q.trk, s2, fw_excl[p][set][w], q.dline));
+        end
+        fw_holders[p][set][w] = '0;
+        fw_excl[p][set][w] = 1'b0;
+        r.snoop = holders;
+        r.res = holders != '0 ? CR_SNOOP : CR_GO;
+      end else begin
+        if (coh_evict_pass[q.trk] != 1) fail($sformatf("eviction tracker %0d second pass first", q.trk));
+        if (coh_data_pend[q.trk] || coh_snoops_out[q.trk] != 0)
+          fail($sformatf("eviction tracker %0d second pass before its snoop data", q.trk));
+        if (fw_holders[p][set][w] != '0) fail("second pass finds holders on the reserved way");
+        if (set_of(q.wait_dline) != set || port_of(q.wait_dline) != p)
+          fail("second pass installs a line of another set");
+        coh_evict_pass[q.trk] = 2;
+        fw_evicting[p][set][w] = 1'b0;
+        if (q.wait_cancel) begin
+          fw_valid[p][set][w] = 1'b0;
+        end else begin
+          fw_line[p][set][w] = q.wait_dline;
+          fw_holders[p][set][w] = '0;
+          fw_holders[p][set][w][q.wait_host] = 1'b1;
+          fw_excl[p][set][w] = q.wait_own;
+        end
+        coh_victim_wait[q.wait_trk] = 1'b0;
+        set_free_valid[p] <= 1'b1;
+        set_free_set[p] <= 9'(set);
+        if (!q.wait_cancel) coh_apply(int'(q.wait_host), int'(u_dut.tag_r[q.wait_trk]));
+      end
+      return r;
+    end
+
+    // Host requests pass in the order of their line
+    t = int'(u_dut.tag_r[q.trk]);
+    if (!coh_line.exists(q.dline)) begin
+      fail($sformatf("lookup of tracker %0d on a line with no request", q.trk));
+      return r;
+    end
+    begin
+      int at;
+      bit early;
+      at = -1;
+      early = 1'b0;
+      for (int i = 0; i < coh_line[q.dline].size(); i++) begin
+        if (at < 0 && !coh_line[q.dline][i].passed) at = i;
+      end
+      if (at < 0 || coh_line[q.dline][at].h != h || coh_line[q.dline][at].t != t) begin
+        fail($sformatf("host %0d tag %0d looked up out of its line's order", h, t));
+        return r;
+      end
+      for (int i = 0; i < at; i++) begin
+        if (!(coh_line[q.dline][i].rd_req && coh_line[q.dline][i].go && coh_line[q.dline][at].rd_req)) begin
+          fail($sformatf("host %0d tag %0d looked up while host %0d tag %0d holds the line", h, t,
+                         coh_line[q.dline][i].h, coh_line[q.dline][i].t));
+        end
+        early = 1'b1;
+      end
+      if (early) coh_early++;
+      if (coh_lost) begin
+        r.res = CR_ERROR;
+        coh_line[q.dline][at].passed = 1'b1;
+        exp_decided[h][t] = 1'b1;
+        exp_status[h][t] = RSP_ERROR;
+        exp_check[h][t] = 1'b0;
+        if (exp_write[h][t]) wdb_release_pend[h][exp_wdb[h][t]] = 1'b1;
+        return r;
+      end
+
+      // Read the entry. An evicting way with no holder is no entry, but it
+      // stays the line's way.
+      w = -1;
+      for (int k = 0; k < FILTER_WAYS; k++) begin
+        if (fw_valid[p][set][k] && fw_line[p][set][k] == q.dline) w = k;
+      end
+      holders = w >= 0 ? fw_holders[p][set][w] : '0;
+      excl = w >= 0 && fw_excl[p][set][w];
+      entry = holders != '0;
+
+      // Take a way for a new holder
+      if (!entry && (q.kind == CK_RD_REQ || q.kind == CK_RD_OWN) && w < 0) begin
+        int victim;
+        w = coh_way(p, set, victim);
+        if (w < 0) begin
+          if (victim >= 0) begin
+            fw_evicting[p][set][victim] = 1'b1;
+            r.res = CR_VICTIM;
+            r.victim = fw_line[p][set][victim];
+            r.way = FILTER_WAY_W'(victim);
+            coh_victim_wait[q.trk] = 1'b1;
+            coh_victim_way[q.trk] = victim;
+          end else begin
+            r.res = CR_FULL;
+          end
+          coh_results[r.res]++;
+          if (r.res == CR_VICTIM) coh_line[q.dline][at].passed = 1'b1;
+          return r;
+        end
+        fw_valid[p][set][w] = 1'b1;
+        fw_line[p][set][w] = q.dline;
+        fw_evicting[p][set][w] = 1'b0;
+        fw_holders[p][set][w] = '0;
+        fw_excl[p][set][w] = 1'b0;
+      end
+
+      case (q.kind)
+        CK_RD_REQ: begin
+          if (excl && !holders[h]) begin
+            for (int s2 = 0; s2 < NUM_HOSTS; s2++) begin
+              if (holders[s2]) void'(coh_snoop(q.trk, s2, 1'b1, q.dline));
+            end
+            r.snoop = holders;
+            fw_holders[p][set][w] = '0;
+          end
+          fw_holders[p][set][w][h] = 1'b1;
+          fw_excl[p][set][w] = 1'b0;
+        end
+        CK_RD_OWN: begin
+          holders[h] = 1'b0;
+          for (int s2 = 0; s2 < NUM_HOSTS; s2++) begin
+            if (holders[s2]) void'(coh_snoop(q.trk, s2, excl, q.dline));
+          end
+          r.snoop = holders;
+          fw_holders[p][set][w] = '0;
+          fw_holders[p][set][w][h] = 1'b1;
+          fw_excl[p][set][w] = 1'b1;
+        end
+        CK_WRITE: begin
+          if (entry) begin
+            for (int s2 = 0; s2 < NUM_HOSTS; s2++) begin
+              if (holders[s2]) void'(coh_snoop(q.trk, s2, excl, q.dline));
+            end
+            r.snoop = holders;
+            fw_holders[p][set][w] = '0;
+            fw_excl[p][set][w] = 1'b0;
+            if (!fw_evicting[p][set][w]) fw_valid[p][set][w] = 1'b0;
+          end
+        end
+        default: begin
+          if (excl && holders == (NUM_HOSTS'(1) << h)) begin
+            fw_holders[p][set][w] = '0;
+            fw_excl[p][set][w] = 1'b0;
+            if (!fw_evicting[p][set][w]) fw_valid[p][set][w] = 1'b0;
+          end else begin
+            r.res = CR_STALE;
+          end
+        end
+      endcase
+      if (r.res != CR_STALE && r.snoop != '0) r.res = CR_SNOOP;
+      coh_line[q.dline][at].passed = 1'b1;
+      coh_line[q.dline][at].go = r.res == CR_GO;
+      if (r.res == CR_STALE) begin
+        coh_stale++;
+        exp_decided[h][t] = 1'b1;
+        wdb_release_pend[h][exp_wdb[h][t]] = 1'b1;
+      end else begin
+        coh_apply(h, t);
+      end
+    end
+    coh_results[r.res]++;
+    return r;
+  endfunction
+
+  // Run the slices and the hosts' answers, one step per clock
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (stale_wb[h]) stale_seen++;
+      end
+      if (evict_taken) evicts_seen++;
+      if (err_valid_glob) fail($sformatf("unexpected record %0d", err_glob.code));
+      for (int p = 0; p < NUM_AXI; p++) begin
+        if (look_valid[p] && look_ready[p]) begin
+          coh_look_t l;
+          l.due = cycle + COH_LATENCY;
+          l.req = look[p];
+          coh_pipe[p].push_back(l);
+        end
+      end
+      // An eviction tracker taken now serves the head of the victim queue
+      if (u_dut.evict_take) begin
+        trk_id_t e;
+        e = TRK_ID_W'(u_dut.lane_id[SRC_INTERNAL]);
+        coh_evict_pass[e] = 0;
+        coh_evict_wait[e] = int'(u_dut.evq_id);
+      end
+    end
+    for (int p = 0; p < NUM_AXI; p++) begin
+      res_valid[p] <= 1'b0;
+      set_free_valid[p] <= 1'b0;
+      look_ready[p] <= $urandom_range(0, 99) < coh_ready_pct;
+      if (rst_n && coh_pipe[p].size() > 0 && coh_pipe[p][0].due <= cycle) begin
+        coh_look_t l;
+        l = coh_pipe[p].pop_front();
+        res_valid[p] <= 1'b1;
+        res[p] <= coh_lookup(p, l.req);
+      end
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      snoop_done_valid[h] <= 1'b0;
+      if (rst_n && coh_answers[h].size() > 0 && coh_answers[h][0].due <= cycle) begin
+        coh_answer_t a;
+        a = coh_answers[h].pop_front();
+        coh_snoops_out[a.done.trk]--;
+        snoop_done_valid[h] <= 1'b1;
+        snoop_done[h] <= a.done;
+      end
+    end
+  end
+
+  // Spread the lines over the filter sets through device line bits 1:0
+  function automatic dline_t shared_line(input int index, input int port);
+    return (dline_t'(1) << 30) | (dline_t'(index >> 2) << 4) | (dline_t'(port) << PORT_LSB) |
+        dline_t'(index & 3);
+  endfunction
+
+  function automatic req_op_e random_shared_op();
+    int r;
+    r = int'($urandom_range(0, 9));
+    if (r < 4) return REQ_RD;
+    if (r < 6) return REQ_RD_OWN;
+    if (r < 7) return REQ_WR_FULL;
+    if (r < 8) return REQ_WR_PART;
+    return REQ_WB;
+  endfunction
+
+  function automatic void coh_report(input string what);
+    $display("[%0d] %s: %0d lookups, go %0d snoop %0d stale %0d victim %0d full %0d, %0d early reads, %0d data writes, %0d evictions",
+             cycle, what, coh_lookups, coh_results[CR_GO], coh_results[CR_SNOOP],
+             coh_results[CR_STALE], coh_results[CR_VICTIM], coh_results[CR_FULL], coh_early,
+             coh_data_writes, evicts_seen);
+    if (stale_seen != coh_stale) fail($sformatf("%0d stale pulses for %0d stale results", stale_seen, coh_stale));
+    if (evicts_seen != coh_evict1) fail($sformatf("%0d evictions taken, %0d first passes", evicts_seen, coh_evict1));
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (coh_snoops_out[i] != 0 || coh_data_pend[i] || coh_victim_wait[i])
+        fail($sformatf("tracker %0d left snoops, data or a victim behind", i));
+    end
+  endfunction
+
+  // Cycles from a request's handshake to its read at the head of a ready list
+  task automatic idle_read(input bit shared, input int index, output int latency);
+    int taken;
+    int start;
+    taken = accepted[0];
+    send(0, REQ_RD, shared ? shared_line(index, 1) : host_line(0, index, 1), DE_NONE, shared);
+    while (accepted[0] == taken) @(posedge clk);
+    start = cycle - 1;
+    while (!rd_valid[1][0]) @(posedge clk);
+    latency = cycle - start;
+    drain_all("idle read");
+  endtask
+
+  // Hosts share a few lines with every kind of request
+  task automatic test_shared(input int lines, input int count, input bit reads_only);
+    int private_latency;
+    int shared_latency;
+    coh_ready_pct = 100;
+    idle_read(1'b0, 900, private_latency);
+    idle_read(1'b1, 900, shared_latency);
+    $display("MEASURE idle_read_private %0d cycles", private_latency);
+    $display("MEASURE idle_read_shared %0d cycles, %0d more than private", shared_latency,
+             shared_latency - private_latency);
+    coh_ready_pct = 80;
+    for (int i = 0; i < count; i++) begin
+      int h;
+      int kind;
+      h = int'($urandom_range(0, NUM_HOSTS - 1));
+      kind = int'($urandom_range(0, 19));
+      if (kind == 0 && !reads_only) begin
+        wb_q.push_back(shared_line(int'($urandom_range(0, lines - 1)), int'($urandom_range(0, 3))));
+      end else if (kind == 1 && !reads_only) begin
+        send(h, random_op(), host_line(h, int'($urandom_range(0, 15)), int'($urandom_range(0, 3))));
+      end else begin
+        send(h, reads_only ? REQ_RD : random_shared_op(),
+             shared_line(int'($urandom_range(0, lines - 1)), int'($urandom_range(0, 3))), DE_NONE,
+             1'b1);
+      end
+      if ($urandom_range(0, 2) == 0) @(posedge clk);
+      if (i % 1000 == 999) $display("[%0d] shared: %0d requests queued", cycle, i + 1);
+    end
+    drain_all("shared");
+    coh_report("shared");
+    $display("MEASURE shared_early_reads %0d count target 1", coh_early);
+    $display("MEASURE shared_evictions %0d count target 1", evicts_seen);
+    if (reads_only && coh_early == 0) fail("no read entered the queue behind a read");
+    if (coh_lookups == 0) fail("no lookup");
+    if (!reads_only && (coh_results[CR_SNOOP] == 0 || coh_data_writes == 0 || coh_stale == 0))
+      fail("no snoop, snoop data write or stale write-back");
+    if (evicts_seen == 0) fail("no eviction");
+  endtask
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) begin
       $display("ERROR watchdog expired in test %s", test_name);
+      for (int i = 0; i < TRACKERS; i++) begin
+        if (u_dut.valid_r[i]) begin
+          $display("  tracker %0d line %h m%0d c%0d r%0d shared %0d active %0d next %0d/%0d pred_live %0d snoop %b",
+                   i, u_dut.dline_r[i], u_dut.mstate_r[i], u_dut.cstate_r[i], u_dut.rstate_r[i],
+                   u_dut.shared_r[i], u_dut.active_r[i], u_dut.next_valid_r[i], u_dut.next_r[i],
+                   u_dut.pred_live_r[i], u_dut.snoop_r[i]);
+        end
+      end
       $display("TEST FAILED");
       $error("watchdog");
       $finish;
@@ -636,7 +1221,7 @@ module tb_trk
 
   // Queue a request with a free tag and, for writes, a free WDB slot
   task automatic send(input int h, input req_op_e op, input dline_t line,
-                      input dec_err_e error = DE_NONE);
+                      input dec_err_e error = DE_NONE, input bit shared = 1'b0);
     host_item_t item;
     int t;
     int w;
@@ -649,7 +1234,7 @@ module tb_trk
     end
     tag_busy[h][t] = 1'b1;
     w = 0;
-    if (op != REQ_RD) begin
+    if (op != REQ_RD && op != REQ_RD_OWN) begin
       w = -1;
       while (w < 0) begin
         for (int i = 0; i < WDB_SLOTS; i++) begin
@@ -662,6 +1247,7 @@ module tb_trk
     end
     item = '0;
     item.op = op;
+    item.shared = shared;
     item.err = error;
     item.dline = line;
     item.tag = tag_t'(t);
@@ -692,7 +1278,7 @@ module tb_trk
     for (int p = 0; p < NUM_AXI; p++) begin
       if (rd_pend[p].size() > 0 || wr_pend[p].size() > 0) return 1'b0;
     end
-    return wb_q.size() == 0 && int_busy == '0;
+    return wb_q.size() == 0 && int_busy == '0 && coh_idle();
   endfunction
 
   // Wait for every request to finish, then check that nothing is left behind
@@ -1716,6 +2302,7 @@ module tb_trk
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($value$plusargs("trace=%h", trace_line));
     $display("[0] tracker test %s", test_name);
     for (int h = 0; h < NUM_HOSTS; h++) host_enable[h] = 1'b1;
     repeat (5) @(posedge clk);
@@ -1738,6 +2325,9 @@ module tb_trk
       "fair_cap": test_fair_cap();
       "fair_reserve": test_fair_reserve();
       "fair_headroom": test_fair_headroom();
+      "shared":     test_shared(24, 3000, 1'b0);
+      "shared_read": test_shared(12, 2000, 1'b1);
+      "shared_wide": test_shared(200, 3000, 1'b0);
       default:      fail({"unknown test ", test_name});
     endcase
     if (errors == 0 && responses > 0) begin

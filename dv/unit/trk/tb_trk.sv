@@ -700,6 +700,10 @@ module tb_trk
   int coh_evict_pass[TRACKERS];
   int coh_evict_wait[TRACKERS];
   bit coh_lost = 1'b0;
+  int coh_poison_pct = 0;
+  int poison_expected = 0;
+  int poison_seen = 0;
+  dline_t poison_lines[$];
   dline_t trace_line = '1;
   int coh_ready_pct = 80;
   int coh_dirty_pct = 70;
@@ -803,13 +807,18 @@ module tb_trk
     a.done.host = HOST_W'(h);
     coh_snoops_out[trk]++;
     slot = -1;
-    if (was_e && $urandom_range(0, 99) < coh_dirty_pct) begin
+    if (was_e && $urandom_range(0, 99) < coh_poison_pct / 2) begin
+      // The holder's port fail-stopped: answered without data, line poisoned
+      a.done.poison = 1'b1;
+      coh_poison(trk, line);
+    end else if (was_e && $urandom_range(0, 99) < coh_dirty_pct) begin
       for (int i = 0; i < WDB_SNOOP_SLOTS; i++) if (slot < 0 && !snoop_slot_busy[h][i]) slot = i;
     end
     if (slot >= 0) begin
       snoop_slot_busy[h][slot] = 1'b1;
       snoop_slot_data[h][slot] = $urandom;
       ref_mem[line] = snoop_slot_data[h][slot];
+      if (ref_poison.exists(line)) ref_poison.delete(line);
       if (trace_line == line) $display("TRACE %0d snoop data host %0d value %h", cycle, h, ref_mem[line]);
       a.done.data = 1'b1;
       a.done.slot = snoop_slot_t'(slot);
@@ -826,6 +835,15 @@ module tb_trk
     return slot >= 0;
   endfunction
 
+  // A poison write goes ahead of the tracker's own operation
+  function automatic void coh_poison(input trk_id_t trk, input dline_t line);
+    coh_data_pend[trk] = 1'b1;
+    ref_poison[line] = 1'b1;
+    poison_lines.push_back(line);
+    poison_expected++;
+    ops_expected++;
+  endfunction
+
   // Apply a host request's own operation as it passes the filter
   function automatic void coh_apply(input int h, input int t);
     dline_t line;
@@ -837,15 +855,18 @@ module tb_trk
     case (exp_op[h][t])
       REQ_RD, REQ_RD_OWN: begin
         exp_value[h][t] = ref_read(line);
-        exp_check[h][t] = 1'b1;
+        exp_check[h][t] = !ref_poison.exists(line);
+        exp_status[h][t] = ref_poison.exists(line) ? RSP_POISON : RSP_OK;
         ops_expected++;
       end
       REQ_WR_PART: begin
         ref_mem[line] = merge(ref_read(line), exp_data[h][t]);
+        exp_status[h][t] = ref_poison.exists(line) ? RSP_ERROR : RSP_OK;
         ops_expected += 2;
       end
       default: begin
         ref_mem[line] = exp_data[h][t];
+        if (ref_poison.exists(line)) ref_poison.delete(line);
         ops_expected++;
       end
     endcase
@@ -967,6 +988,7 @@ module tb_trk
       if (early) coh_early++;
       if (coh_lost) begin
         r.res = CR_ERROR;
+        coh_results[CR_ERROR]++;
         coh_line[q.dline][at].passed = 1'b1;
         exp_decided[h][t] = 1'b1;
         exp_status[h][t] = RSP_ERROR;
@@ -1014,10 +1036,15 @@ module tb_trk
       case (q.kind)
         CK_RD_REQ: begin
           if (excl && !holders[h]) begin
-            for (int s2 = 0; s2 < NUM_HOSTS; s2++) begin
-              if (holders[s2]) void'(coh_snoop(q.trk, s2, 1'b1, q.dline));
+            if ($urandom_range(0, 99) < coh_poison_pct / 2) begin
+              r.poison = holders;
+              coh_poison(q.trk, q.dline);
+            end else begin
+              for (int s2 = 0; s2 < NUM_HOSTS; s2++) begin
+                if (holders[s2]) void'(coh_snoop(q.trk, s2, 1'b1, q.dline));
+              end
+              r.snoop = holders;
             end
-            r.snoop = holders;
             fw_holders[p][set][w] = '0;
           end
           fw_holders[p][set][w][h] = 1'b1;
@@ -1054,7 +1081,7 @@ module tb_trk
           end
         end
       endcase
-      if (r.res != CR_STALE && r.snoop != '0) r.res = CR_SNOOP;
+      if (r.res != CR_STALE && (r.snoop != '0 || r.poison != '0)) r.res = CR_SNOOP;
       coh_line[q.dline][at].passed = 1'b1;
       coh_line[q.dline][at].go = r.res == CR_GO;
       if (r.res == CR_STALE) begin
@@ -1076,7 +1103,17 @@ module tb_trk
         if (stale_wb[h]) stale_seen++;
       end
       if (evict_taken) evicts_seen++;
-      if (err_valid_glob) fail($sformatf("unexpected record %0d", err_glob.code));
+      if (err_valid_glob) begin
+        int k[$];
+        k = poison_lines.find_first_index(x) with (40'(x) == err_glob.addr);
+        if (err_glob.code != ER_COH_POISON || err_glob.tag != '0 || k.size() == 0) begin
+          fail($sformatf("unexpected record %0d address %h", err_glob.code, err_glob.addr));
+        end else begin
+          poison_lines.delete(k[0]);
+          poison_seen++;
+        end
+      end
+      if (err_drop_glob) fail("tracker record dropped");
       for (int p = 0; p < NUM_AXI; p++) begin
         if (look_valid[p] && look_ready[p]) begin
           coh_look_t l;
@@ -1156,6 +1193,33 @@ module tb_trk
     while (!rd_valid[1][0]) @(posedge clk);
     latency = cycle - start;
     drain_all("idle read");
+  endtask
+
+  // Coherence lost: every shared request gets an ERROR response
+  task automatic test_shared_lost();
+    coh_lost = 1'b1;
+    for (int i = 0; i < 600; i++) begin
+      int h;
+      h = int'($urandom_range(0, NUM_HOSTS - 1));
+      send(h, random_shared_op(), shared_line(int'($urandom_range(0, 15)), int'($urandom_range(0, 3))),
+           DE_NONE, 1'b1);
+      if (i % 5 == 0) send(h, random_op(), host_line(h, int'($urandom_range(0, 15)), 0));
+      if ($urandom_range(0, 2) == 0) @(posedge clk);
+    end
+    drain_all("lost");
+    coh_report("lost");
+    $display("MEASURE lost_errors %0d lookups target 1", coh_results[CR_ERROR]);
+    if (coh_results[CR_ERROR] == 0) fail("no ERROR result");
+  endtask
+
+  // E holders lost to a fail-stop: the line is written poisoned first
+  task automatic test_shared_poison();
+    coh_poison_pct = 60;
+    test_shared(16, 2000, 1'b0);
+    $display("MEASURE poison_records %0d records target %0d", poison_seen, poison_expected);
+    if (poison_expected == 0) fail("no poison write");
+    if (poison_seen != poison_expected) fail($sformatf("%0d poison records for %0d poison writes",
+                                                       poison_seen, poison_expected));
   endtask
 
   // Hosts share a few lines with every kind of request
@@ -2328,6 +2392,8 @@ module tb_trk
       "shared":     test_shared(24, 3000, 1'b0);
       "shared_read": test_shared(12, 2000, 1'b1);
       "shared_wide": test_shared(200, 3000, 1'b0);
+      "shared_lost": test_shared_lost();
+      "shared_poison": test_shared_poison();
       default:      fail({"unknown test ", test_name});
     endcase
     if (errors == 0 && responses > 0) begin

@@ -1029,8 +1029,8 @@ module tb_dec;
 
   // Shared extents
 
-  // Mark members LEAVING in the unit and the model. Nothing sets LEAVING yet, so the
-  // test writes the table flops as the leave will.
+  // Mark members LEAVING in the unit and the model. No command of this version sets
+  // LEAVING, so the test writes the table flops directly.
   task automatic set_leaving(int dev, int host, bit value);
     @(negedge clk);
     u_dut.shx_r[shx_entry_of[dev]].leaving[host] = value;

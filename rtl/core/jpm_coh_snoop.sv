@@ -71,6 +71,9 @@ module jpm_coh_snoop
   logic front_valid_r;
   coh_snoop_entry_t front_r;
   logic front_take;
+  logic front_free;
+  logic direct_valid;
+  coh_snoop_entry_t direct_entry;
 
   // Bank ports
   logic [BANKS-1:0] bank_we;
@@ -102,27 +105,37 @@ module jpm_coh_snoop
   logic [SNOOP_IDS-1:0] clear_mask;
   logic [5:0] busy_count;
 
-  // Place this cycle's snoops at consecutive positions, so each bank takes one at most
+  // Hand the first snoop straight to the free front register, and place the rest at
+  // consecutive positions, so each bank takes one at most
+  assign front_free = count_r == '0 && !read_pending_r && (!front_valid_r || front_take);
+
   always_comb begin
     logic [2:0] offset;
     logic [POS_W-1:0] pos;
     coh_snoop_entry_t entry;
-    pos        = '0;
-    entry      = '0;
-    bank_we    = '0;
-    bank_waddr = '0;
-    bank_wdata = '0;
-    offset     = 0;
+    pos          = '0;
+    entry        = '0;
+    bank_we      = '0;
+    bank_waddr   = '0;
+    bank_wdata   = '0;
+    direct_valid = 1'b0;
+    direct_entry = '0;
+    offset       = 0;
     for (int slice = 0; slice < NUM_AXI; slice++) begin
       if (i_push[slice]) begin
-        pos                             = advance(tail_r, offset);
-        entry.trk                       = i_push_trk[slice];
-        entry.excl                      = i_push_excl[slice];
-        entry.dline                     = i_push_dline[slice];
-        bank_we[pos[BANK_SEL_W-1:0]]    = 1'b1;
-        bank_waddr[pos[BANK_SEL_W-1:0]] = BANK_ADDR_W'(pos >> BANK_SEL_W);
-        bank_wdata[pos[BANK_SEL_W-1:0]] = entry;
-        offset                          = offset + 1'b1;
+        entry.trk   = i_push_trk[slice];
+        entry.excl  = i_push_excl[slice];
+        entry.dline = i_push_dline[slice];
+        if (front_free && !direct_valid) begin
+          direct_valid = 1'b1;
+          direct_entry = entry;
+        end else begin
+          pos                             = advance(tail_r, offset);
+          bank_we[pos[BANK_SEL_W-1:0]]    = 1'b1;
+          bank_waddr[pos[BANK_SEL_W-1:0]] = BANK_ADDR_W'(pos >> BANK_SEL_W);
+          bank_wdata[pos[BANK_SEL_W-1:0]] = entry;
+          offset                          = offset + 1'b1;
+        end
       end
     end
     push_count = offset;
@@ -162,7 +175,7 @@ module jpm_coh_snoop
       if (read_go) begin
         head_r <= advance(head_r, 3'd1);
       end
-      if (read_pending_r) begin
+      if (read_pending_r || direct_valid) begin
         front_valid_r <= 1'b1;
       end else if (front_take) begin
         front_valid_r <= 1'b0;
@@ -174,7 +187,9 @@ module jpm_coh_snoop
     if (read_go) begin
       read_bank_r <= head_r[BANK_SEL_W-1:0];
     end
-    if (read_pending_r) begin
+    if (direct_valid) begin
+      front_r <= direct_entry;
+    end else if (read_pending_r) begin
       front_r <= bank_rdata[read_bank_r];
     end
   end

@@ -205,6 +205,7 @@ module tb_coh
   int clearing_cycles = 0;
   int shared_cycles = 0;
   int min_latency = 1_000_000;
+  int min_snoop_delay = 1_000_000;
 
   function automatic void fail(string message);
     errors++;
@@ -651,6 +652,8 @@ module tb_coh
     end
     if (o_busy[host][message.id])
       fail($sformatf("host %0d got id %0d that is outstanding", host, message.id));
+    if (cycle - es_cycle[host][found] < min_snoop_delay)
+      min_snoop_delay = cycle - es_cycle[host][found];
     o_busy[host][message.id] = 1'b1;
     o_trk[host][message.id]  = es_trk[host][found];
     o_line[host][message.id] = es_line[host][found];
@@ -935,6 +938,8 @@ module tb_coh
         results, results_by_res[0], results_by_res[1], results_by_res[2], results_by_res[3],
         results_by_res[4], results_by_res[5], snoops_sent, dones_seen, poison_seen);
     $display("MEASURE shortest time from a lookup taken to its result %0d cycles", min_latency);
+    if (snoops_sent != 0)
+      $display("MEASURE shortest time from a result to its BI_SNP %0d cycles", min_snoop_delay);
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
     end else begin

@@ -285,8 +285,9 @@ module jpm_tb_host
 
   // Chip side of the loopback self-test
   typedef struct {
-    tb_msg_t message;
-    longint  ready;
+    tb_msg_t   message;
+    longint    ready;
+    bit [39:0] addr;
   } pending_rsp_t;
   pending_rsp_t chip_rsp_q[$];
   bit [511:0] chip_memory[bit [39:0]];
@@ -305,6 +306,7 @@ module jpm_tb_host
   bit chip_snoop_e[TB_SNOOP_IDS];
   longint chip_snoop_order[TB_SNOOP_IDS];
   longint chip_answers_overtaking;
+  int chip_reads_open[bit [39:0]];
   int chip_snoops_out;
   longint chip_snoops_sent;
   longint chip_answers;
@@ -601,6 +603,7 @@ module jpm_tb_host
     chip_in_q.delete();
     for (int id = 0; id < TB_SNOOP_IDS; id++) chip_snoop_busy[id] = 1'b0;
     chip_snoops_out = 0;
+    chip_reads_open.delete();
   endfunction
 
   function automatic void reset_agent();
@@ -1201,10 +1204,19 @@ module jpm_tb_host
     live_count--;
   endfunction
 
-  // Chip side: take a request, at once or behind the snoops of the directory
+  // Chip side: take a request, at once or behind the snoops of the directory.
+  // A host sends no request of a line while its read of the line waits for
+  // RD_DATA, which the chip side sees as a read whose RD_DATA is not yet packed.
   function automatic void chip_take_request(input tb_msg_t message);
-    if (chip_coherent) chip_in_q.push_back(message);
-    else chip_answer_request(message);
+    if (chip_coherent) begin
+      if (chip_reads_open.exists(message.addr) && chip_reads_open[message.addr] > 0)
+        fail($sformatf("%s of line %h while a read of it waits for RD_DATA", tb_msg_name(message.opcode),
+                       message.addr));
+      if (message.opcode == TB_OP_RD_REQ || message.opcode == TB_OP_RD_OWN) chip_reads_open[message.addr]++;
+      chip_in_q.push_back(message);
+    end else begin
+      chip_answer_request(message);
+    end
     if (class_b(message.opcode)) my_ret_b++;
     else my_ret_a++;
   endfunction
@@ -1237,6 +1249,7 @@ module jpm_tb_host
         default: if (!stale) chip_dir[message.addr] = TB_LS_I;
       endcase
     end
+    pending.addr = message.addr;
     chip_rsp_q.push_back(pending);
   endfunction
 
@@ -1326,6 +1339,7 @@ module jpm_tb_host
     if (CHIP_SIDE) begin
       while (chip_rsp_q.size() > 0 && chip_rsp_q[0].ready <= cycle && slots < TB_HDR_SLOTS) begin
         tb_msg_t message = chip_rsp_q[0].message;
+        bit [39:0] addr = chip_rsp_q[0].addr;
         bit data = message.opcode == TB_OP_RD_DATA;
         bit snoop = message.opcode == TB_OP_BI_SNP;
         if (data && lines == TB_DATA_SLOTS) break;
@@ -1342,6 +1356,7 @@ module jpm_tb_host
           chip_rsp_pin[message.tag] = last_beat_pin();
           send_count[message.tag] = 1;
         end
+        if (chip_coherent && data) chip_reads_open[addr]--;
       end
       return;
     end

@@ -388,7 +388,7 @@ module jpm_tb_host_loop;
 
     // A chip side with a snoop directory, and a host whose snoop limit is small
     // enough for the chip side to wait for class-C credits
-    if (test == "loop_coh") begin
+    if (test == "loop_coh" || test == "loop_coh_noise") begin
       last_tag = 127;
       u_host.set_snoop_limit(2);
       u_host.cache.own_load_pct = 30;
@@ -435,7 +435,8 @@ module jpm_tb_host_loop;
         end
         while (pausing) traffic(100, 64);
       join
-    end else if (test == "loop_coh") begin
+    end else if (test == "loop_coh" || test == "loop_coh_noise") begin
+      if (test == "loop_coh_noise") u_host.set_ber(2e-6, 16);
       if (u_host.peer_limit_c != TB_CHIP_CREDIT_C || u_chip.peer_limit_c != 2)
         fail($sformatf("class C limits %0d and %0d", u_host.peer_limit_c, u_chip.peer_limit_c));
       fork
@@ -446,7 +447,7 @@ module jpm_tb_host_loop;
       traffic(test == "loop_basic" ? 400 : test == "loop_noise" ? 20000 : 1500, 64);
     end
     drain(30000);
-    if (test == "loop_coh") coh_finish();
+    if (test == "loop_coh" || test == "loop_coh_noise") coh_finish();
     pausing = 1'b0;
     if (test == "loop_pause") begin
       if (u_host.retrains != 0 || u_chip.retrains != 0 || u_host.crc_errors != 0 || u_chip.crc_errors != 0 ||

@@ -85,7 +85,6 @@ package jpm_tb_cache_pkg;
     bit             dirty;
     bit [511:0]     data;
     bit             reading;
-    int             wbs;
     int             ops[$];
   } tb_line_t;
 
@@ -96,6 +95,7 @@ package jpm_tb_cache_pkg;
     bit [511:0] data;
     int         op;
     bit         raw;
+    longint     order;
   } tb_tag_use_t;
 
   // Credit class of a message: 0 A, 1 B, 2 C
@@ -127,6 +127,7 @@ package jpm_tb_cache_pkg;
     tb_cache_op_t ops[int];
     tb_cache_result_t results[int];
     int next_op = 0;
+    longint issued = 0;
     int tag_pool[$];
     bit tag_mine[256];
     bit tag_busy[256];
@@ -230,7 +231,6 @@ package jpm_tb_cache_pkg;
       line.dirty = 1'b0;
       line.data = '0;
       line.reading = 1'b0;
-      line.wbs = 0;
       lines[addr] = line;
       line_list.push_back(addr);
     endfunction
@@ -406,7 +406,7 @@ package jpm_tb_cache_pkg;
       tb_msg_t message;
       int tag = tag_pool.pop_front();
       tag_busy[tag] = 1'b1;
-      tag_use[tag] = '{opcode: opcode, addr: addr, data: data, op: op, raw: raw};
+      tag_use[tag] = '{opcode: opcode, addr: addr, data: data, op: op, raw: raw, order: issued++};
       message = '{opcode: opcode, tag: 8'(tag), status: TB_ST_OK, addr: addr, mask: mask, data: data};
       out_q.push_back(message);
       return 8'(tag);
@@ -420,7 +420,6 @@ package jpm_tb_cache_pkg;
     // Send the write-back of a dirty line, which then holds the line I
     function void write_back(bit [39:0] addr, int op);
       void'(issue(TB_OP_WB, addr, lines[addr].data, '1, op));
-      lines[addr].wbs++;
       lines[addr].state = TB_LS_I;
       lines[addr].dirty = 1'b0;
     endfunction
@@ -600,7 +599,6 @@ package jpm_tb_cache_pkg;
       release_tag(tag);
       if (usage.opcode == TB_OP_WB) begin
         wb_cpls++;
-        lines[addr].wbs--;
         note(CE_WB_CPL, addr, usage.opcode, tag, status, usage.data, '1, lines[addr].state, lines[addr].dirty, pin);
       end else begin
         note(CE_WRITE_CPL, addr, usage.opcode, tag, status, usage.data, '0, lines[addr].state, lines[addr].dirty, pin);
@@ -615,23 +613,28 @@ package jpm_tb_cache_pkg;
       finish(usage.op, status, data);
     endfunction
 
-    // Newest write-back of a line that waits for its CPL
-    function bit saved_wb(bit [39:0] addr, output bit [511:0] data);
-      bit found = 1'b0;
+    // Newest write-back of a line that waits for its CPL, and how many wait
+    function int saved_wb(bit [39:0] addr, output bit [511:0] data);
+      int count = 0;
+      longint newest = -1;
       data = '0;
       foreach (tag_use[t]) begin
         if (tag_busy[t] && !tag_use[t].raw && tag_use[t].opcode == TB_OP_WB && tag_use[t].addr == addr) begin
-          data = tag_use[t].data;
-          found = 1'b1;
+          count++;
+          if (tag_use[t].order > newest) begin
+            newest = tag_use[t].order;
+            data = tag_use[t].data;
+          end
         end
       end
-      return found;
+      return count;
     endfunction
 
     // BI_SNP: answer by the first row of the host obligations that applies
     function void take_snoop(bit [7:0] id, bit [39:0] addr, longint pin);
       tb_answer_t answer;
       bit [511:0] wb_data;
+      int waiting;
       tb_line_state_e state;
       bit dirty;
       snoops++;
@@ -645,9 +648,13 @@ package jpm_tb_cache_pkg;
       state = lines[addr].state;
       dirty = lines[addr].dirty;
       answer.message = '{opcode: TB_OP_BI_RSP, tag: id, status: TB_ST_OK, addr: '0, mask: '1, data: '0};
-      if (lines[addr].wbs > 0 && saved_wb(addr, wb_data)) begin
+      waiting = saved_wb(addr, wb_data);
+      if (waiting > 0) begin
+        // A line of a shared extent is granted again only after the CPL of
+        // its WB, so a snoop meets at most one WB and never an E line with one
         if (state == TB_LS_E)
           problem($sformatf("BI_SNP of line %h held E while its earlier WB waits for its CPL", addr));
+        if (waiting > 1) problem($sformatf("BI_SNP of line %h while %0d of its WBs wait for their CPL", addr, waiting));
         answer.message.opcode = TB_OP_BI_RSP_DATA;
         answer.message.data = state == TB_LS_E && dirty ? lines[addr].data : wb_data;
       end else if (state == TB_LS_E && dirty) begin
@@ -696,7 +703,6 @@ package jpm_tb_cache_pkg;
         lines[addr].state = TB_LS_I;
         lines[addr].dirty = 1'b0;
         lines[addr].reading = 1'b0;
-        lines[addr].wbs = 0;
         lines[addr].ops.delete();
       end
       for (int t = 0; t < 256; t++) if (tag_busy[t]) release_tag(t);

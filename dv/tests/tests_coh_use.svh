@@ -235,6 +235,10 @@ task automatic test_coh_use();
                      jpm_tb_cache_pkg::TB_SNOOP_LIMIT));
   end
   for (int queue = 0; queue <= ERRQ_GLOBAL; queue++) coh_use_records(queue);
+
+  // Check that UNMAP of a member is refused in this version and leaves the members as they were
+  unmap_extent(0, coh_use_index(0, 0));
+  for (int k = 0; k < COH_USE_EXTENTS; k++) check_members(COH_USE_FIRST_EXTENT + k);
   $display("COH_EVICTIONS %0d", evictions);
   if (small_filter && evictions < 100)
     fail($sformatf("only %0d evictions with a filter of %0d sets", evictions, FILTER_SETS));

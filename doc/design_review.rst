@@ -588,9 +588,15 @@ tests named in the last column are not written yet.
        that snoop reaches A after its RD_DATA. A host counts a line with a
        read outstanding as held and writes uncached only lines it does not
        hold.
-     - ``model/coh_msg.m``, ``coh_model_read_then_partial``,
-       ``coh_model_own_then_partial``, ``coh_own_then_partial`` (RD_OWN then WR_PART of one line by one
-       host) and ``coh_read_then_full`` (RD_REQ then WR_FULL)
+     - ``model/coh_msg.m``, ``coh_model_read_then_partial`` and
+       ``coh_model_own_then_partial`` (read and write in one flit),
+       ``coh_own_then_partial`` (RD_OWN then WR_PART of one line by one host,
+       with and without a store on arrival, the write 0 to 60 cycles after the
+       read) and ``coh_read_then_full`` (RD_REQ then WR_FULL). Each checks that
+       the writer is snooped once, after its RD_DATA, and that a later RD_OWN
+       of another host snoops nobody. The two RD_REQ tests pass. The RD_OWN
+       tests fail on the tracker assertion ``a_write_done_issued``, which fires
+       at every snoop data write while every data check passes
    * - S2
      - Member A holds X exclusive and dirty and fail-stops while B's RD_REQ
        X waits in X's chain. A sweep that edits the filter directly removes
@@ -605,9 +611,10 @@ tests named in the last column are not written yet.
        lookup that would snoop a fail-stopped host counts the snoop as
        answered without data and first poisons the line if that host was
        exclusive.
-     - ``model/coh_msg.m`` run with a crash, ``coh_model_crash_queued``,
-       ``coh_crash_exclusive`` (use case 7 with a read and a full write of the crashed host's
-       exclusive line already queued)
+     - ``model/coh_msg.m`` run with a crash, ``coh_model_crash_queued`` and
+       ``coh_crash_exclusive`` (use case 7 with a read and a full write of the
+       crashed host's exclusive line already queued). The two tests are not
+       written yet, because this version has no fail-stop sweep
    * - S3
      - After the UNMAP of member A, A evicts its dirty exclusive line X and
        sends WB X, which gets ERROR as an access after the UNMAP. A frees
@@ -617,9 +624,10 @@ tests named in the last column are not written yet.
      - The member is LEAVING until its leave ends. Its WB to the extent is
        still handled by the rule table, and every other access gets ERROR.
        The leave sweep also runs through sweep trackers.
-     - ``model/coh_msg.m`` run with a leave, ``coh_model_leave_writeback``,
+     - ``model/coh_msg.m`` run with a leave, ``coh_model_leave_writeback`` and
        ``coh_leave_writeback`` (use case 8 with write-backs sent after the
-       UNMAP)
+       UNMAP). The two tests are not written yet, because this version refuses
+       the UNMAP of a member
    * - S4
      - Way 3 of a full set holds V and becomes the victim for X's miss.
        B's WB V, ahead of the eviction tracker, frees the entry, and C's
@@ -635,10 +643,17 @@ tests named in the last column are not written yet.
        Eviction and sweep trackers are two pools that never lend to each
        other.
      - ``model/coh_msg.m`` and ``model/coh_filter.m``,
-       ``coh_model_victim_reinstall``, ``coh_model_victim_steal``,
-       ``coh_one_set`` (the
-       filter reduced to one set, so that write-backs, evictions and misses
-       meet on one set)
+       ``coh_model_victim_reinstall`` and ``coh_model_victim_steal`` (one set
+       of one way, at a sweep of offsets, each failing if its order is never
+       reached), and ``coh_one_set`` (one set of two ways: the case of this row
+       at a sweep of offsets, then random traffic of four hosts, each part
+       ending with every line written by one host and read by the others).
+       ``coh_model_victim_steal`` passes. ``coh_model_victim_reinstall``
+       passes, with its order reached in 2 of 24 rounds. ``coh_one_set`` fails:
+       its case of this row runs clean, and so do its final reads, but in the
+       random traffic the coherence checker reports reads of memory data while
+       a write-back or snoop data of the line still waited, and the tracker
+       assertion ``a_write_done_issued`` fires at the snoop data writes
    * - S5
      - Nearly every shared read writes its set back, and a filter RAM with
        one port does a read or a write per cycle, so a slice manages 0.5
@@ -646,7 +661,12 @@ tests named in the last column are not written yet.
        memory port needs.
      - High
      - The filter RAM reads one set and writes another in every cycle.
-     - ``coh_measure`` (four hosts reading shared lines)
+     - ``coh_measure`` (four hosts reading shared lines with RD_REQ only, on
+       lines of their own and on the same lines, and the idle read). It fails:
+       the idle read takes 50 cycles against 48 (private reads 40), and the
+       reads reach 74.8 % and 73.2 % of the memory bandwidth against 80 %. The
+       same read-only load on private extents, printed by the test, reaches
+       75.3 %
    * - S6
      - A member's link retrains for 2,000 cycles while a snoop of it waits,
        and a snoop timer that ran through the retrain fail-stops a healthy
@@ -654,22 +674,28 @@ tests named in the last column are not written yet.
      - Low
      - The snoop timer counts only while the snooped port's flit layer
        runs, as the starve timer does.
-     - ``coh_snoop_retrain``
+     - ``coh_snoop_retrain``, not written yet, because this version has no
+       snoop timeout
    * - S7
      - A snoop limit of 128 does not fit the seven free bits of the
        training control word.
      - Low
      - The control word carries the limit less one, and a released partner
        that sends zero reads as a limit of one.
-     - ``coh_snoop_limit`` (bring-up with limits 1 and 128, and with a
-       partner that sends zero)
+     - ``coh_snoop_limit`` (bring-up with limits 1 and 128, the default and a
+       partner that sends zero, read back from ``SNOOP_LIMIT``, then 64 snoops
+       of each host). It passes
    * - S8
      - Beyond the filter's 16,384 lines every new shared line needs an
        eviction, and no rate was given, so no test could fail.
      - Low
      - The specification states 0.07 lines per cycle for the block, from 8
        eviction trackers and a snoop round trip of about 105 cycles.
-     - ``coh_evict_rate``
+     - ``coh_evict_rate`` (a filter of 16 sets, so that it fills in 512 reads.
+       The rate is bound by the eight eviction trackers and the snoop round
+       trip, and with 64 sets against at most eight evictions in flight no set
+       waits with every way evicting, so it is the rate of the full filter). It
+       fails at 0.060 lines per cycle, with every read evicting a clean line
    * - S9
      - A requester fail-stops after its RD_OWN has recorded it exclusive but
        before its RD_DATA is packed. Poisoning the line, as for a lost
@@ -677,7 +703,8 @@ tests named in the last column are not written yet.
      - Low
      - The tracker removes its own grant at the head of its line and
        retires without a response.
-     - ``model/coh_msg.m`` run with a crash, ``coh_requester_crash``
+     - ``model/coh_msg.m`` run with a crash, ``coh_requester_crash``. The test
+       is not written yet, because this version has no fail-stop sweep
    * - S10
      - A MAP of a host that is still LEAVING the same extent gives it a
        second place, and the end of the old leave then removes the new
@@ -685,7 +712,8 @@ tests named in the last column are not written yet.
      - Low
      - MAP is refused while the host is in the member mask, LEAVING
        included.
-     - ``coh_map_leaving``
+     - ``coh_map_leaving``, not written yet, because this version refuses the
+       UNMAP of a member
    * - S11
      - Host A's RD_OWN X reads memory, and its R response wakes B's RD_REQ
        X, as a private chain does. B's lookup finds A exclusive and sends a
@@ -696,8 +724,11 @@ tests named in the last column are not written yet.
      - A tracker of a shared line wakes the next tracker of its line only
        once its response has been packed, so a BI_SNP decided after a
        request always follows that request's response.
-     - ``model/coh_msg.m``, ``coh_own_credit_hold`` (A withholds
-       read-data credits while B reads the line)
+     - ``model/coh_msg.m``, ``coh_own_credit_hold`` (A withholds its credits
+       while B reads or takes the line, once with an RD_OWN waiting and once
+       with a WR_FULL and an RD_REQ waiting). The BI_SNP reaches A only after
+       the held responses, but the test fails on the tracker assertion
+       ``a_write_done_issued`` at its snoop data write
    * - S12
      - A host has answered 16 snoops with data while a memory port holds
        AWREADY low, so the chip returns none of its class-C credits. The
@@ -706,7 +737,8 @@ tests named in the last column are not written yet.
      - Medium
      - The snoop timer also stops while the host holds no chip class-C
        credit.
-     - ``coh_snoop_credit_wait``
+     - ``coh_snoop_credit_wait``, not written yet, because this version has no
+       snoop timeout
    * - S13
      - Member A's WB X passes the filter, which frees A's exclusive entry,
        and A's port fail-stops before the write is issued. A fail-stop
@@ -715,8 +747,9 @@ tests named in the last column are not written yet.
      - High
      - A tracker that has passed the filter carries out its memory
        operation whatever happens to its requester's port.
-     - ``model/coh_msg.m`` run with a crash, ``coh_model_crash_writeback``,
-       ``coh_requester_crash``
+     - ``model/coh_msg.m`` run with a crash, ``coh_model_crash_writeback`` and
+       ``coh_requester_crash``. The two tests are not written yet, because this
+       version has no fail-stop sweep
    * - S14
      - A member fail-stops after answering a snoop with data that is still
        in its write data buffer, and its restart resets the buffer before
@@ -724,7 +757,8 @@ tests named in the last column are not written yet.
      - High
      - A restart also waits until the host's buffer holds no snoop data
        (``COH_BUSY``).
-     - ``coh_restart_snoop_data``
+     - ``coh_restart_snoop_data``, not written yet, because this version has no
+       fail-stop sweep
    * - S15
      - A double-bit error in a filter way loses its tag and holders. B's
        read of that line then misses and returns the old value with OK, and
@@ -732,7 +766,7 @@ tests named in the last column are not written yet.
      - Medium
      - Coherence is declared lost. Every later shared access gets ERROR
        until every member has left, and the filter is then cleared.
-     - ``coh_filter_dbe``
+     - ``coh_filter_dbe``, not written yet
    * - S16
      - A member whose port has ``ENABLE`` cleared, or whose training
        timeout is off, never has its snoops timed out, so the other hosts'
@@ -756,10 +790,11 @@ tests named in the last column are not written yet.
        one, and free eviction trackers go to the waiting trackers in the
        order of their lookups.
      - ``model/coh_filter.m``, in which a miss that cannot evict leaves the
-       queue (its one eviction tracker never has a backlog),
-       ``coh_evict_backlog`` (the filter reduced to one set, more
-       misses than eviction trackers, and trackers of the victim lines
-       ahead of their eviction trackers)
+       queue (its one eviction tracker never has a backlog), and
+       ``coh_evict_backlog`` (one set of eight ways held by one host, 16
+       misses, and reads and writes of the victim lines by two other hosts
+       among them). Every request completes, but the test fails on the tracker
+       assertion ``a_write_done_issued`` at its snoop data writes
    * - S18
      - Members A and B. A holds L exclusive and dirty, and B's RD_OWN L
        records B, removes A and sends a BI_SNP that waits for A's class-C
@@ -775,10 +810,10 @@ tests named in the last column are not written yet.
        is not yet written. After the last member's leave the zero-fill
        starts only when no tracker on a line of the extent is left.
      - ``model/coh_msg.m`` run with a leave, ``coh_model_leave_snoop``,
-       ``coh_leave_snoop_pending``
-       (UNMAP while a snoop of the member waits for a class-C credit, with
-       a WB after the UNMAP, a new mapping of the index, and the last
-       member leaving)
+       ``coh_leave_snoop_pending`` (UNMAP while a snoop of the member waits for
+       a class-C credit, with a WB after the UNMAP, a new mapping of the index,
+       and the last member leaving). The two tests are not written yet, because
+       this version refuses the UNMAP of a member
    * - S19
      - Line L is poisoned. A's RD_OWN L records A exclusive and returns
        POISON, and no rule stops A installing the line, writing 8 bytes of
@@ -790,9 +825,9 @@ tests named in the last column are not written yet.
        the line I and writes it only uncached, so a partial write keeps the
        poison. WB and BI_RSP_DATA need no poison status, because a host
        never holds a bad line.
-     - ``coh_poison_read`` (RD_REQ and RD_OWN of a poisoned line and of a
-       line whose read times out, then a partial write by the reader and a
-       read by another host)
+     - ``coh_poison_read`` (RD_REQ and RD_OWN of a poisoned line and of a line
+       whose read times out, then a partial write by the reader and a read by
+       another host), not written yet
    * - S20
      - Member A holds L exclusive and dirty when the extent-table sweep
        finds a double-bit error in A's entry and writes it invalid. A stays
@@ -803,8 +838,8 @@ tests named in the last column are not written yet.
      - A member's entry with a double-bit error is rebuilt from the
        shared-extent table and written back, and the request that found the
        error is translated with the rebuilt entry.
-     - ``coh_table_dbe_member`` (a double-bit error forced in a member's
-       entry, found once by a WB and once by the sweep)
+     - ``coh_table_dbe_member`` (a double-bit error forced in a member's entry,
+       found once by a WB and once by the sweep), not written yet
    * - S21
      - An eviction tracker snoops A, which answers BI_RSP_DATA, and the
        snoop data write gets an AXI error response. The eviction tracker
@@ -818,9 +853,10 @@ tests named in the last column are not written yet.
        code 6 or 7, and the line is then written poisoned once the failed
        write's B response has arrived. Records of eviction and sweep
        trackers go to the global queue.
-     - ``coh_snoop_write_error`` (AXI error and timeout on the snoop data
-       write of an eviction tracker and of a host tracker, then reads by
-       other hosts)
+     - ``coh_snoop_write_error`` (AXI error and timeout on the snoop data write
+       of an eviction tracker and of a host tracker, then reads by other
+       hosts), not written yet. The memory model has no error response for a
+       write
    * - S22
      - A holds L exclusive and dirty when a filter double-bit error sets
        ``LOST``. The leaves end after their drain without a snoop, the
@@ -831,8 +867,9 @@ tests named in the last column are not written yet.
      - Host obligation: once coherence is lost, every host drops every line
        of its shared extents without writing it back, before any member is
        unmapped.
-     - ``coh_lost_rejoin`` (``LOST`` with dirty lines cached, the recovery,
-       and the extent shared again)
+     - ``coh_lost_rejoin`` (``LOST`` with dirty lines cached, the recovery, and
+       the extent shared again), not written yet, because this version refuses
+       the UNMAP of a member
    * - S23
      - A's RD_OWN L1 reserves a victim and waits for the eviction when A's
        port fail-stops. Whether the tracker has passed the filter is not
@@ -846,9 +883,10 @@ tests named in the last column are not written yet.
        because every way of its set is evicting, has not passed the filter
        and is cancelled. The eviction tracker's second pass then frees the
        reserved way instead of installing the line.
-     - ``model/coh_msg.m`` run with a crash,
-       ``coh_requester_crash_victim`` (the filter reduced to one set, and
-       the requester fail-stops while its tracker waits for an eviction)
+     - ``model/coh_msg.m`` run with a crash, ``coh_requester_crash_victim``
+       (the filter reduced to one set, and the requester fail-stops while its
+       tracker waits for an eviction). The test is not written yet, because
+       this version has no fail-stop sweep
    * - S24
      - Nothing writes the filter after reset, and its RAM powers up with
        any contents. The first lookup reads garbage, so a double-bit error
@@ -857,8 +895,12 @@ tests named in the last column are not written yet.
      - High
      - After reset the block writes every way invalid, one set per cycle,
        before ``INIT_DONE`` rises, with ``CLEARING`` set meanwhile.
-     - ``coh_reset_filter`` (random initial state, and a shared access in
-       the first cycle after ``INIT_DONE``)
+     - ``coh_reset_filter`` (random initial state, ``CLEARING`` seen before
+       ``INIT_DONE``, then reads of every set of every slice that must snoop
+       nobody, evict nothing and correct nothing). Its checks pass, but the
+       test fails on the assertion ``a_raddr_range`` of a write data buffer
+       RAM, which fires in reset from the random state, as it does on the
+       released block
    * - S25
      - Four hosts read the same shared lines in step. A tracker of a shared
        line lets the next one look up only after its response is packed,
@@ -876,16 +918,16 @@ tests named in the last column are not written yet.
        before its lookup that it will neither snoop nor write. The figure
        is measured with the hosts on lines of their own and on the same
        lines.
-     - ``coh_measure`` (both workloads). Neither model overlaps reads of
-       one line
+     - ``coh_measure`` (both workloads), failing as row S5 says. Neither model
+       overlaps reads of one line
    * - S26
      - ``SCRUB_DROPS`` counts write-backs dropped because their extent is
        no longer OWNED or CLEAN, while the specification keeps the
        write-backs of SHARED extents.
      - Low
      - ``SCRUB_DROPS`` names OWNED, CLEAN or SHARED.
-     - ``coh_scrub_shared`` (a corrected read of a shared line is written
-       back and not counted as dropped)
+     - ``coh_scrub_shared`` (corrected reads of shared lines are written back
+       and not counted as dropped). It passes
    * - S27
      - The specification has the tracker that writes the poison raise code
        19, and the register map has the filter slices raise it, so neither
@@ -893,8 +935,9 @@ tests named in the last column are not written yet.
      - Low
      - The tracker that writes the poison raises code 19 when the write's
        B response arrives with OKAY. The slices raise only code 20.
-     - ``coh_crash_exclusive``, which checks the code 19 records against
-       the lines written poisoned
+     - ``coh_crash_exclusive``, which checks the code 19 records against the
+       lines written poisoned, not written yet, because this version has no
+       fail-stop sweep
    * - S28
      - The filter way width is given as 36 bits at 512 sets, which holds
        only for the default device, so at the test sizes a testbench cannot
@@ -902,8 +945,8 @@ tests named in the last column are not written yet.
      - Low
      - The tag is sized for the default device whatever ``DEVICE_LOG2`` is,
        so a way takes 45 - log2(``FILTER_SETS``) bits.
-     - ``coh_filter_dbe`` at the test sizes (two bits flipped in one way,
-       and one bit in each of two ways)
+     - ``coh_filter_dbe`` at the test sizes (two bits flipped in one way, and
+       one bit in each of two ways), not written yet
    * - S29
      - Both hosts leave. Host 1 holds line 1 dirty after its UNMAP and
        writes it back. The WB, taken after the UNMAP, frees the entry but
@@ -916,7 +959,8 @@ tests named in the last column are not written yet.
        the extent, write-backs taken while it was LEAVING included. The
        zero-fill wait of S18 already kept this case from losing data.
      - ``model/coh_msg.m`` run with a leave,
-       ``coh_model_leave_last_writeback``
+       ``coh_model_leave_last_writeback``. The test is not written yet, because
+       this version refuses the UNMAP of a member
    * - S30
      - One set of one way holds line 0, which host 0's RD_OWN of line 2
        makes the victim. Its eviction tracker joins line 0's chain behind
@@ -928,7 +972,10 @@ tests named in the last column are not written yet.
      - A miss that finds every way of its set evicting leaves the queue,
        keeping its place in its line's chain, and is looked up again when
        an eviction of that set ends.
-     - ``model/coh_filter.m``, ``coh_model_all_ways_evicting``
+     - ``model/coh_filter.m``, ``coh_model_all_ways_evicting`` (one set of one
+       way: while the only way is evicting and its holder answers 600 cycles
+       late, a miss of another line waits and a write of a line with no entry
+       completes). It passes
    * - S31
      - Host 1's lookup of line 1 writes its set in the cycle in which host
        0's lookup of line 0 reads it, and the filter RAM returns the set as
@@ -937,4 +984,6 @@ tests named in the last column are not written yet.
      - High
      - A lookup starts no earlier than the cycle after its set's write,
        with no bypass.
-     - ``model/coh_filter.m``, ``coh_model_same_set_back_to_back``
+     - ``model/coh_filter.m``, ``coh_model_same_set_back_to_back`` (one set of
+       two ways, misses of two hosts 0 to 4 cycles apart, then a write of each
+       line that must snoop its reader). It passes

@@ -1454,7 +1454,7 @@ task automatic test_coh_model_victim_reinstall();
   for (int round = 0; round < rounds; round++) begin
     bit alone;
     bit unused;
-    int delay = -12 + 4 * round;
+    int delay = -12 + 2 * round;
     coh_reinstall_round(slots, round, delay, 0, alone);
     coh_reinstall_round(slots, round, delay, 1, unused);
     if (alone) reached++;

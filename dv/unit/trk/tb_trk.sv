@@ -701,6 +701,7 @@ module tb_trk
   int coh_evict_wait[TRACKERS];
   bit coh_lost = 1'b0;
   int coh_poison_pct = 0;
+  bit coh_failed[NUM_HOSTS];
   int poison_expected = 0;
   int poison_seen = 0;
   dline_t poison_lines[$];
@@ -745,6 +746,8 @@ module tb_trk
     exp_op[h][t] = req_op_e'(item.op);
     exp_data[h][t] = item.value;
     exp_status[h][t] = RSP_OK;
+    // A fail-stopped port's requests are taken and dropped
+    if (coh_failed[h]) return;
     e.h = h;
     e.t = t;
     e.rd_req = item.op == REQ_RD;
@@ -807,7 +810,10 @@ module tb_trk
     a.done.host = HOST_W'(h);
     coh_snoops_out[trk]++;
     slot = -1;
-    if (was_e && $urandom_range(0, 99) < coh_poison_pct / 2) begin
+    if (coh_failed[h]) begin
+      // Completed without data; the test's failed host is never E
+      if (was_e) fail("a fail-stopped host held a line E");
+    end else if (was_e && $urandom_range(0, 99) < coh_poison_pct / 2) begin
       // The holder's port fail-stopped: answered without data, line poisoned
       a.done.poison = 1'b1;
       coh_poison(trk, line);
@@ -848,6 +854,7 @@ module tb_trk
   function automatic void coh_apply(input int h, input int t);
     dline_t line;
     line = exp_line[h][t];
+    if (coh_failed[h]) return;
     exp_decided[h][t] = 1'b1;
     if (trace_line == line)
       $display("TRACE %0d apply host %0d tag %0d op %0d data %h ref %h", cycle, h, t, exp_op[h][t],
@@ -962,7 +969,7 @@ module tb_trk
 
     // Host requests pass in the order of their line
     t = int'(u_dut.tag_r[q.trk]);
-    if (!coh_line.exists(q.dline)) begin
+    if (!coh_line.exists(q.dline) && !coh_failed[h]) begin
       fail($sformatf("lookup of tracker %0d on a line with no request", q.trk));
       return r;
     end
@@ -971,11 +978,20 @@ module tb_trk
       bit early;
       at = -1;
       early = 1'b0;
+      // A tracker of a fail-stopped host that was already in its slice's
+      // queue is looked up outside the order the testbench keeps
+      if (coh_failed[h]) begin
+        coh_entry_t e;
+        e = '{h: h, t: t, rd_req: 1'b1, go: 1'b0, passed: 1'b0};
+        coh_line[q.dline].push_front(e);
+      end
       for (int i = 0; i < coh_line[q.dline].size(); i++) begin
         if (at < 0 && !coh_line[q.dline][i].passed) at = i;
       end
-      if (at < 0 || coh_line[q.dline][at].h != h || coh_line[q.dline][at].t != t) begin
-        fail($sformatf("host %0d tag %0d looked up out of its line's order", h, t));
+      if (coh_failed[h]) begin
+        at = 0;
+      end else if (at < 0 || coh_line[q.dline][at].h != h || coh_line[q.dline][at].t != t) begin
+        fail($sformatf("host %0d tag %0d looked up out of its line's order (line %h head host %0d tag %0d)", h, t, q.dline, at >= 0 ? coh_line[q.dline][at].h : -1, at >= 0 ? coh_line[q.dline][at].t : -1));
         return r;
       end
       for (int i = 0; i < at; i++) begin
@@ -1024,6 +1040,7 @@ module tb_trk
           end
           coh_results[r.res]++;
           if (r.res == CR_VICTIM) coh_line[q.dline][at].passed = 1'b1;
+          if (coh_failed[h]) coh_line[q.dline].delete(at);
           return r;
         end
         fw_valid[p][set][w] = 1'b1;
@@ -1084,6 +1101,11 @@ module tb_trk
       if (r.res != CR_STALE && (r.snoop != '0 || r.poison != '0)) r.res = CR_SNOOP;
       coh_line[q.dline][at].passed = 1'b1;
       coh_line[q.dline][at].go = r.res == CR_GO;
+      if (coh_failed[h]) begin
+        coh_line[q.dline].delete(at);
+        coh_results[r.res]++;
+        return r;
+      end
       if (r.res == CR_STALE) begin
         coh_stale++;
         exp_decided[h][t] = 1'b1;
@@ -1193,6 +1215,60 @@ module tb_trk
     while (!rd_valid[1][0]) @(posedge clk);
     latency = cycle - start;
     drain_all("idle read");
+  endtask
+
+  // A host with shared reads fail-stops; its trackers retire and the other
+  // hosts' requests to the same lines go on
+  task automatic test_shared_failstop();
+    int start;
+    for (int i = 0; i < 1200; i++) begin
+      int h;
+      h = int'($urandom_range(0, NUM_HOSTS - 1));
+      send(h, h == 2 ? REQ_RD : random_shared_op(),
+           shared_line(int'($urandom_range(0, 11)), int'($urandom_range(0, 3))), DE_NONE, 1'b1);
+      if ($urandom_range(0, 2) == 0) @(posedge clk);
+    end
+    wait_cycles(200);
+    $display("[%0d] shared fail-stop: host 2 stops with %0d live requests", cycle, live_count(2));
+    if (live_count(2) == 0) fail("host 2 has nothing outstanding at its fail-stop");
+    fail_stop[2] <= 1'b1;
+    host_enable[2] = 1'b0;
+    coh_failed[2] = 1'b1;
+    foreach (coh_line[line]) begin
+      for (int i = coh_line[line].size() - 1; i >= 0; i--) begin
+        if (coh_line[line][i].h == 2) coh_line[line].delete(i);
+      end
+    end
+    @(posedge clk);
+    failed[2] = 1'b1;
+    start = cycle;
+    while (host_busy[2] && cycle - start < 20000) @(posedge clk);
+    $display("MEASURE shared_failstop_retire %0d cycles", cycle - start);
+    if (host_busy[2]) fail("host 2 trackers never retire");
+
+    // The other hosts finish, then host 2 restarts
+    while (host_q[2].size() > 0) void'(host_q[2].pop_front());
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      exp_live[2][i] = 1'b0;
+      exp_shared[2][i] = 1'b0;
+      tag_busy[2][i] = 1'b0;
+    end
+    while (!all_quiet()) @(posedge clk);
+    ops_expected = ops_issued;
+    fail_stop[2] <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    failed[2] = 1'b0;
+    coh_failed[2] = 1'b0;
+    host_enable[2] = 1'b1;
+    for (int i = 0; i < 400; i++) begin
+      int h;
+      h = int'($urandom_range(0, NUM_HOSTS - 1));
+      send(h, h == 2 ? REQ_RD : random_shared_op(),
+           shared_line(int'($urandom_range(0, 11)), int'($urandom_range(0, 3))), DE_NONE, 1'b1);
+    end
+    drain_all("shared fail-stop");
+    coh_report("shared fail-stop");
   endtask
 
   // Coherence lost: every shared request gets an ERROR response
@@ -2393,6 +2469,7 @@ module tb_trk
       "shared_read": test_shared(12, 2000, 1'b1);
       "shared_wide": test_shared(200, 3000, 1'b0);
       "shared_lost": test_shared_lost();
+      "shared_failstop": test_shared_failstop();
       "shared_poison": test_shared_poison();
       default:      fail({"unknown test ", test_name});
     endcase

@@ -630,6 +630,22 @@ package jpm_tb_cache_pkg;
       return count;
     endfunction
 
+    // Take back a write-back that is queued but not yet packed, so the line
+    // is E dirty again. Sent after the answer it could only be stale.
+    function void unsend_wb(bit [39:0] addr);
+      for (int n = 0; n < out_q.size(); n++) begin
+        int tag = out_q[n].tag;
+        if (out_q[n].opcode != TB_OP_WB || tag_use[tag].raw || tag_use[tag].addr != addr) continue;
+        lines[addr].state = TB_LS_E;
+        lines[addr].dirty = 1'b1;
+        lines[addr].data = out_q[n].data;
+        out_q.delete(n);
+        release_tag(tag);
+        if (tag_use[tag].op >= 0) finish(tag_use[tag].op, TB_ST_OK, '0);
+        return;
+      end
+    endfunction
+
     // BI_SNP: answer by the first row of the host obligations that applies
     function void take_snoop(bit [7:0] id, bit [39:0] addr, longint pin);
       tb_answer_t answer;
@@ -645,6 +661,7 @@ package jpm_tb_cache_pkg;
         problem($sformatf("BI_SNP for line %h of extent %0d, which this host is not a member of", addr,
                           addr >> (extent_log2 - 6)));
       touch(addr);
+      unsend_wb(addr);
       state = lines[addr].state;
       dirty = lines[addr].dirty;
       answer.message = '{opcode: TB_OP_BI_RSP, tag: id, status: TB_ST_OK, addr: '0, mask: '1, data: '0};

@@ -266,8 +266,10 @@ module tb_top #(
         write_user.delete();
       end else begin
         if (arvalid[p] && arready[p]) read_line[arid[p]].push_back(longint'(araddr[p] >> 6));
-        if (rvalid[p] && rready[p] && read_line[rid[p]].size() != 0)
-          coh.axi_read(p, read_line[rid[p]].pop_front(), rdata[p], ruser[p], cycle);
+        if (rvalid[p] && rready[p]) begin
+          if (read_line[rid[p]].size() == 0) fail($sformatf("axi%0d: R beat of ID %0d with no read open", p, rid[p]));
+          else coh.axi_read(p, read_line[rid[p]].pop_front(), rdata[p], ruser[p], cycle);
+        end
         if (awvalid[p] && awready[p]) write_line.push_back(longint'(awaddr[p] >> 6));
         if (wvalid[p] && wready[p]) begin
           write_data.push_back(wdata[p]);

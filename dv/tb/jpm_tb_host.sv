@@ -285,8 +285,9 @@ module jpm_tb_host
 
   // Chip side of the loopback self-test
   typedef struct {
-    tb_msg_t message;
-    longint  ready;
+    tb_msg_t   message;
+    longint    ready;
+    bit [39:0] addr;
   } pending_rsp_t;
   pending_rsp_t chip_rsp_q[$];
   bit [511:0] chip_memory[bit [39:0]];
@@ -303,6 +304,9 @@ module jpm_tb_host
   bit chip_snoop_busy[TB_SNOOP_IDS];
   bit [39:0] chip_snoop_addr[TB_SNOOP_IDS];
   bit chip_snoop_e[TB_SNOOP_IDS];
+  longint chip_snoop_order[TB_SNOOP_IDS];
+  longint chip_answers_overtaking;
+  int chip_reads_open[bit [39:0]];
   int chip_snoops_out;
   longint chip_snoops_sent;
   longint chip_answers;
@@ -599,6 +603,7 @@ module jpm_tb_host
     chip_in_q.delete();
     for (int id = 0; id < TB_SNOOP_IDS; id++) chip_snoop_busy[id] = 1'b0;
     chip_snoops_out = 0;
+    chip_reads_open.delete();
   endfunction
 
   function automatic void reset_agent();
@@ -687,6 +692,7 @@ module jpm_tb_host
     chip_answers = 0;
     chip_answer_lines = 0;
     chip_stale_wbs = 0;
+    chip_answers_overtaking = 0;
     powered_off = 1'b0;
     mute_pending = 1'b0;
     muted = 1'b0;
@@ -1198,10 +1204,19 @@ module jpm_tb_host
     live_count--;
   endfunction
 
-  // Chip side: take a request, at once or behind the snoops of the directory
+  // Chip side: take a request, at once or behind the snoops of the directory.
+  // A host sends no request of a line while its read of the line waits for
+  // RD_DATA, which the chip side sees as a read whose RD_DATA is not yet packed.
   function automatic void chip_take_request(input tb_msg_t message);
-    if (chip_coherent) chip_in_q.push_back(message);
-    else chip_answer_request(message);
+    if (chip_coherent) begin
+      if (chip_reads_open.exists(message.addr) && chip_reads_open[message.addr] > 0)
+        fail($sformatf("%s of line %h while a read of it waits for RD_DATA", tb_msg_name(message.opcode),
+                       message.addr));
+      if (message.opcode == TB_OP_RD_REQ || message.opcode == TB_OP_RD_OWN) chip_reads_open[message.addr]++;
+      chip_in_q.push_back(message);
+    end else begin
+      chip_answer_request(message);
+    end
     if (class_b(message.opcode)) my_ret_b++;
     else my_ret_a++;
   endfunction
@@ -1234,6 +1249,7 @@ module jpm_tb_host
         default: if (!stale) chip_dir[message.addr] = TB_LS_I;
       endcase
     end
+    pending.addr = message.addr;
     chip_rsp_q.push_back(pending);
   endfunction
 
@@ -1254,6 +1270,7 @@ module jpm_tb_host
     chip_snoop_busy[id] = 1'b1;
     chip_snoop_addr[id] = addr;
     chip_snoop_e[id] = chip_state(addr) == TB_LS_E;
+    chip_snoop_order[id] = chip_snoops_sent;
     chip_dir[addr] = TB_LS_I;
     chip_snoops_out++;
     chip_snoops_sent++;
@@ -1271,6 +1288,11 @@ module jpm_tb_host
       return;
     end
     chip_answers++;
+    for (int other = 0; other < TB_SNOOP_IDS; other++)
+      if (chip_snoop_busy[other] && chip_snoop_order[other] < chip_snoop_order[id]) begin
+        chip_answers_overtaking++;
+        break;
+      end
     if (message.opcode == TB_OP_BI_RSP_DATA) begin
       chip_answer_lines++;
       if (!chip_snoop_e[id]) fail($sformatf("BI_RSP_DATA for snoop id %0d of line %h, which the host held S", id,
@@ -1317,6 +1339,7 @@ module jpm_tb_host
     if (CHIP_SIDE) begin
       while (chip_rsp_q.size() > 0 && chip_rsp_q[0].ready <= cycle && slots < TB_HDR_SLOTS) begin
         tb_msg_t message = chip_rsp_q[0].message;
+        bit [39:0] addr = chip_rsp_q[0].addr;
         bit data = message.opcode == TB_OP_RD_DATA;
         bit snoop = message.opcode == TB_OP_BI_SNP;
         if (data && lines == TB_DATA_SLOTS) break;
@@ -1333,22 +1356,27 @@ module jpm_tb_host
           chip_rsp_pin[message.tag] = last_beat_pin();
           send_count[message.tag] = 1;
         end
+        if (chip_coherent && data) chip_reads_open[addr]--;
       end
       return;
     end
 
-    // Snoop answers go first, so no request that waits for credits holds them up
-    while (cache.ans_q.size() > 0 && cache.ans_q[0].ready <= cycle && slots < TB_HDR_SLOTS) begin
-      tb_answer_t answer = cache.ans_q[0];
+    // Snoop answers go first, so no request that waits for credits holds them up.
+    // Each leaves once its delay is over, so with delays they leave out of order.
+    for (int n = 0; n < cache.ans_q.size() && slots < TB_HDR_SLOTS;) begin
+      tb_answer_t answer = cache.ans_q[n];
       bit data = answer.message.opcode == TB_OP_BI_RSP_DATA;
       longint waited = cycle - answer.taken;
-      if (data && lines == TB_DATA_SLOTS) break;
+      if (answer.ready > cycle || (data && lines == TB_DATA_SLOTS)) begin
+        n++;
+        continue;
+      end
       if (sent_c - peer_ret_c >= peer_limit_c) begin
         if (answer_overrun_left == 0) break;
         answer_overrun_left--;
         overrun_sent++;
       end
-      void'(cache.ans_q.pop_front());
+      cache.ans_q.delete(n);
       sent_c++;
       lines += data;
       slots++;
@@ -1696,9 +1724,11 @@ module jpm_tb_host
     if (!CHIP_SIDE && (control.credit_a != TB_CHIP_CREDIT_A || control.credit_b != TB_CHIP_CREDIT_B))
       fail($sformatf("the block grants %0d and %0d credits", control.credit_a, control.credit_b));
 
-    // A block without shared extents sends zero, which reads as a limit of one
+    // A block without shared extents sends zero, which reads as a limit of one.
+    // Once the block has granted 16, it must keep doing so.
     if (!CHIP_SIDE && peer_limit_c != TB_CHIP_CREDIT_C && (expect_class_c || peer_limit_c != 1))
       fail($sformatf("the block grants %0d class C credits", peer_limit_c));
+    if (!CHIP_SIDE && peer_limit_c == TB_CHIP_CREDIT_C) expect_class_c = 1'b1;
     if (session && control.resume) begin
       int span = tb_seq_diff(tail_seq, ack_ptr);
       if (tb_seq_diff(control.next_seq, ack_ptr) > span)

@@ -264,13 +264,14 @@ module jpm_tb_host_loop;
                      u_host.snoops_received, u_host.answers_sent, u_chip.chip_answers));
     if (u_host.late_answers != 0) fail($sformatf("%0d answers later than the bound", u_host.late_answers));
     if (u_chip.chip_snoops_sent == 0 || u_chip.chip_answer_lines == 0 || u_host.cache.wbs == 0 ||
-        u_chip.chip_stale_wbs == 0)
-      fail("the run made no snoop, no snoop data, no write-back or no stale write-back");
+        u_chip.chip_stale_wbs == 0 || u_chip.chip_answers_overtaking == 0)
+      fail("the run made no snoop, snoop data, write-back, stale write-back or answer out of order");
     $display("[%0d] cache: %0d loads checked (%0d hits), %0d stores, %0d writes, %0d WBs (%0d stale), %0d drops",
              u_host.cycle, coh_checked, u_host.cache.hits, u_host.cache.stores, u_host.cache.writes,
              u_host.cache.wbs, u_chip.chip_stale_wbs, u_host.cache.drops);
-    $display("[%0d] snoops: %0d sent, %0d with data, longest answer wait %0d cycles, %0d lines compared", u_host.cycle,
-             u_chip.chip_snoops_sent, u_chip.chip_answer_lines, u_host.max_answer_wait, coh_value.size());
+    $display("[%0d] snoops: %0d sent, %0d with data, %0d answers ahead of an older snoop, longest answer wait %0d",
+             u_host.cycle, u_chip.chip_snoops_sent, u_chip.chip_answer_lines, u_chip.chip_answers_overtaking,
+             u_host.max_answer_wait);
     checked += coh_checked;
   endtask
 
@@ -387,7 +388,7 @@ module jpm_tb_host_loop;
 
     // A chip side with a snoop directory, and a host whose snoop limit is small
     // enough for the chip side to wait for class-C credits
-    if (test == "loop_coh") begin
+    if (test == "loop_coh" || test == "loop_coh_noise") begin
       last_tag = 127;
       u_host.set_snoop_limit(2);
       u_host.cache.own_load_pct = 30;
@@ -434,7 +435,8 @@ module jpm_tb_host_loop;
         end
         while (pausing) traffic(100, 64);
       join
-    end else if (test == "loop_coh") begin
+    end else if (test == "loop_coh" || test == "loop_coh_noise") begin
+      if (test == "loop_coh_noise") u_host.set_ber(2e-6, 16);
       if (u_host.peer_limit_c != TB_CHIP_CREDIT_C || u_chip.peer_limit_c != 2)
         fail($sformatf("class C limits %0d and %0d", u_host.peer_limit_c, u_chip.peer_limit_c));
       fork
@@ -445,7 +447,7 @@ module jpm_tb_host_loop;
       traffic(test == "loop_basic" ? 400 : test == "loop_noise" ? 20000 : 1500, 64);
     end
     drain(30000);
-    if (test == "loop_coh") coh_finish();
+    if (test == "loop_coh" || test == "loop_coh_noise") coh_finish();
     pausing = 1'b0;
     if (test == "loop_pause") begin
       if (u_host.retrains != 0 || u_chip.retrains != 0 || u_host.crc_errors != 0 || u_chip.crc_errors != 0 ||

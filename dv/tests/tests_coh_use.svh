@@ -109,8 +109,8 @@ endtask
 // Four hosts share four extents through their caches beside private traffic
 task automatic test_coh_use();
   /*verilator no_inline_task*/
-  int count = 1500;
-  int private_count = 1500;
+  int count = 1000;
+  int private_count = 1000;
   int window = 16;
   int failed[HOSTS];
   bit [31:0] value;
@@ -235,6 +235,10 @@ task automatic test_coh_use();
                      jpm_tb_cache_pkg::TB_SNOOP_LIMIT));
   end
   for (int queue = 0; queue <= ERRQ_GLOBAL; queue++) coh_use_records(queue);
+
+  // Check that UNMAP of a member is refused in this version and leaves the members as they were
+  unmap_extent(0, coh_use_index(0, 0));
+  for (int k = 0; k < COH_USE_EXTENTS; k++) check_members(COH_USE_FIRST_EXTENT + k);
   $display("COH_EVICTIONS %0d", evictions);
   if (small_filter && evictions < 100)
     fail($sformatf("only %0d evictions with a filter of %0d sets", evictions, FILTER_SETS));

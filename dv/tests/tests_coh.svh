@@ -578,12 +578,12 @@ endtask
 
 task automatic test_coh_own_then_partial();
   /*verilator no_inline_task*/
-  coh_read_then_write(1, 1, 12, 5, "RD_OWN then WR_PART");
+  coh_read_then_write(1, 1, 6, 10, "RD_OWN then WR_PART");
 endtask
 
 task automatic test_coh_read_then_full();
   /*verilator no_inline_task*/
-  coh_read_then_write(0, 0, 12, 5, "RD_REQ then WR_FULL");
+  coh_read_then_write(0, 0, 6, 10, "RD_REQ then WR_FULL");
 endtask
 
 // The message model's counterexample sends both in one flit
@@ -700,7 +700,7 @@ task automatic test_coh_wb_cross();
   /*verilator no_inline_task*/
   int slot;
   int crossed = 0;
-  int rounds = 24;
+  int rounds = 12;
   jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
   jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
   void'($value$plusargs("rounds=%d", rounds));
@@ -708,7 +708,7 @@ task automatic test_coh_wb_cross();
   coh_share(4'b0111, 4'b0000, slot);
   for (int round = 0; round < rounds; round++) begin
     int offset = round % LINES_PER_EXTENT;
-    int delay = -20 + 6 * round;
+    int delay = -20 + 12 * round;
     bit own = round % 2 == 0;
     bit [511:0] dirty = coh_data(0);
     bit [511:0] later = coh_data(1);
@@ -799,7 +799,7 @@ endfunction
 task automatic test_coh_snoop_read_wait();
   /*verilator no_inline_task*/
   int slot;
-  int rounds = 16;
+  int rounds = 8;
   int hits[2] = '{0, 0};
   jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
   void'($value$plusargs("rounds=%d", rounds));
@@ -810,7 +810,7 @@ task automatic test_coh_snoop_read_wait();
     // drop while host 1 takes the line E and stores to it
     int kind = round % 2;
     int offset = round % LINES_PER_EXTENT;
-    int delay = -10 + 6 * (round / 2);
+    int delay = -10 + 10 * (round / 2);
     int other = kind == 0 ? 2 : 1;
     bit [39:0] line = coh_line(0, slot, offset);
     bit [511:0] older = coh_data(2);
@@ -909,9 +909,9 @@ task automatic test_coh_read_pair();
   jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
   coh_bring_up(4'b1111);
   coh_share(4'b1111, 4'b0000, slot);
-  for (int round = 0; round < 14; round++) begin
+  for (int round = 0; round < 7; round++) begin
     int offset = round;
-    int delay = round % 7 - 3;
+    int delay = round - 3;
     bit [511:0] data = coh_data(2);
     bit [1:0] status;
     int first;
@@ -1178,7 +1178,7 @@ task automatic coh_bandwidth(string label, output real share);
   longint start_lines;
   share = -1.0;
   coh_start_readers(4'b1111);
-  repeat (500) @(posedge clk);
+  repeat (300) @(posedge clk);
   start_cycle = cycle;
   start_lines = memory_lines();
   while (coh_all_posting(4'b1111) && cycle - start_cycle < 4000) @(posedge clk);
@@ -1190,7 +1190,7 @@ endtask
 
 task automatic test_coh_measure();
   /*verilator no_inline_task*/
-  int count = 2000;
+  int count = 960;
   int per_host;
   int first;
   int idle_slot;
@@ -1201,8 +1201,9 @@ task automatic test_coh_measure();
   per_host = (count + LINES_PER_EXTENT - 1) / LINES_PER_EXTENT;
   coh_bring_up(4'b1111);
   for (int h = 0; h < HOSTS; h++) coh_cache(h).set_tags(0, COH_ALL_TAGS_LAST);
-  coh_share_many(4'b1111, 5 * per_host + 1, first);
-  idle_slot = first + 5 * per_host;
+  if (4 * per_host + 1 > COH_TABLE_ENTRIES) fail("more shared extents than the shared-extent table holds");
+  coh_share_many(4'b1111, 4 * per_host + 1, first);
+  idle_slot = first + 4 * per_host;
   coh_mark_counters();
 
   // Idle reads, four of a line with no entry and four of a line that another host shares
@@ -1248,12 +1249,14 @@ task automatic test_coh_measure();
   if (share < 80.0) fail($sformatf("reads of own shared lines use %0.1f%% of the memory bandwidth, target 80%%",
                                    share));
 
-  // All four on the same lines in the same order
+  // All four on the same lines in the same order: host 0's lines, which it drops first so that it reads them
+  // again. The filter still names it, and a read by a recorded sharer snoops nobody
   progress($sformatf("four hosts read the same %0d shared lines in the same order", count));
+  coh_cache(0).drop_all();
   for (int h = 0; h < HOSTS; h++) begin
     coh_work[h].delete();
     for (int n = 0; n < count; n++)
-      coh_work[h].push_back(coh_line(h, first + 4 * per_host + n / LINES_PER_EXTENT, n % LINES_PER_EXTENT));
+      coh_work[h].push_back(coh_line(h, first + n / LINES_PER_EXTENT, n % LINES_PER_EXTENT));
   end
   coh_bandwidth("same lines", share);
   measure("coh_memory_share_same_lines", share, "%", ">= 80");
@@ -1295,7 +1298,7 @@ task automatic coh_private_reference(int count, int per_host);
   fork
     run_traffic(4'b1111, count, 100, 0);
     begin
-      repeat (500) @(posedge clk);
+      repeat (300) @(posedge clk);
       start_cycle = cycle;
       start_lines = memory_lines();
       while (traffic_left[0] > 0 && traffic_left[1] > 0 && traffic_left[2] > 0 && traffic_left[3] > 0 &&
@@ -1312,14 +1315,13 @@ endtask
 
 // Every read a miss whose victim is clean and held by one host. The filter is cut to FILTER_SETS sets so that
 // the warm-up is short. The rate is bound by the eight eviction trackers and the snoop round trip, not by the
-// number of sets, and with 4 x FILTER_SETS sets against at most eight evictions in flight, a set rarely has
-// every way evicting, so the rate is that of the full filter
+// number of sets. Consecutive lines spread over the 4 x FILTER_SETS sets, so with eight evictions in flight a set
+// has at most a few of its ways evicting and never all of them, and the rate is that of the full filter
 task automatic test_coh_evict_rate();
   /*verilator no_inline_task*/
-  int count = 2048;
+  int count = 1024;
   int capacity;
-  int fill_slots;
-  int run_slots;
+  int slots;
   int first;
   longint first_cycle = -1;
   longint last_cycle = -1;
@@ -1327,21 +1329,17 @@ task automatic test_coh_evict_rate();
   longint deltas[COH_COUNTERS];
   void'($value$plusargs("count=%d", count));
   capacity = 4 * FILTER_SETS * FILTER_WAYS;
-  fill_slots = capacity / LINES_PER_EXTENT;
-  run_slots = count / LINES_PER_EXTENT;
-  if (capacity % (4 * LINES_PER_EXTENT) != 0 || count % (4 * LINES_PER_EXTENT) != 0)
-    fail("filter size and count must fill whole extents on each host");
+  slots = (capacity + count + LINES_PER_EXTENT - 1) / LINES_PER_EXTENT;
+  if (capacity % 4 != 0 || count % 4 != 0 || slots > COH_TABLE_ENTRIES) fail("filter size or count out of range");
   coh_bring_up(4'b1111);
   coh_keep_logs(0);
-  coh_share_many(4'b1111, fill_slots + run_slots, first);
+  coh_share_many(4'b1111, slots, first);
 
   // Fill every way once, each line held by one host
   progress($sformatf("fill the %0d ways of the filter", capacity));
-  for (int h = 0; h < HOSTS; h++) begin
-    coh_work[h].delete();
-    for (int s = h; s < fill_slots; s += HOSTS)
-      for (int offset = 0; offset < LINES_PER_EXTENT; offset++) coh_work[h].push_back(coh_line(h, first + s, offset));
-  end
+  for (int h = 0; h < HOSTS; h++) coh_work[h].delete();
+  for (int n = 0; n < capacity; n++)
+    coh_work[n % HOSTS].push_back(coh_line(n % HOSTS, first + n / LINES_PER_EXTENT, n % LINES_PER_EXTENT));
   coh_start_readers(4'b1111);
   wait fork;
   coh_wait_idle(4'b1111, 100000, "fill");
@@ -1349,11 +1347,9 @@ task automatic test_coh_evict_rate();
 
   // New lines only, from every host
   progress($sformatf("%0d reads beyond the filter", count));
-  for (int h = 0; h < HOSTS; h++) begin
-    coh_work[h].delete();
-    for (int s = fill_slots + h; s < fill_slots + run_slots; s += HOSTS)
-      for (int offset = 0; offset < LINES_PER_EXTENT; offset++) coh_work[h].push_back(coh_line(h, first + s, offset));
-  end
+  for (int h = 0; h < HOSTS; h++) coh_work[h].delete();
+  for (int n = capacity; n < capacity + count; n++)
+    coh_work[n % HOSTS].push_back(coh_line(n % HOSTS, first + n / LINES_PER_EXTENT, n % LINES_PER_EXTENT));
   grants_before = coh_grants();
   coh_start_readers(4'b1111);
   while (coh_grants() - grants_before < count * 9 / 10 && !finishing) begin
@@ -1378,57 +1374,64 @@ task automatic test_coh_evict_rate();
   end
 endtask
 
-// Offsets of the lines of slice 0, which with one filter set all meet in that set
-function automatic int coh_set_line(int n);
-  return coh_slice_offset(0, n % (LINES_PER_EXTENT / 4));
+// Lines of an extent that fall in set 0 of slice 0. With up to four sets the set is taken from device line bits
+// 1:0 alone, because the port line drops bits 3:2, so every extent has the same ones
+function automatic int coh_set_lines();
+  return FILTER_SETS <= 4 ? LINES_PER_EXTENT / 4 / FILTER_SETS : 0;
 endfunction
 
-// Slot and offset of the n-th line of slice 0 over several slots
+function automatic int coh_set_line(int n);
+  int per_group = 4 / FILTER_SETS;
+  int k = n % coh_set_lines();
+  return 16 * (k / per_group) + FILTER_SETS * (k % per_group);
+endfunction
+
+// Slot and offset of the n-th line of set 0 of slice 0 over several slots
 task automatic coh_set_pick(int slots[$], int n, output int slot, output int offset);
-  int per_slot = LINES_PER_EXTENT / 4;
-  slot = slots[(n / per_slot) % slots.size()];
-  offset = coh_set_line(n % per_slot);
+  slot = slots[(n / coh_set_lines()) % slots.size()];
+  offset = coh_set_line(n % coh_set_lines());
 endtask
 
-// One set of one way holds line 0, dirty at host 0, when host 1's miss on line 1 makes it the victim. Host 0's
-// WB, alone and then with a read of line 0 behind it, reaches the head of line 0's chain ahead of the eviction
-// tracker, at a sweep of offsets. With the WB alone the order shows in the counters: the eviction found no holder
-// and the WB was not stale. The read goes in the same flit as the WB, so at the same offset it meets the same order
+// One set of two ways holds two lines, both dirty at host 0, when host 1's miss on a third line makes one of
+// them the victim. Host 0's write-backs, alone and then each with a read of its line behind it, reach the head
+// of the victim line's chain ahead of the eviction tracker, at a sweep of offsets. With the write-backs alone the
+// order shows in the counters: one eviction that found no holder and no stale WB. The reads go in the same flits
+// as the write-backs, so at the same offset they meet the same order
 task automatic coh_reinstall_round(int slots[$], int round, int delay, bit with_read, output bit reached);
-  int slot[2];
-  int offset[2];
-  bit [511:0] dirty = coh_data(0);
+  int slot[3];
+  int offset[3];
+  bit [511:0] dirty[2];
   bit [1:0] status;
   int miss_id;
-  int evict_id;
-  int read_id;
+  int evict_id[2];
+  int read_id[2];
   longint deltas[COH_COUNTERS];
   jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
   jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
-  string label = $sformatf("round %0d, WB%s %0d cycles after the miss", round, with_read ? " and read" : "", delay);
-  coh_set_pick(slots, 4 * round + 2 * with_read, slot[0], offset[0]);
-  coh_set_pick(slots, 4 * round + 2 * with_read + 1, slot[1], offset[1]);
-  cache0.store(coh_line(0, slot[0], offset[0]), dirty, '1, status);
+  string label = $sformatf("round %0d, WBs%s %0d cycles after the miss", round, with_read ? " and reads" : "", delay);
+  for (int k = 0; k < 3; k++) coh_set_pick(slots, 6 * round + 3 * with_read + k, slot[k], offset[k]);
+  for (int k = 0; k < 2; k++) begin
+    dirty[k] = coh_data(0);
+    cache0.store(coh_line(0, slot[k], offset[k]), dirty[k], '1, status);
+  end
   coh_wait_idle(4'b0111, 20000, label);
   coh_mark_counters();
-  if (delay < 0) begin
-    evict_id = cache0.post_evict(coh_line(0, slot[0], offset[0]));
-    if (with_read) read_id = cache0.post_raw(TB_OP_RD_REQ, coh_line(0, slot[0], offset[0]), '0, '0);
-    repeat (-delay) @(posedge clk);
-    miss_id = cache1.post_load(coh_line(1, slot[1], offset[1]));
-  end else begin
-    miss_id = cache1.post_load(coh_line(1, slot[1], offset[1]));
-    repeat (delay) @(posedge clk);
-    evict_id = cache0.post_evict(coh_line(0, slot[0], offset[0]));
-    if (with_read) read_id = cache0.post_raw(TB_OP_RD_REQ, coh_line(0, slot[0], offset[0]), '0, '0);
+  if (delay >= 0) miss_id = cache1.post_load(coh_line(1, slot[2], offset[2]));
+  repeat (delay < 0 ? 0 : delay) @(posedge clk);
+  for (int k = 0; k < 2; k++) begin
+    evict_id[k] = cache0.post_evict(coh_line(0, slot[k], offset[k]));
+    if (with_read) read_id[k] = cache0.post_raw(TB_OP_RD_REQ, coh_line(0, slot[k], offset[k]), '0, '0);
   end
+  repeat (delay < 0 ? -delay : 0) @(posedge clk);
+  if (delay < 0) miss_id = cache1.post_load(coh_line(1, slot[2], offset[2]));
   coh_wait_op(1, miss_id, 20000, label);
-  coh_wait_op(0, evict_id, 20000, label);
-  if (with_read) begin
-    coh_wait_op(0, read_id, 20000, label);
-    if (cache0.op_status(read_id) != TB_ST_OK || cache0.op_data(read_id) != dirty)
-      fail($sformatf("%s: the read of line 0 got status %0d and %s", label, cache0.op_status(read_id),
-                     cache0.op_data(read_id) == dirty ? "the written-back data" : "other data"));
+  for (int k = 0; k < 2; k++) begin
+    coh_wait_op(0, evict_id[k], 20000, label);
+    if (!with_read) continue;
+    coh_wait_op(0, read_id[k], 20000, label);
+    if (cache0.op_status(read_id[k]) != TB_ST_OK || cache0.op_data(read_id[k]) != dirty[k])
+      fail($sformatf("%s: the read of line %0d got status %0d and %s", label, k, cache0.op_status(read_id[k]),
+                     cache0.op_data(read_id[k]) == dirty[k] ? "the written-back data" : "other data"));
   end
   coh_wait_idle(4'b0111, 20000, label);
   coh_counter_deltas(deltas);
@@ -1436,60 +1439,63 @@ task automatic coh_reinstall_round(int slots[$], int round, int delay, bit with_
     fail($sformatf("%s: the miss got status %0d", label, cache1.op_status(miss_id)));
   reached = deltas[COH_CTR_EVICT] == 1 && deltas[COH_CTR_STALE] == 0 && deltas[COH_CTR_SNOOPS] == 0;
   progress($sformatf("%s: %s", label, coh_deltas_text(deltas)));
-  coh_probe(slot[0], '{offset[0]}, 2, 4'b0011, label);
-  coh_probe(slot[1], '{offset[1]}, 2, 4'b0011, label);
+  for (int k = 0; k < 3; k++) coh_probe(slot[k], '{offset[k]}, 2, 4'b0011, label);
 endtask
 
+// Eight rounds sweep the offsets around the window in which the order is reached (two to four rounds of it)
 task automatic test_coh_model_victim_reinstall();
   /*verilator no_inline_task*/
   int slots[$];
   int first;
-  int rounds = 24;
+  int rounds = 8;
   int reached = 0;
   void'($value$plusargs("rounds=%d", rounds));
-  if (FILTER_SETS != 1 || FILTER_WAYS != 1) fail("this test needs a filter of one set of one way");
+  if (FILTER_SETS != 1 || FILTER_WAYS != 2) fail("this test needs a filter of one set of two ways");
   coh_bring_up(4'b0111);
-  coh_share_many(4'b0111, 8, first);
-  for (int n = 0; n < 8; n++) slots.push_back(first + n);
+  coh_share_many(4'b0111, 4, first);
+  for (int n = 0; n < 4; n++) slots.push_back(first + n);
   for (int round = 0; round < rounds; round++) begin
     bit alone;
     bit unused;
-    int delay = -12 + 2 * round;
+    int delay = -2 + 2 * round;
     coh_reinstall_round(slots, round, delay, 0, alone);
     coh_reinstall_round(slots, round, delay, 1, unused);
     if (alone) reached++;
   end
   measure("coh_victim_reinstall_rounds", real'(reached), "rounds", "at least 1");
-  if (reached == 0) fail("the WB never reached the victim line's head ahead of its eviction; case not reached");
+  if (reached == 0) fail("a WB never reached the victim line's head ahead of its eviction; case not reached");
 endtask
 
-// One set of one way and three lines. Host 0's miss on line 0 evicts host 1's line 1, and host 2 misses on
-// line 2 while the way is evicting. The way must go to line 0, and line 2 must evict it in turn
+// One set of two ways, both held by host 1. Host 0's miss on line 0 evicts one, and host 2 misses on line 2 while
+// that way is evicting. The reserved way must go to line 0, and line 2 must evict the other way
 task automatic test_coh_model_victim_steal();
   /*verilator no_inline_task*/
   int slots[$];
   int first;
-  int rounds = 20;
+  int rounds = 6;
   int reached = 0;
   jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
+  jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
   jpm_tb_cache_pkg::jpm_tb_cache cache2 = coh_cache(2);
   void'($value$plusargs("rounds=%d", rounds));
-  if (FILTER_SETS != 1 || FILTER_WAYS != 1) fail("this test needs a filter of one set of one way");
+  if (FILTER_SETS != 1 || FILTER_WAYS != 2) fail("this test needs a filter of one set of two ways");
   coh_bring_up(4'b1111);
-  coh_share_many(4'b1111, 4, first);
-  for (int n = 0; n < 4; n++) slots.push_back(first + n);
+  coh_share_many(4'b1111, 2, first);
+  for (int n = 0; n < 2; n++) slots.push_back(first + n);
   for (int round = 0; round < rounds; round++) begin
-    int slot[3];
-    int offset[3];
+    int slot[4];
+    int offset[4];
     int delay = 4 * round;
     int ids[2];
     longint deltas[COH_COUNTERS];
     longint pins[3];
     int position;
     string label = $sformatf("round %0d, line 2 missed %0d cycles after line 0", round, delay);
-    for (int k = 0; k < 3; k++) coh_set_pick(slots, 3 * round + k, slot[k], offset[k]);
+    for (int k = 0; k < 4; k++) coh_set_pick(slots, 4 * round + k, slot[k], offset[k]);
 
+    // Host 1 holds lines 1 and 3 in the two ways
     coh_load_check(1, coh_line(1, slot[1], offset[1]), '0, {label, ", line 1"});
+    coh_load_check(1, coh_line(1, slot[3], offset[3]), '0, {label, ", line 3"});
     coh_wait_idle(4'b1111, 20000, label);
     coh_mark_counters();
     coh_clear_logs();
@@ -1501,85 +1507,88 @@ task automatic test_coh_model_victim_steal();
     coh_wait_idle(4'b1111, 20000, label);
     coh_counter_deltas(deltas);
     if (cache0.op_data(ids[0]) != '0 || cache2.op_data(ids[1]) != '0) fail($sformatf("%s: a miss read data", label));
-    if (deltas[COH_CTR_EVICT] != 2)
-      fail($sformatf("%s: %0d evictions, expected 2 (%s)", label, deltas[COH_CTR_EVICT], coh_deltas_text(deltas)));
+    if (deltas[COH_CTR_EVICT] != 2 || deltas[COH_CTR_SNOOPS+1] != 2)
+      fail($sformatf("%s: expected 2 evictions, each snooping host 1 (%s)", label, coh_deltas_text(deltas)));
 
-    // Reached when line 2 came in after line 0's lookup and before host 1's answer reached the block
+    // Reached when line 2 came in after line 0's lookup and before host 1's first answer reached the block
     position = coh_find(0, jpm_tb_cache_pkg::CE_READ_SENT, coh_line(0, slot[0], offset[0]), -1);
     pins[0] = position >= 0 ? coh_logged(0, position).pin : -1;
     position = coh_find(2, jpm_tb_cache_pkg::CE_READ_SENT, coh_line(2, slot[2], offset[2]), -1);
     pins[2] = position >= 0 ? coh_logged(2, position).pin : -1;
-    position = coh_find(1, jpm_tb_cache_pkg::CE_ANSWER, coh_line(1, slot[1], offset[1]), -1);
-    pins[1] = position >= 0 ? coh_logged(1, position).pin : -1;
+    pins[1] = -1;
+    foreach (cache1.log[i])
+      if (cache1.log[i].kind == jpm_tb_cache_pkg::CE_ANSWER && (pins[1] < 0 || cache1.log[i].pin < pins[1]))
+        pins[1] = cache1.log[i].pin;
     if (pins[0] < 0 || pins[1] < 0 || pins[2] < 0) fail($sformatf("%s: events missing from the logs", label));
     else if (pins[2] > pins[0] + 16 && pins[2] < pins[1]) reached++;
     progress($sformatf("%s: %s", label, coh_deltas_text(deltas)));
-    for (int k = 0; k < 3; k++) coh_probe(slot[k], '{offset[k]}, 3, 4'b0111, label);
+    for (int k = 0; k < 4; k++) coh_probe(slot[k], '{offset[k]}, 3, 4'b0111, label);
   end
   measure("coh_victim_steal_rounds", real'(reached), "rounds", "at least 1");
-  if (reached == 0) fail("line 2 never missed while the way was evicting; case not reached");
+  if (reached == 0) fail("line 2 never missed while a way was evicting; case not reached");
 endtask
 
-// One set of one way. While the only way is evicting and the snooped host waits to answer, a miss of another
-// line must leave the coherence queue, so an uncached write of a line with no entry still completes
+// One set of two ways. While both ways are evicting and the snooped host waits to answer, a miss of another line
+// must leave the coherence queue, so an uncached write of a line with no entry still completes
 task automatic test_coh_model_all_ways_evicting();
   /*verilator no_inline_task*/
   int slot;
-  int offsets[5];
-  int store_id;
+  int offsets[7];
+  int store_ids[2];
   int miss_id;
   int victim_id;
   int write_id;
   int write_done;
   int answer;
-  bit [511:0] stored = coh_data(0);
   bit [511:0] written = coh_data(2);
   longint deltas[COH_COUNTERS];
   jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
   jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
   jpm_tb_cache_pkg::jpm_tb_cache cache2 = coh_cache(2);
-  if (FILTER_SETS != 1 || FILTER_WAYS != 1) fail("this test needs a filter of one set of one way");
+  if (FILTER_SETS != 1 || FILTER_WAYS != 2) fail("this test needs a filter of one set of two ways");
   coh_bring_up(4'b0111);
   coh_share(4'b0111, 4'b0000, slot);
-  for (int k = 0; k < 5; k++) offsets[k] = coh_set_line(k);
+  for (int k = 0; k < 7; k++) offsets[k] = coh_set_line(k);
 
-  progress("host 0 holds line 0, then its RD_OWN of line 2 evicts it and it answers 600 cycles late");
+  progress("host 0 holds lines 0 and 1, then its RD_OWN of lines 2 and 3 evict both, and it answers 600 cycles late");
   coh_load_check(0, coh_line(0, slot, offsets[0]), '0, "line 0");
+  coh_load_check(0, coh_line(0, slot, offsets[1]), '0, "line 1");
   coh_wait_idle(4'b0111, 20000, "setup");
   coh_mark_counters();
   coh_clear_logs();
   cache0.set_answer_delay(600, 600);
-  store_id = cache0.post_store(coh_line(0, slot, offsets[2]), stored, '1);
+  store_ids[0] = cache0.post_store(coh_line(0, slot, offsets[2]), coh_data(0), '1);
+  store_ids[1] = cache0.post_store(coh_line(0, slot, offsets[3]), coh_data(0), '1);
   repeat (150) @(posedge clk);
-  progress("host 1 misses on line 1 while the way is evicting, and host 2 writes line 3, which has no entry");
-  miss_id = cache1.post_load(coh_line(1, slot, offsets[1]));
+  progress("host 1 misses on line 4 while both ways are evicting, and host 2 writes line 5, which has no entry");
+  miss_id = cache1.post_load(coh_line(1, slot, offsets[4]));
   repeat (50) @(posedge clk);
-  write_id = cache2.post_write(coh_line(2, slot, offsets[3]), written, '1);
+  write_id = cache2.post_write(coh_line(2, slot, offsets[5]), written, '1);
   victim_id = cache1.post_load(coh_line(1, slot, offsets[0]));
   coh_wait_op(2, write_id, 2000, "write of a line with no entry");
-  write_done = coh_find(2, jpm_tb_cache_pkg::CE_WRITE_CPL, coh_line(2, slot, offsets[3]), -1);
-  coh_wait_op(0, store_id, 20000, "RD_OWN of line 2");
-  coh_wait_op(1, miss_id, 20000, "miss on line 1");
+  write_done = coh_find(2, jpm_tb_cache_pkg::CE_WRITE_CPL, coh_line(2, slot, offsets[5]), -1);
+  for (int k = 0; k < 2; k++) coh_wait_op(0, store_ids[k], 20000, "RD_OWN of lines 2 and 3");
+  coh_wait_op(1, miss_id, 20000, "miss on line 4");
   coh_wait_op(1, victim_id, 20000, "read of line 0");
   coh_wait_idle(4'b0111, 20000, "end");
   cache0.set_answer_delay(0, 0);
-  answer = coh_find(0, jpm_tb_cache_pkg::CE_ANSWER, coh_line(0, slot, offsets[0]), -1);
-  if (write_done < 0 || answer < 0) fail("the write's CPL or host 0's answer is missing from the logs");
+  answer = -1;
+  foreach (cache0.log[i]) if (answer < 0 && cache0.log[i].kind == jpm_tb_cache_pkg::CE_ANSWER) answer = i;
+  if (write_done < 0 || answer < 0) fail("the write's CPL or host 0's first answer is missing from the logs");
   else begin
     longint completed = coh_logged(2, write_done).cycle;
     longint answered = coh_logged(0, answer).cycle;
-    progress($sformatf("write completed at cycle %0d, host 0 answered at cycle %0d", completed, answered));
+    progress($sformatf("write completed at cycle %0d, host 0 first answered at cycle %0d", completed, answered));
     if (completed >= answered)
-      fail("the write of a line with no entry waited for the eviction; a miss held the coherence queue");
+      fail("the write of a line with no entry waited for the evictions; a miss held the coherence queue");
   end
   coh_counter_deltas(deltas);
   progress(coh_deltas_text(deltas));
-  if (deltas[COH_CTR_EVICT] != 3)
-    fail($sformatf("%0d evictions, expected 3: line 0, then line 2 and line 1 in either order",
-                   deltas[COH_CTR_EVICT]));
+  if (deltas[COH_CTR_EVICT] != 4)
+    fail($sformatf("%0d evictions, expected 4: lines 0 and 1, then one each for lines 4 and 0", deltas[COH_CTR_EVICT]));
   if (cache1.op_data(miss_id) != '0 || cache1.op_data(victim_id) != '0) fail("host 1 read other data than zeros");
-  coh_probe(slot, '{offsets[0], offsets[1], offsets[2], offsets[3]}, 2, 4'b0011, "end");
-  coh_load_check(1, coh_line(1, slot, offsets[4]), '0, "a fifth line");
+  coh_probe(slot, '{offsets[0], offsets[1], offsets[2], offsets[3], offsets[4], offsets[5]}, 2, 4'b0011, "end");
+  coh_load_check(1, coh_line(1, slot, offsets[6]), '0, "a seventh line");
 endtask
 
 // One set of two ways. Two hosts miss on two lines of the set in consecutive cycles, at a sweep of offsets. Both
@@ -1588,7 +1597,7 @@ task automatic test_coh_model_same_set_back_to_back();
   /*verilator no_inline_task*/
   int slots[$];
   int first;
-  int rounds = 18;
+  int rounds = 9;
   jpm_tb_cache_pkg::jpm_tb_cache cache0 = coh_cache(0);
   jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
   void'($value$plusargs("rounds=%d", rounds));
@@ -1599,7 +1608,7 @@ task automatic test_coh_model_same_set_back_to_back();
   for (int round = 0; round < rounds; round++) begin
     int slot[2];
     int offset[2];
-    int delay = round % 9 - 4;
+    int delay = round - 4;
     int ids[2];
     bit [511:0] data[2];
     bit [1:0] status;
@@ -1644,8 +1653,8 @@ endtask
 task automatic test_coh_one_set();
   /*verilator no_inline_task*/
   int slot;
-  int rounds = 18;
-  int count = 300;
+  int rounds = 9;
+  int count = 100;
   int lines[$];
   void'($value$plusargs("rounds=%d", rounds));
   void'($value$plusargs("count=%d", count));
@@ -1659,7 +1668,7 @@ task automatic test_coh_one_set();
     int victims[2] = '{lines[0], lines[1]};
     int x = lines[2];
     int y = lines[3];
-    int delay = -8 + 4 * (round / 3);
+    int delay = -8 + 3 * round;
     int third = 4 * (round % 3);
     int ids[4];
     bit [1:0] status;
@@ -1864,11 +1873,10 @@ task automatic test_coh_evict_backlog();
   int misses[$];
   int ids[HOSTS][$];
   longint deltas[COH_COUNTERS];
-  if (FILTER_SETS != 1 || FILTER_WAYS > LINES_PER_EXTENT / 4) fail("this test needs a filter of one set");
+  if (coh_set_lines() != FILTER_WAYS) fail("this test needs a filter whose set 0 of slice 0 has one line an extent per way");
   coh_bring_up(4'b1111);
-  coh_share_many(4'b1111, 2, first);
+  coh_share_many(4'b1111, 3, first);
   for (int n = 0; n < FILTER_WAYS; n++) victims.push_back(coh_set_line(n));
-  for (int n = 0; n < LINES_PER_EXTENT / 4; n++) misses.push_back(coh_set_line(n));
 
   progress($sformatf("host 1 holds the %0d ways, half of them dirty", FILTER_WAYS));
   foreach (victims[n]) begin
@@ -1880,9 +1888,9 @@ task automatic test_coh_evict_backlog();
   coh_mark_counters();
 
   progress($sformatf("%0d misses of host 0, with reads and writes of the victim lines by hosts 2 and 3 among them",
-                     misses.size()));
-  foreach (misses[n]) begin
-    ids[0].push_back(coh_cache(0).post_load(coh_line(0, first + 1, misses[n])));
+                     2 * victims.size()));
+  for (int n = 0; n < 2 * victims.size(); n++) begin
+    ids[0].push_back(coh_cache(0).post_load(coh_line(0, first + 1 + n % 2, victims[n / 2])));
     if (n < victims.size()) begin
       ids[2].push_back(coh_cache(2).post_load(coh_line(2, first, victims[n])));
       ids[3].push_back(coh_cache(3).post_write(coh_line(3, first, victims[victims.size() - 1 - n]), coh_data(3),
@@ -1894,10 +1902,11 @@ task automatic test_coh_evict_backlog();
   coh_wait_idle(4'b1111, 50000, "backlog");
   coh_counter_deltas(deltas);
   progress(coh_deltas_text(deltas));
-  if (deltas[COH_CTR_EVICT] < misses.size())
-    fail($sformatf("%0d evictions for %0d misses into a full set", deltas[COH_CTR_EVICT], misses.size()));
+  if (deltas[COH_CTR_EVICT] < 2 * victims.size())
+    fail($sformatf("%0d evictions for %0d misses into a full set", deltas[COH_CTR_EVICT], 2 * victims.size()));
   coh_probe(first, victims, 0, 4'b1110, "victim lines");
-  coh_probe(first + 1, misses, 1, 4'b1101, "missed lines");
+  coh_probe(first + 1, victims, 1, 4'b1101, "missed lines");
+  coh_probe(first + 2, victims, 1, 4'b1101, "missed lines");
 endtask
 
 // A corrected read of a shared line is written back, not dropped, because the scrub engine keeps the

@@ -34,11 +34,18 @@ COVERAGE_DATA_FMT   = +verilator+coverage+file+{file}
 
 .PHONY: coverage
 
-# Two tests run the top-level testbench at smaller extents, and each size needs a
-# build of its own, about 900 s of processor at -O1. Both builds would put the
-# run well past its ten minutes on eight cores, so the two tests run in the
-# simulator under make test and are left out of the coverage figures.
-COVERAGE_SKIP = --skip-test mem_reassign --skip-test mem_smoke_extent_1k
+# Some tests run the top-level testbench at smaller extents or with a smaller
+# snoop filter, and each size needs a build of its own, about 900 s of processor
+# at -O1. Those builds would put the run well past its ten minutes on eight
+# cores, so these tests run in the simulator under make test and are left out
+# of the coverage figures. The shared-extent use case and directed tests at the
+# default filter size stay in.
+COVERAGE_SKIP = --skip-test mem_reassign --skip-test mem_smoke_extent_1k \
+	--skip-test coh_use_small_filter --skip-test coh_use_small_filter_s95 \
+	--skip-test coh_use_small_filter_s96 --skip-test coh_evict_rate \
+	--skip-test coh_model_victim_reinstall --skip-test coh_model_victim_steal \
+	--skip-test coh_model_all_ways_evicting --skip-test coh_model_same_set_back_to_back \
+	--skip-test coh_one_set --skip-test coh_evict_backlog
 
 coverage: cases
 	@command -v $(VERILATOR_COVERAGE) >/dev/null || { echo "coverage: $(VERILATOR_COVERAGE) not found"; exit 1; }

@@ -97,7 +97,7 @@ module jpm_trk
   localparam int ALLOC_W = $clog2(NUM_ALLOC);
   localparam int NUM_CLASSES = 2;  // read list, write list
   localparam int CLASS_WR = 1;
-  localparam int NUM_WAKES = 3 * NUM_AXI + NUM_HOSTS;
+  localparam int NUM_WAKES = 4 * NUM_AXI + NUM_HOSTS;
   localparam int SCRUB_TRACKERS = INT_TRACKERS - EVICT_TRACKERS - SWEEP_TRACKERS;
   localparam int EVICT_FIRST = HOST_TRACKERS + SCRUB_TRACKERS;
   localparam int EV_W = EVICT_TRACKERS > 1 ? $clog2(EVICT_TRACKERS) : 1;
@@ -282,6 +282,8 @@ module jpm_trk
   trk_vec_t link_read;
   trk_vec_t [NUM_AXI-1:0] look_new;
   trk_vec_t go_fast;
+  trk_vec_t pass2_fast;
+  trk_vec_t ev_retire;
   logic [NUM_HOSTS-1:0][TRACKERS-1:0] sdone_hit;
 
   // Coherence queues and results
@@ -836,7 +838,8 @@ module jpm_trk
       mem_end[i] = (rd_hit[i] && rd_final[i]) || (wr_hit[i] && !data_write[i]);
       rsp_end[i] = rsp_sent_hit[i] && shared_r[i] && active_r[i] && mstate_r[i] == M_DONE &&
           !pred_live_r[i];
-      done_now[i] = (!shared_r[i] && mem_end[i]) || rsp_end[i] || (ret_exec_hit[i] && active_r[i]);
+      done_now[i] = (!shared_r[i] && mem_end[i]) || rsp_end[i] || (ret_exec_hit[i] && active_r[i]) ||
+          ev_retire[i];
     end
   end
 
@@ -854,6 +857,12 @@ module jpm_trk
       wake_id[3*p+1] = wr_view[p].next;
       wake_valid[3*p+2] = ret_valid_r[p] && ret_view[p].active && ret_view[p].next_valid;
       wake_id[3*p+2] = ret_view[p].next;
+    end
+    // An eviction tracker hands its victim line on at its second result
+    for (int p = 0; p < NUM_AXI; p++) begin
+      wake_valid[3*NUM_AXI+NUM_HOSTS+p] = res_valid_r[p] && res_evict[p] && res_view[p].pass2 &&
+          (res_code[p] == CR_GO || res_code[p] == CR_ERROR) && res_view[p].next_valid;
+      wake_id[3*NUM_AXI+NUM_HOSTS+p] = res_view[p].next;
     end
     // A shared line is handed on once its response is packed
     for (int h = 0; h < NUM_HOSTS; h++) begin
@@ -956,7 +965,7 @@ module jpm_trk
       bulk_free[i] = valid_r[i] && mstate_r[i] == M_DONE && rstate_r[i] == R_SENT &&
           !rrb_held_r[i] && !retire_q_r[i] && !active_r[i];
     end
-    free_now = bulk_free | ret_exec_hit;
+    free_now = bulk_free | ret_exec_hit | ev_retire;
   end
 
   // Register the requests taken at the tracker boundary. The handshake
@@ -1148,8 +1157,9 @@ module jpm_trk
     end
     for (int p = 0; p < NUM_AXI; p++) begin
       for (int i = 0; i < TRACKERS; i++) begin
-        look_req[p][i] = look_new[p][i] || (valid_r[i] && mstate_r[i] == M_COH &&
-            cstate_r[i] == C_ENTER && !cancel[i] && port_of[i] == 2'(p));
+        look_req[p][i] = look_new[p][i] || (pass2_fast[i] && port_of[i] == 2'(p)) ||
+            (valid_r[i] && mstate_r[i] == M_COH && cstate_r[i] == C_ENTER && !cancel[i] &&
+             port_of[i] == 2'(p));
       end
     end
   end
@@ -1253,6 +1263,32 @@ module jpm_trk
           !go_direct_hit[i];
       set_hit[i] = set_free_valid_r[port_of[i]] && set_of[i] == set_free_set_r[port_of[i]];
       requeue[i] = cancel_mem[i] && mstate_r[i] == M_LISTED && fail_rise[host_r[i]];
+    end
+  end
+
+  always_comb begin
+    pass2_fast = '0;
+    ev_retire = '0;
+
+    // Send an eviction tracker to its second pass, or retire it, as soon as
+    // its first pass and its answers allow. The eviction trackers are few,
+    // so this costs little and shortens each eviction.
+    for (int i = EVICT_FIRST; i < EVICT_FIRST + EVICT_TRACKERS; i++) begin
+      logic [NUM_HOSTS-1:0] answered;
+      logic answer_data;
+      answered = '0;
+      answer_data = 1'b0;
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        answered[h] = sdone_hit[h][i];
+        answer_data |= sdone_hit[h][i] && (sdone_data[h] || sdone_poison[h]);
+      end
+      pass2_fast[i] = valid_r[i] && !pass2_r[i] &&
+          ((res_hit[i] && res_code[port_of[i]] == CR_GO) ||
+           (cstate_r[i] == C_SNOOP && (snoop_r[i] & ~answered) == '0 && !sd_valid_r[i] &&
+            !sd_poison_r[i] && !answer_data) ||
+           (data_write[i] && wr_hit[i] && !wr_done_error[port_of[i]]));
+      ev_retire[i] = res_hit[i] && pass2_r[i] &&
+          (res_code[port_of[i]] == CR_GO || res_code[port_of[i]] == CR_ERROR);
     end
   end
 

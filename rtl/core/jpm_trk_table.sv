@@ -375,7 +375,6 @@ module jpm_trk_table
       end
 
       // Take a coherence result
-      if (i_look_pick[i]) cstate_nxt[i] = C_LOOK;
       if (i_res_hit[i]) begin
         case (i_res_code[port_of[i]])
           CR_GO: begin
@@ -469,8 +468,10 @@ module jpm_trk_table
         rstate_nxt[i] = (i_cancel[i] || !is_host[i]) ? R_SENT : R_PEND;
       end
 
-      // A tracker let go by its lookup may be picked for its list at once
+      // A tracker let go by its lookup may be picked for its list, and an
+      // eviction tracker for its second pass, at once
       if (i_list_pick[i]) mstate_nxt[i] = M_LISTED;
+      if (i_look_pick[i]) cstate_nxt[i] = C_LOOK;
 
       // End the memory work of a shared line, which keeps the line until
       // its response is packed

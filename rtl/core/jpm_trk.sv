@@ -456,9 +456,9 @@ module jpm_trk
       data_write[i] = cstate_r[i] == C_DATA;
       eff_kind[i] = data_write[i] ? IK_WRITE : kind_r[i];
       // A fail-stopped requester past the filter still writes, on the
-      // internal lists because its own are flushed
+      // internal lists because its own are flushed. Its read is dropped.
       cancel_mem[i] = cancel[i] && shared_r[i] && passed_r[i] &&
-          (data_write[i] || kind_r[i] == IK_WRITE);
+          (data_write[i] || kind_r[i] != IK_READ);
       src_of[i]  = (is_host[i] && !cancel_mem[i]) ? ALLOC_W'(host_r[i]) : ALLOC_W'(SRC_INTERNAL);
       waiting[i] = valid_r[i] && mstate_r[i] == M_WAIT;
       listed[i]  = valid_r[i] && mstate_r[i] == M_LISTED;
@@ -489,7 +489,8 @@ module jpm_trk
       rsp_view[i].port = port_of[i];
       rsp_view[i].rrb = rrb_r[i];
       chain_view[i].active = active_r[i];
-      chain_view[i].read_final = kind_r[i] == IK_READ || cancel[i] || timed_out_r[i];
+      chain_view[i].read_final = kind_r[i] == IK_READ || (cancel[i] && !cancel_mem[i]) ||
+          timed_out_r[i];
       chain_view[i].next_valid = next_valid_r[i];
       chain_view[i].next = next_r[i];
       chain_view[i].rrb_held = rrb_held_r[i];
@@ -834,7 +835,8 @@ module jpm_trk
     for (int i = 0; i < TRACKERS; i++) begin
       logic [1:0] status;
       status = rd_done_r[port_of[i]].status;
-      rd_final[i] = kind_r[i] == IK_READ || cancel[i] || timed_out_r[i] || status == 2'(RSP_ERROR);
+      rd_final[i] = kind_r[i] == IK_READ || (cancel[i] && !cancel_mem[i]) || timed_out_r[i] ||
+          status == 2'(RSP_ERROR);
       mem_end[i] = (rd_hit[i] && rd_final[i]) || (wr_hit[i] && !data_write[i]);
       rsp_end[i] = rsp_sent_hit[i] && shared_r[i] && active_r[i] && mstate_r[i] == M_DONE &&
           !pred_live_r[i];

@@ -397,6 +397,7 @@ module tb_trk
     if (trk_issued[x.trk]) fail($sformatf("tracker %0d issued twice", x.trk));
     if (s < NUM_HOSTS && failed[s]) fail($sformatf("host %0d issued after fail-stop", s));
     trk_issued[x.trk] = 1'b1;
+    if (s == SRC_INTERNAL && 32'(x.trk) < HOST_TRACKERS) failed_writes++;
     if (trace_line == x.dline)
       $display("TRACE %0d issue trk %0d kind %0d src %0d wdb %0d host %0d", cycle, x.trk, x.kind, s,
                x.wdb_slot, x.wdb_host);
@@ -407,7 +408,11 @@ module tb_trk
     op.dline = x.dline;
     case (x.kind)
       IK_READ, IK_PREAD: begin
-        if (x.writeback != (s == SRC_INTERNAL)) fail("write-back flag on the wrong source");
+        // A fail-stopped host's partial write past the filter uses the internal list
+        if (x.writeback != (s == SRC_INTERNAL) &&
+            !(s == SRC_INTERNAL && 32'(x.trk) < HOST_TRACKERS && x.kind == IK_PREAD)) begin
+          fail("write-back flag on the wrong source");
+        end
         coh_own_issue(x.trk);
         slot = -1;
         for (int i = 0; i < rrb_limit; i++) begin
@@ -437,7 +442,7 @@ module tb_trk
         if (!rrb_busy[p][x.rrb_slot]) fail("merge names a free RRB slot");
         if (x.poison != rrb_pois[p][x.rrb_slot]) fail("merge poison flag differs from its read");
         if (x.writeback) op.value = rrb_data[p][x.rrb_slot];
-        else op.value = merge(rrb_data[p][x.rrb_slot], wdb_data[s<NUM_HOSTS?s : 0][x.wdb_slot]);
+        else op.value = merge(rrb_data[p][x.rrb_slot], wdb_data[x.wdb_host][x.wdb_slot]);
         op.poison = rrb_pois[p][x.rrb_slot];
         rrb_busy[p][x.rrb_slot] = 1'b0;
         wr_pend[p].push_back(op);
@@ -720,6 +725,7 @@ module tb_trk
   int stale_seen = 0;
   int evicts_seen = 0;
   int coh_evict1 = 0;
+  int failed_writes = 0;
 
   function automatic int set_of(input dline_t line);
     logic [PLINE_W-1:0] pline;
@@ -854,7 +860,12 @@ module tb_trk
   function automatic void coh_apply(input int h, input int t);
     dline_t line;
     line = exp_line[h][t];
-    if (coh_failed[h]) return;
+    // A fail-stopped host's tracker past the filter still writes, unanswered
+    if (coh_failed[h]) begin
+      if (exp_op[h][t] == REQ_WR_PART) ref_mem[line] = merge(ref_read(line), exp_data[h][t]);
+      else if (exp_op[h][t] != REQ_RD && exp_op[h][t] != REQ_RD_OWN) ref_mem[line] = exp_data[h][t];
+      return;
+    end
     exp_decided[h][t] = 1'b1;
     if (trace_line == line)
       $display("TRACE %0d apply host %0d tag %0d op %0d data %h ref %h", cycle, h, t, exp_op[h][t],
@@ -1217,14 +1228,21 @@ module tb_trk
     drain_all("idle read");
   endtask
 
-  // A host with shared reads fail-stops; its trackers retire and the other
+  // The failed host never holds a line E, so it reads and writes uncached
+  function automatic req_op_e host2_op();
+    int r;
+    r = int'($urandom_range(0, 3));
+    return r == 0 ? REQ_WR_FULL : r == 1 ? REQ_WR_PART : REQ_RD;
+  endfunction
+
+  // A host with shared reads and writes fail-stops; its trackers retire and the other
   // hosts' requests to the same lines go on
   task automatic test_shared_failstop();
     int start;
     for (int i = 0; i < 1200; i++) begin
       int h;
       h = int'($urandom_range(0, NUM_HOSTS - 1));
-      send(h, h == 2 ? REQ_RD : random_shared_op(),
+      send(h, h == 2 ? host2_op() : random_shared_op(),
            shared_line(int'($urandom_range(0, 11)), int'($urandom_range(0, 3))), DE_NONE, 1'b1);
       if ($urandom_range(0, 2) == 0) @(posedge clk);
     end
@@ -1244,6 +1262,8 @@ module tb_trk
     start = cycle;
     while (host_busy[2] && cycle - start < 20000) @(posedge clk);
     $display("MEASURE shared_failstop_retire %0d cycles", cycle - start);
+    $display("MEASURE shared_failstop_writes %0d operations on the internal lists", failed_writes);
+    if (failed_writes == 0) fail("no write of the failed host went on after its fail-stop");
     if (host_busy[2]) fail("host 2 trackers never retire");
 
     // The other hosts finish, then host 2 restarts
@@ -1252,6 +1272,10 @@ module tb_trk
       exp_live[2][i] = 1'b0;
       exp_shared[2][i] = 1'b0;
       tag_busy[2][i] = 1'b0;
+    end
+    for (int i = 0; i < WDB_SLOTS; i++) begin
+      wdb_busy[2][i] = 1'b0;
+      wdb_release_pend[2][i] = 1'b0;
     end
     while (!all_quiet()) @(posedge clk);
     ops_expected = ops_issued;
@@ -1264,7 +1288,7 @@ module tb_trk
     for (int i = 0; i < 400; i++) begin
       int h;
       h = int'($urandom_range(0, NUM_HOSTS - 1));
-      send(h, h == 2 ? REQ_RD : random_shared_op(),
+      send(h, h == 2 ? host2_op() : random_shared_op(),
            shared_line(int'($urandom_range(0, 11)), int'($urandom_range(0, 3))), DE_NONE, 1'b1);
     end
     drain_all("shared fail-stop");

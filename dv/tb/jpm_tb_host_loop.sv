@@ -249,6 +249,11 @@ module jpm_tb_host_loop;
   // Write every dirty line back, then memory must hold the last value of each line
   task automatic coh_finish();
     int wrong = 0;
+    int waited = 0;
+
+    // Stop the random snoops and let the last ones be answered
+    u_chip.chip_snoop_per_mille = 0;
+    while (u_chip.chip_snoops_out > 0 && waited++ < 20000) @(posedge clk);
     u_host.cache.flush();
     repeat (200) @(posedge clk);
     foreach (coh_value[addr]) begin

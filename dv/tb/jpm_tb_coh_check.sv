@@ -68,6 +68,7 @@ package jpm_tb_coh_pkg;
     int          found[CK_KINDS];
     int          max_messages = 40;
     bit          quiet = 0;
+    longint      trace_line = -1;
 
     view_t       view[longint];
     line_data_t  memory[longint];
@@ -103,6 +104,11 @@ package jpm_tb_coh_pkg;
         uncached_writes[h] = 0;
         for (int id = 0; id < TB_SNOOP_IDS; id++) snoop_out[h][id] = 0;
       end
+    endfunction
+
+    // Print every event of the traced line
+    function void trace(longint line, longint cycle, string message);
+      if (line == trace_line) $display("[%0d] %s line %h: %s", cycle, name, line, message);
     endfunction
 
     function void report(check_e kind, longint line, string message);
@@ -159,6 +165,7 @@ package jpm_tb_coh_pkg;
                                longint cycle, int tag = -1, bit raw = 0);
       view_t entry = line_view(line);
       host_write_t write;
+      trace(line, cycle, $sformatf("host %0d sends %s tag %0d data %h", host, op.name(), tag, data[63:0]));
       write.host = host;
       write.data = data;
       write.mask = '1;
@@ -177,10 +184,15 @@ package jpm_tb_coh_pkg;
           write.mask = mask;
         end
         default: begin
+          // A WB decided before a snoop that the host has already answered is stale by the rule table
           write.kind = HW_WB;
+          writebacks[host]++;
+          if (entry.state[host] != HOLD_E) begin
+            stale_wbs[host]++;
+            return;
+          end
           entry.state[host] = HOLD_I;
           view[line] = entry;
-          writebacks[host]++;
         end
       endcase
       if (op != TB_WB) uncached_writes[host]++;
@@ -190,6 +202,8 @@ package jpm_tb_coh_pkg;
     function void response_seen(int host, tb_req_op_e op, longint line, bit [1:0] status, line_data_t data,
                                 longint sent_cycle, longint cycle, int tag = -1);
       view_t entry = line_view(line);
+      trace(line, cycle, $sformatf("host %0d gets the response of %s tag %0d, status %0d data %h", host, op.name(), tag,
+                                   status, data[63:0]));
 
       // A write refused by translation never reaches memory
       if (op != TB_RD && op != TB_RD_OWN && status == TB_ST_ERROR && tag >= 0 && pending.exists(line)) begin
@@ -270,6 +284,7 @@ package jpm_tb_coh_pkg;
         return;
       end
       entry = line_view(line);
+      trace(line, cycle, $sformatf("host %0d snooped, id %0d, holding %s", host, id, entry.state[host].name()));
       if (!entry.recorded[host])
         report(CK_SPURIOUS, line, $sformatf("host %0d snooped with no grant since its last snoop", host));
       check_holders(line, "snoop");
@@ -289,6 +304,8 @@ package jpm_tb_coh_pkg;
       snoop_out[host][id] = 0;
       line = snoop_line[host][id];
       if (line < 0) return;
+      trace(line, cycle, $sformatf("host %0d answers id %0d %s %h", host, id, with_data ? "with data" : "without data",
+                                   data[63:0]));
       if (!with_data) return;
       snoop_data[host]++;
 
@@ -322,6 +339,7 @@ package jpm_tb_coh_pkg;
       beat.good = decode_line(data, user, corrected, device) != DEC_UNCORRECTABLE;
       beat.data = corrected;
       beat.clean = dirty_waiting(line, cycle) == 0;
+      trace(line, cycle, $sformatf("R beat %h", corrected[63:0]));
       beats[line].push_back(beat);
       while (beats[line].size() > BEATS_KEPT) void'(beats[line].pop_front());
     endfunction
@@ -333,6 +351,7 @@ package jpm_tb_coh_pkg;
       if (!model.is_shared_line(line)) return;
       writes_checked++;
       current = memory_value(line);
+      trace(line, cycle, $sformatf("write %h", data[63:0]));
       if (user != encode_line(data)) begin
         report(CK_WRITE, line, "poisoned line written");
         memory[line] = data;
@@ -497,6 +516,16 @@ package jpm_tb_coh_pkg;
     if (scenario != SC_LOST_WB) check.axi_write(port, port_line, d3, encode_line(d3), 295);
     if (scenario == SC_STALE_WB) check.axi_write(port, port_line, d2, encode_line(d2), 298);
     check.response_seen(0, TB_WB, line, TB_ST_OK, zero, 290, 300);
+
+    // Host 1 takes it E and writes d1 back, but answers a snoop before the WB leaves, so the WB is stale
+    check.request_sent(1, TB_RD_OWN, line, zero, '0, 310);
+    check.axi_read(port, port_line, d3, encode_line(d3), 320);
+    check.response_seen(1, TB_RD_OWN, line, TB_ST_OK, d3, 310, 325);
+    check.snoop_seen(1, 7, line1, 330);
+    check.answer_sent(1, 7, 1, d1, 331);
+    check.request_sent(1, TB_WB, line, d1, '1, 331);
+    check.axi_write(port, port_line, d1, encode_line(d1), 340);
+    check.response_seen(1, TB_WB, line, TB_ST_OK, zero, 331, 350);
     check.final_check();
     return check;
   endfunction
@@ -526,8 +555,8 @@ package jpm_tb_coh_pkg;
       scenario_e scenario = scenario_e'(k);
       jpm_tb_coh_check check = run_scenario(model, scenario);
       bit ok;
-      if (scenario == SC_CLEAN) ok = check.errors == 0 && check.stale_wbs[1] == 1 && check.snoop_data[0] == 1 &&
-          check.grants[0] == 3 && check.grants[1] == 2;
+      if (scenario == SC_CLEAN) ok = check.errors == 0 && check.stale_wbs[1] == 2 && check.snoop_data[0] == 1 &&
+          check.grants[0] == 3 && check.grants[1] == 3;
       else ok = check.found[wanted[k]] > 0;
       $display("coh self-test %s %s: %0d errors (%s)", scenario.name(), ok ? "ok" : "FAILED", check.errors,
                scenario == SC_CLEAN ? "none expected" : wanted[k].name());

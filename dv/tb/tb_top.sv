@@ -908,6 +908,7 @@ module tb_top #(
     handled = 0;
     model = new(EXTENT_LOG2, DEVICE_LOG2);
     coh = new(model);
+    void'($value$plusargs("coh_trace_line=%h", coh.trace_line));
     if (self_check() != 0) fail("line code self-check failed");
     void'($value$plusargs("max_cycles=%d", watchdog_limit));
     if (!$value$plusargs("test=%s", name)) name = "mem_smoke";

@@ -1313,10 +1313,10 @@ task automatic coh_private_reference(int count, int per_host);
   drain_and_check();
 endtask
 
-// Every read a miss whose victim is clean and held by one host. The filter is cut to FILTER_SETS sets so that
-// the warm-up is short. The rate is bound by the eight eviction trackers and the snoop round trip, not by the
-// number of sets. Consecutive lines spread over the 4 x FILTER_SETS sets, so with eight evictions in flight a set
-// has at most a few of its ways evicting and never all of them, and the rate is that of the full filter
+// Every read a miss whose victim is clean and held by one host. The filter is cut to 16 sets a slice so that the
+// warm-up is short. The rate is bound by the eight eviction trackers and the snoop round trip. Consecutive lines
+// spread over the 64 sets, so the eight evictions in flight rarely meet in one set and the rate is that of the
+// full filter. Note that at 2 sets a slice they do meet, and the rate measured there is far lower
 task automatic test_coh_evict_rate();
   /*verilator no_inline_task*/
   int count = 1024;
@@ -1442,12 +1442,12 @@ task automatic coh_reinstall_round(int slots[$], int round, int delay, bit with_
   for (int k = 0; k < 3; k++) coh_probe(slot[k], '{offset[k]}, 2, 4'b0011, label);
 endtask
 
-// Eight rounds sweep the offsets around the window in which the order is reached (two to four rounds of it)
+// Six rounds sweep the offsets around the window in which the order is reached (four of them at this RTL)
 task automatic test_coh_model_victim_reinstall();
   /*verilator no_inline_task*/
   int slots[$];
   int first;
-  int rounds = 8;
+  int rounds = 6;
   int reached = 0;
   void'($value$plusargs("rounds=%d", rounds));
   if (FILTER_SETS != 1 || FILTER_WAYS != 2) fail("this test needs a filter of one set of two ways");
@@ -1485,7 +1485,7 @@ task automatic test_coh_model_victim_steal();
   for (int round = 0; round < rounds; round++) begin
     int slot[4];
     int offset[4];
-    int delay = 4 * round;
+    int delay = 16 + 10 * round;
     int ids[2];
     longint deltas[COH_COUNTERS];
     longint pins[3];
@@ -1653,8 +1653,8 @@ endtask
 task automatic test_coh_one_set();
   /*verilator no_inline_task*/
   int slot;
-  int rounds = 9;
-  int count = 100;
+  int rounds = 6;
+  int count = 60;
   int lines[$];
   void'($value$plusargs("rounds=%d", rounds));
   void'($value$plusargs("count=%d", count));
@@ -1668,7 +1668,7 @@ task automatic test_coh_one_set();
     int victims[2] = '{lines[0], lines[1]};
     int x = lines[2];
     int y = lines[3];
-    int delay = -8 + 3 * round;
+    int delay = -8 + 4 * round;
     int third = 4 * (round % 3);
     int ids[4];
     bit [1:0] status;

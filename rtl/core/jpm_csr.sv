@@ -138,6 +138,8 @@ module jpm_csr
   logic [NUM_HOSTS-1:0][1:0] restart_result_r;
   logic [NUM_HOSTS-1:0][3:0] restart_reason_r;
   logic [NUM_HOSTS-1:0][3:0] restart_reason;
+  logic [NUM_HOSTS-1:0] shared_member;
+  logic [NUM_HOSTS-1:0] coh_busy;
 
   // Error queues
   err_rec_t [QUEUES-1:0] queue_head;
@@ -232,10 +234,21 @@ module jpm_csr
       .o_cmd_last_shared(cmd_last_shared)
   );
 
-  // Restart a fail-stopped port whose host holds nothing, snoop data included
+  // Find the hosts that are members of a shared extent
+  always_comb begin
+    shared_member = '0;
+    for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
+      if (i_shx[entry].valid) shared_member |= i_shx[entry].member;
+    end
+  end
+
+  // Restart a fail-stopped port whose host holds nothing, snoop data included. A member's
+  // port stays failed, because this version has no sweep to clear the lines that the
+  // filter records for it.
   for (genvar p = 0; p < NUM_HOSTS; p++) begin : g_restart
+    assign coh_busy[p] = i_snoop_data_held[p] || shared_member[p];
     assign restart_reason[p] = {
-      i_snoop_data_held[p], i_rrb_held[p], i_host_busy[p], i_link_status[p].state != LS_FAILED
+      coh_busy[p], i_rrb_held[p], i_host_busy[p], i_link_status[p].state != LS_FAILED
     };
 
     always_ff @(posedge i_clk) begin
@@ -389,7 +402,7 @@ module jpm_csr
     ) && !$past(
         i_rrb_held[p]
     ) && !$past(
-        i_snoop_data_held[p]
+        coh_busy[p]
     ));
   end
 

@@ -943,6 +943,15 @@ module tb_csr;
     expect_reg('h100 + 'h40 * 2 + 8, 'hA2, "PORT_RESTART busy and with snoop data held");
     host_busy[2] = 1'b0;
     snoop_data_held = 4'b1011;
+    $display("a restart of a shared extent's member is refused");
+    shx = '0;
+    shx[37].valid = 1'b1;
+    shx[37].member = 4'b0100;
+    shx[5].member = 4'b1111;  // an entry not in use names nobody
+    write_reg('h100 + 'h40 * 2 + 4, 3);
+    expect_reg('h100 + 'h40 * 2 + 8, 'h82, "PORT_RESTART of a member");
+    if (port_rst_n != '1) fail("port reset on a refused restart");
+    shx[37].member = 4'b1011;
     write_reg('h100 + 'h40 * 2 + 4, 3);
     expect_reg('h100 + 'h40 * 2 + 8, 'h01, "PORT_RESTART accepted");
   endtask

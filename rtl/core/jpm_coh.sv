@@ -45,6 +45,7 @@ module jpm_coh
     input  logic        [NUM_HOSTS-1:0]      i_snoop_ans_pending,
     input  logic        [NUM_HOSTS-1:0]      i_flit_running,
     input  logic        [NUM_HOSTS-1:0]      i_snoop_credit_full,
+    input  logic        [         15:0]      i_snoop_timeout,
 
     // Status
     output logic                          o_clearing,
@@ -59,6 +60,8 @@ module jpm_coh
 
   localparam logic [8:0] LAST_SET = 9'(FILTER_SETS - 1);
 
+  logic [7:0] tick_count_r;
+  logic tick;
   logic clear_r;
   logic [8:0] clear_set_r;
   logic lost_r;
@@ -109,6 +112,17 @@ module jpm_coh
       end
     end
   end
+
+  // Tick every 256 cycles for the snoop timers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_count_r <= '0;
+    end else begin
+      tick_count_r <= tick_count_r + 1'b1;
+    end
+  end
+
+  assign tick       = &tick_count_r;
 
   assign o_clearing = clear_r;
   assign o_lost     = lost_r;
@@ -179,6 +193,10 @@ module jpm_coh
         .o_coh_reason       (o_coh_reason[host]),
         .i_fail_stop        (i_fail_stop[host]),
         .i_snoop_ans_pending(i_snoop_ans_pending[host]),
+        .i_flit_running     (i_flit_running[host]),
+        .i_snoop_credit_full(i_snoop_credit_full[host]),
+        .i_tick             (tick),
+        .i_snoop_timeout    (i_snoop_timeout),
         .o_done_valid       (o_snoop_done_valid[host]),
         .o_done             (o_snoop_done[host]),
         .o_snoops_out       (o_snoops_out[host]),
@@ -187,9 +205,8 @@ module jpm_coh
     );
   end
 
-  // The snoop timer of a later version takes these
   logic unused;
-  assign unused = ^{i_flit_running, i_snoop_credit_full, DEVICE_LOG2};
+  assign unused = ^{DEVICE_LOG2};
 
   // Assertions
   a_sets_range :

@@ -21,17 +21,21 @@ module jpm_coh_snoop
     input shx_entry_t [SHX_ENTRIES-1:0] i_shx,
 
     // Port
-    output logic              o_snoop_valid,
-    output snoop_t            o_snoop,
-    input  logic              i_snoop_ready,
-    input  logic              i_snoop_ans_valid,
-    input  snoop_ans_t        i_snoop_ans,
-    output logic              o_snoop_drop_valid,
-    output snoop_slot_t       o_snoop_drop_slot,
-    output logic              o_coh_fail,
-    output logic        [3:0] o_coh_reason,
-    input  logic              i_fail_stop,
-    input  logic              i_snoop_ans_pending,
+    output logic               o_snoop_valid,
+    output snoop_t             o_snoop,
+    input  logic               i_snoop_ready,
+    input  logic               i_snoop_ans_valid,
+    input  snoop_ans_t         i_snoop_ans,
+    output logic               o_snoop_drop_valid,
+    output snoop_slot_t        o_snoop_drop_slot,
+    output logic               o_coh_fail,
+    output logic        [ 3:0] o_coh_reason,
+    input  logic               i_fail_stop,
+    input  logic               i_snoop_ans_pending,
+    input  logic               i_flit_running,
+    input  logic               i_snoop_credit_full,
+    input  logic               i_tick,
+    input  logic        [15:0] i_snoop_timeout,
 
     // Answered snoops
     output logic        o_done_valid,
@@ -99,6 +103,9 @@ module jpm_coh_snoop
   snoop_id_t ans_id;
   logic ans_bad_data;
   logic flushing;
+  logic tick_counts;
+  logic timed_out;
+  logic [15:0] ticks_r[SNOOP_IDS];
   logic flush_table;
   snoop_id_t flush_id;
   logic flush_front;
@@ -310,6 +317,30 @@ module jpm_coh_snoop
     end
   end
 
+  // Count ticks of each outstanding snoop while the port runs and has chip class-C credit
+  assign tick_counts = i_tick && i_flit_running && !i_snoop_credit_full;
+
+  always_ff @(posedge i_clk) begin
+    for (int id = 0; id < SNOOP_IDS; id++) begin
+      if (send && send_id == SNOOP_ID_W'(id)) begin
+        ticks_r[id] <= 16'(tick_counts);
+      end else if (busy_r[id] && tick_counts && ticks_r[id] != '1) begin
+        ticks_r[id] <= ticks_r[id] + 1'b1;
+      end
+    end
+  end
+
+  // Time out in the tick that reaches the limit, so the port stops within the bound a cycle later
+  always_comb begin
+    timed_out = 1'b0;
+    for (int id = 0; id < SNOOP_IDS; id++) begin
+      if (busy_r[id] && i_snoop_timeout != '0 &&
+          17'(ticks_r[id]) + 17'(tick_counts) >= 17'(i_snoop_timeout)) begin
+        timed_out = !i_fail_stop;
+      end
+    end
+  end
+
   // Drop unexpected data and ask for the fail-stop
   always_comb begin
     o_snoop_drop_valid = 1'b0;
@@ -326,6 +357,10 @@ module jpm_coh_snoop
         o_coh_fail         = 1'b1;
         o_coh_reason       = FS_SNOOP_DATA;
       end
+    end
+    if (!o_coh_fail && timed_out) begin
+      o_coh_fail   = 1'b1;
+      o_coh_reason = FS_SNOOP_TIMEOUT;
     end
   end
 
@@ -353,7 +388,7 @@ module jpm_coh_snoop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> !$isunknown(o_done));
   a_fail_with_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_coh_fail |-> o_coh_reason inside {FS_SNOOP_ID, FS_SNOOP_DATA});
+      o_coh_fail |-> o_coh_reason inside {FS_SNOOP_ID, FS_SNOOP_DATA, FS_SNOOP_TIMEOUT});
   a_no_snoop_failed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fail_stop |-> !o_snoop_valid);
   a_answer_known :

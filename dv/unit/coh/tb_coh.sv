@@ -56,6 +56,9 @@ module tb_coh
   logic [NUM_HOSTS-1:0][3:0] coh_reason;
   logic [NUM_HOSTS-1:0] fail_stop = '0;
   logic [NUM_HOSTS-1:0] ans_pending = '0;
+  logic [NUM_HOSTS-1:0] flit_running = '1;
+  logic [NUM_HOSTS-1:0] credit_full = '0;
+  logic [15:0] snoop_timeout = '0;
   logic clearing;
   logic lost;
   logic [NUM_HOSTS-1:0][5:0] snoops_out;
@@ -95,8 +98,9 @@ module tb_coh
       .o_coh_reason       (coh_reason),
       .i_fail_stop        (fail_stop),
       .i_snoop_ans_pending(ans_pending),
-      .i_flit_running     ('1),
-      .i_snoop_credit_full('0),
+      .i_flit_running     (flit_running),
+      .i_snoop_credit_full(credit_full),
+      .i_snoop_timeout    (snoop_timeout),
       .o_clearing         (clearing),
       .o_lost             (lost),
       .o_snoops_out       (snoops_out),
@@ -206,6 +210,8 @@ module tb_coh
   int shared_cycles = 0;
   int min_latency = 1_000_000;
   int min_snoop_delay = 1_000_000;
+  int timeout_cycle[NUM_HOSTS] = '{default: -1};
+  int first_snoop_cycle[NUM_HOSTS] = '{default: -1};
 
   function automatic void fail(string message);
     errors++;
@@ -654,6 +660,7 @@ module tb_coh
       fail($sformatf("host %0d got id %0d that is outstanding", host, message.id));
     if (cycle - es_cycle[host][found] < min_snoop_delay)
       min_snoop_delay = cycle - es_cycle[host][found];
+    if (first_snoop_cycle[host] < 0) first_snoop_cycle[host] = cycle;
     o_busy[host][message.id] = 1'b1;
     o_trk[host][message.id]  = es_trk[host][found];
     o_line[host][message.id] = es_line[host][found];
@@ -814,7 +821,10 @@ module tb_coh
         if (snoop_data[host] != (ans_valid[host] && ans[host].data))
           fail("snoop data count pulse wrong");
         if (done_valid[host]) take_done(host, done[host]);
-        if (coh_fail[host]) begin
+        if (coh_fail[host] && coh_reason[host] == FS_SNOOP_TIMEOUT) begin
+          if (snoop_timeout == '0) fail($sformatf("host %0d timed out with the timeout off", host));
+          if (timeout_cycle[host] < 0) timeout_cycle[host] = cycle;
+        end else if (coh_fail[host]) begin
           fails_seen++;
           if (ef_reason[host].size() == 0 || ef_reason[host][0] != int'(coh_reason[host]))
             fail($sformatf("host %0d fail-stop request with reason %0d", host, coh_reason[host]));
@@ -1348,6 +1358,80 @@ module tb_coh
     if (results_by_res[CR_VICTIM] == 0) fail("no victim was chosen");
   endtask
 
+  // Unanswered snoops time out after SNOOP_TIMEOUT ticks of 256 cycles that count
+  task automatic test_snoop_timeout();
+    int limit;
+    int start;
+    int gate_end;
+    bit stopped  [NUM_HOSTS];
+    limit = 3;
+    make_pool(16, 16);
+    reset_filter();
+    snoop_timeout = 16'(limit);
+    stopped = '{default: 1'b0};
+
+    // Hosts 1 to 3 never answer; host 2 holds every chip class-C credit and host 3's flit layer
+    // stops until gate_end
+    for (int host = 1; host < NUM_HOSTS; host++) answer_delay_max[host] = 1_000_000;
+    start = cycle;
+    gate_end = start + 8 * 256;
+    credit_full[2] = 1'b1;
+    flit_running[3] = 1'b0;
+    generate_on = 1'b1;
+    while (cycle < start + 20 * 256) begin
+      @(negedge clk);
+      if (cycle >= start + 1500) generate_on = 1'b0;
+      if (cycle == gate_end) begin
+        credit_full[2]  = 1'b0;
+        flit_running[3] = 1'b1;
+      end
+
+      // Stop a port that asked for it, as the port does a cycle later
+      for (int host = 1; host < NUM_HOSTS; host++) begin
+        if (timeout_cycle[host] >= 0 && !stopped[host]) begin
+          stopped[host] = 1'b1;
+          fail_stop[host] = 1'b1;
+          quiet_host[host] = 1'b1;
+          fail_stop_host(host);
+        end
+      end
+      if (stopped[1] && stopped[2] && stopped[3]) break;
+    end
+    generate_on = 1'b0;
+
+    for (int host = 1; host < NUM_HOSTS; host++) begin
+      int earliest;
+      int latest;
+      $display("MEASURE host %0d: first BI_SNP at %0d, timeout request at %0d", host,
+               first_snoop_cycle[host], timeout_cycle[host]);
+      if (first_snoop_cycle[host] < 0) begin
+        fail($sformatf("host %0d was never snooped", host));
+        continue;
+      end
+      if (timeout_cycle[host] < 0) begin
+        fail($sformatf("host %0d never timed out", host));
+        continue;
+      end
+      earliest = first_snoop_cycle[host] + (limit - 1) * 256;
+      latest   = first_snoop_cycle[host] + limit * 256 - 1;
+      if (host != 1) begin
+        if (first_snoop_cycle[host] >= gate_end)
+          fail($sformatf("host %0d first snooped after the gate", host));
+        earliest = gate_end + (limit - 1) * 256;
+        latest   = gate_end + limit * 256 - 1;
+      end
+      if (timeout_cycle[host] < earliest || timeout_cycle[host] > latest)
+        fail($sformatf(
+             "host %0d timed out at %0d, expected %0d to %0d",
+             host,
+             timeout_cycle[host],
+             earliest,
+             latest
+             ));
+    end
+    if (timeout_cycle[0] >= 0) fail("host 0, which answers, timed out");
+  endtask
+
   // Slow hosts: snoops back up in the queues, which never hold up a lookup
   task automatic test_snoop_backlog();
     int deepest;
@@ -1415,6 +1499,7 @@ module tb_coh
       "snoop_errors": test_snoop_errors();
       "snoop_backlog": test_snoop_backlog();
       "fail_stop_victims": test_fail_stop_victims();
+      "snoop_timeout": test_snoop_timeout();
       default: fail($sformatf("no test %s", test_name));
     endcase
     drain(20_000);

@@ -226,6 +226,8 @@ module jpm_trk
   logic [TRACKERS-1:0][HOST_W-1:0] sd_host_r;
   snoop_slot_t [TRACKERS-1:0] sd_slot_r;
   trk_vec_t sd_poison_r;
+  trk_vec_t sd_lost_r;
+  trk_vec_t sd_timeout_r;
   trk_vec_t pred_live_r;
   trk_vec_t early_r;
   trk_vec_t next_read_r;
@@ -502,7 +504,7 @@ module jpm_trk
       chain_view[i].rd_req = is_read_r[i] && !own_r[i] && !is_evict[i];
       chain_view[i].pass2 = pass2_r[i];
       chain_view[i].data_write = data_write[i];
-      chain_view[i].data_poison = sd_poison_r[i];
+      chain_view[i].data_poison = sd_poison_r[i] && sd_lost_r[i];
       chain_view[i].dline = dline_r[i];
       sent_view[i].release_wdb = release_r[i];
       sent_view[i].stale = stale_r[i];
@@ -936,8 +938,8 @@ module jpm_trk
       .i_timeout  (i_cfg.trk_timeout),
       .i_valid    (valid_r),
       .i_mstate   (mstate_r),
-      .i_timed_out(timed_out_r),
-      .i_cancel   (cancel | data_write),
+      .i_timed_out(timed_out_r | sd_timeout_r),
+      .i_cancel   (cancel),
       .i_stamp    (stamp_r),
       .i_host     (host_r),
       .i_tag      (tag_r),
@@ -1095,6 +1097,8 @@ module jpm_trk
       .o_sd_host       (sd_host_r),
       .o_sd_slot       (sd_slot_r),
       .o_sd_poison     (sd_poison_r),
+      .o_sd_lost       (sd_lost_r),
+      .o_sd_timeout    (sd_timeout_r),
       .o_pred_live     (pred_live_r),
       .o_early         (early_r),
       .o_next_read     (next_read_r),
@@ -1288,7 +1292,7 @@ module jpm_trk
           ((res_hit[i] && res_code[port_of[i]] == CR_GO) ||
            (cstate_r[i] == C_SNOOP && (snoop_r[i] & ~answered) == '0 && !sd_valid_r[i] &&
             !sd_poison_r[i] && !answer_data) ||
-           (data_write[i] && wr_hit[i] && !wr_done_error[port_of[i]]));
+           (data_write[i] && wr_hit[i] && !wr_done_error[port_of[i]] && !sd_timeout_r[i]));
       ev_retire[i] = res_hit[i] && pass2_r[i] &&
           (res_code[port_of[i]] == CR_GO || res_code[port_of[i]] == CR_ERROR);
     end

@@ -115,6 +115,8 @@ module jpm_trk_table
     output logic        [TRACKERS-1:0][     HOST_W-1:0] o_sd_host,
     output snoop_slot_t [TRACKERS-1:0]                  o_sd_slot,
     output logic        [TRACKERS-1:0]                  o_sd_poison,
+    output logic        [TRACKERS-1:0]                  o_sd_lost,
+    output logic        [TRACKERS-1:0]                  o_sd_timeout,
     output logic        [TRACKERS-1:0]                  o_pred_live,
     output logic        [TRACKERS-1:0]                  o_early,
     output logic        [TRACKERS-1:0]                  o_next_read,
@@ -159,6 +161,8 @@ module jpm_trk_table
   logic [TRACKERS-1:0][HOST_W-1:0] sd_host_r, sd_host_nxt;
   snoop_slot_t [TRACKERS-1:0] sd_slot_r, sd_slot_nxt;
   trk_vec_t sd_poison_r, sd_poison_nxt;
+  trk_vec_t sd_lost_r, sd_lost_nxt;
+  trk_vec_t sd_timeout_r, sd_timeout_nxt;
   trk_vec_t pred_live_r, pred_live_nxt;
   trk_vec_t early_r, early_nxt;
   trk_vec_t next_read_r, next_read_nxt;
@@ -216,6 +220,8 @@ module jpm_trk_table
     sd_host_nxt = sd_host_r;
     sd_slot_nxt = sd_slot_r;
     sd_poison_nxt = sd_poison_r;
+    sd_lost_nxt = sd_lost_r;
+    sd_timeout_nxt = sd_timeout_r;
     pred_live_nxt = pred_live_r;
     early_nxt = early_r;
     next_read_nxt = next_read_r;
@@ -251,6 +257,8 @@ module jpm_trk_table
         snoop_nxt[i_new_id[l]] = '0;
         sd_valid_nxt[i_new_id[l]] = 1'b0;
         sd_poison_nxt[i_new_id[l]] = 1'b0;
+        sd_lost_nxt[i_new_id[l]] = 1'b0;
+        sd_timeout_nxt[i_new_id[l]] = 1'b0;
         pred_live_nxt[i_new_id[l]] = 1'b0;
         early_nxt[i_new_id[l]] = 1'b0;
         next_read_nxt[i_new_id[l]] = 1'b0;
@@ -360,16 +368,19 @@ module jpm_trk_table
 
       // Take the write of snoop data or poison. A failed data write is
       // followed by a poison write, and a failed poison write ends the tracker.
+      // A write that timed out counts as failed once its B response is in.
       if (i_wr_hit[i] && cstate_r[i] == C_DATA) begin
-        if (i_wr_error[port_of[i]] && !sd_poison_r[i]) begin
+        sd_timeout_nxt[i] = 1'b0;
+        if ((i_wr_error[port_of[i]] || sd_timeout_r[i]) && !sd_poison_r[i]) begin
           sd_valid_nxt[i]  = 1'b0;
           sd_poison_nxt[i] = 1'b1;
           mstate_nxt[i]    = M_READY;
-        end else if (i_wr_error[port_of[i]] && !is_evict[i]) begin
+        end else if ((i_wr_error[port_of[i]] || sd_timeout_r[i]) && !is_evict[i]) begin
           act_error = 1'b1;
         end else begin
           sd_valid_nxt[i]  = 1'b0;
           sd_poison_nxt[i] = 1'b0;
+          sd_lost_nxt[i]   = 1'b0;
           act_go = 1'b1;
         end
       end
@@ -393,6 +404,7 @@ module jpm_trk_table
             cstate_nxt[i] = C_SNOOP;
             snoop_nxt[i] = i_res_snoop[port_of[i]];
             sd_poison_nxt[i] = i_res_poison[port_of[i]] != '0;
+            sd_lost_nxt[i] = i_res_poison[port_of[i]] != '0;
           end
           CR_STALE: begin
             passed_nxt[i] = 1'b1;
@@ -418,7 +430,10 @@ module jpm_trk_table
             sd_host_nxt[i]  = HOST_W'(h);
             sd_slot_nxt[i]  = i_sdone_slot[h];
           end
-          if (i_sdone_poison[h]) sd_poison_nxt[i] = 1'b1;
+          if (i_sdone_poison[h]) begin
+            sd_poison_nxt[i] = 1'b1;
+            sd_lost_nxt[i] = 1'b1;
+          end
         end
       end
       if (cstate_nxt[i] == C_SNOOP && snoop_nxt[i] == '0) begin
@@ -485,8 +500,11 @@ module jpm_trk_table
         next_valid_nxt[i] = 1'b0;
       end
 
-      // Answer a timeout at once
-      if (i_timeout[i]) begin
+      // Answer a timeout at once, unless it is the snoop data or poison
+      // write's, which only marks that write failed
+      if (i_timeout[i] && cstate_r[i] == C_DATA) begin
+        sd_timeout_nxt[i] = 1'b1;
+      end else if (i_timeout[i]) begin
         timed_out_nxt[i] = 1'b1;
         rstate_nxt[i] = R_PEND;
         status_nxt[i] = 2'(RSP_ERROR);
@@ -533,6 +551,7 @@ module jpm_trk_table
       cstate_r <= '0;
       snoop_r <= '0;
       pred_live_r <= '0;
+      sd_timeout_r <= '0;
       for (int i = 0; i < TRACKERS; i++) begin
         mstate_r[i] <= M_DONE;
         rstate_r[i] <= R_SENT;
@@ -550,6 +569,7 @@ module jpm_trk_table
       cstate_r <= cstate_nxt;
       snoop_r <= snoop_nxt;
       pred_live_r <= pred_live_nxt;
+      sd_timeout_r <= sd_timeout_nxt;
     end
     poison_r <= poison_nxt;
     is_read_r <= is_read_nxt;
@@ -574,6 +594,7 @@ module jpm_trk_table
     sd_host_r <= sd_host_nxt;
     sd_slot_r <= sd_slot_nxt;
     sd_poison_r <= sd_poison_nxt;
+    sd_lost_r <= sd_lost_nxt;
     early_r <= early_nxt;
     next_read_r <= next_read_nxt;
     release_r <= release_nxt;
@@ -614,6 +635,8 @@ module jpm_trk_table
   assign o_sd_host = sd_host_r;
   assign o_sd_slot = sd_slot_r;
   assign o_sd_poison = sd_poison_r;
+  assign o_sd_lost = sd_lost_r;
+  assign o_sd_timeout = sd_timeout_r;
   assign o_pred_live = pred_live_r;
   assign o_early = early_r;
   assign o_next_read = next_read_r;

@@ -647,7 +647,8 @@ module tb_trk
           $display("TRACE %0d write done trk %0d value %h data %0d", cycle, op.trk, op.value, op.data);
         if (op.poison) mem_poison[op.dline] = 1'b1;
         else if (mem_poison.exists(op.dline)) mem_poison.delete(op.dline);
-        if (op.data) coh_data_pend[op.trk] = 1'b0;
+        if (op.data && coh_retry[op.trk]) coh_retry[op.trk] = 1'b0;
+        else if (op.data) coh_data_pend[op.trk] = 1'b0;
         wr_done_valid[p] <= 1'b1;
         wr_done[p].trk   <= op.trk;
         wr_done[p].error <= err_line.exists(op.dline);
@@ -726,6 +727,7 @@ module tb_trk
   int evicts_seen = 0;
   int coh_evict1 = 0;
   int failed_writes = 0;
+  bit coh_retry[TRACKERS];
 
   function automatic int set_of(input dline_t line);
     logic [PLINE_W-1:0] pline;
@@ -1293,6 +1295,48 @@ module tb_trk
     end
     drain_all("shared fail-stop");
     coh_report("shared fail-stop");
+  endtask
+
+  // A snoop data write times out: code 6, then the line is written poisoned
+  // once the late B response is in, and the read behind it gets POISON
+  task automatic test_shared_timeout();
+    dline_t line;
+    int t;
+    int k;
+    line = shared_line(5, 1);
+    coh_dirty_pct = 100;
+    send(0, REQ_RD_OWN, line, DE_NONE, 1'b1);
+    drain_all("owner");
+    cfg.trk_timeout = 16'd2;
+    hold_line[line] = 1'b1;
+    send(1, REQ_RD, line, DE_NONE, 1'b1);
+    t = -1;
+    while (t < 0) begin
+      @(posedge clk);
+      for (int i = 0; i < NUM_TAGS; i++) begin
+        if (exp_live[1][i] && exp_shared[1][i] && exp_line[1][i] == line) t = i;
+      end
+    end
+    exp_held[1][t] = 1'b1;
+    while (!exp_decided[1][t]) @(posedge clk);
+    if (ops_expected != ops_issued + 2) fail("the read snooped no dirty data");
+    exp_status[1][t] = RSP_POISON;
+    exp_check[1][t] = 1'b0;
+    ref_poison[line] = 1'b1;
+    ops_expected++;
+    k = -1;
+    for (int i = 0; i < HOST_TRACKERS; i++) begin
+      if (u_dut.valid_r[i] && u_dut.host_r[i] == 2'd1 && u_dut.dline_r[i] == line) k = i;
+    end
+    coh_retry[k] = 1'b1;
+    wait_cycles(2000);
+    $display("MEASURE shared_data_timeouts %0d records target 1", timeouts_seen);
+    if (timeouts_seen != 1) fail($sformatf("%0d timeout records", timeouts_seen));
+    if (!exp_live[1][t]) fail("the read was answered while its snoop data write was held");
+    hold_line.delete(line);
+    drain_all("data timeout");
+    cfg.trk_timeout = '0;
+    if (coh_retry[k]) fail("the timed-out data write never completed");
   endtask
 
   // Coherence lost: every shared request gets an ERROR response
@@ -2493,6 +2537,7 @@ module tb_trk
       "shared_read": test_shared(12, 2000, 1'b1);
       "shared_wide": test_shared(200, 3000, 1'b0);
       "shared_lost": test_shared_lost();
+      "shared_timeout": test_shared_timeout();
       "shared_failstop": test_shared_failstop();
       "shared_poison": test_shared_poison();
       default:      fail({"unknown test ", test_name});

@@ -591,12 +591,10 @@ tests named in the last column are not written yet.
      - ``model/coh_msg.m``, ``coh_model_read_then_partial`` and
        ``coh_model_own_then_partial`` (read and write in one flit),
        ``coh_own_then_partial`` (RD_OWN then WR_PART of one line by one host,
-       with and without a store on arrival, the write 0 to 60 cycles after the
+       with and without a store on arrival, the write 0 to 50 cycles after the
        read) and ``coh_read_then_full`` (RD_REQ then WR_FULL). Each checks that
        the writer is snooped once, after its RD_DATA, and that a later RD_OWN
-       of another host snoops nobody. The two RD_REQ tests pass. The RD_OWN
-       tests fail on the tracker assertion ``a_write_done_issued``, which fires
-       at every snoop data write while every data check passes
+       of another host snoops nobody. All four pass
    * - S2
      - Member A holds X exclusive and dirty and fail-stops while B's RD_REQ
        X waits in X's chain. A sweep that edits the filter directly removes
@@ -644,16 +642,11 @@ tests named in the last column are not written yet.
        other.
      - ``model/coh_msg.m`` and ``model/coh_filter.m``,
        ``coh_model_victim_reinstall`` and ``coh_model_victim_steal`` (one set
-       of one way, at a sweep of offsets, each failing if its order is never
+       of two ways, at a sweep of offsets, each failing if its order is never
        reached), and ``coh_one_set`` (one set of two ways: the case of this row
        at a sweep of offsets, then random traffic of four hosts, each part
-       ending with every line written by one host and read by the others).
-       ``coh_model_victim_steal`` passes. ``coh_model_victim_reinstall``
-       passes, with its order reached in 2 of 24 rounds. ``coh_one_set`` fails:
-       its case of this row runs clean, and so do its final reads, but in the
-       random traffic the coherence checker reports reads of memory data while
-       a write-back or snoop data of the line still waited, and the tracker
-       assertion ``a_write_done_issued`` fires at the snoop data writes
+       ending with every line written by one host and read by the others). All
+       three pass, the two races reached in 4 and 5 of 6 rounds
    * - S5
      - Nearly every shared read writes its set back, and a filter RAM with
        one port does a read or a write per cycle, so a slice manages 0.5
@@ -662,11 +655,11 @@ tests named in the last column are not written yet.
      - High
      - The filter RAM reads one set and writes another in every cycle.
      - ``coh_measure`` (four hosts reading shared lines with RD_REQ only, on
-       lines of their own and on the same lines, and the idle read). It fails:
-       the idle read takes 50 cycles against 48 (private reads 40), and the
-       reads reach 74.8 % and 73.2 % of the memory bandwidth against 80 %. The
-       same read-only load on private extents, printed by the test, reaches
-       75.3 %
+       lines of their own and on the same lines, and the idle read). The idle
+       read passes at 46 cycles. The test fails on the share: 75.3% of the
+       memory bandwidth on own lines and 73.7% on the same lines, against 80%.
+       The same read-only load on private extents, printed by the test, reaches
+       73.5%, so the filter is not the limit
    * - S6
      - A member's link retrains for 2,000 cycles while a snoop of it waits,
        and a snoop timer that ran through the retrain fail-stops a healthy
@@ -691,11 +684,12 @@ tests named in the last column are not written yet.
      - Low
      - The specification states 0.07 lines per cycle for the block, from 8
        eviction trackers and a snoop round trip of about 105 cycles.
-     - ``coh_evict_rate`` (a filter of 16 sets, so that it fills in 512 reads.
-       The rate is bound by the eight eviction trackers and the snoop round
-       trip, and with 64 sets against at most eight evictions in flight no set
-       waits with every way evicting, so it is the rate of the full filter). It
-       fails at 0.060 lines per cycle, with every read evicting a clean line
+     - ``coh_evict_rate`` (a filter of 16 sets a slice, so that it fills in 512
+       reads, then 1,024 reads of new lines, each evicting a clean line held by
+       one host). A run at 128 sets gives the same rate, so the reduced filter
+       measures the rate of the full one. It fails at 0.064 lines per cycle. At
+       2 sets a slice the evictions in flight meet in one set and the rate
+       falls to 0.029
    * - S9
      - A requester fail-stops after its RD_OWN has recorded it exclusive but
        before its RD_DATA is packed. Poisoning the line, as for a lost
@@ -726,9 +720,7 @@ tests named in the last column are not written yet.
        request always follows that request's response.
      - ``model/coh_msg.m``, ``coh_own_credit_hold`` (A withholds its credits
        while B reads or takes the line, once with an RD_OWN waiting and once
-       with a WR_FULL and an RD_REQ waiting). The BI_SNP reaches A only after
-       the held responses, but the test fails on the tracker assertion
-       ``a_write_done_issued`` at its snoop data write
+       with a WR_FULL and an RD_REQ waiting). It passes
    * - S12
      - A host has answered 16 snoops with data while a memory port holds
        AWREADY low, so the chip returns none of its class-C credits. The
@@ -791,10 +783,9 @@ tests named in the last column are not written yet.
        order of their lookups.
      - ``model/coh_filter.m``, in which a miss that cannot evict leaves the
        queue (its one eviction tracker never has a backlog), and
-       ``coh_evict_backlog`` (one set of eight ways held by one host, 16
-       misses, and reads and writes of the victim lines by two other hosts
-       among them). Every request completes, but the test fails on the tracker
-       assertion ``a_write_done_issued`` at its snoop data writes
+       ``coh_evict_backlog`` (two sets, one of them full of one host's lines,
+       16 misses into it, and reads and writes of the victim lines by two other
+       hosts among them). It passes
    * - S18
      - Members A and B. A holds L exclusive and dirty, and B's RD_OWN L
        records B, removes A and sends a BI_SNP that waits for A's class-C
@@ -897,10 +888,7 @@ tests named in the last column are not written yet.
        before ``INIT_DONE`` rises, with ``CLEARING`` set meanwhile.
      - ``coh_reset_filter`` (random initial state, ``CLEARING`` seen before
        ``INIT_DONE``, then reads of every set of every slice that must snoop
-       nobody, evict nothing and correct nothing). Its checks pass, but the
-       test fails on the assertion ``a_raddr_range`` of a write data buffer
-       RAM, which fires in reset from the random state, as it does on the
-       released block
+       nobody, evict nothing and correct nothing). It passes
    * - S25
      - Four hosts read the same shared lines in step. A tracker of a shared
        line lets the next one look up only after its response is packed,
@@ -918,8 +906,8 @@ tests named in the last column are not written yet.
        before its lookup that it will neither snoop nor write. The figure
        is measured with the hosts on lines of their own and on the same
        lines.
-     - ``coh_measure`` (both workloads), failing as row S5 says. Neither model
-       overlaps reads of one line
+     - ``coh_measure`` (both workloads), failing on the share as row S5 says.
+       Neither model overlaps reads of one line
    * - S26
      - ``SCRUB_DROPS`` counts write-backs dropped because their extent is
        no longer OWNED or CLEAN, while the specification keeps the
@@ -972,8 +960,8 @@ tests named in the last column are not written yet.
      - A miss that finds every way of its set evicting leaves the queue,
        keeping its place in its line's chain, and is looked up again when
        an eviction of that set ends.
-     - ``model/coh_filter.m``, ``coh_model_all_ways_evicting`` (one set of one
-       way: while the only way is evicting and its holder answers 600 cycles
+     - ``model/coh_filter.m``, ``coh_model_all_ways_evicting`` (one set of two
+       ways: while both ways are evicting and their holder answers 600 cycles
        late, a miss of another line waits and a write of a line with no entry
        completes). It passes
    * - S31

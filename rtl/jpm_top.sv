@@ -418,6 +418,7 @@ module jpm_top
       .i_snoop_ans_pending(snoop_ans_pending),
       .i_flit_running     (flit_running),
       .i_snoop_credit_full(snoop_credit_full),
+      .i_snoop_timeout    (cfg.snoop_timeout),
       .o_clearing         (coh_clearing),
       .o_lost             (coh_lost),
       .o_snoops_out       (snoops_out),

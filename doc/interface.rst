@@ -1223,9 +1223,9 @@ behaviour, latency and throughput exactly.
 This version of the RTL implements shared extents, and ``VERSION`` reads a
 minor version of 1. A block of minor version 0 does not implement them, so
 you must read ``VERSION`` before you map a shared extent, because such a
-block would map it as a private one. The leave of a member, the sweeps and
-the snoop timeout are left to a later version, and this version handles the
-events that need them as follows:
+block would map it as a private one. The leave of a member and the sweeps
+are left to a later version, and this version handles the events that need
+them as follows:
 
 .. list-table::
    :header-rows: 1
@@ -1235,9 +1235,6 @@ events that need them as follows:
    * - UNMAP of a member
      - Refused, with ``RESULT`` refused. A host stays a member until the
        block is reset
-   * - A snoop unanswered past ``SNOOP_TIMEOUT``
-     - No fail-stop. The snoop waits for its answer. ``SNOOP_TIMEOUT``
-       reads and writes as specified and has no other effect
    * - A member's port fail-stops
      - Its outstanding and unsent snoops complete without data, and a
        tracker whose snoop went to it as the E holder writes the line
@@ -1246,11 +1243,9 @@ events that need them as follows:
        while its port is fail-stopped counts the snoop as answered at once
        without data, and writes the line poisoned if the host was E
    * - ``PORT_RESTART`` of a member
-     - Accepted without a sweep, once no snoop data of the port waits to be
-       written. A line that the host held E and that no lookup reached
-       while the port was fail-stopped is then snooped as usual and keeps
-       the value that memory holds, without poison. You should therefore
-       not restart the port of a member that may hold dirty lines
+     - Refused with ``COH_BUSY``, because no sweep can remove the host from
+       the filter. Since UNMAP of a member is refused as well, the port of
+       a member that fail-stops stays fail-stopped until the block is reset
    * - ``SWEEP`` of ``COH_HOST_STATUS``
      - Reads 0
 

@@ -246,6 +246,8 @@ module jpm_trk
   logic [TRACKERS-1:0][ALLOC_W-1:0] src_of;
 
   issue_view_t [TRK_SLOTS-1:0] issue_view;
+  logic [TRK_SLOTS-1:0][HOST_W-1:0] host_view;
+  logic [TRK_SLOTS-1:0] cancel_view;
   rsp_view_t [TRK_SLOTS-1:0] rsp_view;
   chain_view_t [TRK_SLOTS-1:0] chain_view;
   issue_view_t [NUM_AXI-1:0][NUM_CLASSES-1:0] lpick_view;
@@ -475,8 +477,12 @@ module jpm_trk
       chain_view[i] = '0;
       sent_view[i]  = '0;
       look_view[i]  = '0;
+      host_view[i]  = '0;
+      cancel_view[i] = 1'b0;
     end
     for (int i = 0; i < TRACKERS; i++) begin
+      host_view[i] = host_r[i];
+      cancel_view[i] = cancel[i];
       issue_view[i].kind = eff_kind[i];
       issue_view[i].dline = dline_r[i];
       issue_view[i].wdb = data_write[i] ? wdb_idx_t'(WDB_SLOTS + 32'(sd_slot_r[i])) : wdb_r[i];
@@ -657,10 +663,10 @@ module jpm_trk
     go_direct_hit = '0;
     for (int p = 0; p < NUM_AXI; p++) begin
       go_view[p] = issue_view[res_id[p]];
-      go_src[p] = ALLOC_W'(host_r[res_id[p]]);
+      go_src[p] = ALLOC_W'(host_view[res_id[p]]);
       go_write[p] = go_view[p].kind == IK_WRITE;
       go_direct[p] = res_valid_r[p] && res_code[p] == CR_GO && !res_evict[p] &&
-          !cancel[res_id[p]] && !direct_push[p][go_src[p]] && !lane_flush[go_src[p]] &&
+          !cancel_view[res_id[p]] && !direct_push[p][go_src[p]] && !lane_flush[go_src[p]] &&
           list_room[p][go_src[p]][go_write[p]];
       if (go_direct[p]) go_direct_hit[res_id[p]] = 1'b1;
       for (int l = 0; l < NUM_ALLOC; l++) begin

@@ -565,8 +565,15 @@ S28 held against that text, and rows S26 to S28 are contradictions and gaps
 in the text rather than faults of the design. Rows S29 to S31 are faults
 that the Murphi models of the protocol found and that no earlier row covers.
 Every fix is part of the specification (Shared extents) or of the register
-map. The models are written and run (``doc/coherence_model.rst``), and the
-tests named in the last column are not written yet.
+map. The models are written and run (``doc/coherence_model.rst``). The first
+version of the RTL implements shared extents without the leave, the sweeps
+and the removal of a cancelled requester's grant, and the specification
+states what it does instead (Shared extents, Outcome in this version). That
+change was read in the same way, with only the requirements, the
+specification and the change, and rows S32 to S38 are its faults. The last
+column names each test with its state. Tests of the leave, the crash of a
+member and the sweeps are not written yet, because this version has none of
+them.
 
 .. list-table::
    :header-rows: 1
@@ -975,3 +982,70 @@ tests named in the last column are not written yet.
      - ``model/coh_filter.m``, ``coh_model_same_set_back_to_back`` (one set of
        two ways, misses of two hosts 0 to 4 cycles apart, then a write of each
        line that must snoop its reader). It passes
+   * - S32
+     - Hosts 0 and 1 are read-write members. Host 1 takes line L exclusive
+       and dirties it, then reboots, so its port fail-stops. No lookup
+       reaches L while the port is fail-stopped. The port is restarted
+       without a sweep, host 1 comes up fresh and drops its lines, and host
+       0's RD_REQ L snoops host 1, which answers BI_RSP, so host 0 reads
+       the old value with OK.
+     - High
+     - Until the fail-stop sweep exists, ``PORT_RESTART`` of a host that is
+       a member of any shared extent is refused with ``COH_BUSY``. The port
+       stays fail-stopped, so every later lookup of its lines counts its
+       snoop as answered and poisons the line where it was exclusive.
+     - ``csr_shared`` and ``csr_shared_s2`` (unit, refusal for a member and
+       acceptance once the host is no member), ``coh_restart_member``
+   * - S33
+     - A read-only member that holds many lines shared fail-stops and is
+       restarted. Its port trains or waits disabled while the filter still
+       names it, its snoops wait without a limit, and the other hosts'
+       accesses to those lines and every eviction that picks one of them
+       wait behind it, for good if the host never comes back.
+     - High
+     - As S32. The port of a member is not restarted in this version.
+     - As S32
+   * - S34
+     - A member whose link stays up and returns credits never answers a
+       BI_SNP. Another host's read of its line waits for good, every later
+       tracker of the line waits behind it, and nothing cuts the silent
+       host off, because the first version left out the snoop timeout.
+     - High
+     - The snoop timeout is built as specified, so the silent host's port
+       fail-stops and its snoops complete as for any fail-stopped member.
+     - ``filter_snoop_timeout`` and ``filter_snoop_timeout_s2`` (unit, the
+       bounds of the timer with the flit layer stopped and the class-C
+       credits full for a while), ``coh_snoop_timeout``
+   * - S35
+     - A double-bit error in a filter way loses coherence. ``LOST`` clears
+       only after every member has left, and no member can leave in this
+       version, so every shared access gets ERROR until the block is reset,
+       which the text did not say.
+     - Medium
+     - The outcome table states it. It ends when the leave is built.
+     - ``filter_dbe`` (unit, the lost state and its ERROR answers). The
+       top-level ``coh_filter_dbe`` is not written yet
+   * - S36
+     - The register table gave ``VERSION`` a reset value of minor version
+       0, while the text says that this version reads minor version 1 and
+       that software must check it before mapping a shared extent.
+     - Low
+     - The register table gives 0x00010001.
+     - ``coh_use`` and the reference model read ``VERSION``
+   * - S37
+     - The README said that every feature is in and that no data
+       corruption or hang is known, and listed none of the missing parts.
+     - Low
+     - The README's known issues list each missing part and each missed
+       figure with its reason.
+     - None, a document
+   * - S38
+     - The command table and the membership text still described the leave
+       as available, and "the sweeps" could mean the leave and fail-stop
+       sweeps or the background sweep of the extent tables, so a test could
+       not tell whether the filter patrol runs.
+     - Low
+     - The register page marks the UNMAP of a member as refused in this
+       version, and the outcome table names the two sweeps that are left
+       out and says that the patrol and the background sweep run.
+     - ``coh_use`` (UNMAP of a member refused), ``filter_patrol`` (unit)

@@ -1223,9 +1223,14 @@ behaviour, latency and throughput exactly.
 This version of the RTL implements shared extents, and ``VERSION`` reads a
 minor version of 1. A block of minor version 0 does not implement them, so
 you must read ``VERSION`` before you map a shared extent, because such a
-block would map it as a private one. The leave of a member and the sweeps
-are left to a later version, and this version handles the events that need
-them as follows:
+block would map it as a private one.
+
+The leave of a member, the leave sweep and the fail-stop sweep, and the
+removal of a cancelled requester's grant are left to a later version. The
+filter patrol and the background sweep of the extent tables run as
+specified, and so does the snoop timeout. This version handles the events
+that need the missing parts as follows, and the sections below describe the
+full feature:
 
 .. list-table::
    :header-rows: 1
@@ -1234,18 +1239,31 @@ them as follows:
      - Outcome in this version
    * - UNMAP of a member
      - Refused, with ``RESULT`` refused. A host stays a member until the
-       block is reset
+       block is reset, so the leave, record code 18 and the LEAVING state
+       are never seen
    * - A member's port fail-stops
      - Its outstanding and unsent snoops complete without data, and a
        tracker whose snoop went to it as the E holder writes the line
        poisoned with record code 19, as specified. No sweep follows, so the
        filter still records the host. A later lookup that would snoop it
-       while its port is fail-stopped counts the snoop as answered at once
-       without data, and writes the line poisoned if the host was E
+       counts the snoop as answered at once without data, and writes the
+       line poisoned if the host was E
    * - ``PORT_RESTART`` of a member
      - Refused with ``COH_BUSY``, because no sweep can remove the host from
        the filter. Since UNMAP of a member is refused as well, the port of
-       a member that fail-stops stays fail-stopped until the block is reset
+       a member that fail-stops stays fail-stopped until the block is
+       reset, and its lines are answered as the row above says
+   * - A requester's port fails before its response is packed, after its
+       tracker has passed the filter
+     - The tracker writes any snoop data and carries out its write or WB,
+       and retires without a response, as specified. It does not remove
+       the grant that it recorded, so a later lookup of the line counts the
+       failed host's snoop as answered, and writes the line poisoned if the
+       grant was E
+   * - A double-bit error in a filter way
+     - Coherence is lost as specified, but no member can leave, so
+       ``LOST`` stays set and every shared access gets ERROR until the
+       block is reset
    * - ``SWEEP`` of ``COH_HOST_STATUS``
      - Reads 0
 

@@ -40,7 +40,7 @@ Identification and status
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010001
      - 31:16 major, 15:0 minor
    * - 0x008
      - ``STATUS``
@@ -710,7 +710,9 @@ Outcome in this version).
      - 7
      - ``COH_BUSY``
      - The restart was refused because a sweep of the host is running or
-       its write data buffer holds snoop data not yet written
+       its write data buffer holds snoop data not yet written. This version,
+       which has no sweep, also refuses the restart of a host that is a
+       member of a shared extent
 
 ``HOST``, ``INDEX`` and ``RW`` of ``EXT_STATE`` read zero in SHARED.
 
@@ -818,7 +820,7 @@ Host ``h`` (0 to 3) also has a block of coherence registers at ``0x300 +
    * - UNMAP of a member
      - ``EXT_HOST``, ``EXT_INDEX``, ``EXT_DEV``
      - The extent is SHARED and the host is a member at that index that is
-       not LEAVING
+       not LEAVING. This version refuses it
      - The member is LEAVING
 
 To share device extent ``x`` between hosts, zero it and poll for CLEAN as
@@ -827,7 +829,8 @@ for a private extent. Then, for each host ``h`` with entry ``i``, write
 write 0x6 to ``EXT_CMD`` (MAP with ``SHARED``), and poll ``EXT_STATUS``
 until ``BUSY`` is low. ``RESULT`` must read OK.
 
-To take a member out, write 3 to ``EXT_CMD`` (UNMAP) with its arguments.
+To take a member out, in a version that implements the leave, write 3 to
+``EXT_CMD`` (UNMAP) with its arguments.
 ``LEAVING`` of ``EXT_MEMBERh`` then reads 1 until the member's leave has
 ended, when ``MEMBER`` reads 0. After the last member has left, the extent
 reads ZEROING while it is zero-filled and CLEAN after that. A host's next

@@ -215,8 +215,10 @@ package jpm_tb_coh_pkg;
         end
       end
       if (op == TB_WB) begin
-        // The filter no longer names a host whose WB is done
-        entry.recorded[host] = 0;
+        // The filter no longer names a host whose WB is done. A WB that
+        // translation refused never reached the filter, which still names
+        // the host if it held a grant.
+        if (status != TB_ST_ERROR) entry.recorded[host] = 0;
         view[line] = entry;
         return;
       end

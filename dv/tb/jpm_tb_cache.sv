@@ -121,6 +121,11 @@ package jpm_tb_cache_pkg;
     bit keep_log = 1'b0;
     bit member[int];
 
+    // A host that takes each BI_SNP and never answers it. The agent still
+    // returns its class-C credit, so the block sees a live but silent member.
+    bit swallow_snoops = 1'b0;
+    longint swallowed = 0;
+
     // Lines, operations and tags
     tb_line_t lines[bit [39:0]];
     bit [39:0] line_list[$];
@@ -661,6 +666,11 @@ package jpm_tb_cache_pkg;
         problem($sformatf("BI_SNP for line %h of extent %0d, which this host is not a member of", addr,
                           addr >> (extent_log2 - 6)));
       touch(addr);
+      if (swallow_snoops) begin
+        swallowed++;
+        note(CE_SNOOP, addr, TB_OP_EMPTY, id, TB_ST_OK, '0, '0, lines[addr].state, lines[addr].dirty, pin);
+        return;
+      end
       unsend_wb(addr);
       state = lines[addr].state;
       dirty = lines[addr].dirty;

@@ -1952,6 +1952,388 @@ task automatic test_coh_scrub_shared();
   for (int n = 0; n < lines; n++) coh_load_check(0, coh_line(0, slot, n), data[n], "read after the write-back");
 endtask
 
+// Misbehaving and failed members
+
+localparam int COH_REASON_SNOOP_TIMEOUT = 14;
+localparam int COH_TICK = 256;
+
+// Fail-stop of the silent member, measured from the last beat of the BI_SNP at the transmit pins to the last cycle
+// the block transmitted to it. Both ends pass through the same transmit path, and the margin covers the flit's beats
+// and the cycles between the fail-stop and the silent lanes.
+localparam int COH_TIMEOUT_MARGIN = 32;
+
+// Pop every record of a queue, with codes and addresses
+task automatic coh_pop_records(int which, output int codes[$], output bit [39:0] addrs[$]);
+  bit [31:0] status;
+  bit [31:0] rec0;
+  bit [31:0] rec1;
+  codes = {};
+  addrs = {};
+  apb_read(reg_errq_status(which), status);
+  for (int n = 0; n < int'(status[4:0]); n++) begin
+    apb_read(reg_errq_rec0(which), rec0);
+    apb_read(reg_errq_rec1(which), rec1);
+    codes.push_back(int'(rec1[20:16]));
+    addrs.push_back({rec1[7:0], rec0});
+  end
+endtask
+
+// Empty every queue before a case, so that later records belong to it
+task automatic coh_clear_all_records();
+  for (int which = 0; which <= ERRQ_GLOBAL; which++) clear_records(which);
+endtask
+
+// Hosts that must see no error of their own: only lane and retrain records are allowed
+task automatic coh_expect_quiet_queues(bit [HOSTS-1:0] mask, string what);
+  for (int h = 0; h < HOSTS; h++) begin
+    int codes[$];
+    bit [39:0] addrs[$];
+    if (!mask[h]) continue;
+    coh_pop_records(h, codes, addrs);
+    foreach (codes[n]) begin
+      if (codes[n] == 12 || codes[n] == 13) continue;
+      fail($sformatf("%s: host %0d queue holds code %0d address %h", what, h, codes[n], addrs[n]));
+    end
+  end
+endtask
+
+// Code 19 with tag zero for each expected device line in the global queue, other records printed
+task automatic coh_expect_poison_records(longint lines[$], string what);
+  int codes[$];
+  bit [39:0] addrs[$];
+  coh_pop_records(ERRQ_GLOBAL, codes, addrs);
+  foreach (codes[n]) progress($sformatf("%s: global record code %0d address %h", what, codes[n], addrs[n]));
+  foreach (lines[k]) begin
+    int seen = 0;
+    foreach (codes[n]) if (codes[n] == ER_COH_POISON && addrs[n] == 40'(lines[k])) seen++;
+    if (seen != 1) fail($sformatf("%s: %0d records of code 19 for device line %h, expected 1", what, seen, lines[k]));
+  end
+  foreach (codes[n]) begin
+    if (codes[n] == ER_COH_POISON && !(longint'(addrs[n]) inside {lines}))
+      fail($sformatf("%s: code 19 for device line %h, which no failed holder held E", what, addrs[n]));
+  end
+endtask
+
+// The checker reports every poisoned write of a shared line, and these are the ones the specification asks for.
+// Take off exactly that many CK_WRITE reports, and fail on any other report.
+task automatic coh_accept_poison_writes(int found_before[CK_KINDS], int errors_before, int expected, string what);
+  int extra = coh.found[CK_WRITE] - found_before[CK_WRITE];
+  for (int k = 0; k < CK_KINDS; k++) begin
+    if (k != CK_WRITE && coh.found[k] != found_before[k])
+      fail($sformatf("%s: %0d new %s reports of the checker", what, coh.found[k] - found_before[k],
+                     check_e'(k).name()));
+  end
+  progress($sformatf("%s: %0d poisoned writes of shared lines seen by the checker, %0d expected", what, extra,
+                     expected));
+  if (extra != expected) begin
+    fail($sformatf("%s: %0d poisoned writes of shared lines, expected %0d", what, extra, expected));
+    return;
+  end
+  coh.errors -= expected;
+endtask
+
+task automatic coh_snapshot_checker(output int found[CK_KINDS], output int errors);
+  for (int k = 0; k < CK_KINDS; k++) found[k] = coh.found[k];
+  errors = coh.errors;
+endtask
+
+// Private extents at index 0, device extent 8 + host, with the cache tags kept out of private traffic
+task automatic coh_private_all();
+  for (int h = 0; h < HOSTS; h++) begin
+    jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(h);
+    map_extent(h, 0, 8 + h, 1);
+    cache.set_tags(COH_CACHE_TAG_FIRST, COH_CACHE_TAG_LAST);
+    for (int t = COH_CACHE_TAG_FIRST; t <= COH_CACHE_TAG_LAST; t++) void'(model.take_chosen_tag(h, t));
+  end
+endtask
+
+task automatic coh_fail_count(int host, output bit [31:0] count);
+  apb_read(link_reg(host, LINK_PORT_FAIL_STOPS), count);
+endtask
+
+// Cause a malformed flit on a host with reads queued behind it, and wait for the fail-stop
+task automatic coh_malformed_stop(int host, string what);
+  longint started = cycle;
+  longint stop;
+  `JPM_COH_DO(host, inject_malformed(0))
+  link_reads(host, 8);
+  link_wait_stop(host, started, 20000, stop);
+  if (stop < 0) return;
+  progress($sformatf("%s: host %0d port stopped transmitting in cycle %0d", what, host, stop));
+  repeat (100) @(posedge clk);
+  link_expect_failed(host, LINK_REASON_MALFORMED);
+  `JPM_COH_DO(host, flush_requests())
+  model.abandon_host(host);
+  link_wait_down(host, 2000);
+endtask
+
+// A member that holds lines and never answers a snoop, with SNOOP_TIMEOUT at 2 and then at 0
+task automatic test_coh_snoop_timeout();
+  /*verilator no_inline_task*/
+  int timeout = 2;
+  int slot;
+  int id;
+  int position;
+  bit [31:0] value;
+  bit [31:0] stops_before;
+  bit [31:0] stops_after;
+  bit [1:0] status;
+  bit [511:0] data;
+  bit [511:0] data_a;
+  bit [511:0] data_b;
+  bit [511:0] data_c;
+  longint snoop_pin;
+  longint stop = -1;
+  longint low = longint'(timeout - 1) * COH_TICK + 1;
+  longint high = longint'(timeout) * COH_TICK;
+  longint waited;
+  longint poison_lines[$];
+  int found_before[CK_KINDS];
+  int errors_before;
+  jpm_tb_cache_pkg::jpm_tb_cache silent;
+  jpm_tb_cache_pkg::jpm_tb_cache owner;
+
+  coh_bring_up(4'b1111);
+  coh_private_all();
+  coh_share(4'b1011, 4'b0000, slot);
+  silent = coh_cache(0);
+  owner = coh_cache(1);
+
+  // Host 0 holds line 0 E dirty and line 1 S, host 3 holds line 2 E dirty
+  data_a = coh_data(0);
+  data_b = coh_data(1);
+  data_c = coh_data(3);
+  owner.write(coh_line(1, slot, 1), data_b, '1, status);
+  if (status != TB_ST_OK) fail($sformatf("write of line 1 got status %0d", status));
+  silent.store(coh_line(0, slot, 0), data_a, '1, status);
+  if (status != TB_ST_OK) fail($sformatf("host 0 store of line 0 got status %0d", status));
+  coh_load_check(0, coh_line(0, slot, 1), data_b, "host 0 read of line 1");
+  coh_cache(3).store(coh_line(3, slot, 2), data_c, '1, status);
+  if (status != TB_ST_OK) fail($sformatf("host 3 store of line 2 got status %0d", status));
+  if (silent.state_of(coh_line(0, slot, 0)) != jpm_tb_cache_pkg::TB_LS_E || !silent.dirty_of(coh_line(0, slot, 0)))
+    fail("host 0 does not hold line 0 E dirty");
+  if (silent.state_of(coh_line(0, slot, 1)) != jpm_tb_cache_pkg::TB_LS_S) fail("host 0 does not hold line 1 S");
+  progress("host 0 holds line 0 E dirty and line 1 S, host 3 holds line 2 E dirty");
+
+  // Timeout of 2 ticks, host 0 silent
+  apb_write(REG_SNOOP_TIMEOUT, 32'(timeout));
+  apb_read(REG_SNOOP_TIMEOUT, value);
+  if (value != 32'(timeout)) fail($sformatf("SNOOP_TIMEOUT reads %0d after writing %0d", value, timeout));
+  coh_clear_all_records();
+  coh_fail_count(0, stops_before);
+  coh_snapshot_checker(found_before, errors_before);
+  coh_clear_logs();
+  silent.swallow_snoops = 1;
+  spec_allow_poison(coh_device_line(slot, 0));
+  poison_lines.push_back(coh_device_line(slot, 0));
+
+  fork
+    run_traffic(4'b1110, 300, 50, 30);
+    begin
+      owner.own_load_pct = 100;
+      id = owner.post_load(coh_line(1, slot, 0));
+      owner.own_load_pct = 0;
+      progress("host 1 sends RD_OWN of line 0");
+
+      // Wait for the BI_SNP that host 0 swallows
+      waited = 0;
+      position = -1;
+      while (position < 0 && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+        position = coh_find(0, jpm_tb_cache_pkg::CE_SNOOP, coh_line(0, slot, 0), -1);
+      end
+      if (position < 0) begin
+        stop_traffic = 1;
+        fail("no BI_SNP of line 0 reached host 0 within 5,000 cycles");
+      end else begin
+        snoop_pin = coh_logged(0, position).pin;
+        progress($sformatf("host 0 took the BI_SNP of line 0, last beat at the transmit pins in cycle %0d",
+                           snoop_pin));
+        link_wait_stop(0, snoop_pin, 4 * high + 2000, stop);
+        if (stop < 0) begin
+          stop_traffic = 1;
+          progress("host 0 never fail-stopped, so host 1's RD_OWN cannot end: the test stops here");
+        end else begin
+          measure("coh_snoop_timeout_fail_stop", real'(stop - snoop_pin), "cycles",
+                  $sformatf("%0d to %0d, margin %0d", low, high, COH_TIMEOUT_MARGIN));
+          if (stop - snoop_pin < low - COH_TIMEOUT_MARGIN || stop - snoop_pin > high + COH_TIMEOUT_MARGIN)
+            fail($sformatf("host 0 fail-stopped %0d cycles after its BI_SNP, expected %0d to %0d within %0d",
+                           stop - snoop_pin, low, high, COH_TIMEOUT_MARGIN));
+        end
+      end
+      if (stop >= 0) coh_wait_op(1, id, 20000, "host 1 RD_OWN of line 0");
+      if (stop >= 0 && owner.op_done(id)) begin
+        progress($sformatf("host 1 RD_OWN of line 0 ended with status %0d", owner.op_status(id)));
+        if (owner.op_status(id) != TB_ST_POISON)
+          fail($sformatf("host 1 RD_OWN of line 0 got status %0d, expected POISON", owner.op_status(id)));
+        if (owner.held(coh_line(1, slot, 0))) fail("host 1 installed line 0 from a POISON response");
+        owner.forget(id);
+      end
+    end
+  join
+  if (stop < 0) begin
+    link_port_t port;
+    link_read_port(0, port);
+    progress($sformatf("host 0 port state %0d reason %0d, %0d cycles after its BI_SNP", port.state, port.reason,
+                       cycle - snoop_pin));
+    stop_traffic = 0;
+    drain_and_check();
+    coh_expect_quiet_queues(4'b1110, "snoop timeout");
+  end else begin
+    repeat (100) @(posedge clk);
+    link_expect_failed(0, COH_REASON_SNOOP_TIMEOUT);
+    coh_fail_count(0, stops_after);
+    if (stops_after != stops_before + 1) fail($sformatf("host 0: FAIL_STOPS went from %0d to %0d", stops_before,
+                                                        stops_after));
+    `JPM_COH_DO(0, flush_requests())
+    model.abandon_host(0);
+    drain_and_check();
+    apb_read(COH_REG_POISONS, value);
+    progress($sformatf("COH_POISONS %0d", value));
+    if (value != 1) fail($sformatf("COH_POISONS reads %0d, expected 1", value));
+
+    // The S line is read by a third host, and only the failed host's records appear
+    coh_load_check(3, coh_line(3, slot, 1), data_b, "host 3 read of line 1 after the fail-stop");
+    coh_expect_poison_records(poison_lines, "snoop timeout");
+    coh_expect_quiet_queues(4'b1110, "snoop timeout");
+    coh_accept_poison_writes(found_before, errors_before, 1, "snoop timeout");
+    for (int h = 1; h < HOSTS; h++) check_port_active(h);
+  end
+
+  // Timeout off: host 3 swallows the snoop of line 2, which waits while private traffic runs
+  apb_write(REG_SNOOP_TIMEOUT, 32'h0);
+  coh_fail_count(3, stops_before);
+  coh_cache(3).swallow_snoops = 1;
+  owner.own_load_pct = 100;
+  id = owner.post_load(coh_line(1, slot, 2));
+  owner.own_load_pct = 0;
+  progress("SNOOP_TIMEOUT 0: host 1 sends RD_OWN of line 2, which host 3 holds E and does not answer");
+  begin
+    longint start = cycle;
+    run_traffic(4'b1110, 1500, 50, 30);
+    drain_and_check();
+    waited = cycle - start;
+  end
+  progress($sformatf("private traffic of hosts 1 to 3 drained in %0d cycles", waited));
+  position = coh_find(3, jpm_tb_cache_pkg::CE_SNOOP, coh_line(3, slot, 2), -1);
+  if (position < 0) fail("no BI_SNP of line 2 reached host 3");
+  else begin
+    // Let the snoop wait far past any limit the register can give in ticks of 256 cycles
+    snoop_pin = coh_logged(3, position).pin;
+    while (cycle - snoop_pin < 40 * COH_TICK) @(posedge clk);
+    progress($sformatf("the snoop of line 2 has waited %0d cycles, %0d ticks", cycle - snoop_pin,
+                       (cycle - snoop_pin) / COH_TICK));
+  end
+  check_port_active(3);
+  coh_fail_count(3, stops_after);
+  if (stops_after != stops_before) fail("host 3 fail-stopped with SNOOP_TIMEOUT at 0");
+  if (owner.op_done(id)) fail($sformatf("host 1 RD_OWN of line 2 ended with status %0d while its snoop waits",
+                                        owner.op_status(id)));
+  coh_expect_quiet_queues(4'b1110, "snoop timeout off");
+  for (int h = 1; h < HOSTS; h++) check_port_active(h);
+endtask
+
+// A member's port fail-stops. Its restart is refused while the sweeps are not built, a private host's restart is
+// accepted, and the other members' accesses to the lines it held complete.
+task automatic test_coh_restart_member();
+  /*verilator no_inline_task*/
+  int slot;
+  bit [31:0] value;
+  bit [1:0] status;
+  bit [511:0] written[4];
+  bit [511:0] fresh;
+  longint poison_lines[$];
+  int found_before[CK_KINDS];
+  int errors_before;
+  int ids[2];
+  jpm_tb_cache_pkg::jpm_tb_cache failed;
+  jpm_tb_cache_pkg::jpm_tb_cache other;
+
+  coh_bring_up(4'b1111);
+  coh_private_all();
+  coh_share(4'b1011, 4'b0000, slot);
+  failed = coh_cache(0);
+  other = coh_cache(1);
+
+  // Host 0 holds line 0 E dirty, line 1 E clean, line 2 S alone and line 3 S beside host 3
+  for (int offset = 0; offset < 4; offset++) begin
+    written[offset] = coh_data(1);
+    other.write(coh_line(1, slot, offset), written[offset], '1, status);
+    if (status != TB_ST_OK) fail($sformatf("write of line %0d got status %0d", offset, status));
+  end
+  fresh = coh_data(0);
+  failed.store(coh_line(0, slot, 0), fresh, '1, status);
+  if (status != TB_ST_OK) fail($sformatf("host 0 store of line 0 got status %0d", status));
+  coh_load_own_check(0, coh_line(0, slot, 1), written[1], "host 0 RD_OWN of line 1");
+  coh_load_check(0, coh_line(0, slot, 2), written[2], "host 0 read of line 2");
+  coh_load_check(3, coh_line(3, slot, 3), written[3], "host 3 read of line 3");
+  coh_load_check(0, coh_line(0, slot, 3), written[3], "host 0 read of line 3");
+  if (failed.state_of(coh_line(0, slot, 1)) != jpm_tb_cache_pkg::TB_LS_E) fail("host 0 does not hold line 1 E");
+  if (failed.state_of(coh_line(0, slot, 2)) != jpm_tb_cache_pkg::TB_LS_S) fail("host 0 does not hold line 2 S");
+  progress("host 0 holds line 0 E dirty, line 1 E clean, lines 2 and 3 S");
+
+  coh_clear_all_records();
+  coh_snapshot_checker(found_before, errors_before);
+  for (int offset = 0; offset < 2; offset++) begin
+    spec_allow_poison(coh_device_line(slot, offset));
+    poison_lines.push_back(coh_device_line(slot, offset));
+  end
+
+  // Member fail-stop beside private traffic of hosts 1 and 3
+  fork
+    run_traffic(4'b1010, 400, 50, 30);
+    coh_malformed_stop(0, "member");
+  join
+
+  // Other members reach the lines host 0 held
+  ids[0] = other.post_raw(TB_OP_RD_OWN, coh_line(1, slot, 0));
+  ids[1] = other.post_raw(TB_OP_RD_OWN, coh_line(1, slot, 1));
+  foreach (ids[n]) begin
+    coh_wait_op(1, ids[n], 20000, $sformatf("host 1 RD_OWN of line %0d", n));
+    if (!other.op_done(ids[n])) continue;
+    progress($sformatf("host 1 RD_OWN of line %0d, held E by host 0: status %0d", n, other.op_status(ids[n])));
+    if (other.op_status(ids[n]) != TB_ST_POISON)
+      fail($sformatf("host 1 RD_OWN of line %0d got status %0d, expected POISON", n, other.op_status(ids[n])));
+    other.forget(ids[n]);
+  end
+  fresh = coh_data(1);
+  other.write(coh_line(1, slot, 2), fresh, '1, status);
+  progress($sformatf("host 1 full write of line 2, held S by host 0: status %0d", status));
+  if (status != TB_ST_OK) fail($sformatf("host 1 write of line 2 got status %0d, expected OK", status));
+  coh_load_check(3, coh_line(3, slot, 2), fresh, "host 3 read of line 2 after the write");
+  coh_load_check(1, coh_line(1, slot, 3), written[3], "host 1 read of line 3, held S by hosts 0 and 3");
+  apb_read(COH_REG_POISONS, value);
+  progress($sformatf("COH_POISONS %0d", value));
+  if (value != 2) fail($sformatf("COH_POISONS reads %0d, expected 2", value));
+  coh_expect_poison_records(poison_lines, "member fail-stop");
+  coh_expect_quiet_queues(4'b1010, "member fail-stop");
+
+  // Member restart, refused while the sweeps are not built
+  begin
+    bit accepted = 0;
+    for (int attempt = 0; attempt < 4 && !accepted; attempt++) begin
+      apb_write(link_reg(0, LINK_PORT_CTRL), LINK_CTRL_ENABLE | LINK_CTRL_RESTART);
+      apb_read(link_reg(0, LINK_PORT_RESTART), value);
+      progress($sformatf("host 0 restart %0d: PORT_RESTART %h", attempt, value));
+      if (value[1:0] != 2'd2 || !value[7])
+        fail($sformatf("host 0 restart %0d: PORT_RESTART %h, expected RESULT refused with COH_BUSY", attempt, value));
+      accepted = value[1:0] == 2'd1;
+      if (!accepted) repeat (1000) @(posedge clk);
+    end
+    if (!accepted) link_expect_failed(0, LINK_REASON_MALFORMED);
+    else progress("host 0 restart accepted, so its port is left to train");
+  end
+
+  // Private host: fail-stop, restart accepted, clean traffic
+  coh_malformed_stop(2, "private host");
+  link_restart(2, 100000);
+  run_traffic(4'b1110, 300, 50, 30);
+  drain_and_check();
+  for (int h = 1; h < HOSTS; h++) check_port_active(h);
+  coh_accept_poison_writes(found_before, errors_before, 2, "member fail-stop");
+endtask
+
 task automatic run_coh_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -1978,6 +2360,8 @@ task automatic run_coh_test(string name, output bit handled);
     "coh_snoop_limit": test_coh_snoop_limit();
     "coh_evict_backlog": test_coh_evict_backlog();
     "coh_scrub_shared": test_coh_scrub_shared();
+    "coh_snoop_timeout": test_coh_snoop_timeout();
+    "coh_restart_member": test_coh_restart_member();
     default: handled = 0;
   endcase
 endtask

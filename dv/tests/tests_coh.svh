@@ -2019,9 +2019,9 @@ endtask
 task automatic coh_accept_poison_writes(int found_before[CK_KINDS], int errors_before, int expected, string what);
   int extra = coh.found[CK_WRITE] - found_before[CK_WRITE];
   for (int k = 0; k < CK_KINDS; k++) begin
+    check_e kind = check_e'(k);
     if (k != CK_WRITE && coh.found[k] != found_before[k])
-      fail($sformatf("%s: %0d new %s reports of the checker", what, coh.found[k] - found_before[k],
-                     check_e'(k).name()));
+      fail($sformatf("%s: %0d new %s reports of the checker", what, coh.found[k] - found_before[k], kind.name()));
   end
   progress($sformatf("%s: %0d poisoned writes of shared lines seen by the checker, %0d expected", what, extra,
                      expected));

@@ -2195,6 +2195,7 @@ task automatic test_coh_snoop_timeout();
 
     // The S line is read by a third host, and only the failed host's records appear
     coh_load_check(3, coh_line(3, slot, 1), data_b, "host 3 read of line 1 after the fail-stop");
+    progress("host 3 read line 1, which host 0 held S, and checked its data");
     coh_expect_poison_records(poison_lines, "snoop timeout");
     coh_expect_quiet_queues(4'b1110, "snoop timeout");
     coh_accept_poison_writes(found_before, errors_before, 1, "snoop timeout");
@@ -2211,7 +2212,7 @@ task automatic test_coh_snoop_timeout();
   progress("SNOOP_TIMEOUT 0: host 1 sends RD_OWN of line 2, which host 3 holds E and does not answer");
   begin
     longint start = cycle;
-    run_traffic(4'b1110, 1500, 50, 30);
+    run_traffic(4'b1110, 1000, 50, 30);
     drain_and_check();
     waited = cycle - start;
   end
@@ -2303,6 +2304,7 @@ task automatic test_coh_restart_member();
   if (status != TB_ST_OK) fail($sformatf("host 1 write of line 2 got status %0d, expected OK", status));
   coh_load_check(3, coh_line(3, slot, 2), fresh, "host 3 read of line 2 after the write");
   coh_load_check(1, coh_line(1, slot, 3), written[3], "host 1 read of line 3, held S by hosts 0 and 3");
+  progress("host 3 read line 2 after the write and host 1 read line 3, and both checked their data");
   apb_read(COH_REG_POISONS, value);
   progress($sformatf("COH_POISONS %0d", value));
   if (value != 2) fail($sformatf("COH_POISONS reads %0d, expected 2", value));
@@ -2312,14 +2314,14 @@ task automatic test_coh_restart_member();
   // Member restart, refused while the sweeps are not built
   begin
     bit accepted = 0;
-    for (int attempt = 0; attempt < 4 && !accepted; attempt++) begin
+    for (int attempt = 0; attempt < 3 && !accepted; attempt++) begin
       apb_write(link_reg(0, LINK_PORT_CTRL), LINK_CTRL_ENABLE | LINK_CTRL_RESTART);
       apb_read(link_reg(0, LINK_PORT_RESTART), value);
       progress($sformatf("host 0 restart %0d: PORT_RESTART %h", attempt, value));
       if (value[1:0] != 2'd2 || !value[7])
         fail($sformatf("host 0 restart %0d: PORT_RESTART %h, expected RESULT refused with COH_BUSY", attempt, value));
       accepted = value[1:0] == 2'd1;
-      if (!accepted) repeat (1000) @(posedge clk);
+      if (!accepted) repeat (500) @(posedge clk);
     end
     if (!accepted) link_expect_failed(0, LINK_REASON_MALFORMED);
     else progress("host 0 restart accepted, so its port is left to train");

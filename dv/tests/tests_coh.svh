@@ -2318,8 +2318,9 @@ task automatic test_coh_restart_member();
       apb_write(link_reg(0, LINK_PORT_CTRL), LINK_CTRL_ENABLE | LINK_CTRL_RESTART);
       apb_read(link_reg(0, LINK_PORT_RESTART), value);
       progress($sformatf("host 0 restart %0d: PORT_RESTART %h", attempt, value));
-      if (value[1:0] != 2'd2 || !value[7])
-        fail($sformatf("host 0 restart %0d: PORT_RESTART %h, expected RESULT refused with COH_BUSY", attempt, value));
+      if (value[1:0] != 2'd2 || !value[7] || value[4])
+        fail($sformatf("host 0 restart %0d: PORT_RESTART %h, expected RESULT refused with COH_BUSY on a failed port",
+                       attempt, value));
       accepted = value[1:0] == 2'd1;
       if (!accepted) repeat (500) @(posedge clk);
     end

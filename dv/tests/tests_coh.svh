@@ -1983,7 +1983,7 @@ task automatic coh_clear_all_records();
   for (int which = 0; which <= ERRQ_GLOBAL; which++) clear_records(which);
 endtask
 
-// Hosts that must see no error of their own: only lane and retrain records are allowed
+// Check that hosts saw no error of their own, allowing lane and retrain records
 task automatic coh_expect_quiet_queues(bit [HOSTS-1:0] mask, string what);
   for (int h = 0; h < HOSTS; h++) begin
     int codes[$];
@@ -1997,7 +1997,7 @@ task automatic coh_expect_quiet_queues(bit [HOSTS-1:0] mask, string what);
   end
 endtask
 
-// Code 19 with tag zero for each expected device line in the global queue, other records printed
+// Find code 19 once for each expected device line in the global queue, and print the other records
 task automatic coh_expect_poison_records(longint lines[$], string what);
   int codes[$];
   bit [39:0] addrs[$];
@@ -2099,7 +2099,7 @@ task automatic test_coh_snoop_timeout();
   silent = coh_cache(0);
   owner = coh_cache(1);
 
-  // Host 0 holds line 0 E dirty and line 1 S, host 3 holds line 2 E dirty
+  // Give host 0 line 0 E dirty and line 1 S, and host 3 line 2 E dirty
   data_a = coh_data(0);
   data_b = coh_data(1);
   data_c = coh_data(3);
@@ -2115,7 +2115,7 @@ task automatic test_coh_snoop_timeout();
   if (silent.state_of(coh_line(0, slot, 1)) != jpm_tb_cache_pkg::TB_LS_S) fail("host 0 does not hold line 1 S");
   progress("host 0 holds line 0 E dirty and line 1 S, host 3 holds line 2 E dirty");
 
-  // Timeout of 2 ticks, host 0 silent
+  // Set a timeout of 2 ticks and silence host 0
   apb_write(REG_SNOOP_TIMEOUT, 32'(timeout));
   apb_read(REG_SNOOP_TIMEOUT, value);
   if (value != 32'(timeout)) fail($sformatf("SNOOP_TIMEOUT reads %0d after writing %0d", value, timeout));
@@ -2193,7 +2193,7 @@ task automatic test_coh_snoop_timeout();
     progress($sformatf("COH_POISONS %0d", value));
     if (value != 1) fail($sformatf("COH_POISONS reads %0d, expected 1", value));
 
-    // The S line is read by a third host, and only the failed host's records appear
+    // Read the S line from a third host and check the records
     coh_load_check(3, coh_line(3, slot, 1), data_b, "host 3 read of line 1 after the fail-stop");
     progress("host 3 read line 1, which host 0 held S, and checked its data");
     coh_expect_poison_records(poison_lines, "snoop timeout");
@@ -2202,7 +2202,7 @@ task automatic test_coh_snoop_timeout();
     for (int h = 1; h < HOSTS; h++) check_port_active(h);
   end
 
-  // Timeout off: host 3 swallows the snoop of line 2, which waits while private traffic runs
+  // Turn the timeout off and silence host 3, whose snoop of line 2 waits beside private traffic
   apb_write(REG_SNOOP_TIMEOUT, 32'h0);
   coh_fail_count(3, stops_before);
   coh_cache(3).swallow_snoops = 1;
@@ -2220,7 +2220,7 @@ task automatic test_coh_snoop_timeout();
   position = coh_find(3, jpm_tb_cache_pkg::CE_SNOOP, coh_line(3, slot, 2), -1);
   if (position < 0) fail("no BI_SNP of line 2 reached host 3");
   else begin
-    // Let the snoop wait far past any limit the register can give in ticks of 256 cycles
+    // Hold the snoop for 40 ticks, well past the reset limit of 16
     snoop_pin = coh_logged(3, position).pin;
     while (cycle - snoop_pin < 40 * COH_TICK) @(posedge clk);
     progress($sformatf("the snoop of line 2 has waited %0d cycles, %0d ticks", cycle - snoop_pin,
@@ -2257,7 +2257,7 @@ task automatic test_coh_restart_member();
   failed = coh_cache(0);
   other = coh_cache(1);
 
-  // Host 0 holds line 0 E dirty, line 1 E clean, line 2 S alone and line 3 S beside host 3
+  // Give host 0 line 0 E dirty, line 1 E clean, line 2 S alone and line 3 S beside host 3
   for (int offset = 0; offset < 4; offset++) begin
     written[offset] = coh_data(1);
     other.write(coh_line(1, slot, offset), written[offset], '1, status);
@@ -2281,13 +2281,13 @@ task automatic test_coh_restart_member();
     poison_lines.push_back(coh_device_line(slot, offset));
   end
 
-  // Member fail-stop beside private traffic of hosts 1 and 3
+  // Fail host 0 beside private traffic of hosts 1 and 3
   fork
     run_traffic(4'b1010, 400, 50, 30);
     coh_malformed_stop(0, "member");
   join
 
-  // Other members reach the lines host 0 held
+  // Reach the lines host 0 held from the other members
   ids[0] = other.post_raw(TB_OP_RD_OWN, coh_line(1, slot, 0));
   ids[1] = other.post_raw(TB_OP_RD_OWN, coh_line(1, slot, 1));
   foreach (ids[n]) begin
@@ -2311,7 +2311,7 @@ task automatic test_coh_restart_member();
   coh_expect_poison_records(poison_lines, "member fail-stop");
   coh_expect_quiet_queues(4'b1010, "member fail-stop");
 
-  // Member restart, refused while the sweeps are not built
+  // Ask for the member's restart, refused while the sweeps are not built
   begin
     bit accepted = 0;
     for (int attempt = 0; attempt < 3 && !accepted; attempt++) begin
@@ -2328,7 +2328,7 @@ task automatic test_coh_restart_member();
     else progress("host 0 restart accepted, so its port is left to train");
   end
 
-  // Private host: fail-stop, restart accepted, clean traffic
+  // Fail and restart the private host, then run clean traffic
   coh_malformed_stop(2, "private host");
   link_restart(2, 100000);
   run_traffic(4'b1110, 300, 50, 30);

@@ -107,7 +107,13 @@ extent size needs a build of ``tb_top`` of its own, about 900 s of processor
 at ``-O1``. The two builds would add more than 40% to the processor time of
 the whole run and put it past ten minutes on eight cores. Both tests run in
 the simulator under ``make test``, and the lines and branches they reach are
-not counted here.
+not counted here. For the same reason the shared-extent tests at reduced
+filter sizes are left out: ``coh_use_small_filter`` and its seeds,
+``coh_evict_rate``, ``coh_evict_backlog``, ``coh_one_set`` and the four
+``coh_model_*`` tests of one set (``coh_model_victim_reinstall``,
+``coh_model_victim_steal``, ``coh_model_all_ways_evicting`` and
+``coh_model_same_set_back_to_back``). The filter's own testbench
+(``dv/unit/coh``) runs those sizes and is counted.
 
 Builds and scheduling
 ---------------------
@@ -847,5 +853,6 @@ What was not run
 * ``-O2`` for a whole ``tb_top`` build, and the tests at ``-Os``, see
   Optimization level.
 * The top-level tests at ``-O0`` beyond the five short ones.
-* ``mem_reassign`` and ``mem_smoke_extent_1k``, see Running it.
+* ``mem_reassign``, ``mem_smoke_extent_1k`` and the shared-extent tests at
+  reduced filter sizes, see Running it.
 * Toggle and expression coverage.

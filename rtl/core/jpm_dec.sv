@@ -457,39 +457,55 @@ module jpm_dec
   a_drain_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       |i_drain_done |-> (i_drain_done & ~(drain_busy_r & ~zero_pend_r[NUM_HOSTS-1:0])) == '0);
+  // Look up the owner entries that the checks name. The checks take these
+  // signals, because a property that indexes the owner table samples all of it.
+  logic zero_done_zeroing;
+  logic [NUM_HOSTS-1:0] drain_draining;
+  logic [SHX_ENTRIES-1:0] shx_bad;
+  logic cmd_shared_now;
+  logic [SHX_IDX_W-1:0] cmd_shx_now;
+
+  always_comb begin
+    zero_done_zeroing = owner_r[i_zero_done_ext[INDEX_W-1:0]].state == XS_ZEROING;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      drain_draining[h] = owner_r[drain_ext_r[h][INDEX_W-1:0]].state == XS_DRAINING;
+    end
+    for (int e = 0; e < SHX_ENTRIES; e++) begin
+      shx_bad[e] = shx_r[e].valid &&
+          !(owner_r[shx_r[e].dev[INDEX_W-1:0]].state == XS_SHARED &&
+            owner_r[shx_r[e].dev[INDEX_W-1:0]].index == ext_idx_t'(e) &&
+            shx_r[e].member != '0 && (shx_r[e].leaving & ~shx_r[e].member) == '0);
+    end
+    cmd_shared_now = owner_r[i_cmd.dev[INDEX_W-1:0]].state == XS_SHARED;
+    cmd_shx_now = owner_r[i_cmd.dev[INDEX_W-1:0]].index[SHX_IDX_W-1:0];
+  end
+
   a_zero_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_zero_done_valid |-> owner_r[i_zero_done_ext[INDEX_W-1:0]].state == XS_ZEROING);
+      i_zero_done_valid |-> zero_done_zeroing);
   a_zero_offer_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_zero_valid && !i_zero_ready |=> o_zero_valid && $stable(
       o_zero_ext
   ));
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_drain_assert
-    a_drain_owner :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_drain_done[h] |-> owner_r[drain_ext_r[h][INDEX_W-1:0]].state == XS_DRAINING);
-  end
+  a_drain_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_drain_done & ~drain_draining) == '0);
+
   // Every entry in use names a SHARED extent that points back at it
   if (SHARED_ENTRIES < 1 || SHARED_ENTRIES > SHX_ENTRIES) begin : g_shared_entries_check
     $error("jpm_dec: %0d shared-extent entries, 1 to %0d allowed", SHARED_ENTRIES, SHX_ENTRIES);
   end
 
-  for (genvar e = 0; e < SHX_ENTRIES; e++) begin : g_shx_assert
-    a_shx_owner :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        shx_r[e].valid |-> owner_r[shx_r[e].dev[INDEX_W-1:0]].state == XS_SHARED &&
-        owner_r[shx_r[e].dev[INDEX_W-1:0]].index == ext_idx_t'(e) && shx_r[e].member != '0 &&
-        (shx_r[e].leaving & ~shx_r[e].member) == '0);
-  end
+  a_shx_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shx_bad == '0);
   a_shx_free_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_state_r == CS_HOST |-> shx_free_r == shx_free && shx_free_idx_r == shx_free_idx);
   a_cmd_shared_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_state_r == CS_HOST |->
-      cmd_shared_r == (owner_r[i_cmd.dev[INDEX_W-1:0]].state == XS_SHARED) &&
-      (!cmd_shared_r || cmd_shx_r == owner_r[i_cmd.dev[INDEX_W-1:0]].index[SHX_IDX_W-1:0]));
+      cmd_shared_r == cmd_shared_now && (!cmd_shared_r || cmd_shx_r == cmd_shx_now));
   a_one_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (host_cmd_ack & (host_cmd_ack - 1'b1)) == '0);

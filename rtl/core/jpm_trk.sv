@@ -1453,26 +1453,36 @@ module jpm_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wake_hit & ~waiting & ~pred_live_r) == '0 && (early_hit & ~waiting) == '0);
 
+  // Check every tracker in one vector, because a property per tracker
+  // multiplies the simulator's assertion work by the tracker count
+  trk_vec_t bad_passed_alone;
+  trk_vec_t bad_data_source;
+  trk_vec_t bad_snoop_waits;
+  trk_vec_t bad_look_chain_head;
+
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      bad_passed_alone[i] = valid_r[i] && shared_r[i] && passed_r[i] && active_r[i] &&
+          next_valid_r[i] && passed_r[next_r[i]] &&
+          !(chain_view[i].rd_req && chain_view[next_r[i]].rd_req);
+      bad_data_source[i] = valid_r[i] && data_write[i] && !sd_poison_r[i] && !sd_valid_r[i];
+      bad_snoop_waits[i] = valid_r[i] && snoop_r[i] != '0 &&
+          !(mstate_r[i] == M_COH && cstate_r[i] == C_SNOOP && active_r[i]);
+      bad_look_chain_head[i] = valid_r[i] && mstate_r[i] == M_COH && cstate_r[i] == C_ENTER &&
+          !pred_live_r[i] && !active_r[i];
+    end
+  end
+
   // At most one tracker of a line is past the filter and still holds it,
   // except reads let in behind a read
-  for (genvar i = 0; i < TRACKERS; i++) begin : g_assert_trk
-    a_passed_alone :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[i] && shared_r[i] && passed_r[i] && active_r[i] && next_valid_r[i] |->
-          !passed_r[next_r[i]] ||
-          (chain_view[i].rd_req && chain_view[next_r[i]].rd_req));
-    a_data_source :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[i] && data_write[i] && !sd_poison_r[i] |-> sd_valid_r[i]);
-    a_snoop_waits :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[i] && snoop_r[i] != '0 |-> mstate_r[i] == M_COH && cstate_r[i] == C_SNOOP &&
-          active_r[i]);
-    a_look_chain_head :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[i] && mstate_r[i] == M_COH && cstate_r[i] == C_ENTER && !pred_live_r[i] |->
-          active_r[i]);
-  end
+  a_passed_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_passed_alone == '0);
+  a_data_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_data_source == '0);
+  a_snoop_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_snoop_waits == '0);
+  a_look_chain_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_look_chain_head == '0);
 
   for (genvar p = 0; p < NUM_AXI; p++) begin : g_assert_res
     a_result_kind :

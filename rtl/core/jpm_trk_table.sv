@@ -649,25 +649,40 @@ module jpm_trk_table
   a_new_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_free & ~valid_r) == '0);
 
-  for (genvar i = 0; i < TRACKERS; i++) begin : g_assert
-    a_answer_owed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sdone[0][i] || i_sdone[1][i] || i_sdone[2][i] || i_sdone[3][i] |->
-          valid_r[i] && (cstate_r[i] == C_SNOOP || i_res_hit[i]) &&
-          ({i_sdone[3][i], i_sdone[2][i], i_sdone[1][i], i_sdone[0][i]} &
-           ~(i_res_hit[i] ? i_res_snoop[port_of[i]] : snoop_r[i])) == '0);
-    a_result_looked :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_res_hit[i] |-> valid_r[i] && mstate_r[i] == M_COH && cstate_r[i] == C_LOOK);
-    a_look_head :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[i] && mstate_r[i] == M_COH && pred_live_r[i] &&
-          (cstate_r[i] == C_LOOK || cstate_r[i] == C_SNOOP) |-> is_rd_req[i] && shared_r[i]);
-    a_data_source :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $countones({i_sdone[3][i] && i_sdone_data[3], i_sdone[2][i] && i_sdone_data[2],
-                  i_sdone[1][i] && i_sdone_data[1], i_sdone[0][i] && i_sdone_data[0]}) +
-          32'(sd_valid_r[i] && cstate_r[i] == C_SNOOP) <= 1);
+  // Check every tracker in one vector, because a property per tracker
+  // multiplies the simulator's assertion work by the tracker count
+  trk_vec_t bad_answer_owed;
+  trk_vec_t bad_result_looked;
+  trk_vec_t bad_look_head;
+  trk_vec_t bad_data_source;
+
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      logic [NUM_HOSTS-1:0] answers;
+      logic [NUM_HOSTS-1:0] data_answers;
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        answers[h] = i_sdone[h][i];
+        data_answers[h] = i_sdone[h][i] && i_sdone_data[h];
+      end
+      bad_answer_owed[i] = answers != '0 &&
+          !(valid_r[i] && (cstate_r[i] == C_SNOOP || i_res_hit[i]) &&
+            (answers & ~(i_res_hit[i] ? i_res_snoop[port_of[i]] : snoop_r[i])) == '0);
+      bad_result_looked[i] = i_res_hit[i] &&
+          !(valid_r[i] && mstate_r[i] == M_COH && cstate_r[i] == C_LOOK);
+      bad_look_head[i] = valid_r[i] && mstate_r[i] == M_COH && pred_live_r[i] &&
+          (cstate_r[i] == C_LOOK || cstate_r[i] == C_SNOOP) && !(is_rd_req[i] && shared_r[i]);
+      bad_data_source[i] = $countones(data_answers) +
+          32'(sd_valid_r[i] && cstate_r[i] == C_SNOOP) > 1;
+    end
   end
+
+  a_answer_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_answer_owed == '0);
+  a_result_looked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_result_looked == '0);
+  a_look_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_look_head == '0);
+  a_data_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_data_source == '0);
 
 endmodule

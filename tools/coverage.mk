@@ -47,6 +47,19 @@ COVERAGE_SKIP = --skip-test mem_reassign --skip-test mem_smoke_extent_1k \
 	--skip-test coh_model_all_ways_evicting --skip-test coh_model_same_set_back_to_back \
 	--skip-test coh_one_set --skip-test coh_evict_backlog
 
+# The further seeds of the long top-level tests repeat the stimulus of their
+# first seed with other random draws, and together took about 2,000 s of
+# processor under Verilator. They run in the simulator under make test, and
+# their first seeds stay in the coverage run.
+COVERAGE_SKIP += --skip-test link_bad_host_malformed_s41 --skip-test link_bad_host_malformed_s42 \
+	--skip-test link_starve_s31 --skip-test link_starve_s32 \
+	--skip-test link_starve_cap_s31 --skip-test link_starve_cap_s32 \
+	--skip-test link_starve_one_s72 --skip-test link_starve_one_s73 \
+	--skip-test link_starve_one_s77 --skip-test link_starve_one_s78 \
+	--skip-test link_greedy_readers_s75 --skip-test link_greedy_readers_s76 \
+	--skip-test mem_one_host_s7 --skip-test mem_four_hosts_s11 \
+	--skip-test coh_use_s92 --skip-test coh_use_s93
+
 coverage: cases
 	@command -v $(VERILATOR_COVERAGE) >/dev/null || { echo "coverage: $(VERILATOR_COVERAGE) not found"; exit 1; }
 	$(PYTHON) scripts/run_coverage.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \

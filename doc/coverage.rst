@@ -115,6 +115,15 @@ filter sizes are left out: ``coh_use_small_filter`` and its seeds,
 ``coh_model_same_set_back_to_back``). The filter's own testbench
 (``dv/unit/coh``) runs those sizes and is counted.
 
+The further seeds of the long top-level tests are left out as well, because
+they repeat the stimulus of their first seed with other random draws and
+took about 2,000 s of processor together. They are the seeds 41 and 42 of
+``link_bad_host_malformed``, 31 and 32 of ``link_starve`` and
+``link_starve_cap``, 72, 73, 77 and 78 of ``link_starve_one``, 75 and 76 of
+``link_greedy_readers``, ``mem_one_host_s7``, ``mem_four_hosts_s11``, and
+92 and 93 of ``coh_use``. Each of them runs in the simulator under ``make
+test``, and the first seed of each stays in the coverage run.
+
 Builds and scheduling
 ---------------------
 

@@ -320,6 +320,7 @@ module tb_dec;
 
   // Drive one request and wait for it to be taken
   task automatic send(int host, ing_req_t request);
+    /*verilator no_inline_task*/
     @(negedge clk);
     req_valid[host] <= 1'b1;
     req[host] <= request;
@@ -416,6 +417,7 @@ module tb_dec;
 
   function automatic void apply_model(ext_cmd_op_e op, int host, int index, int dev, bit rw,
                                       bit shared = 1'b0);
+    /*verilator no_inline_task*/
     case (op)
       XC_ZERO: owner_model[dev] = '{XS_ZEROING, 0, 0, 0};
       XC_MAP: begin
@@ -504,6 +506,7 @@ module tb_dec;
   // Issue a command through the handshake and check its result
   task automatic command(ext_cmd_op_e op, int host, int index, int dev, bit rw, output int result,
                          input bit shared = 1'b0);
+    /*verilator no_inline_task*/
     int expected;
     int state_before;
     expected = predict(op, host, index, dev, shared);
@@ -558,6 +561,7 @@ module tb_dec;
   // Compare the register query and the scrub lookup with the model. A SHARED extent
   // names its shared-extent entry in the index.
   task automatic check_owner(int dev);
+    /*verilator no_inline_task*/
     owner_t expected;
     expected = '{
         state: owner_model[dev].state[2:0],

@@ -334,6 +334,37 @@ module jpm_top
   // Enable the ports once the extent tables and the filter are both written
   assign init_done = dec_init_done && !coh_clearing;
 
+  // Sweep entries, jpm_coh to the sweep trackers
+  logic                      swe_valid;
+  jpm_coh_pkg::sweep_entry_t swe;
+  logic                      swe_ready;
+  logic                      sweep_trk_busy;
+
+  // Sweep start, leave end and filter clear from jpm_dec. These ties hold until jpm_dec
+  // drives the signals, and go when its wiring is merged.
+  logic              sweep_valid;
+  logic [HOST_W-1:0] sweep_host;
+  logic              sweep_leave;
+  shx_idx_t          sweep_shx;
+  logic              sweep_ready;
+  logic              sweep_done;
+  logic              leave_query_valid;
+  logic [HOST_W-1:0] leave_query_host;
+  shx_idx_t          leave_query_shx;
+  logic              leave_busy;
+  logic              coh_clear;
+  logic              sweep_top_unused;
+
+  assign sweep_valid       = 1'b0;
+  assign sweep_host        = '0;
+  assign sweep_leave       = 1'b0;
+  assign sweep_shx         = '0;
+  assign leave_query_valid = 1'b0;
+  assign leave_query_host  = '0;
+  assign leave_query_shx   = '0;
+  assign coh_clear         = 1'b0;
+  assign sweep_top_unused  = ^{sweep_ready, sweep_done, leave_busy};
+
   jpm_trk #(
       .FILTER_SETS(FILTER_SETS)
   ) u_trk (
@@ -380,6 +411,14 @@ module jpm_top
       .i_set_free_set     (set_free_set),
       .i_snoop_done_valid (snoop_done_valid),
       .i_snoop_done       (snoop_done),
+      .i_swe_valid        (swe_valid),
+      .i_swe              (swe),
+      .o_swe_ready        (swe_ready),
+      .o_sweep_trk_busy   (sweep_trk_busy),
+      .i_leave_query_valid(leave_query_valid),
+      .i_leave_query_host (leave_query_host),
+      .i_leave_query_shx  (leave_query_shx),
+      .o_leave_busy       (leave_busy),
       .o_stale_wb         (stale_wb),
       .o_evict_taken      (evict_taken),
       .o_err_valid_glob   (trk_glob_err_valid),
@@ -405,6 +444,17 @@ module jpm_top
       .o_snoop_done_valid (snoop_done_valid),
       .o_snoop_done       (snoop_done),
       .i_shx              (shx),
+      .i_sweep_valid      (sweep_valid),
+      .i_sweep_host       (sweep_host),
+      .i_sweep_leave      (sweep_leave),
+      .i_sweep_shx        (sweep_shx),
+      .o_sweep_ready      (sweep_ready),
+      .o_sweep_done       (sweep_done),
+      .o_swe_valid        (swe_valid),
+      .o_swe              (swe),
+      .i_swe_ready        (swe_ready),
+      .i_sweep_trk_busy   (sweep_trk_busy),
+      .i_coh_clear        (coh_clear),
       .o_snoop_valid      (snoop_valid),
       .o_snoop            (snoop),
       .i_snoop_ready      (snoop_ready),

@@ -31,6 +31,23 @@ module jpm_coh
     // Shared-extent table
     input shx_entry_t [SHX_ENTRIES-1:0] i_shx,
 
+    // Sweeps of a leave or a fail-stop
+    input  logic              i_sweep_valid,
+    input  logic [HOST_W-1:0] i_sweep_host,
+    input  logic              i_sweep_leave,
+    input  shx_idx_t          i_sweep_shx,
+    output logic              o_sweep_ready,
+    output logic              o_sweep_done,
+
+    // Swept lines toward the sweep trackers
+    output logic         o_swe_valid,
+    output sweep_entry_t o_swe,
+    input  logic         i_swe_ready,
+    input  logic         i_sweep_trk_busy,
+
+    // Clear a lost filter
+    input logic i_coh_clear,
+
     // Host ports
     output logic        [NUM_HOSTS-1:0]      o_snoop_valid,
     output snoop_t      [NUM_HOSTS-1:0]      o_snoop,
@@ -205,8 +222,15 @@ module jpm_coh
     );
   end
 
+  // Sweep stub
+  assign o_sweep_ready = 1'b0;
+  assign o_sweep_done  = 1'b0;
+  assign o_swe_valid   = 1'b0;
+  assign o_swe         = '0;
+
   logic unused;
-  assign unused = ^{DEVICE_LOG2};
+  assign unused = ^{DEVICE_LOG2, i_sweep_valid, i_sweep_host, i_sweep_leave, i_sweep_shx,
+                    i_swe_ready, i_sweep_trk_busy, i_coh_clear};
 
   // Assertions
   a_sets_range :

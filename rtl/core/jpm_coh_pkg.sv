@@ -38,6 +38,14 @@ package jpm_coh_pkg;
     dline_t  dline;
   } coh_snoop_entry_t;
 
+  // A line found by a sweep, jpm_coh to a sweep tracker
+  typedef struct packed {
+    dline_t            dline;
+    logic [HOST_W-1:0] host;
+    shx_idx_t          shx;
+    logic              leave;
+  } sweep_entry_t;
+
   // Port line address, device line bits 3:2 removed
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [PLINE_W-1:0] coh_pline(input dline_t dline);

@@ -3,6 +3,7 @@
 module jpm_trk
   import jpm_pkg::*;
   import jpm_trk_pkg::*;
+  import jpm_coh_pkg::sweep_entry_t;
 #(
     parameter  int HOST_TRACKERS = HOST_TRK,
     parameter  int INT_TRACKERS  = INT_TRK,
@@ -82,6 +83,18 @@ module jpm_trk
     // Answered snoops
     input logic        [NUM_HOSTS-1:0] i_snoop_done_valid,
     input snoop_done_t [NUM_HOSTS-1:0] i_snoop_done,
+
+    // Swept lines from jpm_coh
+    input  logic         i_swe_valid,
+    input  sweep_entry_t i_swe,
+    output logic         o_swe_ready,
+    output logic         o_sweep_trk_busy,
+
+    // End of a leave
+    input  logic              i_leave_query_valid,
+    input  logic [HOST_W-1:0] i_leave_query_host,
+    input  shx_idx_t          i_leave_query_shx,
+    output logic              o_leave_busy,
 
     // Counter events
     output logic [NUM_HOSTS-1:0] o_stale_wb,
@@ -1411,6 +1424,15 @@ module jpm_trk
       o_int_dline[k] = dline_r[HOST_TRACKERS+k];
     end
   end
+
+  // Sweep stub
+  assign o_swe_ready      = 1'b0;
+  assign o_sweep_trk_busy = 1'b0;
+  assign o_leave_busy     = 1'b0;
+
+  logic sweep_unused;
+  assign sweep_unused = ^{i_swe_valid, i_swe, i_leave_query_valid, i_leave_query_host,
+                          i_leave_query_shx};
 
   // Assertions
   for (genvar p = 0; p < NUM_AXI; p++) begin : g_assert_port

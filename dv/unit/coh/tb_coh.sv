@@ -4,6 +4,7 @@
 
 module tb_coh
   import jpm_pkg::*;
+  import jpm_coh_pkg::*;
 #(
     parameter int EXTENT_LOG2 = 12,
     parameter int DEVICE_LOG2 = 23,
@@ -67,6 +68,17 @@ module tb_coh
   logic [NUM_AXI-1:0] sram_sec;
   logic [NUM_AXI-1:0] err_valid;
   err_rec_t [NUM_AXI-1:0] err;
+  logic sweep_valid = 1'b0;
+  logic [HOST_W-1:0] sweep_host = '0;
+  logic sweep_leave = 1'b0;
+  shx_idx_t sweep_shx = '0;
+  logic sweep_ready;
+  logic sweep_done;
+  logic swe_valid;
+  sweep_entry_t swe;
+  logic swe_ready = 1'b1;
+  logic sweep_trk_busy = 1'b0;
+  logic coh_clear = 1'b0;
 
   jpm_coh #(
       .EXTENT_LOG2(EXTENT_LOG2),
@@ -87,6 +99,17 @@ module tb_coh
       .o_snoop_done_valid (done_valid),
       .o_snoop_done       (done),
       .i_shx              (shx),
+      .i_sweep_valid      (sweep_valid),
+      .i_sweep_host       (sweep_host),
+      .i_sweep_leave      (sweep_leave),
+      .i_sweep_shx        (sweep_shx),
+      .o_sweep_ready      (sweep_ready),
+      .o_sweep_done       (sweep_done),
+      .o_swe_valid        (swe_valid),
+      .o_swe              (swe),
+      .i_swe_ready        (swe_ready),
+      .i_sweep_trk_busy   (sweep_trk_busy),
+      .i_coh_clear        (coh_clear),
       .o_snoop_valid      (snoop_valid),
       .o_snoop            (snoop),
       .i_snoop_ready      (snoop_ready),

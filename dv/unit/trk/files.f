@@ -1,5 +1,6 @@
 rtl/pkg/jpm_pkg.sv
 rtl/core/jpm_trk_pkg.sv
+rtl/core/jpm_coh_pkg.sv
 rtl/core/jpm_trk_pick.sv
 rtl/core/jpm_trk_list.sv
 rtl/core/jpm_trk_share.sv

@@ -166,6 +166,16 @@ module tb_trk
   int cycle = 0;
   string test_name;
 
+  // Sweep trackers and the leave query
+  logic swe_valid = 1'b0;
+  jpm_coh_pkg::sweep_entry_t swe = '0;
+  logic swe_ready;
+  logic sweep_trk_busy;
+  logic leave_query_valid = 1'b0;
+  logic [HOST_W-1:0] leave_query_host = '0;
+  shx_idx_t leave_query_shx = '0;
+  logic leave_busy;
+
   always #1 clk = ~clk;
 
   assign rd_pop = rd_want & rd_valid;
@@ -223,6 +233,14 @@ module tb_trk
       .i_set_free_set     (set_free_set),
       .i_snoop_done_valid (snoop_done_valid),
       .i_snoop_done       (snoop_done),
+      .i_swe_valid        (swe_valid),
+      .i_swe              (swe),
+      .o_swe_ready        (swe_ready),
+      .o_sweep_trk_busy   (sweep_trk_busy),
+      .i_leave_query_valid(leave_query_valid),
+      .i_leave_query_host (leave_query_host),
+      .i_leave_query_shx  (leave_query_shx),
+      .o_leave_busy       (leave_busy),
       .o_stale_wb         (stale_wb),
       .o_evict_taken      (evict_taken),
       .o_err_valid_glob   (err_valid_glob),

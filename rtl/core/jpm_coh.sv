@@ -84,9 +84,32 @@ module jpm_coh
   logic lost_r;
   logic lost_now;
   logic recover;
-  logic shx_used;
+  logic clear_req_r;
   logic [NUM_AXI-1:0] ded;
   logic [NUM_AXI-1:0] idle;
+
+  // Sweep state
+  localparam int LINE_OFF_W = EXTENT_LOG2 - 6;
+
+  logic sweep_r;
+  logic sweep_start;
+  logic [HOST_W-1:0] sweep_host_r;
+  logic sweep_leave_r;
+  shx_idx_t sweep_shx_r;
+  ext_idx_t sweep_dev;
+  logic [3:0] prio_count_r;
+  logic [NUM_AXI-1:0] sweep_idle;
+  logic [NUM_AXI-1:0] swe_valid;
+  dline_t [NUM_AXI-1:0] swe_dline;
+  logic [NUM_AXI-1:0] swe_take;
+  logic [1:0] swe_ptr_r;
+  logic swe_pick_any;
+  logic [1:0] swe_pick;
+  logic swe_load;
+  logic swe_valid_r;
+  sweep_entry_t swe_r;
+  shx_idx_t swe_shx;
+  logic sweep_end;
 
   // Slice outputs toward the snoop queues
   host_mask_t [NUM_AXI-1:0] push;
@@ -97,15 +120,19 @@ module jpm_coh
   // Lose coherence at the first double-bit error of any slice
   assign lost_now = lost_r || |ded;
 
-  always_comb begin
-    shx_used = 1'b0;
-    for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
-      shx_used |= i_shx[entry].valid;
+  // Clear the filter after reset, and when asked to once the last member has
+  // left a lost filter. The request is held until the slices are idle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_req_r <= 1'b0;
+    end else if (recover) begin
+      clear_req_r <= 1'b0;
+    end else if (i_coh_clear && lost_r) begin
+      clear_req_r <= 1'b1;
     end
   end
 
-  // Clear the filter after reset, and once the last member has left a lost filter
-  assign recover = lost_r && !clear_r && !shx_used && &idle && ded == '0;
+  assign recover = lost_r && !clear_r && clear_req_r && &idle && ded == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -144,10 +171,111 @@ module jpm_coh
   assign o_clearing = clear_r;
   assign o_lost     = lost_r;
 
+  // Take one sweep at a time
+  assign o_sweep_ready = !sweep_r && !clear_r;
+  assign sweep_start   = i_sweep_valid && o_sweep_ready;
+  assign sweep_dev     = i_shx[i_sweep_shx].dev;
+
+  // End the sweep once every slice has walked, every entry is taken and the
+  // sweep trackers have retired. A taken entry shows as busy from the next
+  // cycle, so nothing slips between the two.
+  assign sweep_end     = sweep_r && &sweep_idle && !swe_valid_r && !i_sweep_trk_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r <= 1'b0;
+    end else if (sweep_start) begin
+      sweep_r <= 1'b1;
+    end else if (sweep_end) begin
+      sweep_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sweep_start) begin
+      sweep_host_r  <= i_sweep_host;
+      sweep_leave_r <= i_sweep_leave;
+      sweep_shx_r   <= i_sweep_shx;
+    end
+  end
+
+  assign o_sweep_done = sweep_end;
+
+  // Count the cycles in which the sweep goes ahead of lookups
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prio_count_r <= '0;
+    end else begin
+      prio_count_r <= prio_count_r + 1'b1;
+    end
+  end
+
+  // Pick a slice with a found line in turn
+  always_comb begin
+    logic [1:0] slice;
+    swe_pick_any = 1'b0;
+    swe_pick = '0;
+    slice = swe_ptr_r;
+    for (int step = 0; step < NUM_AXI; step++) begin
+      if (!swe_pick_any && swe_valid[slice]) begin
+        swe_pick_any = 1'b1;
+        swe_pick = slice;
+      end
+      slice = slice + 1'b1;
+    end
+  end
+
+  assign swe_load = swe_pick_any && (!swe_valid_r || i_swe_ready);
+
+  always_comb begin
+    swe_take = '0;
+    if (swe_load) swe_take[swe_pick] = 1'b1;
+  end
+
+  // Name the shared-extent entry of a fail-stop sweep's line
+  always_comb begin
+    ext_idx_t line_extent;
+    line_extent = ext_idx_t'(swe_dline[swe_pick] >> LINE_OFF_W);
+    swe_shx = sweep_shx_r;
+    if (!sweep_leave_r) begin
+      swe_shx = '0;
+      for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
+        if (i_shx[entry].valid && i_shx[entry].dev == line_extent) swe_shx = shx_idx_t'(entry);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swe_valid_r <= 1'b0;
+      swe_ptr_r   <= '0;
+    end else begin
+      if (swe_load) begin
+        swe_valid_r <= 1'b1;
+        swe_ptr_r   <= swe_pick + 1'b1;
+      end else if (i_swe_ready) begin
+        swe_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (swe_load) begin
+      swe_r.dline <= swe_dline[swe_pick];
+      swe_r.host  <= sweep_host_r;
+      swe_r.shx   <= swe_shx;
+      swe_r.leave <= sweep_leave_r;
+    end
+  end
+
+  assign o_swe_valid = swe_valid_r;
+  assign o_swe       = swe_r;
+
   // Slices
   for (genvar slice = 0; slice < NUM_AXI; slice++) begin : g_slice
     jpm_coh_slice #(
         .SLICE      (slice),
+        .EXTENT_LOG2(EXTENT_LOG2),
         .FILTER_SETS(FILTER_SETS),
         .FILTER_WAYS(FILTER_WAYS)
     ) u_slice (
@@ -163,6 +291,15 @@ module jpm_coh
         .i_fail_stop     (i_fail_stop),
         .o_ded           (ded[slice]),
         .o_idle          (idle[slice]),
+        .i_sweep_start   (sweep_start),
+        .i_sweep_host    (i_sweep_host),
+        .i_sweep_leave   (i_sweep_leave),
+        .i_sweep_dev     (sweep_dev),
+        .i_sweep_prio    (&prio_count_r),
+        .o_sweep_idle    (sweep_idle[slice]),
+        .o_swe_valid     (swe_valid[slice]),
+        .o_swe_dline     (swe_dline[slice]),
+        .i_swe_take      (swe_take[slice]),
         .o_res_valid     (o_res_valid[slice]),
         .o_res           (o_res[slice]),
         .o_set_free_valid(o_set_free_valid[slice]),
@@ -222,15 +359,8 @@ module jpm_coh
     );
   end
 
-  // Sweep stub
-  assign o_sweep_ready = 1'b0;
-  assign o_sweep_done  = 1'b0;
-  assign o_swe_valid   = 1'b0;
-  assign o_swe         = '0;
-
   logic unused;
-  assign unused = ^{DEVICE_LOG2, i_sweep_valid, i_sweep_host, i_sweep_leave, i_sweep_shx,
-                    i_swe_ready, i_sweep_trk_busy, i_coh_clear};
+  assign unused = ^{DEVICE_LOG2};
 
   // Assertions
   a_sets_range :
@@ -242,6 +372,11 @@ module jpm_coh
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_r |-> o_res_valid == '0);
   a_ready_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_look_ready));
+  a_sweep_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_swe_valid && !i_swe_ready |=> o_swe_valid && $stable(o_swe));
+  a_sweep_idle_slices :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sweep_r |-> &sweep_idle && !o_swe_valid);
   a_lost_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_r && !clear_r |=> lost_r);
 

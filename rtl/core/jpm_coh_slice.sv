@@ -5,6 +5,7 @@ module jpm_coh_slice
   import jpm_coh_pkg::*;
 #(
     parameter int SLICE       = 0,
+    parameter int EXTENT_LOG2 = 28,
     parameter int FILTER_SETS = 512,
     parameter int FILTER_WAYS = 8
 ) (
@@ -28,6 +29,17 @@ module jpm_coh_slice
     input  host_mask_t i_fail_stop,
     output logic       o_ded,
     output logic       o_idle,
+
+    // Sweep walk of every set
+    input  logic              i_sweep_start,
+    input  logic [HOST_W-1:0] i_sweep_host,
+    input  logic              i_sweep_leave,
+    input  ext_idx_t          i_sweep_dev,
+    input  logic              i_sweep_prio,
+    output logic              o_sweep_idle,
+    output logic              o_swe_valid,
+    output dline_t            o_swe_dline,
+    input  logic              i_swe_take,
 
     // Result in the write cycle
     output logic           o_res_valid,
@@ -58,6 +70,7 @@ module jpm_coh_slice
   localparam int WAY_W = FILTER_WAY_W;
   localparam int PATROL_W = $clog2(COH_PATROL_CYCLES);
   localparam int QUEUE_W = $bits(coh_req_t);
+  localparam int LINE_OFF_W = EXTENT_LOG2 - 6;
 
   typedef logic [SET_W-1:0] set_t;
   typedef logic [COH_TAG_MAX_W-1:0] tag_t;
@@ -69,6 +82,11 @@ module jpm_coh_slice
 
   function automatic tag_t tag_of(input dline_t dline);
     return tag_t'(coh_pline(dline) >> SETS_LOG2);
+  endfunction
+
+  // Device line of a way's tag in a set of this slice
+  function automatic dline_t line_of(input tag_t tag, input set_t set);
+    return coh_dline(PLINE_W'(tag << SETS_LOG2) | PLINE_W'(set), 2'(SLICE));
   endfunction
 
   // Queue and patrol state
@@ -116,6 +134,31 @@ module jpm_coh_slice
   logic s3_err_r;
 
   logic [WAY_W-1:0] victim_ptr_r;
+
+  // Sweep walk
+  logic walk_r;
+  logic walk_issued_r;
+  set_t walk_set_r;
+  logic [HOST_W-1:0] walk_host_r;
+  logic walk_leave_r;
+  ext_idx_t walk_dev_r;
+  logic sweep_want;
+  logic sweep_prio;
+  logic sweep_go;
+  logic sw1_valid_r;
+  set_t sw1_set_r;
+  logic sw2_valid_r;
+  set_t sw2_set_r;
+  coh_way_t [FILTER_WAYS-1:0] sw2_ways_r;
+  logic sw2_sec_r;
+  logic sw2_ded_r;
+  logic [FILTER_WAYS-1:0] sw2_match;
+  logic [FILTER_WAYS-1:0] hold_mask_r;
+  tag_t [FILTER_WAYS-1:0] hold_tag_r;
+  set_t hold_set_r;
+  logic [FILTER_WAYS-1:0] hold_first;
+  tag_t hold_tag;
+  set_t s3_err_set_r;
 
   // RAM ports
   logic [WORD_W-1:0] read_word;
@@ -184,13 +227,18 @@ module jpm_coh_slice
     end
   end
 
-  // Choose the start of this cycle, the patrol first
-  assign patrol_go = patrol_pending_r && !i_clear && !i_lost && !patrol_waits;
-  assign look_go = head_valid && !i_clear && !patrol_go && !head_waits;
+  // Choose the start of this cycle, the patrol first. The sweep reads in a
+  // cycle with no start, and goes first in one cycle of every 16.
+  assign sweep_want = walk_r && !walk_issued_r && !sw1_valid_r && !sw2_valid_r &&
+      hold_mask_r == '0 && !i_clear;
+  assign sweep_prio = sweep_want && i_sweep_prio;
+  assign patrol_go = patrol_pending_r && !i_clear && !i_lost && !patrol_waits && !sweep_prio;
+  assign look_go = head_valid && !i_clear && !patrol_go && !head_waits && !sweep_prio;
   assign queue_pop = look_go && !queue_empty;
   assign pass_through = look_go && queue_empty;
   assign start = patrol_go || look_go;
   assign start_set = patrol_go ? patrol_set_r : head_set;
+  assign sweep_go = sweep_want && !start;
 
   // Time the patrol
   always_ff @(posedge i_clk) begin
@@ -213,8 +261,8 @@ module jpm_coh_slice
     end
   end
 
-  // Read the set at the start
-  assign ram_raddr = $bits(ram_raddr)'(start_set);
+  // Read the set at the start or for the sweep
+  assign ram_raddr = $bits(ram_raddr)'(sweep_go ? walk_set_r : start_set);
 
   jpm_ram_1r1w #(
       .DEPTH(RAM_DEPTH),
@@ -224,7 +272,7 @@ module jpm_coh_slice
       .i_we   (ram_we),
       .i_waddr(ram_waddr),
       .i_wdata(write_word),
-      .i_re   (start),
+      .i_re   (start || sweep_go),
       .i_raddr(ram_raddr),
       .o_rdata(read_word)
   );
@@ -314,9 +362,89 @@ module jpm_coh_slice
     end
   end
 
+  // Walk the sets of a sweep
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_r        <= 1'b0;
+      walk_issued_r <= 1'b0;
+      walk_set_r    <= '0;
+      sw1_valid_r   <= 1'b0;
+      sw2_valid_r   <= 1'b0;
+    end else begin
+      if (i_sweep_start) begin
+        walk_r        <= 1'b1;
+        walk_issued_r <= 1'b0;
+        walk_set_r    <= '0;
+      end else if (sweep_go) begin
+        walk_set_r <= FILTER_SETS > 1 ? walk_set_r + 1'b1 : '0;
+        if (walk_set_r == set_t'(FILTER_SETS - 1)) walk_issued_r <= 1'b1;
+      end else if (walk_r && walk_issued_r && !sw1_valid_r && !sw2_valid_r && hold_mask_r == '0)
+      begin
+        walk_r <= 1'b0;
+      end
+      sw1_valid_r <= sweep_go;
+      sw2_valid_r <= sw1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sweep_start) begin
+      walk_host_r  <= i_sweep_host;
+      walk_leave_r <= i_sweep_leave;
+      walk_dev_r   <= i_sweep_dev;
+    end
+    if (sweep_go) sw1_set_r <= walk_set_r;
+    if (sw1_valid_r) begin
+      sw2_set_r  <= sw1_set_r;
+      sw2_ways_r <= s1_ways;
+      sw2_sec_r  <= |s1_sec;
+      sw2_ded_r  <= |s1_ded;
+    end
+  end
+
+  // Pick the ways that name the swept host, in the left extent for a leave
+  always_comb begin
+    for (int way = 0; way < FILTER_WAYS; way++) begin
+      sw2_match[way] = sw2_ways_r[way].valid && sw2_ways_r[way].holders[walk_host_r] &&
+          (!walk_leave_r ||
+           ext_idx_t'(line_of(sw2_ways_r[way].tag, sw2_set_r) >> LINE_OFF_W) == walk_dev_r);
+    end
+  end
+
+  // Hold the found ways and hand them out one a cycle. A set with a
+  // double-bit error gives none, because coherence is lost with it.
+  always_comb begin
+    hold_first = hold_mask_r & ~(hold_mask_r - 1'b1);
+    hold_tag   = '0;
+    for (int way = 0; way < FILTER_WAYS; way++) begin
+      if (hold_first[way]) hold_tag = hold_tag_r[way];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_mask_r <= '0;
+    end else if (sw2_valid_r) begin
+      hold_mask_r <= sw2_ded_r || i_lost_now ? '0 : sw2_match;
+    end else if (i_swe_take) begin
+      hold_mask_r <= hold_mask_r & ~hold_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sw2_valid_r) begin
+      hold_set_r <= sw2_set_r;
+      for (int way = 0; way < FILTER_WAYS; way++) hold_tag_r[way] <= sw2_ways_r[way].tag;
+    end
+  end
+
+  assign o_swe_valid  = hold_mask_r != '0;
+  assign o_swe_dline  = line_of(hold_tag, hold_set_r);
+  assign o_sweep_idle = !walk_r;
+
   // Apply the rule table at S2
   assign s2_lost = i_lost_now;
-  assign o_ded   = s2_valid_r && s2_ded_r && !i_lost;
+  assign o_ded   = ((s2_valid_r && s2_ded_r) || (sw2_valid_r && sw2_ded_r)) && !i_lost;
 
   jpm_coh_rules #(
       .FILTER_WAYS(FILTER_WAYS)
@@ -364,9 +492,13 @@ module jpm_coh_slice
       s3_res_valid_r <= s2_valid_r && !s2_patrol_r;
       s3_set_free_r  <= s2_valid_r && !s2_patrol_r && rule_set_free;
       s3_push_r      <= s2_valid_r && !s2_patrol_r ? rule_snoop : '0;
-      s3_sec_r       <= s2_valid_r && s2_sec_r;
+      s3_sec_r       <= (s2_valid_r && s2_sec_r) || (sw2_valid_r && sw2_sec_r);
       s3_err_r       <= o_ded;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_ded) s3_err_set_r <= sw2_valid_r ? sw2_set_r : s2_set_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -399,14 +531,15 @@ module jpm_coh_slice
   assign o_push_excl      = s3_push_excl_r;
   assign o_push_trk       = s3_rsp_r.trk;
   assign o_push_dline     = s3_dline_r;
-  assign o_idle           = !s1_valid_r && !s2_valid_r && !s3_valid_r;
+  assign o_idle           = !s1_valid_r && !s2_valid_r && !s3_valid_r && !sw1_valid_r &&
+      !sw2_valid_r;
 
   // Report corrections and the loss of coherence
   assign o_sram_sec       = s3_sec_r;
   assign o_err_valid      = s3_err_r;
   assign o_err.code       = ER_FILTER_ECC;
   assign o_err.tag        = '0;
-  assign o_err.addr       = 40'({2'(SLICE), 1'b0, 9'(s3_set_r)});
+  assign o_err.addr       = 40'({2'(SLICE), 1'b0, 9'(s3_err_set_r)});
 
   // Assertions
   a_look_known :
@@ -447,6 +580,15 @@ module jpm_coh_slice
       s2_ways_r[s2_req_r.way].tag == tag_of(
       s2_req_r.dline
   ));
+
+  a_sweep_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sweep_go && start));
+  a_sweep_first_in_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_prio |-> sweep_go);
+  a_sweep_no_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !sweep_go);
+  a_sweep_take_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swe_take |-> o_swe_valid);
 
   a_set_free_with_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_set_free_valid |-> o_res_valid);

@@ -236,6 +236,20 @@ module tb_coh
   int timeout_cycle[NUM_HOSTS] = '{default: -1};
   int first_snoop_cycle[NUM_HOSTS] = '{default: -1};
 
+  // Sweeps
+  bit sw_running = 1'b0;
+  int sw_host = 0;
+  bit sw_leave = 1'b0;
+  int sw_entry = 0;
+  int sw_start_cycle = -1;
+  int sw_done_cycle = -1;
+  int sw_dones = 0;
+  int sw_ready_percent = 100;
+  bit sw_ready_off = 1'b0;
+  int sw_stall_cycles = 0;
+  int sw_found[int];
+  bit sw_touched[int];
+
   function automatic void fail(string message);
     errors++;
     if (errors <= 30) $display("ERROR at cycle %0d: %s", cycle, message);
@@ -551,6 +565,7 @@ module tb_coh
     last_key_cycle[key] = cycle;
     last_result_cycle[slice] = cycle;
 
+    if (sw_running && t_kind[trk] != CK_SWEEP) sw_touched[t_line[trk]] = 1'b1;
     model_lookup(trk, actual, exp_res, exp_snoop, exp_poison, excl_mask);
     if (actual.res != exp_res || actual.snoop != exp_snoop || actual.poison != exp_poison) begin
       fail($sformatf(
@@ -867,10 +882,121 @@ module tb_coh
           ed_cycle[host].delete(0);
         end
       end
+      sample_sweep();
       start_evictions();
       start_heads();
     end
   end
+
+  // Expected shared-extent entry of a swept line
+  function automatic int entry_of(dline_t dline);
+    for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
+      if (shx[entry].valid && int'(shx[entry].dev) == device_extent(dline)) return entry;
+    end
+    return -1;
+  endfunction
+
+  // Take swept lines into sweep trackers, and check the end of the sweep
+  function automatic void sample_sweep();
+    if (sweep_ready && sw_running) fail("a second sweep could start during the sweep");
+    if (swe_valid && !swe_ready && free_tracker(SWEEP_BASE, SWEEP_BASE + SWEEP_TRK - 1) < 0)
+      sw_stall_cycles++;
+    if (swe_valid && swe_ready) begin
+      int line;
+      int trk;
+      if (!sw_running) fail("swept line with no sweep running");
+      if (!line_of.exists(swe.dline)) begin
+        fail($sformatf("swept line %0h is no line of the test", swe.dline));
+      end else begin
+        line = line_of[swe.dline];
+        if (sw_found.exists(line)) fail($sformatf("line %0h swept twice", swe.dline));
+        sw_found[line] = cycle;
+        if (int'(swe.host) != sw_host || swe.leave != sw_leave)
+          fail($sformatf("swept line %0h for host %0d leave %0b", swe.dline, swe.host, swe.leave));
+        if (int'(swe.shx) != (sw_leave ? sw_entry : entry_of(swe.dline)))
+          fail($sformatf("swept line %0h names entry %0d", swe.dline, swe.shx));
+        trk = free_tracker(SWEEP_BASE, SWEEP_BASE + SWEEP_TRK - 1);
+        if (trk < 0) fail("swept line taken with every sweep tracker busy");
+        else start_tracker(trk, CK_SWEEP, sw_host, line);
+      end
+    end
+    if (sweep_done) begin
+      if (!sw_running) fail("sweep done with no sweep running");
+      if (sweep_trk_busy) fail("sweep done while a sweep tracker is busy");
+      sw_running = 1'b0;
+      sw_done_cycle = cycle;
+      sw_dones++;
+    end
+  endfunction
+
+  // Offer sweep trackers while one is free
+  always @(negedge clk) begin
+    swe_ready <= !sw_ready_off && free_tracker(SWEEP_BASE, SWEEP_BASE + SWEEP_TRK - 1) >= 0 &&
+        $urandom_range(0, 99) < sw_ready_percent;
+    sweep_trk_busy <= active_in(SWEEP_BASE, SWEEP_BASE + SWEEP_TRK - 1);
+  end
+
+  function automatic bit host_active(int host);
+    for (int trk = 0; trk < HOST_TRK; trk++) if (t_phase[trk] != P_FREE && t_host[trk] == host) return 1'b1;
+    for (int trk = EVICT_BASE; trk < SWEEP_BASE; trk++)
+    if (t_phase[trk] != P_FREE && t_host[t_wait[trk]] == host) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit active_in(int first, int last);
+    for (int trk = first; trk <= last; trk++) if (t_phase[trk] != P_FREE) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Start a sweep and wait until the filter takes it
+  task automatic start_sweep(int host, bit leave, int entry);
+    @(negedge clk);
+    while (!sweep_ready) @(negedge clk);
+    sw_found.delete();
+    sw_touched.delete();
+    sw_host = host;
+    sw_leave = leave;
+    sw_entry = entry;
+    sweep_valid <= 1'b1;
+    sweep_host <= HOST_W'(host);
+    sweep_leave <= leave;
+    sweep_shx <= shx_idx_t'(entry);
+    @(posedge clk);
+    @(negedge clk);
+    sw_running = 1'b1;
+    sw_start_cycle = cycle;
+    sweep_valid <= 1'b0;
+  endtask
+
+  task automatic wait_sweep(int limit);
+    int start;
+    start = cycle;
+    while (sw_running && cycle - start < limit) @(posedge clk);
+    if (sw_running) fail($sformatf("sweep not done after %0d cycles", limit));
+  endtask
+
+  // Lines of the reference filter that a sweep must find
+  function automatic void sweep_scope(int host, bit leave, int entry, ref bit scope[int]);
+    scope.delete();
+    for (int line = 0; line < pool_size; line++) begin
+      if (m_valid[line] && m_holders[line][host] &&
+          (!leave || device_extent(pool[line]) == int'(shx[entry].dev)))
+        scope[line] = 1'b1;
+    end
+  endfunction
+
+  function automatic int holder_lines(int host, bit leave, int entry);
+    bit scope[int];
+    sweep_scope(host, leave, entry, scope);
+    return scope.size();
+  endfunction
+
+  function automatic void check_found(ref bit scope[int]);
+    foreach (scope[line])
+    if (!sw_found.exists(line)) fail($sformatf("line %0h not swept", pool[line]));
+    foreach (sw_found[line])
+    if (!scope.exists(line)) fail($sformatf("line %0h swept out of scope", pool[line]));
+  endfunction
 
   function automatic int count_outstanding(int host);
     int count;
@@ -1301,9 +1427,16 @@ module tb_coh
     run_random(2000);
     if (!lost) fail("coherence came back with members left");
 
-    // The last member leaves, the filter is cleared and works again
+    // The last member leaves, and the filter waits to be told to clear
     shx = '0;
+    repeat (FILTER_SETS + 20) @(posedge clk);
+    if (!lost || clearing) fail("filter cleared without a clear request");
+
+    // Clear on the request, after which the filter works again
     clearing_cycles = 0;
+    coh_clear <= 1'b1;
+    @(posedge clk);
+    coh_clear <= 1'b0;
     repeat (FILTER_SETS + 20) @(posedge clk);
     if (lost) fail("coherence still lost after every member left");
     if (clearing_cycles < FILTER_SETS)
@@ -1498,6 +1631,257 @@ module tb_coh
     end
   endtask
 
+
+  // A leave sweep finds exactly the lines of the extent that name the host
+  task automatic test_sweep_leave();
+    bit scope[int];
+    int others;
+    make_pool(4, 16);
+    reset_filter();
+    kind_weights[CK_SWEEP] = 0;
+    kind_weights[CK_UNGRANT] = 0;
+    run_random(3000);
+    sweep_scope(1, 1'b1, 2, scope);
+    others = holder_lines(1, 1'b0, 0) - scope.size();
+    $display("host 1 holds %0d lines of entry 2 and %0d others", scope.size(), others);
+    if (scope.size() == 0) fail("host 1 holds no line of entry 2 to sweep");
+    sw_ready_percent = 60;
+    start_sweep(1, 1'b1, 2);
+    wait_sweep(20_000);
+    check_found(scope);
+    $display("MEASURE leave sweep took %0d cycles for %0d lines", sw_done_cycle - sw_start_cycle,
+             sw_found.size());
+    if (holder_lines(1, 1'b1, 2) != 0) fail("host 1 still holds lines of entry 2");
+    if (holder_lines(1, 1'b0, 0) != others) fail("the leave sweep changed other extents");
+
+    // A sweep that finds nothing ends after its walk
+    start_sweep(1, 1'b1, 2);
+    wait_sweep(20_000);
+    if (sw_found.size() != 0) fail("second sweep found lines");
+    if (sw_done_cycle - sw_start_cycle > 3 * FILTER_SETS + 8)
+      fail($sformatf("empty walk took %0d cycles", sw_done_cycle - sw_start_cycle));
+    run_random(2000);
+  endtask
+
+  // A fail-stop sweep covers every extent, and poisons the lines the host held E
+  task automatic test_sweep_fail_stop();
+    bit scope[int];
+    int excl_lines;
+    int poison_before;
+    make_pool(4, 16);
+    reset_filter();
+    kind_weights[CK_SWEEP] = 0;
+    kind_weights[CK_UNGRANT] = 0;
+    run_random(3000);
+    sweep_scope(2, 1'b0, 0, scope);
+    excl_lines = 0;
+    foreach (scope[line]) if (m_excl[line]) excl_lines++;
+    $display("host 2 holds %0d lines, %0d of them E", scope.size(), excl_lines);
+    if (scope.size() == 0 || excl_lines == 0) fail("host 2 holds no E line to sweep");
+    fail_stop[2]  = 1'b1;
+    quiet_host[2] = 1'b1;
+    fail_stop_host(2);
+    poison_before = poison_seen;
+    start_sweep(2, 1'b0, 0);
+    wait_sweep(20_000);
+    check_found(scope);
+    if (holder_lines(2, 1'b0, 0) != 0) fail("host 2 still holds lines");
+    if (poison_seen - poison_before != excl_lines)
+      fail($sformatf("%0d poisoned lines, expected %0d", poison_seen - poison_before, excl_lines));
+    run_random(2000);
+  endtask
+
+  // Lookups of other hosts run on the same sets while a fail-stop sweep walks
+  task automatic test_sweep_traffic();
+    bit scope[int];
+    int results_before;
+    make_pool(4, 16);
+    reset_filter();
+    kind_weights[CK_SWEEP] = 0;
+    kind_weights[CK_UNGRANT] = 0;
+    run_random(3000);
+    for (int round = 0; round < 6; round++) begin
+      int host;
+      host = round % NUM_HOSTS;
+      generate_on = 1'b1;
+      repeat (1500) @(posedge clk);
+
+      // Quiet the host first, because a unit test has no tracker to cancel its requests
+      quiet_host[host] = 1'b1;
+      while (host_active(host)) @(posedge clk);
+      @(negedge clk);
+      fail_stop[host] = 1'b1;
+      fail_stop_host(host);
+      sweep_scope(host, 1'b0, 0, scope);
+      results_before = results;
+      start_sweep(host, 1'b0, 0);
+      wait_sweep(40_000);
+      generate_on = 1'b0;
+      drain(20_000);
+      $display("round %0d: host %0d held %0d lines, %0d swept, %0d touched, %0d lookups", round,
+               host, scope.size(), sw_found.size(), sw_touched.size(), results - results_before);
+      foreach (scope[line]) begin
+        if (!sw_found.exists(line) && !sw_touched.exists(line))
+          fail($sformatf("untouched line %0h of host %0d not swept", pool[line], host));
+      end
+      foreach (sw_found[line]) begin
+        if (!scope.exists(line)) fail($sformatf("line %0h swept but never held", pool[line]));
+      end
+      if (holder_lines(host, 1'b0, 0) != 0) fail($sformatf("host %0d still holds lines", host));
+      if (results - results_before <= sw_found.size())
+        fail("no lookup of another host ran during the sweep");
+      fail_stop[host]  = 1'b0;
+      quiet_host[host] = 1'b0;
+    end
+  endtask
+
+  // Saturated lookups still give the sweep one read in every 16 cycles
+  task automatic test_sweep_prio();
+    int count;
+    int lines [NUM_AXI] [$];
+    int issued[NUM_AXI];
+    int walk;
+    count = 16 * FILTER_SETS + 2000;
+    make_pool(17, 1 << LINE_OFF_W, 1'b1);
+    reset_filter();
+    look_gap_percent = 0;
+    foreach (last_key_cycle[key]) last_key_cycle[key] = -1;
+    for (int line = 0; line < pool_size; line++) lines[slice_of(pool[line])].push_back(line);
+    for (int slice = 0; slice < NUM_AXI; slice++) issued[slice] = 0;
+
+    // Host 3 holds nothing, so its sweep only walks
+    start_sweep(3, 1'b0, 0);
+    while (issued[0] + issued[1] + issued[2] + issued[3] < NUM_AXI * count) begin
+      for (int slice = 0; slice < NUM_AXI; slice++) begin
+        while (issued[slice] < count && look_q[slice].size() < 8) begin
+          int line;
+          int trk;
+          line = lines[slice][issued[slice]%lines[slice].size()];
+          trk  = free_tracker(0, HOST_TRK - 1);
+          if (trk < 0 || chain[line].size() != 0) begin
+            fail("the stream has no tracker or meets its own line");
+            break;
+          end
+          start_tracker(trk, CK_RD_REQ, issued[slice] % 3, line);
+          enter_queue(trk);
+          issued[slice]++;
+        end
+      end
+      @(negedge clk);
+      if (errors != 0) break;
+    end
+    drain(20_000);
+    wait_sweep(100);
+    walk = sw_done_cycle - sw_start_cycle;
+    $display("MEASURE sweep walk under saturated lookups took %0d cycles for %0d sets", walk,
+             FILTER_SETS);
+    if (sw_found.size() != 0) fail("the sweep found lines of a host that holds none");
+    if (walk < 16 * (FILTER_SETS - 4) || walk > 16 * FILTER_SETS + 32)
+      fail($sformatf("walk of %0d cycles, expected about %0d", walk, 16 * FILTER_SETS));
+    for (int slice = 0; slice < NUM_AXI; slice++) begin
+      int span;
+      span = last_result_cycle[slice] - first_accept_cycle[slice] + 1;
+      $display("MEASURE slice %0d: %0d lookups in %0d cycles", slice, result_count[slice], span);
+      if (result_count[slice] != count)
+        fail($sformatf("slice %0d gave %0d results", slice, result_count[slice]));
+      // One cycle a lookup, one in 16 to the sweep while it walks, and the patrol
+      if (span < count + FILTER_SETS - 2 ||
+          span > count + FILTER_SETS + 4 + (span + 1023) / 1024)
+        fail($sformatf("slice %0d took %0d cycles for %0d lookups", slice, span, count));
+    end
+  endtask
+
+  // Sweep trackers that wait for snoops hold up the walk, and nothing is lost
+  task automatic test_sweep_stall();
+    bit scope[int];
+    make_pool(4, 16);
+    reset_filter();
+    kind_weights[CK_SWEEP] = 0;
+    kind_weights[CK_UNGRANT] = 0;
+    run_random(3000);
+    sweep_scope(0, 1'b0, 0, scope);
+    $display("host 0 holds %0d lines", scope.size());
+    if (scope.size() <= SWEEP_TRK) fail("too few lines to fill the sweep trackers");
+
+    // No tracker at all for a while: the walk waits and the sweep does not end
+    sw_ready_off = 1'b1;
+    start_sweep(0, 1'b0, 0);
+    repeat (6 * FILTER_SETS + 500) @(posedge clk);
+    if (!sw_running || sw_found.size() != 0) fail("the sweep went on without sweep trackers");
+
+    // Then trackers that wait long for host 0's answers
+    answer_delay_max[0] = 400;
+    sw_ready_off = 1'b0;
+    wait_sweep(100_000);
+    answer_delay_max[0] = 20;
+    check_found(scope);
+    $display("MEASURE %0d cycles with a swept line waiting for a sweep tracker", sw_stall_cycles);
+    if (sw_stall_cycles == 0) fail("the sweep trackers never all held lines");
+    if (holder_lines(0, 1'b0, 0) != 0) fail("host 0 still holds lines");
+    run_random(2000);
+  endtask
+
+  // A sweep read corrects a single-bit error without writing it back, and a
+  // double-bit error loses coherence
+  task automatic test_sweep_sec();
+    bit scope[int];
+    int line;
+    int slice;
+    int set;
+    int count_before;
+    int records_before;
+    make_pool(4, 16);
+    reset_filter();
+    kind_weights[CK_SWEEP] = 0;
+    kind_weights[CK_UNGRANT] = 0;
+    run_random(3000);
+
+    // Entry 5 is an extent with no line, so the sweep reads every set and looks nothing up
+    shx[5].valid = 1'b1;
+    shx[5].dev = ext_idx_t'(1);
+    shx[5].member = '1;
+    line = $urandom_range(0, pool_size - 1);
+    slice = slice_of(pool[line]);
+    set = set_of(pool[line]);
+    case (slice)
+      0: while (u_dut.g_slice[0].u_slice.patrol_count_r != 8) @(posedge clk);
+      1: while (u_dut.g_slice[1].u_slice.patrol_count_r != 8) @(posedge clk);
+      2: while (u_dut.g_slice[2].u_slice.patrol_count_r != 8) @(posedge clk);
+      default: while (u_dut.g_slice[3].u_slice.patrol_count_r != 8) @(posedge clk);
+    endcase
+    count_before = sec_seen[slice];
+    flip_read(slice, set, way_bit($urandom_range(0, FILTER_WAYS - 1), $urandom_range(0, WAY_BITS - 1)));
+    start_sweep(1, 1'b1, 5);
+    wait_sweep(1000);
+    if (sw_found.size() != 0) fail("the sweep of an empty extent found lines");
+    if (sec_seen[slice] - count_before != 1)
+      fail($sformatf("%0d corrections counted for the sweep read", sec_seen[slice] - count_before));
+    count_before = sec_seen[slice];
+    one_request(CK_RD_REQ, 1, line);
+    if (sec_seen[slice] - count_before != 1) fail("the sweep wrote the corrected set back");
+    count_before = sec_seen[slice];
+    one_request(CK_RD_REQ, 2, line);
+    if (sec_seen[slice] != count_before) fail("the lookup did not write the set back");
+    if (lost) fail("a single-bit error lost coherence");
+
+    // Two bits in one way: the sweep read loses coherence and hands out no line of the set
+    sweep_scope(1, 1'b0, 0, scope);
+    records_before = err_seen.size();
+    flip_read(slice, set, way_bit(0, 1) | way_bit(0, 2));
+    start_sweep(1, 1'b0, 0);
+    wait_sweep(20_000);
+    if (err_seen.size() - records_before != 1)
+      fail($sformatf("%0d records for one double-bit error", err_seen.size() - records_before));
+    else if (err_seen[records_before] != (slice << 10 | set))
+      fail($sformatf("record address %0h", err_seen[records_before]));
+    if (!lost) fail("coherence not lost");
+    foreach (sw_found[found]) begin
+      if (!scope.exists(found)) fail($sformatf("line %0h swept out of scope", pool[found]));
+      if (slice_of(pool[found]) == slice && set_of(pool[found]) == set)
+        fail($sformatf("line %0h of the broken set swept", pool[found]));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     for (int trk = 0; trk < TRACKERS; trk++) begin
@@ -1523,6 +1907,12 @@ module tb_coh
       "snoop_backlog": test_snoop_backlog();
       "fail_stop_victims": test_fail_stop_victims();
       "snoop_timeout": test_snoop_timeout();
+      "sweep_leave": test_sweep_leave();
+      "sweep_fail_stop": test_sweep_fail_stop();
+      "sweep_traffic": test_sweep_traffic();
+      "sweep_prio": test_sweep_prio();
+      "sweep_stall": test_sweep_stall();
+      "sweep_sec": test_sweep_sec();
       default: fail($sformatf("no test %s", test_name));
     endcase
     drain(20_000);

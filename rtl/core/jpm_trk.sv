@@ -114,6 +114,8 @@ module jpm_trk
   localparam int SCRUB_TRACKERS = INT_TRACKERS - EVICT_TRACKERS - SWEEP_TRACKERS;
   localparam int EVICT_FIRST = HOST_TRACKERS + SCRUB_TRACKERS;
   localparam int EV_W = EVICT_TRACKERS > 1 ? $clog2(EVICT_TRACKERS) : 1;
+  localparam int SWEEP_FIRST = EVICT_FIRST + EVICT_TRACKERS;
+  localparam int SW_W = SWEEP_TRACKERS > 1 ? $clog2(SWEEP_TRACKERS) : 1;
   localparam int SET_MASK = FILTER_SETS - 1;
 
   typedef logic [TRACKERS-1:0] trk_vec_t;
@@ -190,6 +192,7 @@ module jpm_trk
     logic              wb;
     logic              write;
     logic              pass2;
+    logic              ungrant;
     logic [HOST_W-1:0] host;
     dline_t            dline;
     shx_idx_t          shx;
@@ -341,6 +344,24 @@ module jpm_trk
   evict_t s1_ev_r;
   logic s1_evict_r;
 
+  // Sweep trackers
+  trk_vec_t is_sweep;
+  logic [SWEEP_TRACKERS-1:0] sweep_busy_r;
+  logic [SWEEP_TRACKERS-1:0][HOST_W-1:0] sweep_host_r;
+  logic sweep_free_any;
+  logic [SW_W-1:0] sweep_free;
+  logic sweep_take;
+  trk_idx_t sweep_id;
+  logic [NUM_AXI-1:0] res_sweep;
+
+  // Ungrant pass of a cancelled requester past the filter
+  trk_vec_t ungrant_need;
+  trk_vec_t ungrant_ready;
+  trk_vec_t ungrant_go;
+  trk_vec_t ungranted_r;
+  logic [NUM_AXI-1:0] res_ungrant;
+  logic [TRK_SLOTS-1:0] ungrant_view;
+
   // Responses sent, and the WDB slots they free
   sent_view_t [TRK_SLOTS-1:0] sent_view;
   sent_view_t [NUM_HOSTS-1:0] sent_sel;
@@ -467,6 +488,7 @@ module jpm_trk
     for (int i = 0; i < TRACKERS; i++) begin
       is_host[i] = i < HOST_TRACKERS;
       is_evict[i] = i >= EVICT_FIRST && i < EVICT_FIRST + EVICT_TRACKERS;
+      is_sweep[i] = i >= SWEEP_FIRST && i < SWEEP_FIRST + SWEEP_TRACKERS;
       port_of[i] = dline_r[i][TRK_PORT_LSB+:2];
       set_of[i] = 9'({dline_r[i][10:4], dline_r[i][1:0]} & 9'(SET_MASK));
       cancel[i]  = valid_r[i] && is_host[i] && fail_stop_r[host_r[i]];
@@ -492,6 +514,7 @@ module jpm_trk
       look_view[i]  = '0;
       host_view[i]  = '0;
       cancel_view[i] = 1'b0;
+      ungrant_view[i] = 1'b0;
     end
     for (int i = 0; i < TRACKERS; i++) begin
       host_view[i] = host_r[i];
@@ -532,6 +555,8 @@ module jpm_trk
       look_view[i].wb = wb_r[i];
       look_view[i].write = kind_r[i] != IK_READ;
       look_view[i].pass2 = pass2_r[i];
+      look_view[i].ungrant = ungrant_need[i];
+      ungrant_view[i] = ungrant_need[i];
       look_view[i].host = host_r[i];
       look_view[i].dline = dline_r[i];
       look_view[i].shx = shx_r[i];
@@ -592,16 +617,16 @@ module jpm_trk
       endcase
     end
     lane_err[SRC_INTERNAL] = 1'b0;
-    lane_dline[SRC_INTERNAL] = evict_take ? evq_victim : i_wb_dline;
+    lane_dline[SRC_INTERNAL] = sweep_take ? i_swe.dline : evict_take ? evq_victim : i_wb_dline;
     lane_op[SRC_INTERNAL] = REQ_WR_PART;
     lane_tag[SRC_INTERNAL] = '0;
     lane_wdb[SRC_INTERNAL] = '0;
-    lane_kind[SRC_INTERNAL] = evict_take ? IK_WRITE : IK_PREAD;
-    lane_shared[SRC_INTERNAL] = evict_take;
+    lane_kind[SRC_INTERNAL] = evict_take || sweep_take ? IK_WRITE : IK_PREAD;
+    lane_shared[SRC_INTERNAL] = evict_take || sweep_take;
     lane_own[SRC_INTERNAL] = 1'b0;
     lane_wb[SRC_INTERNAL] = 1'b0;
     lane_rd_req[SRC_INTERNAL] = 1'b0;
-    lane_shx[SRC_INTERNAL] = '0;
+    lane_shx[SRC_INTERNAL] = sweep_take ? i_swe.shx : '0;
   end
 
   // Check the line of every new tracker
@@ -678,7 +703,7 @@ module jpm_trk
       go_view[p] = issue_view[res_id[p]];
       go_src[p] = ALLOC_W'(host_view[res_id[p]]);
       go_write[p] = go_view[p].kind == IK_WRITE;
-      go_direct[p] = res_valid_r[p] && res_code[p] == CR_GO && !res_evict[p] &&
+      go_direct[p] = res_valid_r[p] && res_code[p] == CR_GO && !res_evict[p] && !res_sweep[p] &&
           !cancel_view[res_id[p]] && !direct_push[p][go_src[p]] && !lane_flush[go_src[p]] &&
           list_room[p][go_src[p]][go_write[p]];
       if (go_direct[p]) go_direct_hit[res_id[p]] = 1'b1;
@@ -765,7 +790,7 @@ module jpm_trk
     // Retire cancelled trackers and release RRB slots, one per port
     always_comb begin
       for (int i = 0; i < TRACKERS; i++) begin
-        ret_req[p][i] = valid_r[i] && !retire_q_r[i] && port_of[i] == 2'(p) &&
+        ret_req[p][i] = valid_r[i] && !retire_q_r[i] && port_of[i] == 2'(p) && !ungrant_need[i] &&
             ((cancel[i] && !cancel_mem[i] && !(shared_r[i] && pred_live_r[i]) &&
               (mstate_r[i] == M_READY || mstate_r[i] == M_LISTED)) ||
              (mstate_r[i] == M_DONE && rstate_r[i] == R_SENT && rrb_held_r[i] &&
@@ -1000,9 +1025,11 @@ module jpm_trk
       s1_take_r <= '0;
     end else begin
       s1_take_r <= lane_take;
+      if (sweep_take) s1_take_r[SRC_INTERNAL] <= 1'b1;
     end
     s1_err_r   <= lane_err;
     s1_id_r    <= lane_id;
+    if (sweep_take) s1_id_r[SRC_INTERNAL] <= sweep_id;
     s1_dline_r <= lane_dline;
     s1_kind_r  <= lane_kind;
     s1_tag_r   <= lane_tag;
@@ -1024,7 +1051,8 @@ module jpm_trk
       .HOST_TRACKERS (HOST_TRACKERS),
       .INT_TRACKERS  (INT_TRACKERS),
       .EVICT_FIRST   (EVICT_FIRST),
-      .EVICT_TRACKERS(EVICT_TRACKERS)
+      .EVICT_TRACKERS(EVICT_TRACKERS),
+      .SWEEP_TRACKERS(SWEEP_TRACKERS)
   ) u_table (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -1076,6 +1104,7 @@ module jpm_trk
       .i_ev_take       (ev_take_hit),
       .i_ev_go         (ev_go_hit),
       .i_ev_err        (ev_err_hit),
+      .i_ungrant       (ungrant_go),
       .i_timeout       (tmo_hit),
       .i_rsp_pick      (rsp_pick_hit),
       .i_rsp_sent      (rsp_sent_hit),
@@ -1183,6 +1212,7 @@ module jpm_trk
     for (int p = 0; p < NUM_AXI; p++) begin
       for (int i = 0; i < TRACKERS; i++) begin
         look_req[p][i] = look_new[p][i] || (pass2_fast[i] && port_of[i] == 2'(p)) ||
+            (ungrant_ready[i] && port_of[i] == 2'(p)) ||
             (valid_r[i] && mstate_r[i] == M_COH && cstate_r[i] == C_ENTER && !cancel[i] &&
              port_of[i] == 2'(p));
       end
@@ -1211,6 +1241,12 @@ module jpm_trk
         look_data[p].wait_own = look_ev[p].wait_own;
         look_data[p].wait_cancel = fail_stop_r[look_ev[p].wait_host];
         look_data[p].wait_dline = look_ev[p].wait_dline;
+      end else if (32'(look_id[p]) >= SWEEP_FIRST &&
+                   32'(look_id[p]) < SWEEP_FIRST + SWEEP_TRACKERS) begin
+        look_data[p].kind = CK_SWEEP;
+        look_data[p].host = sweep_host_r[SW_W'(32'(look_id[p]) - SWEEP_FIRST)];
+      end else if (look_sel[p].ungrant) begin
+        look_data[p].kind = CK_UNGRANT;
       end else if (look_sel[p].wb) begin
         look_data[p].kind = CK_WB;
       end else if (look_sel[p].write) begin
@@ -1284,7 +1320,7 @@ module jpm_trk
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
       // Offer a tracker whose lookup let it go to its ready list at once
-      go_fast[i] = res_hit[i] && res_code[port_of[i]] == CR_GO && !is_evict[i] &&
+      go_fast[i] = res_hit[i] && res_code[port_of[i]] == CR_GO && !is_evict[i] && !is_sweep[i] &&
           !go_direct_hit[i];
       set_hit[i] = set_free_valid_r[port_of[i]] && set_of[i] == set_free_set_r[port_of[i]];
       requeue[i] = cancel_mem[i] && mstate_r[i] == M_LISTED && fail_rise[host_r[i]];
@@ -1325,6 +1361,9 @@ module jpm_trk
     always_comb begin
       res_view[p] = chain_view[res_id[p]];
       res_evict[p] = 32'(res_id[p]) >= EVICT_FIRST && 32'(res_id[p]) < EVICT_FIRST + EVICT_TRACKERS;
+      res_sweep[p] = 32'(res_id[p]) >= SWEEP_FIRST &&
+          32'(res_id[p]) < SWEEP_FIRST + SWEEP_TRACKERS;
+      res_ungrant[p] = ungrant_view[res_id[p]];
       res_ev_index = EV_W'(32'(res_id[p]) - EVICT_FIRST);
       res_ev[p] = ev_r[res_ev_index];
     end
@@ -1336,7 +1375,7 @@ module jpm_trk
     ev_err_hit = '0;
     evq_push = '0;
     for (int p = 0; p < NUM_AXI; p++) begin
-      if (res_valid_r[p] && res_code[p] == CR_GO && res_view[p].rd_req &&
+      if (res_valid_r[p] && res_code[p] == CR_GO && res_view[p].rd_req && !res_ungrant[p] &&
           res_view[p].next_valid && res_view[p].next_read) begin
         early_hit[res_view[p].next] = 1'b1;
       end
@@ -1425,14 +1464,107 @@ module jpm_trk
     end
   end
 
-  // Sweep stub
-  assign o_swe_ready      = 1'b0;
-  assign o_sweep_trk_busy = 1'b0;
-  assign o_leave_busy     = 1'b0;
+  // Remove the grant of a cancelled read that has passed the filter, once
+  // its snoop data and memory work are over and before it retires. Writes
+  // record no grant, so they retire as before.
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      ungrant_need[i] = cancel[i] && shared_r[i] && passed_r[i] && is_read_r[i] &&
+          !ungranted_r[i];
+      ungrant_go[i] = valid_r[i] && ungrant_need[i] && !retire_q_r[i] && !pred_live_r[i] &&
+          cstate_r[i] == C_IDLE &&
+          (mstate_r[i] == M_READY || mstate_r[i] == M_LISTED ||
+           (mstate_r[i] == M_DONE && rstate_r[i] == R_SENT));
+      ungrant_ready[i] = valid_r[i] && ungrant_need[i] && mstate_r[i] == M_COH &&
+          cstate_r[i] == C_ENTER;
+    end
+  end
 
-  logic sweep_unused;
-  assign sweep_unused = ^{i_swe_valid, i_swe, i_leave_query_valid, i_leave_query_host,
-                          i_leave_query_shx};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ungranted_r <= '0;
+    end else begin
+      for (int i = 0; i < TRACKERS; i++) begin
+        if (free_now[i]) ungranted_r[i] <= 1'b0;
+        else if (res_hit[i] && ungrant_need[i]) ungranted_r[i] <= 1'b1;
+      end
+    end
+  end
+
+  // Take swept lines into free sweep trackers, on the internal lane when
+  // the allocator leaves it idle
+  always_comb begin
+    sweep_free_any = 1'b0;
+    sweep_free = '0;
+    for (int s = SWEEP_TRACKERS - 1; s >= 0; s--) begin
+      if (!sweep_busy_r[s]) begin
+        sweep_free_any = 1'b1;
+        sweep_free = SW_W'(s);
+      end
+    end
+  end
+
+  assign o_swe_ready = i_rst_n && sweep_free_any && !lane_take[SRC_INTERNAL];
+  assign sweep_take  = i_swe_valid && o_swe_ready;
+  assign sweep_id    = trk_idx_t'(SWEEP_FIRST + 32'(sweep_free));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_busy_r <= '0;
+    end else begin
+      for (int s = 0; s < SWEEP_TRACKERS; s++) begin
+        if (sweep_take && sweep_free == SW_W'(s)) sweep_busy_r[s] <= 1'b1;
+        else if (free_now[SWEEP_FIRST+s]) sweep_busy_r[s] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sweep_take) sweep_host_r[sweep_free] <= i_swe.host;
+  end
+
+  assign o_sweep_trk_busy = |sweep_busy_r;
+
+  // A sweep tracker acts the same for a leave and a fail-stop
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic swe_leave_unused;
+  assign swe_leave_unused = i_swe.leave;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Answer the leave query two cycles later
+  logic leave_query_r;
+  logic [HOST_W-1:0] leave_host_r;
+  shx_idx_t leave_shx_r;
+  trk_vec_t leave_hit;
+  logic leave_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leave_query_r <= 1'b0;
+      leave_busy_r  <= 1'b0;
+    end else begin
+      leave_query_r <= i_leave_query_valid;
+      leave_busy_r  <= leave_query_r && leave_hit != '0;
+    end
+    leave_host_r <= i_leave_query_host;
+    leave_shx_r  <= i_leave_query_shx;
+  end
+
+  // An eviction tracker keeps the extent of its waiting line, not of its
+  // victim, so it counts for every extent of the host
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      logic owner;
+      logic snooped;
+      owner = (is_host[i] && shared_r[i] && host_r[i] == leave_host_r) ||
+          (is_sweep[i] && sweep_host_r[SW_W'(32'(i) - SWEEP_FIRST)] == leave_host_r);
+      snooped = snoop_r[i][leave_host_r] || (sd_valid_r[i] && sd_host_r[i] == leave_host_r);
+      leave_hit[i] = valid_r[i] && (is_evict[i] ? snooped :
+          shx_r[i] == leave_shx_r && (owner || snooped));
+    end
+  end
+
+  assign o_leave_busy = leave_busy_r;
 
   // Assertions
   for (genvar p = 0; p < NUM_AXI; p++) begin : g_assert_port

@@ -8,6 +8,7 @@ module jpm_trk_table
     parameter  int INT_TRACKERS  = INT_TRK,
     parameter  int EVICT_FIRST   = HOST_TRK + SCRUB_TRK,
     parameter  int EVICT_TRACKERS = EVICT_TRK,
+    parameter  int SWEEP_TRACKERS = SWEEP_TRK,
     localparam int TRACKERS      = HOST_TRACKERS + INT_TRACKERS,
     localparam int ID_W          = $clog2(TRACKERS)
 ) (
@@ -77,6 +78,7 @@ module jpm_trk_table
     input logic [TRACKERS-1:0] i_rsp_pick,
     input logic [TRACKERS-1:0] i_rsp_sent,
     input logic [TRACKERS-1:0] i_cancel,
+    input logic [TRACKERS-1:0] i_ungrant,
     input logic [TRACKERS-1:0] i_retire_pick,
     input logic [TRACKERS-1:0] i_free,
 
@@ -171,6 +173,7 @@ module jpm_trk_table
 
   trk_vec_t is_host;
   trk_vec_t is_evict;
+  trk_vec_t is_sweep;
   trk_vec_t is_rd_req;
   logic [TRACKERS-1:0][1:0] port_of;
 
@@ -179,6 +182,8 @@ module jpm_trk_table
     for (int i = 0; i < TRACKERS; i++) begin
       is_host[i] = i < HOST_TRACKERS;
       is_evict[i] = i >= EVICT_FIRST && i < EVICT_FIRST + EVICT_TRACKERS;
+      is_sweep[i] = i >= EVICT_FIRST + EVICT_TRACKERS &&
+          i < EVICT_FIRST + EVICT_TRACKERS + SWEEP_TRACKERS;
       is_rd_req[i] = is_read_r[i] && !own_r[i];
       port_of[i] = dline_r[i][TRK_PORT_LSB+:2];
     end
@@ -449,6 +454,7 @@ module jpm_trk_table
       if (i_set_free[i] && cstate_r[i] == C_FULL) cstate_nxt[i] = C_ENTER;
       if (i_ev_take[i]) cstate_nxt[i] = C_EVICT;
       if (i_ev_go[i]) begin
+        passed_nxt[i] = 1'b1;
         if (i_cancel[i]) begin
           mstate_nxt[i] = M_DONE;
           cstate_nxt[i] = C_IDLE;
@@ -461,9 +467,14 @@ module jpm_trk_table
       end
       if (i_ev_err[i]) act_error = 1'b1;
 
-      // Go on after the filter: the next pass of an eviction, or memory
+      // Go on after the filter: the next pass of an eviction, the end of a
+      // sweep tracker, or memory
       if (act_go) begin
-        if (is_evict[i]) begin
+        if (is_sweep[i]) begin
+          mstate_nxt[i] = M_DONE;
+          cstate_nxt[i] = C_IDLE;
+          rstate_nxt[i] = R_SENT;
+        end else if (is_evict[i]) begin
           mstate_nxt[i] = M_COH;
           cstate_nxt[i] = C_ENTER;
           pass2_nxt[i]  = 1'b1;
@@ -481,6 +492,12 @@ module jpm_trk_table
         has_line_nxt[i] = 1'b0;
         release_nxt[i] = !is_read_r[i];
         rstate_nxt[i] = (i_cancel[i] || !is_host[i]) ? R_SENT : R_PEND;
+      end
+
+      // Look up once more to remove the grant of a cancelled read
+      if (i_ungrant[i]) begin
+        mstate_nxt[i] = M_COH;
+        cstate_nxt[i] = C_ENTER;
       end
 
       // A tracker let go by its lookup may be picked for its list, and an

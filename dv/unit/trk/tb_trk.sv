@@ -747,6 +747,24 @@ module tb_trk
   int failed_writes = 0;
   bit coh_retry[TRACKERS];
 
+  // Sweep trackers and ungrant passes
+  localparam int SWEEP_FIRST = EVICT_FIRST + EVICT_TRACKERS;
+  bit sw_taken[TRACKERS];
+  bit sw_looked[TRACKERS];
+  int sw_prev_busy = 0;
+  int sw_host[TRACKERS];
+  dline_t sw_line[TRACKERS];
+  int sw_poison_pct = 0;
+  int sw_offered = 0;
+  int sw_takes = 0;
+  int sw_lookups = 0;
+  int sw_retired = 0;
+  int sw_snoops = 0;
+  int sw_max_busy = 0;
+  int sw_last_take = -10;
+  int ungrant_lookups = 0;
+  bit read_answered[NUM_HOSTS][dline_t];
+
   function automatic int set_of(input dline_t line);
     logic [PLINE_W-1:0] pline;
     pline = {line[DLINE_W-1:4], line[1:0]};
@@ -787,6 +805,7 @@ module tb_trk
     dline_t line;
     line = exp_line[h][t];
     exp_shared[h][t] = 1'b0;
+    if (exp_op[h][t] == REQ_RD || exp_op[h][t] == REQ_RD_OWN) read_answered[h][line] = 1'b1;
     if (!exp_decided[h][t]) fail($sformatf("host %0d tag %0d answered before its lookup", h, t));
     if (coh_line.exists(line)) begin
       for (int i = 0; i < coh_line[line].size(); i++) begin
@@ -998,6 +1017,10 @@ module tb_trk
       return r;
     end
 
+    if (q.kind == CK_SWEEP) return coh_sweep(p, q);
+    if (q.kind == CK_UNGRANT) return coh_ungrant(p, q);
+    if (32'(q.trk) >= SWEEP_FIRST) fail($sformatf("sweep tracker %0d looked up kind %0d", q.trk, q.kind));
+
     // Host requests pass in the order of their line
     t = int'(u_dut.tag_r[q.trk]);
     if (!coh_line.exists(q.dline) && !coh_failed[h]) begin
@@ -1132,9 +1155,11 @@ module tb_trk
       if (r.res != CR_STALE && (r.snoop != '0 || r.poison != '0)) r.res = CR_SNOOP;
       coh_line[q.dline][at].passed = 1'b1;
       coh_line[q.dline][at].go = r.res == CR_GO;
+      // A write of a fail-stopped host that was already queued still reaches memory
       if (coh_failed[h]) begin
         coh_line[q.dline].delete(at);
         coh_results[r.res]++;
+        if (r.res != CR_STALE) coh_apply(h, t);
         return r;
       end
       if (r.res == CR_STALE) begin
@@ -1147,6 +1172,171 @@ module tb_trk
     end
     coh_results[r.res]++;
     return r;
+  endfunction
+
+
+  // A sweep tracker removes its host at the head of its line, snooping it
+  function automatic coh_rsp_t coh_sweep(input int p, input coh_req_t q);
+    coh_rsp_t r;
+    int set;
+    int w;
+    int h;
+    r = '0;
+    r.trk = q.trk;
+    r.res = CR_GO;
+    set = set_of(q.dline);
+    h = int'(q.host);
+    sw_lookups++;
+    if (32'(q.trk) < SWEEP_FIRST || 32'(q.trk) >= SWEEP_FIRST + SWEEP_TRACKERS ||
+        !sw_taken[q.trk]) begin
+      fail($sformatf("tracker %0d looked up as a sweep tracker", q.trk));
+      return r;
+    end
+    if (sw_looked[q.trk]) fail($sformatf("sweep tracker %0d looked up twice", q.trk));
+    sw_looked[q.trk] = 1'b1;
+    if (q.dline != sw_line[q.trk] || h != sw_host[q.trk])
+      fail($sformatf("sweep tracker %0d looked up line %h host %0d, took line %h host %0d", q.trk,
+                     q.dline, h, sw_line[q.trk], sw_host[q.trk]));
+    if (!coh_line.exists(q.dline) || coh_line[q.dline].size() == 0 ||
+        coh_line[q.dline][0].h != 100 + int'(q.trk)) begin
+      fail($sformatf("sweep tracker %0d looked up with line %h held ahead of it", q.trk, q.dline));
+    end else begin
+      coh_line[q.dline][0].passed = 1'b1;
+    end
+    if (coh_lost) begin
+      r.res = CR_ERROR;
+      coh_results[CR_ERROR]++;
+      return r;
+    end
+    w = -1;
+    for (int k = 0; k < FILTER_WAYS; k++) begin
+      if (fw_valid[p][set][k] && fw_line[p][set][k] == q.dline) w = k;
+    end
+    if (w >= 0 && fw_holders[p][set][w][h]) begin
+      // The slice poisons the line of an E holder whose port is fail-stopped
+      if (fw_excl[p][set][w] && $urandom_range(0, 99) < sw_poison_pct) begin
+        r.poison[h] = 1'b1;
+        coh_poison(q.trk, q.dline);
+      end else begin
+        void'(coh_snoop(q.trk, h, fw_excl[p][set][w], q.dline));
+        r.snoop[h] = 1'b1;
+        sw_snoops++;
+      end
+      fw_holders[p][set][w][h] = 1'b0;
+      fw_excl[p][set][w] = 1'b0;
+      if (fw_holders[p][set][w] == '0 && !fw_evicting[p][set][w]) fw_valid[p][set][w] = 1'b0;
+      r.res = CR_SNOOP;
+    end
+    coh_results[r.res]++;
+    return r;
+  endfunction
+
+  // A cancelled read removes the grant it recorded, after its own work
+  function automatic coh_rsp_t coh_ungrant(input int p, input coh_req_t q);
+    coh_rsp_t r;
+    int set;
+    int h;
+    r = '0;
+    r.trk = q.trk;
+    r.res = CR_GO;
+    set = set_of(q.dline);
+    h = int'(q.host);
+    ungrant_lookups++;
+    if (32'(q.trk) >= HOST_TRACKERS || !coh_failed[h])
+      fail($sformatf("tracker %0d of host %0d removes its grant, not being cancelled", q.trk, h));
+    if (u_dut.kind_r[q.trk] != IK_READ)
+      fail($sformatf("tracker %0d removes a grant that a write never records", q.trk));
+    if (trk_issued[q.trk])
+      fail($sformatf("tracker %0d removes its grant while its memory work runs", q.trk));
+    if (coh_snoops_out[q.trk] != 0 || coh_data_pend[q.trk])
+      fail($sformatf("tracker %0d removes its grant before its snoop data", q.trk));
+    if (coh_lost) begin
+      r.res = CR_ERROR;
+      return r;
+    end
+    for (int w = 0; w < FILTER_WAYS; w++) begin
+      if (fw_valid[p][set][w] && fw_line[p][set][w] == q.dline && fw_holders[p][set][w][h]) begin
+        fw_holders[p][set][w][h] = 1'b0;
+        fw_excl[p][set][w] = 1'b0;
+        if (fw_holders[p][set][w] == '0 && !fw_evicting[p][set][w]) fw_valid[p][set][w] = 1'b0;
+      end
+    end
+    return r;
+  endfunction
+
+  // Follow sweep trackers from their take to their retirement
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int busy;
+      if (sweep_trk_busy != (sw_prev_busy != 0))
+        fail($sformatf("sweep trackers busy %0b with %0d taken", sweep_trk_busy, sw_prev_busy));
+      if (swe_valid && swe_ready) begin
+        trk_id_t k;
+        coh_entry_t e;
+        k = TRK_ID_W'(u_dut.sweep_id);
+        sw_takes++;
+        if (cycle == sw_last_take) fail("two sweep trackers taken in one cycle");
+        sw_last_take = cycle;
+        if (32'(k) < SWEEP_FIRST || 32'(k) >= SWEEP_FIRST + SWEEP_TRACKERS || sw_taken[k] ||
+            u_dut.valid_r[k])
+          fail($sformatf("swept line taken into tracker %0d", k));
+        sw_taken[k] = 1'b1;
+        sw_looked[k] = 1'b0;
+        sw_host[k] = int'(swe.host);
+        sw_line[k] = swe.dline;
+        e = '{h: 100 + int'(k), t: 0, rd_req: 1'b0, go: 1'b0, passed: 1'b0};
+        coh_line[swe.dline].push_back(e);
+      end
+      busy = 0;
+      for (int k = SWEEP_FIRST; k < SWEEP_FIRST + SWEEP_TRACKERS; k++) begin
+        if (sw_taken[k]) busy++;
+        if (u_dut.free_now[k]) begin
+          sw_retired++;
+          if (!sw_taken[k]) fail($sformatf("sweep tracker %0d retired, never taken", k));
+          if (!sw_looked[k] && !coh_lost) fail($sformatf("sweep tracker %0d retired with no lookup", k));
+          if (coh_snoops_out[k] != 0 || coh_data_pend[k])
+            fail($sformatf("sweep tracker %0d retired before its snoop data", k));
+          sw_taken[k] = 1'b0;
+          busy--;
+          if (coh_line.exists(sw_line[k])) begin
+            for (int i = 0; i < coh_line[sw_line[k]].size(); i++) begin
+              if (coh_line[sw_line[k]][i].h == 100 + k) begin
+                coh_line[sw_line[k]].delete(i);
+                break;
+              end
+            end
+          end
+        end
+      end
+      if (busy > sw_max_busy) sw_max_busy = busy;
+      sw_prev_busy = busy;
+    end
+  end
+
+  // Offer swept lines of one host, each held until it is taken
+  task automatic sweep_lines(input int h, input dline_t lines[$], input int entry);
+    foreach (lines[i]) begin
+      @(negedge clk);
+      swe_valid = 1'b1;
+      swe.dline = lines[i];
+      swe.host = HOST_W'(h);
+      swe.shx = shx_idx_t'(entry);
+      swe.leave = 1'b1;
+      sw_offered++;
+      @(posedge clk);
+      while (!swe_ready) @(posedge clk);
+    end
+    @(negedge clk);
+    swe_valid = 1'b0;
+  endtask
+
+  // Lines of the stand-in filter that name a host
+  function automatic void held_lines(input int h, output dline_t lines[$]);
+    lines.delete();
+    for (int p = 0; p < NUM_AXI; p++)
+    for (int set = 0; set < FILTER_SETS; set++)
+    for (int w = 0; w < FILTER_WAYS; w++)
+    if (fw_valid[p][set][w] && fw_holders[p][set][w][h]) lines.push_back(fw_line[p][set][w]);
   endfunction
 
   // Run the slices and the hosts' answers, one step per clock
@@ -2526,6 +2716,131 @@ module tb_trk
     fair_end("headroom: held back");
   endtask
 
+
+  // Swept lines of host 3 go through sweep trackers while the other hosts
+  // use the same lines, and a poisoned sweep writes code 19 lines
+  task automatic test_sweep(input int poison_pct);
+    dline_t lines[$];
+    dline_t left[$];
+    coh_ready_pct = 80;
+    for (int i = 0; i < 1500; i++) begin
+      send(int'($urandom_range(0, NUM_HOSTS - 1)), random_shared_op(),
+           shared_line(int'($urandom_range(0, 23)), int'($urandom_range(0, 3))), DE_NONE, 1'b1);
+      if ($urandom_range(0, 2) == 0) @(posedge clk);
+    end
+    drain_all("sweep fill");
+
+    // Host 3 then reads a line of every way, half of them for ownership
+    for (int index = 0; index < 2 * FILTER_SETS; index++) begin
+      for (int port = 0; port < NUM_AXI; port++) begin
+        send(3, (index + port) % 2 == 0 ? REQ_RD_OWN : REQ_RD, shared_line(index, port), DE_NONE,
+             1'b1);
+      end
+    end
+    drain_all("sweep owner");
+    held_lines(3, lines);
+    $display("[%0d] sweep: host 3 holds %0d lines", cycle, lines.size());
+    if (lines.size() <= 2 * SWEEP_TRACKERS) fail("host 3 holds too few lines to sweep");
+
+    // Queue the other hosts' requests, then offer the swept lines among them
+    sw_poison_pct = poison_pct;
+    for (int i = 0; i < 300; i++) begin
+      send(int'($urandom_range(0, 2)), random_shared_op(), lines[$urandom_range(0, lines.size() - 1)],
+           DE_NONE, 1'b1);
+      if (i == 40) sweep_lines(3, lines, 1);
+    end
+    drain_all("sweep");
+    coh_report("sweep");
+
+    // Every swept line reads its snoop data or poison
+    for (int i = 0; i < lines.size(); i++) send(i % 3, REQ_RD, lines[i], DE_NONE, 1'b1);
+    drain_all("sweep reads");
+    $display("MEASURE sweep_lookups %0d for %0d lines, %0d snoops, %0d trackers busy at most",
+             sw_lookups, lines.size(), sw_snoops, sw_max_busy);
+    if (sw_takes != lines.size() || sw_lookups != sw_takes || sw_retired != sw_takes)
+      fail($sformatf("%0d lines offered: %0d taken, %0d looked up, %0d retired", lines.size(),
+                     sw_takes, sw_lookups, sw_retired));
+    if (sw_max_busy != SWEEP_TRACKERS)
+      fail($sformatf("at most %0d of %0d sweep trackers held lines", sw_max_busy, SWEEP_TRACKERS));
+    if (sweep_trk_busy) fail("sweep trackers busy after the sweep");
+    held_lines(3, left);
+    if (left.size() != 0) fail($sformatf("host 3 still holds %0d lines", left.size()));
+    if (poison_pct > 0) begin
+      $display("MEASURE poison_records %0d records target %0d", poison_seen, poison_expected);
+      if (poison_expected == 0) fail("no poison write");
+      if (poison_seen != poison_expected)
+        fail($sformatf("%0d poison records for %0d poison writes", poison_seen, poison_expected));
+    end else if (sw_snoops == 0 || coh_data_writes == 0) begin
+      fail("no sweep snoop or snoop data write");
+    end
+  endtask
+
+  // Reads of a host that fail-stops past the filter remove their grants
+  task automatic test_ungrant();
+    dline_t left[$];
+    int start;
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 800; i++) begin
+        int h;
+        h = int'($urandom_range(0, NUM_HOSTS - 1));
+        send(h, h == 2 ? (i % 4 == 0 ? REQ_WR_FULL : REQ_RD) : random_shared_op(),
+             shared_line(int'($urandom_range(0, 11)), int'($urandom_range(0, 3))), DE_NONE, 1'b1);
+        if ($urandom_range(0, 2) == 0) @(posedge clk);
+      end
+      wait_cycles(100 + 50 * round);
+      $display("[%0d] ungrant: host 2 stops with %0d live requests", cycle, live_count(2));
+      if (live_count(2) == 0) fail("host 2 has nothing outstanding at its fail-stop");
+      fail_stop[2] <= 1'b1;
+      host_enable[2] = 1'b0;
+      coh_failed[2] = 1'b1;
+      foreach (coh_line[line]) begin
+        for (int i = coh_line[line].size() - 1; i >= 0; i--) begin
+          if (coh_line[line][i].h == 2) coh_line[line].delete(i);
+        end
+      end
+      @(posedge clk);
+      failed[2] = 1'b1;
+      start = cycle;
+      while (host_busy[2] && cycle - start < 20000) @(posedge clk);
+      if (host_busy[2]) fail("host 2 trackers never retire");
+
+      // Only grants of reads that host 2 was answered remain
+      held_lines(2, left);
+      foreach (left[i]) begin
+        if (!read_answered[2].exists(left[i]))
+          fail($sformatf("line %h keeps a grant of host 2 that it never received", left[i]));
+      end
+      $display("MEASURE ungrant_lookups %0d, %0d lines still name host 2", ungrant_lookups,
+               left.size());
+
+      // Let the others finish, remove host 2 as its sweep would, and restart it
+      while (host_q[2].size() > 0) void'(host_q[2].pop_front());
+      for (int i = 0; i < NUM_TAGS; i++) begin
+        exp_live[2][i] = 1'b0;
+        exp_shared[2][i] = 1'b0;
+        tag_busy[2][i] = 1'b0;
+      end
+      for (int i = 0; i < WDB_SLOTS; i++) begin
+        wdb_busy[2][i] = 1'b0;
+        wdb_release_pend[2][i] = 1'b0;
+      end
+      while (!all_quiet()) @(posedge clk);
+      ops_expected = ops_issued;
+      sweep_lines(2, left, 0);
+      while (!all_quiet()) @(posedge clk);
+      fail_stop[2] <= 1'b0;
+      @(posedge clk);
+      @(posedge clk);
+      failed[2] = 1'b0;
+      coh_failed[2] = 1'b0;
+      host_enable[2] = 1'b1;
+      read_answered[2].delete();
+    end
+    drain_all("ungrant");
+    coh_report("ungrant");
+    if (ungrant_lookups == 0) fail("no cancelled read removed its grant");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     void'($value$plusargs("trace=%h", trace_line));
@@ -2558,6 +2873,9 @@ module tb_trk
       "shared_timeout": test_shared_timeout();
       "shared_failstop": test_shared_failstop();
       "shared_poison": test_shared_poison();
+      "sweep": test_sweep(0);
+      "sweep_poison": test_sweep(100);
+      "ungrant": test_ungrant();
       default:      fail({"unknown test ", test_name});
     endcase
     if (errors == 0 && responses > 0) begin

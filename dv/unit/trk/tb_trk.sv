@@ -752,6 +752,9 @@ module tb_trk
   bit sw_taken[TRACKERS];
   bit sw_looked[TRACKERS];
   int sw_prev_busy = 0;
+  int sw_take_cycle[TRACKERS];
+  bit leave_check = 1'b0;
+  int leave_busy_seen = 0;
   int sw_host[TRACKERS];
   dline_t sw_line[TRACKERS];
   int sw_poison_pct = 0;
@@ -1281,6 +1284,7 @@ module tb_trk
             u_dut.valid_r[k])
           fail($sformatf("swept line taken into tracker %0d", k));
         sw_taken[k] = 1'b1;
+        sw_take_cycle[k] = cycle;
         sw_looked[k] = 1'b0;
         sw_host[k] = int'(swe.host);
         sw_line[k] = swe.dline;
@@ -1310,6 +1314,16 @@ module tb_trk
       end
       if (busy > sw_max_busy) sw_max_busy = busy;
       sw_prev_busy = busy;
+
+      // The leave query answers two cycles late, so a sweep tracker of the host
+      // taken four cycles ago and not yet retired keeps it busy
+      if (leave_check && !leave_busy) begin
+        for (int k = SWEEP_FIRST; k < SWEEP_FIRST + SWEEP_TRACKERS; k++) begin
+          if (sw_taken[k] && sw_take_cycle[k] <= cycle - 4)
+            fail($sformatf("leave query idle while sweep tracker %0d of the host runs", k));
+        end
+      end
+      if (leave_busy) leave_busy_seen++;
     end
   end
 
@@ -2747,10 +2761,23 @@ module tb_trk
     for (int i = 0; i < 300; i++) begin
       send(int'($urandom_range(0, 2)), random_shared_op(), lines[$urandom_range(0, lines.size() - 1)],
            DE_NONE, 1'b1);
-      if (i == 40) sweep_lines(3, lines, 1);
+      if (i == 40) begin
+        leave_query_valid = 1'b1;
+        leave_query_host = HOST_W'(3);
+        leave_query_shx = shx_idx_t'(1);
+        leave_check = 1'b1;
+        sweep_lines(3, lines, 1);
+      end
     end
     drain_all("sweep");
     coh_report("sweep");
+
+    // Host 3 holds no tracker now, so the query goes idle
+    wait_cycles(4);
+    if (leave_busy) fail("leave query busy with nothing of host 3 left");
+    if (leave_busy_seen == 0) fail("leave query never busy");
+    leave_check = 1'b0;
+    leave_query_valid = 1'b0;
 
     // Every swept line reads its snoop data or poison
     for (int i = 0; i < lines.size(); i++) send(i % 3, REQ_RD, lines[i], DE_NONE, 1'b1);

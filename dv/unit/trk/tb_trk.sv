@@ -766,7 +766,8 @@ module tb_trk
   int sw_max_busy = 0;
   int sw_last_take = -10;
   int ungrant_lookups = 0;
-  bit read_answered[NUM_HOSTS][dline_t];
+  int grant_tag[NUM_HOSTS][dline_t];
+  bit grant_answered[NUM_HOSTS][dline_t];
 
   function automatic int set_of(input dline_t line);
     logic [PLINE_W-1:0] pline;
@@ -808,7 +809,7 @@ module tb_trk
     dline_t line;
     line = exp_line[h][t];
     exp_shared[h][t] = 1'b0;
-    if (exp_op[h][t] == REQ_RD || exp_op[h][t] == REQ_RD_OWN) read_answered[h][line] = 1'b1;
+    if (grant_tag[h].exists(line) && grant_tag[h][line] == t) grant_answered[h][line] = 1'b1;
     if (!exp_decided[h][t]) fail($sformatf("host %0d tag %0d answered before its lookup", h, t));
     if (coh_line.exists(line)) begin
       for (int i = 0; i < coh_line[line].size(); i++) begin
@@ -1010,6 +1011,7 @@ module tb_trk
           fw_line[p][set][w] = q.wait_dline;
           fw_holders[p][set][w] = '0;
           fw_holders[p][set][w][q.wait_host] = 1'b1;
+          note_grant(q.wait_dline, int'(q.wait_host), int'(u_dut.tag_r[q.wait_trk]));
           fw_excl[p][set][w] = q.wait_own;
         end
         coh_victim_wait[q.wait_trk] = 1'b0;
@@ -1122,6 +1124,7 @@ module tb_trk
             fw_holders[p][set][w] = '0;
           end
           fw_holders[p][set][w][h] = 1'b1;
+          note_grant(q.dline, h, t);
           fw_excl[p][set][w] = 1'b0;
         end
         CK_RD_OWN: begin
@@ -1132,6 +1135,7 @@ module tb_trk
           r.snoop = holders;
           fw_holders[p][set][w] = '0;
           fw_holders[p][set][w][h] = 1'b1;
+          note_grant(q.dline, h, t);
           fw_excl[p][set][w] = 1'b1;
         end
         CK_WRITE: begin
@@ -1177,6 +1181,12 @@ module tb_trk
     return r;
   endfunction
 
+
+  // Remember the request whose lookup last granted a line to a host
+  function automatic void note_grant(input dline_t line, input int h, input int t);
+    grant_tag[h][line] = t;
+    grant_answered[h][line] = 1'b0;
+  endfunction
 
   // A sweep tracker removes its host at the head of its line, snooping it
   function automatic coh_rsp_t coh_sweep(input int p, input coh_req_t q);
@@ -2817,8 +2827,10 @@ module tb_trk
       wait_cycles(100 + 50 * round);
       $display("[%0d] ungrant: host 2 stops with %0d live requests", cycle, live_count(2));
       if (live_count(2) == 0) fail("host 2 has nothing outstanding at its fail-stop");
+
+      // Hold the other hosts back, so that their snoops leave host 2's grants alone
+      for (int h = 0; h < NUM_HOSTS; h++) host_enable[h] = 1'b0;
       fail_stop[2] <= 1'b1;
-      host_enable[2] = 1'b0;
       coh_failed[2] = 1'b1;
       foreach (coh_line[line]) begin
         for (int i = coh_line[line].size() - 1; i >= 0; i--) begin
@@ -2834,11 +2846,12 @@ module tb_trk
       // Only grants of reads that host 2 was answered remain
       held_lines(2, left);
       foreach (left[i]) begin
-        if (!read_answered[2].exists(left[i]))
+        if (!grant_answered[2].exists(left[i]) || !grant_answered[2][left[i]])
           fail($sformatf("line %h keeps a grant of host 2 that it never received", left[i]));
       end
       $display("MEASURE ungrant_lookups %0d, %0d lines still name host 2", ungrant_lookups,
                left.size());
+      for (int h = 0; h < NUM_HOSTS; h++) if (h != 2) host_enable[h] = 1'b1;
 
       // Let the others finish, remove host 2 as its sweep would, and restart it
       while (host_q[2].size() > 0) void'(host_q[2].pop_front());
@@ -2861,7 +2874,8 @@ module tb_trk
       failed[2] = 1'b0;
       coh_failed[2] = 1'b0;
       host_enable[2] = 1'b1;
-      read_answered[2].delete();
+      grant_tag[2].delete();
+      grant_answered[2].delete();
     end
     drain_all("ungrant");
     coh_report("ungrant");

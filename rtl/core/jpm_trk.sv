@@ -1646,6 +1646,19 @@ module jpm_trk
     a_result_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       res_valid_r[p] |-> 32'(res_r[p].trk) < TRACKERS);
+    a_sweep_result_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      res_valid_r[p] && res_sweep[p] |-> res_code[p] inside {CR_GO, CR_SNOOP, CR_ERROR});
   end
+
+  // Check the sweep trackers
+  logic [SWEEP_TRACKERS-1:0] bad_sweep_valid;
+
+  assign bad_sweep_valid = valid_r[SWEEP_FIRST+:SWEEP_TRACKERS] & ~sweep_busy_r;
+
+  a_sweep_valid_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_sweep_valid == '0);
+  a_sweep_lane_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sweep_take && lane_take[SRC_INTERNAL]));
 
 endmodule

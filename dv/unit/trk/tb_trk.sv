@@ -753,6 +753,7 @@ module tb_trk
   bit sw_looked[TRACKERS];
   int sw_prev_busy = 0;
   int sw_take_cycle[TRACKERS];
+  int sw_join[$];
   bit leave_check = 1'b0;
   int leave_busy_seen = 0;
   int sw_host[TRACKERS];
@@ -1285,7 +1286,6 @@ module tb_trk
         fail($sformatf("sweep trackers busy %0b with %0d taken", sweep_trk_busy, sw_prev_busy));
       if (swe_valid && swe_ready) begin
         trk_id_t k;
-        coh_entry_t e;
         k = TRK_ID_W'(u_dut.sweep_id);
         sw_takes++;
         if (cycle == sw_last_take) fail("two sweep trackers taken in one cycle");
@@ -1298,8 +1298,7 @@ module tb_trk
         sw_looked[k] = 1'b0;
         sw_host[k] = int'(swe.host);
         sw_line[k] = swe.dline;
-        e = '{h: 100 + int'(k), t: 0, rd_req: 1'b0, go: 1'b0, passed: 1'b0};
-        coh_line[swe.dline].push_back(e);
+        sw_join.push_back(k);
       end
       busy = 0;
       for (int k = SWEEP_FIRST; k < SWEEP_FIRST + SWEEP_TRACKERS; k++) begin
@@ -1334,6 +1333,18 @@ module tb_trk
         end
       end
       if (leave_busy) leave_busy_seen++;
+    end
+  end
+
+  // Join a taken sweep tracker to its line's order once every request taken
+  // in the same cycle has joined, because those come first in lane order
+  always @(negedge clk) begin
+    while (sw_join.size() > 0) begin
+      int k;
+      coh_entry_t e;
+      k = sw_join.pop_front();
+      e = '{h: 100 + k, t: 0, rd_req: 1'b0, go: 1'b0, passed: 1'b0};
+      coh_line[sw_line[k]].push_back(e);
     end
   end
 

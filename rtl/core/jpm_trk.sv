@@ -1536,6 +1536,7 @@ module jpm_trk
   logic [HOST_W-1:0] leave_host_r;
   shx_idx_t leave_shx_r;
   trk_vec_t leave_hit;
+  trk_vec_t leave_sweep;
   logic leave_busy_r;
 
   always_ff @(posedge i_clk) begin
@@ -1553,11 +1554,14 @@ module jpm_trk
   // An eviction tracker keeps the extent of its waiting line, not of its
   // victim, so it counts for every extent of the host
   always_comb begin
+    leave_sweep = '0;
+    for (int k = 0; k < SWEEP_TRACKERS; k++) begin
+      leave_sweep[SWEEP_FIRST+k] = sweep_host_r[k] == leave_host_r;
+    end
     for (int i = 0; i < TRACKERS; i++) begin
       logic owner;
       logic snooped;
-      owner = (is_host[i] && shared_r[i] && host_r[i] == leave_host_r) ||
-          (is_sweep[i] && sweep_host_r[SW_W'(32'(i) - SWEEP_FIRST)] == leave_host_r);
+      owner = (is_host[i] && shared_r[i] && host_r[i] == leave_host_r) || leave_sweep[i];
       snooped = snoop_r[i][leave_host_r] || (sd_valid_r[i] && sd_host_r[i] == leave_host_r);
       leave_hit[i] = valid_r[i] && (is_evict[i] ? snooped :
           shx_r[i] == leave_shx_r && (owner || snooped));

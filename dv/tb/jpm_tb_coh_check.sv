@@ -8,6 +8,13 @@ package jpm_tb_coh_pkg;
 
   localparam int COH_HOSTS = 4;
   localparam int BEATS_KEPT = 256;
+  localparam int ANSWERS_KEPT = 64;
+
+  // Messages of a failing host sent this close before its fail-stop may or may not have been taken
+  localparam longint FAIL_WINDOW = 256;
+
+  // A poison write caused by a fail-stop can be issued before the block's transmitter falls quiet
+  localparam longint FAIL_SLACK = 64;
 
   typedef enum int {
     HOLD_I,
@@ -19,7 +26,8 @@ package jpm_tb_coh_pkg;
     HW_FULL,
     HW_PART,
     HW_WB,
-    HW_SNOOP
+    HW_SNOOP,
+    HW_POISON
   } host_write_e;
 
   typedef enum int {
@@ -31,6 +39,7 @@ package jpm_tb_coh_pkg;
     CK_ORDER,
     CK_WRITE,
     CK_LOST,
+    CK_POISON,
     CK_KINDS
   } check_e;
 
@@ -60,6 +69,23 @@ package jpm_tb_coh_pkg;
     bit          optional;
   } host_write_t;
 
+  // A snoop answer as the host sent it
+  typedef struct {
+    int         id;
+    longint     line;
+    hold_e      prior;
+    bit         with_data;
+    line_data_t data;
+    longint     cycle;
+  } answer_t;
+
+  // A poisoned write that nothing explained when it arrived
+  typedef struct {
+    longint line;
+    longint cycle;
+    bit     withdrawn;
+  } stray_t;
+
   class jpm_tb_coh_check;
 
     jpm_tb_model model;
@@ -77,6 +103,17 @@ package jpm_tb_coh_pkg;
     longint      snoop_line[COH_HOSTS][TB_SNOOP_IDS];
     bit          snoop_out[COH_HOSTS][TB_SNOOP_IDS];
     hold_e       snoop_prior[COH_HOSTS][TB_SNOOP_IDS];
+    answer_t     answers[COH_HOSTS][$];
+
+    // Fail-stopped hosts and the poison they leave
+    bit          sweeps = 0;
+    bit          failed[COH_HOSTS];
+    longint      failed_cycle[COH_HOSTS];
+    bit          memory_poison[longint];
+    stray_t      strays[$];
+    longint      poisons_required;
+    longint      poisons_written;
+    longint      poisons_withdrawn;
 
     // Counts
     longint      grants[COH_HOSTS];
@@ -103,7 +140,13 @@ package jpm_tb_coh_pkg;
         writebacks[h] = 0;
         uncached_writes[h] = 0;
         for (int id = 0; id < TB_SNOOP_IDS; id++) snoop_out[h][id] = 0;
+        failed[h] = 0;
+        failed_cycle[h] = -1;
       end
+      poisons_required = 0;
+      poisons_written = 0;
+      poisons_withdrawn = 0;
+      void'($value$plusargs("coh_sweeps=%d", sweeps));
     endfunction
 
     // Print every event of the traced line
@@ -158,6 +201,21 @@ package jpm_tb_coh_pkg;
       return count;
     endfunction
 
+    // Required poison of a failed holder, decided before the given cycle and not yet written
+    function int poison_waiting(longint line, longint cycle);
+      if (!pending.exists(line)) return -1;
+      for (int k = 0; k < pending[line].size(); k++) begin
+        if (pending[line][k].kind == HW_POISON && !pending[line][k].optional && pending[line][k].cycle < cycle)
+          return pending[line][k].host;
+      end
+      return -1;
+    endfunction
+
+    // Events of a failed host from its fail-stop on never reach the block
+    function bit dropped(int host, longint cycle);
+      return failed[host] && cycle >= failed_cycle[host];
+    endfunction
+
     // Host events
 
     // A raw WB of a test may be stale with no snoop data to show for it, so it need not reach memory
@@ -166,6 +224,7 @@ package jpm_tb_coh_pkg;
       view_t entry = line_view(line);
       host_write_t write;
       trace(line, cycle, $sformatf("host %0d sends %s tag %0d data %h", host, op.name(), tag, data[63:0]));
+      if (dropped(host, cycle)) return;
       write.host = host;
       write.data = data;
       write.mask = '1;
@@ -228,6 +287,7 @@ package jpm_tb_coh_pkg;
       if (status != TB_ST_OK) begin
         entry.state[host] = HOLD_I;
         view[line] = entry;
+        if (status == TB_ST_POISON) check_poison_read(host, line, sent_cycle, cycle);
         return;
       end
       for (int h = 0; h < COH_HOSTS; h++) begin
@@ -246,11 +306,29 @@ package jpm_tb_coh_pkg;
       check_read(host, line, data, sent_cycle, cycle);
     endfunction
 
+    // POISON needs an uncorrectable R beat between the request and the response
+    function void check_poison_read(int host, longint line, longint sent_cycle, longint cycle);
+      reads_checked++;
+      if (beats.exists(line)) begin
+        for (int k = 0; k < beats[line].size(); k++) begin
+          if (beats[line][k].cycle >= sent_cycle && beats[line][k].cycle <= cycle && !beats[line][k].good) return;
+        end
+      end
+      report(CK_POISON, line, $sformatf("host %0d read POISON, though no R beat since cycle %0d was uncorrectable",
+                                        host, sent_cycle));
+    endfunction
+
     // The data must be what memory held at one of the read's R beats, with no dirty line waiting then
     function void check_read(int host, longint line, line_data_t data, longint sent_cycle, longint cycle);
       bit matched = 0;
       bit matched_early = 0;
+      int holder = poison_waiting(line, cycle);
       reads_checked++;
+      if (holder >= 0 && holder != host) begin
+        report(CK_POISON, line, $sformatf("host %0d read good data while the poison of failed E holder %0d waits",
+                                          host, holder));
+        return;
+      end
       if (beats.exists(line)) begin
         for (int k = 0; k < beats[line].size(); k++) begin
           beat_t beat = beats[line][k];
@@ -299,6 +377,7 @@ package jpm_tb_coh_pkg;
     function void answer_sent(int host, int id, bit with_data, line_data_t data, longint cycle);
       longint line;
       bit wb_waiting = 0;
+      if (dropped(host, cycle)) return;
       if (id < 0 || id >= TB_SNOOP_IDS || !snoop_out[host][id]) begin
         report(CK_ANSWER, -1, $sformatf("host %0d answered snoop id %0d, which it was not sent", host, id));
         return;
@@ -306,6 +385,8 @@ package jpm_tb_coh_pkg;
       snoop_out[host][id] = 0;
       line = snoop_line[host][id];
       if (line < 0) return;
+      answers[host].push_back('{id, line, snoop_prior[host][id], with_data, data, cycle});
+      while (answers[host].size() > ANSWERS_KEPT) void'(answers[host].pop_front());
       trace(line, cycle, $sformatf("host %0d answers id %0d %s %h", host, id, with_data ? "with data" : "without data",
                                    data[63:0]));
       if (!with_data) return;
@@ -355,8 +436,7 @@ package jpm_tb_coh_pkg;
       current = memory_value(line);
       trace(line, cycle, $sformatf("write %h", data[63:0]));
       if (user != encode_line(data)) begin
-        report(CK_WRITE, line, "poisoned line written");
-        memory[line] = data;
+        poison_written(line, data, cycle);
         return;
       end
       if (pending.exists(line)) begin
@@ -381,8 +461,138 @@ package jpm_tb_coh_pkg;
         report(CK_WRITE, line, $sformatf("write matches no host's data\n  written %h\n  memory  %h", data, current));
       end
       memory[line] = data;
+      memory_poison[line] = 0;
       if (dirty_waiting(line, cycle) != 0)
         report(CK_ORDER, line, "write reached memory ahead of dirty data sent earlier");
+      if (hit >= 0 && poison_waiting(line, cycle) >= 0)
+        report(CK_POISON, line, $sformatf("write reached memory ahead of the poison of failed E holder %0d",
+                                          poison_waiting(line, cycle)));
+    endfunction
+
+    // A poisoned write must be one that a failed holder or a test asked for, or rewrite a line already poisoned
+    function void poison_written(longint line, line_data_t data, longint cycle);
+      bit was_poisoned = memory_poison.exists(line) && memory_poison[line];
+      memory[line] = data;
+      memory_poison[line] = 1;
+      if (pending.exists(line)) begin
+        for (int k = 0; k < pending[line].size(); k++) begin
+          if (pending[line][k].kind != HW_POISON) continue;
+          trace(line, cycle, $sformatf("poison of host %0d written", pending[line][k].host));
+          pending[line].delete(k);
+          poisons_written++;
+          return;
+        end
+      end
+      if (was_poisoned) begin
+        trace(line, cycle, "poisoned line written poisoned again");
+        return;
+      end
+      trace(line, cycle, "poisoned write that no failed holder explains");
+      strays.push_back('{line, cycle, 0});
+      report(CK_WRITE, line, "poisoned line written, and no fail-stop or failed snoop data write known so far explains it");
+    endfunction
+
+    // A test that makes a snoop data write fail, or flips a snoop data slot, declares the poison write
+    function void expect_poison(longint line, longint cycle, bit required);
+      add_poison(line, -1, cycle, !required);
+    endfunction
+
+    // Take back a stray poisoned write that this poison explains, or wait for it
+    function void add_poison(longint line, int host, longint cycle, bit optional);
+      foreach (strays[k]) begin
+        if (strays[k].withdrawn || strays[k].line != line || strays[k].cycle < cycle - FAIL_SLACK) continue;
+        strays[k].withdrawn = 1;
+        errors--;
+        found[CK_WRITE]--;
+        poisons_withdrawn++;
+        if (!quiet) $display("%s line %h: the poisoned write at cycle %0d is explained after all, and its CK_WRITE is withdrawn",
+                             name, line, strays[k].cycle);
+        if (!optional) poisons_required++;
+        return;
+      end
+      if (!optional) poisons_required++;
+      pending[line].push_back('{host, HW_POISON, '0, '0, cycle, -1, optional});
+    endfunction
+
+    // A member's port fail-stopped in the given cycle. Its E lines must be written poisoned, and its S lines are
+    // dropped. Messages it sent late may or may not have been taken, so what depends on them is optional.
+    function void host_failed(int host, longint cycle);
+      bit required[longint];
+      bit optional[longint];
+      if (failed[host]) return;
+      failed[host] = 1;
+      failed_cycle[host] = cycle;
+
+      // Lines held E, and reads in flight that may have been granted E
+      foreach (view[line]) begin
+        if (view[line].state[host] == HOLD_E) required[line] = 1;
+        else if (view[line].read_out[host]) optional[line] = 1;
+      end
+
+      // Snoops that went unanswered
+      for (int id = 0; id < TB_SNOOP_IDS; id++) begin
+        if (!snoop_out[host][id]) continue;
+        snoop_out[host][id] = 0;
+        if (snoop_line[host][id] >= 0 && snoop_prior[host][id] == HOLD_E) required[snoop_line[host][id]] = 1;
+      end
+
+      // Answers sent close to the fail-stop, or after it
+      for (int k = 0; k < answers[host].size(); k++) begin
+        answer_t answer = answers[host][k];
+        bit late = answer.cycle >= cycle;
+        if (answer.cycle < cycle - FAIL_WINDOW || (answer.prior != HOLD_E && !answer.with_data)) continue;
+        if (answer.with_data) forget_write(answer.line, host, HW_SNOOP, answer.cycle, late);
+        if (late) required[answer.line] = 1;
+        else optional[answer.line] = 1;
+      end
+
+      // Writes sent close to the fail-stop, or after it
+      foreach (pending[line]) begin
+        for (int k = pending[line].size() - 1; k >= 0; k--) begin
+          host_write_t write = pending[line][k];
+          if (write.host != host || write.kind == HW_POISON || write.cycle < cycle - FAIL_WINDOW) continue;
+          if (write.kind == HW_WB) begin
+            if (write.cycle >= cycle) required[line] = 1;
+            else optional[line] = 1;
+          end
+          if (write.cycle >= cycle) pending[line].delete(k);
+          else pending[line][k].optional = 1;
+        end
+      end
+
+      // Empty the host's view, as its cache will be after the restart
+      foreach (view[line]) begin
+        view[line].state[host] = HOLD_I;
+        view[line].recorded[host] = 0;
+        view[line].read_out[host] = 0;
+      end
+      foreach (required[line]) begin
+        trace(line, cycle, $sformatf("host %0d fail-stopped holding the line E, so it must be written poisoned", host));
+        add_poison(line, host, cycle, 0);
+      end
+      foreach (optional[line]) begin
+        if (required.exists(line)) continue;
+        trace(line, cycle, $sformatf("host %0d fail-stopped with a message of the line in flight, so it may be written poisoned",
+                                     host));
+        add_poison(line, host, cycle, 1);
+      end
+    endfunction
+
+    // The host's port is running again with an empty cache
+    function void host_restarted(int host);
+      failed[host] = 0;
+      answers[host].delete();
+    endfunction
+
+    // Drop, or make optional, a host's write sent close to its fail-stop
+    function void forget_write(longint line, int host, host_write_e kind, longint cycle, bit drop);
+      if (!pending.exists(line)) return;
+      for (int k = 0; k < pending[line].size(); k++) begin
+        if (pending[line][k].host != host || pending[line][k].kind != kind || pending[line][k].cycle != cycle) continue;
+        if (drop) pending[line].delete(k);
+        else pending[line][k].optional = 1;
+        return;
+      end
     endfunction
 
     function longint device_line(int port, longint port_line);
@@ -394,6 +604,11 @@ package jpm_tb_coh_pkg;
       foreach (pending[line]) begin
         for (int k = 0; k < pending[line].size(); k++) begin
           if (pending[line][k].optional) continue;
+          if (pending[line][k].kind == HW_POISON) begin
+            if (sweeps) report(CK_POISON, line, $sformatf("host %0d fail-stopped at cycle %0d holding the line E, and it was never written poisoned",
+                                                         pending[line][k].host, pending[line][k].cycle));
+            continue;
+          end
           report(CK_LOST, line, $sformatf("%s of host %0d sent at cycle %0d never reached memory",
                                           pending[line][k].kind.name(), pending[line][k].host,
                                           pending[line][k].cycle));
@@ -431,6 +646,10 @@ package jpm_tb_coh_pkg;
     SC_LOST_WB,
     SC_STALE_WB,
     SC_EARLY_WRITE,
+    SC_FAILED_HOLDER,
+    SC_LATE_FAIL,
+    SC_MISSING_POISON,
+    SC_STRAY_POISON,
     SC_KINDS
   } scenario_e;
 
@@ -532,6 +751,54 @@ package jpm_tb_coh_pkg;
     return check;
   endfunction
 
+  // Host 0 holds the line E when its port fail-stops, and host 1 then takes it
+  function automatic jpm_tb_coh_check run_poison_scenario(jpm_tb_model model, scenario_e scenario);
+    jpm_tb_coh_check check = new(model, $sformatf("coh self-test %s", scenario.name()));
+    bit [39:0] line0 = model.host_line(1, 3);
+    longint line = model.shared_line(0, line0);
+    int port = int'((line >> 2) & 3);
+    longint port_line = ((line >> 4) << 2) | (line & 3);
+    line_data_t zero = '0;
+    line_data_t d1 = scenario_data(1);
+    line_data_t lost = scenario_data(6);
+    line_user_t bad = ~encode_line(lost);
+    check.quiet = 1;
+
+    // Host 0 takes the line E and host 1 asks for it
+    check.request_sent(0, TB_RD_OWN, line, zero, '0, 10);
+    check.axi_read(port, port_line, zero, encode_line(zero), 20);
+    check.response_seen(0, TB_RD_OWN, line, TB_ST_OK, zero, 10, 30);
+    check.request_sent(1, TB_RD_OWN, line, zero, '0, 40);
+
+    // Host 0 fails, and its line is written poisoned before host 1 reads it
+    if (scenario == SC_STRAY_POISON) begin
+      check.axi_write(port, port_line, lost, bad, 60);
+      check.axi_read(port, port_line, lost, bad, 70);
+      check.response_seen(1, TB_RD_OWN, line, TB_ST_POISON, zero, 40, 80);
+      return check;
+    end
+    if (scenario != SC_LATE_FAIL) check.host_failed(0, 50);
+    if (scenario != SC_MISSING_POISON) begin
+      check.axi_write(port, port_line, lost, bad, 60);
+      check.axi_read(port, port_line, lost, bad, 70);
+      check.response_seen(1, TB_RD_OWN, line, TB_ST_POISON, zero, 40, 80);
+    end else begin
+      check.axi_read(port, port_line, zero, encode_line(zero), 70);
+      check.response_seen(1, TB_RD_OWN, line, TB_ST_OK, zero, 40, 80);
+    end
+    if (scenario == SC_LATE_FAIL) check.host_failed(0, 50);
+
+    // Host 1 makes the line good with a full write and reads it
+    check.request_sent(1, TB_WR_FULL, line, d1, '1, 90);
+    check.axi_write(port, port_line, d1, encode_line(d1), 100);
+    check.response_seen(1, TB_WR_FULL, line, TB_ST_OK, zero, 90, 110);
+    check.request_sent(1, TB_RD, line, zero, '0, 120);
+    check.axi_read(port, port_line, d1, encode_line(d1), 130);
+    check.response_seen(1, TB_RD, line, TB_ST_OK, d1, 120, 140);
+    check.final_check();
+    return check;
+  endfunction
+
   // Each corrupted scenario must raise its own check, and the clean one none
   function automatic int coh_self_test();
     jpm_tb_model model = new(12, 14);
@@ -548,6 +815,10 @@ package jpm_tb_coh_pkg;
     wanted[SC_LOST_WB] = CK_LOST;
     wanted[SC_STALE_WB] = CK_WRITE;
     wanted[SC_EARLY_WRITE] = CK_ORDER;
+    wanted[SC_FAILED_HOLDER] = CK_KINDS;
+    wanted[SC_LATE_FAIL] = CK_KINDS;
+    wanted[SC_MISSING_POISON] = CK_POISON;
+    wanted[SC_STRAY_POISON] = CK_WRITE;
 
     // Extent 2 shared by hosts 0 and 1, and read-only by host 3
     model.end_shared_map(0, 1, 2, 1, 1);
@@ -555,13 +826,16 @@ package jpm_tb_coh_pkg;
     model.end_shared_map(3, 7, 2, 0, 1);
     for (int k = 0; k < SC_KINDS; k++) begin
       scenario_e scenario = scenario_e'(k);
-      jpm_tb_coh_check check = run_scenario(model, scenario);
+      jpm_tb_coh_check check = scenario >= SC_FAILED_HOLDER ? run_poison_scenario(model, scenario) :
+          run_scenario(model, scenario);
       bit ok;
       if (scenario == SC_CLEAN) ok = check.errors == 0 && check.stale_wbs[1] == 2 && check.snoop_data[0] == 1 &&
           check.grants[0] == 3 && check.grants[1] == 3;
+      else if (wanted[k] == CK_KINDS) ok = check.errors == 0 && check.poisons_required == 1 && check.poisons_written +
+          check.poisons_withdrawn == 1;
       else ok = check.found[wanted[k]] > 0;
       $display("coh self-test %s %s: %0d errors (%s)", scenario.name(), ok ? "ok" : "FAILED", check.errors,
-               scenario == SC_CLEAN ? "none expected" : wanted[k].name());
+               wanted[k] == CK_KINDS ? "none expected" : wanted[k].name());
       if (!ok) failures++;
     end
     return failures;

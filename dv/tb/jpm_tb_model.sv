@@ -127,6 +127,7 @@ package jpm_tb_model_pkg;
     int           errors = 0;
     int           max_messages = 40;
     bit           lenient_reads = 0;
+    bit           member_leave = 0;
 
     owner_t       owner[];
     share_t       share[];
@@ -165,6 +166,7 @@ package jpm_tb_model_pkg;
       num_extents = 1 << (device_log2 - extent_log2);
       owner = new[num_extents];
       share = new[num_extents];
+      void'($value$plusargs("coh_leave=%d", member_leave));
       reset();
     endfunction
 
@@ -229,9 +231,13 @@ package jpm_tb_model_pkg;
       case (op)
         CMD_ZERO: return owner[device_extent].state == XS_DIRTY;
         CMD_MAP: return owner[device_extent].state == XS_CLEAN && !table_entry[host][index].valid;
-        CMD_UNMAP:
-        return owner[device_extent].state == XS_OWNED && owner[device_extent].host == host &&
-            owner[device_extent].index == index;
+        CMD_UNMAP: begin
+          if (owner[device_extent].state == XS_SHARED)
+            return member_leave && share[device_extent].members[host] && !share[device_extent].leaving[host] &&
+                share[device_extent].index[host] == index;
+          return owner[device_extent].state == XS_OWNED && owner[device_extent].host == host &&
+              owner[device_extent].index == index;
+        end
         default: return 0;
       endcase
     endfunction
@@ -359,12 +365,40 @@ package jpm_tb_model_pkg;
       end
     endfunction
 
+    // A member stays valid and LEAVING until its leave ends
     function void end_unmap(int host, int index, bit accepted);
       int device_extent = table_entry[host][index].device_extent;
       table_entry[host][index].unmap_group = -1;
       if (!accepted) return;
+      if (table_entry[host][index].shared) begin
+        share[device_extent].leaving[host] = 1;
+        return;
+      end
       table_entry[host][index].valid = 0;
       owner[device_extent].state = XS_DRAINING;
+    endfunction
+
+    // The leave ended: the host is out of the member mask, and the last member's extent is zero-filled
+    function void end_leave(int host, int index);
+      int device_extent = table_entry[host][index].device_extent;
+      if (!table_entry[host][index].shared || !share[device_extent].leaving[host]) begin
+        report($sformatf("host %0d index %0d: leave ended, but the model has no leave of it", host, index));
+        return;
+      end
+      table_entry[host][index] = '{0, 0, 0, 0, -1, 0};
+      share[device_extent].members[host] = 0;
+      share[device_extent].leaving[host] = 0;
+      share[device_extent].rw[host] = 0;
+      share[device_extent].index[host] = 0;
+      if (share[device_extent].members == 0) begin
+        owner[device_extent].state = XS_ZEROING;
+        shared_entries--;
+      end
+    endfunction
+
+    function bit leave_in_progress(int host);
+      foreach (share[x]) if (share[x].leaving[host]) return 1;
+      return 0;
     endfunction
 
     // Tags

@@ -201,7 +201,8 @@ package jpm_tb_coh_pkg;
       return count;
     endfunction
 
-    // Required poison of a failed holder, decided before the given cycle and not yet written
+    // Required poison decided before the given cycle and not yet written: the failed holder, COH_HOSTS for one that a
+    // test declared, or -1
     function int poison_waiting(longint line, longint cycle);
       if (!pending.exists(line)) return -1;
       for (int k = 0; k < pending[line].size(); k++) begin
@@ -212,6 +213,10 @@ package jpm_tb_coh_pkg;
     endfunction
 
     // Events of a failed host from its fail-stop on never reach the block
+    function string poison_cause(int holder);
+      return holder < COH_HOSTS ? $sformatf("failed E holder %0d", holder) : "failed snoop data write";
+    endfunction
+
     function bit dropped(int host, longint cycle);
       return failed[host] && cycle >= failed_cycle[host];
     endfunction
@@ -325,8 +330,8 @@ package jpm_tb_coh_pkg;
       int holder = poison_waiting(line, cycle);
       reads_checked++;
       if (holder >= 0 && holder != host) begin
-        report(CK_POISON, line, $sformatf("host %0d read good data while the poison of failed E holder %0d waits",
-                                          host, holder));
+        report(CK_POISON, line, $sformatf("host %0d read good data while the poison of the %s waits", host,
+                                          poison_cause(holder)));
         return;
       end
       if (beats.exists(line)) begin
@@ -465,8 +470,8 @@ package jpm_tb_coh_pkg;
       if (dirty_waiting(line, cycle) != 0)
         report(CK_ORDER, line, "write reached memory ahead of dirty data sent earlier");
       if (hit >= 0 && poison_waiting(line, cycle) >= 0)
-        report(CK_POISON, line, $sformatf("write reached memory ahead of the poison of failed E holder %0d",
-                                          poison_waiting(line, cycle)));
+        report(CK_POISON, line, $sformatf("write reached memory ahead of the poison of the %s",
+                                          poison_cause(poison_waiting(line, cycle))));
     endfunction
 
     // A poisoned write must be one that a failed holder or a test asked for, or rewrite a line already poisoned
@@ -494,7 +499,7 @@ package jpm_tb_coh_pkg;
 
     // A test that makes a snoop data write fail, or flips a snoop data slot, declares the poison write
     function void expect_poison(longint line, longint cycle, bit required);
-      add_poison(line, -1, cycle, !required);
+      add_poison(line, COH_HOSTS, cycle, !required);
     endfunction
 
     // Take back a stray poisoned write that this poison explains, or wait for it
@@ -584,6 +589,43 @@ package jpm_tb_coh_pkg;
       answers[host].delete();
     endfunction
 
+    // A leave ended. The sweep has snooped the host out of every line of the extent. After the last member the
+    // extent is zero-filled, so nothing of it may still be on its way to memory.
+    function void leave_ended(int host, int device_extent);
+      int shift = model.extent_log2 - 6;
+      bit last = !model.is_shared_line(longint'(device_extent) << shift);
+      longint gone[$];
+      foreach (view[line]) begin
+        if ((line >> shift) != device_extent) continue;
+        if (view[line].state[host] != HOLD_I || view[line].read_out[host])
+          report(CK_MEMBER, line, $sformatf("host %0d left the extent while it still %s the line", host,
+                                            view[line].read_out[host] ? "reads" : $sformatf("holds %s",
+                                            view[line].state[host].name())));
+        view[line].state[host] = HOLD_I;
+        view[line].recorded[host] = 0;
+        view[line].read_out[host] = 0;
+      end
+      if (!last) return;
+      foreach (pending[line]) begin
+        if ((line >> shift) != device_extent) continue;
+        for (int k = 0; k < pending[line].size(); k++) begin
+          if (pending[line][k].optional || pending[line][k].kind == HW_POISON) continue;
+          report(CK_LOST, line, $sformatf("%s of host %0d sent at cycle %0d had not reached memory when the last member left",
+                                          pending[line][k].kind.name(), pending[line][k].host, pending[line][k].cycle));
+        end
+      end
+      foreach (view[line]) if ((line >> shift) == device_extent) gone.push_back(line);
+      foreach (pending[line]) if ((line >> shift) == device_extent) gone.push_back(line);
+      foreach (memory[line]) if ((line >> shift) == device_extent) gone.push_back(line);
+      foreach (gone[k]) begin
+        view.delete(gone[k]);
+        pending.delete(gone[k]);
+        memory.delete(gone[k]);
+        memory_poison.delete(gone[k]);
+        beats.delete(gone[k]);
+      end
+    endfunction
+
     // Drop, or make optional, a host's write sent close to its fail-stop
     function void forget_write(longint line, int host, host_write_e kind, longint cycle, bit drop);
       if (!pending.exists(line)) return;
@@ -605,8 +647,9 @@ package jpm_tb_coh_pkg;
         for (int k = 0; k < pending[line].size(); k++) begin
           if (pending[line][k].optional) continue;
           if (pending[line][k].kind == HW_POISON) begin
-            if (sweeps) report(CK_POISON, line, $sformatf("host %0d fail-stopped at cycle %0d holding the line E, and it was never written poisoned",
-                                                         pending[line][k].host, pending[line][k].cycle));
+            if (sweeps || pending[line][k].host == COH_HOSTS)
+              report(CK_POISON, line, $sformatf("the poison of the %s, due from cycle %0d, was never written",
+                                                poison_cause(pending[line][k].host), pending[line][k].cycle));
             continue;
           end
           report(CK_LOST, line, $sformatf("%s of host %0d sent at cycle %0d never reached memory",

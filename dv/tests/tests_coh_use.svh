@@ -6,6 +6,12 @@ localparam int COH_USE_FIRST_INDEX = 100;
 localparam int COH_CACHE_TAG_FIRST = 128;
 localparam int COH_CACHE_TAG_LAST = 247;
 
+// Extents a host keeps its operations off while it leaves them, and its operations open on each
+bit coh_use_paused[HOSTS][COH_USE_EXTENTS];
+int coh_use_open[HOSTS][COH_USE_EXTENTS];
+bit coh_use_running = 0;
+int coh_use_leaves = 0;
+
 // Each host maps shared extent k at its own index, so translation differs per host
 function automatic int coh_use_index(int host, int k);
   return COH_USE_FIRST_INDEX + 8 * host + k;
@@ -35,6 +41,7 @@ task automatic coh_use_host(int host, int count, int window, int hot, output int
   /*verilator no_inline_task*/
   jpm_tb_cache_pkg::jpm_tb_cache cache = host_cache(host);
   int open_ids[$];
+  int open_extents[$];
   int posted = 0;
   longint last_done = cycle;
   failed = 0;
@@ -55,12 +62,14 @@ task automatic coh_use_host(int host, int count, int window, int hot, output int
                        cache.op_status(open_ids[k])));
       end
       cache.forget(open_ids[k]);
+      coh_use_open[host][open_extents[k]]--;
       open_ids.delete(k);
+      open_extents.delete(k);
     end
 
     // Post the next one while the window has room
     if (posted < count && open_ids.size() < window) begin
-      int k = $urandom_range(COH_USE_EXTENTS - 1);
+      int k = coh_use_pick_extent(host);
       int offset = ($urandom_range(99) < hot) ? $urandom_range(3) : $urandom_range(LINES_PER_EXTENT - 1);
       bit [39:0] line = model.host_line(coh_use_index(host, k), offset);
       line_data_t data;
@@ -81,10 +90,115 @@ task automatic coh_use_host(int host, int count, int window, int hot, output int
       end else begin
         open_ids.push_back(cache.post_evict(line));
       end
+      open_extents.push_back(k);
+      coh_use_open[host][k]++;
       posted++;
       if (posted % 200 == 0) progress($sformatf("host %0d posted %0d shared operations", host, posted));
     end
     @(posedge clk);
+  end
+endtask
+
+// A random extent that the host is not leaving
+function automatic int coh_use_pick_extent(int host);
+  int k = $urandom_range(COH_USE_EXTENTS - 1);
+  for (int step = 0; step < COH_USE_EXTENTS && coh_use_paused[host][k]; step++) k = (k + 1) % COH_USE_EXTENTS;
+  return k;
+endfunction
+
+// A member leaves shared extent k and is left out of it until the leave ends
+task automatic coh_use_leave(int host, int k);
+  jpm_tb_cache_pkg::jpm_tb_cache cache = host_cache(host);
+  int index = coh_use_index(host, k);
+  int device_extent = COH_USE_FIRST_EXTENT + k;
+  longint start;
+  bit [31:0] value;
+  bit leaving_seen = 0;
+
+  // Let the host's operations on the extent finish
+  coh_use_paused[host][k] = 1;
+  start = cycle;
+  while (coh_use_open[host][k] != 0) begin
+    if (cycle - start > 50000) begin
+      fail($sformatf("host %0d: %0d operations on extent %0d still open after 50,000 cycles", host,
+                     coh_use_open[host][k], device_extent));
+      return;
+    end
+    @(posedge clk);
+  end
+
+  // UNMAP, then wait for the member to leave the mask
+  progress($sformatf("host %0d leaves shared extent %0d at index %0d", host, device_extent, index));
+  unmap_extent(host, index);
+  if (!model.share[device_extent].leaving[host]) return;
+  start = cycle;
+  do begin
+    apb_write(REG_EXT_QUERY, 32'(device_extent));
+    apb_read(reg_ext_member(host), value);
+    if (value[MEMBER_BIT] && value[MEMBER_LEAVING_BIT]) leaving_seen = 1;
+    if (value[MEMBER_BIT] && !value[MEMBER_LEAVING_BIT])
+      fail($sformatf("host %0d: EXT_MEMBER%0d reads %h after the UNMAP, not LEAVING", host, host, value));
+    if (cycle - start > 100000) begin
+      fail($sformatf("host %0d: leave of extent %0d has not ended after 100,000 cycles", host, device_extent));
+      return;
+    end
+  end while (value[MEMBER_BIT]);
+  progress($sformatf("host %0d left shared extent %0d after %0d cycles%s", host, device_extent, cycle - start,
+                     leaving_seen ? "" : ", before a read saw it LEAVING"));
+  model.end_leave(host, index);
+  coh.leave_ended(host, device_extent);
+  check_members(device_extent);
+
+  // The sweep has snooped every line out of the cache
+  for (int offset = 0; offset < LINES_PER_EXTENT; offset++) begin
+    if (cache.held(model.host_line(index, offset)))
+      fail($sformatf("host %0d still holds line %0d of extent %0d after its leave", host, offset, device_extent));
+  end
+  cache.remove_member(index);
+endtask
+
+// The member joins again at the same index and goes on with its operations
+task automatic coh_use_rejoin(int host, int k);
+  jpm_tb_cache_pkg::jpm_tb_cache cache = host_cache(host);
+  int index = coh_use_index(host, k);
+  int device_extent = COH_USE_FIRST_EXTENT + k;
+  map_shared(host, index, device_extent, 1);
+  check_members(device_extent);
+  cache.add_member(index);
+  coh_use_paused[host][k] = 0;
+  coh_use_leaves++;
+  progress($sformatf("host %0d joined shared extent %0d again", host, device_extent));
+endtask
+
+// Now and then one member leaves one extent and joins it again while the caches work
+task automatic coh_use_churn(int every);
+  /*verilator no_inline_task*/
+  while (coh_use_running) begin
+    int host = $urandom_range(HOSTS - 1);
+    int k = $urandom_range(COH_USE_EXTENTS - 1);
+    int pause = $urandom_range(every / 2, every + every / 2);
+    for (int n = 0; n < pause && coh_use_running; n++) @(posedge clk);
+    if (!coh_use_running) break;
+    coh_use_leave(host, k);
+    if (model.share[COH_USE_FIRST_EXTENT + k].members[host]) coh_use_paused[host][k] = 0;
+    else coh_use_rejoin(host, k);
+  end
+endtask
+
+// Tell the checker that host 3 fail-stopped while it holds a hot line E, though its port runs on. The checker must
+// then miss the poisoned writes of that line when another host takes it.
+task automatic coh_use_plant_failure();
+  /*verilator no_inline_task*/
+  longint start = cycle;
+  while (coh_use_running && cycle - start < 200000) begin
+    repeat (100) @(posedge clk);
+    foreach (coh.view[line]) begin
+      if (coh.view[line].state[3] != HOLD_E || (line & (LINES_PER_EXTENT - 1)) >= 4) continue;
+      progress($sformatf("planted a fail-stop of host 3, which holds device line %h E", line));
+      coh.host_failed(3, cycle);
+      coh_corrupted = 1;
+      return;
+    end
   end
 endtask
 
@@ -121,13 +235,19 @@ task automatic test_coh_use();
   longint stale_read[HOSTS];
   bit small_filter = FILTER_SETS <= 8;
   check_e wanted = CK_KINDS;
+  int churn_every = 0;
   void'($value$plusargs("count=%d", count));
+
+  // Members leave and join again every so many cycles, which needs the leave of a member
+  void'($value$plusargs("coh_use_leave=%d", churn_every));
+  if (churn_every > 0) model.member_leave = 1;
   if ($value$plusargs("coh_corrupt=%s", coh_corrupt)) begin
     case (coh_corrupt)
       "data": wanted = CK_READ;
       "grant": wanted = CK_SWMR;
       "member": wanted = CK_MEMBER;
       "writeback": wanted = CK_WRITE;
+      "poison": wanted = CK_POISON;
       default: fail($sformatf("no event corruption named %s", coh_corrupt));
     endcase
     coh.quiet = 1;
@@ -175,12 +295,21 @@ task automatic test_coh_use();
     traffic_left[h] = private_count;
   end
   start = cycle;
+  coh_use_running = 1;
   fork
-    coh_use_host(0, count, window, 30, failed[0]);
-    coh_use_host(1, count, window, 30, failed[1]);
-    coh_use_host(2, count, window, 30, failed[2]);
-    coh_use_host(3, count, window, 30, failed[3]);
+    if (churn_every > 0) coh_use_churn(churn_every);
+    if (wanted == CK_POISON) coh_use_plant_failure();
+    begin
+      fork
+        coh_use_host(0, count, window, 30, failed[0]);
+        coh_use_host(1, count, window, 30, failed[1]);
+        coh_use_host(2, count, window, 30, failed[2]);
+        coh_use_host(3, count, window, 30, failed[3]);
+      join
+      coh_use_running = 0;
+    end
   join
+  if (churn_every > 0) progress($sformatf("%0d leaves and joins of members during the run", coh_use_leaves));
   progress($sformatf("shared operations done in %0d cycles", cycle - start));
 
   // Write every dirty line back, then let the private traffic finish
@@ -236,8 +365,9 @@ task automatic test_coh_use();
   end
   for (int queue = 0; queue <= ERRQ_GLOBAL; queue++) coh_use_records(queue);
 
-  // Check that UNMAP of a member is refused in this version and leaves the members as they were
-  unmap_extent(0, coh_use_index(0, 0));
+  // UNMAP of a member is refused, unless the block runs the leave, and the others stay as they were
+  if (model.member_leave) coh_use_leave(0, 0);
+  else unmap_extent(0, coh_use_index(0, 0));
   for (int k = 0; k < COH_USE_EXTENTS; k++) check_members(COH_USE_FIRST_EXTENT + k);
   $display("COH_EVICTIONS %0d", evictions);
   if (small_filter && evictions < 100)

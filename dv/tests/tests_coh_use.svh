@@ -106,14 +106,48 @@ function automatic int coh_use_pick_extent(int host);
   return k;
 endfunction
 
+// UNMAP of a member, then wait for its leave to end and check the members. The last member's extent is then
+// zero-filled and must reach CLEAN.
+task automatic leave_shared(int host, int index, longint max_cycles, output bit ended);
+  int device_extent = model.table_entry[host][index].device_extent;
+  longint start;
+  bit [31:0] value;
+  bit leaving_seen = 0;
+  ended = 0;
+  unmap_extent(host, index);
+  if (!model.share[device_extent].leaving[host]) return;
+  start = cycle;
+  do begin
+    apb_write(REG_EXT_QUERY, 32'(device_extent));
+    apb_read(reg_ext_member(host), value);
+    if (value[MEMBER_BIT] && value[MEMBER_LEAVING_BIT]) leaving_seen = 1;
+    if (value[MEMBER_BIT] && !value[MEMBER_LEAVING_BIT])
+      fail($sformatf("host %0d: EXT_MEMBER%0d reads %h after the UNMAP, not LEAVING", host, host, value));
+    if (cycle - start > max_cycles) begin
+      fail($sformatf("host %0d: leave of extent %0d has not ended after %0d cycles", host, device_extent,
+                     max_cycles));
+      return;
+    end
+  end while (value[MEMBER_BIT]);
+  progress($sformatf("host %0d left shared extent %0d after %0d cycles%s", host, device_extent, cycle - start,
+                     leaving_seen ? "" : ", before a read saw it LEAVING"));
+  model.end_leave(host, index);
+  coh.leave_ended(host, device_extent);
+  if (model.owner[device_extent].state == XS_ZEROING) begin
+    wait_extent_state(device_extent, XS_CLEAN, 200000);
+    model.extent_clean(device_extent);
+  end
+  check_members(device_extent);
+  ended = 1;
+endtask
+
 // A member leaves shared extent k and is left out of it until the leave ends
 task automatic coh_use_leave(int host, int k);
   jpm_tb_cache_pkg::jpm_tb_cache cache = host_cache(host);
   int index = coh_use_index(host, k);
   int device_extent = COH_USE_FIRST_EXTENT + k;
   longint start;
-  bit [31:0] value;
-  bit leaving_seen = 0;
+  bit ended;
 
   // Let the host's operations on the extent finish
   coh_use_paused[host][k] = 1;
@@ -127,27 +161,9 @@ task automatic coh_use_leave(int host, int k);
     @(posedge clk);
   end
 
-  // UNMAP, then wait for the member to leave the mask
   progress($sformatf("host %0d leaves shared extent %0d at index %0d", host, device_extent, index));
-  unmap_extent(host, index);
-  if (!model.share[device_extent].leaving[host]) return;
-  start = cycle;
-  do begin
-    apb_write(REG_EXT_QUERY, 32'(device_extent));
-    apb_read(reg_ext_member(host), value);
-    if (value[MEMBER_BIT] && value[MEMBER_LEAVING_BIT]) leaving_seen = 1;
-    if (value[MEMBER_BIT] && !value[MEMBER_LEAVING_BIT])
-      fail($sformatf("host %0d: EXT_MEMBER%0d reads %h after the UNMAP, not LEAVING", host, host, value));
-    if (cycle - start > 100000) begin
-      fail($sformatf("host %0d: leave of extent %0d has not ended after 100,000 cycles", host, device_extent));
-      return;
-    end
-  end while (value[MEMBER_BIT]);
-  progress($sformatf("host %0d left shared extent %0d after %0d cycles%s", host, device_extent, cycle - start,
-                     leaving_seen ? "" : ", before a read saw it LEAVING"));
-  model.end_leave(host, index);
-  coh.leave_ended(host, device_extent);
-  check_members(device_extent);
+  leave_shared(host, index, 100000, ended);
+  if (!ended) return;
 
   // The sweep has snooped every line out of the cache
   for (int offset = 0; offset < LINES_PER_EXTENT; offset++) begin

@@ -693,6 +693,8 @@ package jpm_tb_coh_pkg;
     SC_LATE_FAIL,
     SC_MISSING_POISON,
     SC_STRAY_POISON,
+    SC_LEAVE_CLEAN,
+    SC_LEAVE_HOLDING,
     SC_KINDS
   } scenario_e;
 
@@ -842,6 +844,37 @@ package jpm_tb_coh_pkg;
     return check;
   endfunction
 
+  // Host 0 holds the line E dirty and leaves the extent, which hosts 1 and 3 keep
+  function automatic jpm_tb_coh_check run_leave_scenario(jpm_tb_model model, scenario_e scenario);
+    jpm_tb_coh_check check = new(model, $sformatf("coh self-test %s", scenario.name()));
+    bit [39:0] line0 = model.host_line(1, 3);
+    longint line = model.shared_line(0, line0);
+    int port = int'((line >> 2) & 3);
+    longint port_line = ((line >> 4) << 2) | (line & 3);
+    int device_extent = int'(line >> (model.extent_log2 - 6));
+    line_data_t zero = '0;
+    line_data_t d1 = scenario_data(1);
+    check.quiet = 1;
+    check.request_sent(0, TB_RD_OWN, line, zero, '0, 10);
+    check.axi_read(port, port_line, zero, encode_line(zero), 20);
+    check.response_seen(0, TB_RD_OWN, line, TB_ST_OK, zero, 10, 30);
+
+    // The leave sweep snoops host 0 and writes its data, unless it is missed
+    if (scenario == SC_LEAVE_CLEAN) begin
+      check.snoop_seen(0, 2, line0, 50);
+      check.answer_sent(0, 2, 1, d1, 60);
+      check.axi_write(port, port_line, d1, encode_line(d1), 70);
+    end
+    check.leave_ended(0, device_extent);
+
+    // Host 1 reads the line
+    check.request_sent(1, TB_RD, line, zero, '0, 80);
+    check.axi_read(port, port_line, d1, encode_line(d1), 90);
+    check.response_seen(1, TB_RD, line, TB_ST_OK, d1, 80, 100);
+    check.final_check();
+    return check;
+  endfunction
+
   // Each corrupted scenario must raise its own check, and the clean one none
   function automatic int coh_self_test();
     jpm_tb_model model = new(12, 14);
@@ -862,6 +895,8 @@ package jpm_tb_coh_pkg;
     wanted[SC_LATE_FAIL] = CK_KINDS;
     wanted[SC_MISSING_POISON] = CK_POISON;
     wanted[SC_STRAY_POISON] = CK_WRITE;
+    wanted[SC_LEAVE_CLEAN] = CK_KINDS;
+    wanted[SC_LEAVE_HOLDING] = CK_MEMBER;
 
     // Extent 2 shared by hosts 0 and 1, and read-only by host 3
     model.end_shared_map(0, 1, 2, 1, 1);
@@ -869,11 +904,12 @@ package jpm_tb_coh_pkg;
     model.end_shared_map(3, 7, 2, 0, 1);
     for (int k = 0; k < SC_KINDS; k++) begin
       scenario_e scenario = scenario_e'(k);
-      jpm_tb_coh_check check = scenario >= SC_FAILED_HOLDER ? run_poison_scenario(model, scenario) :
-          run_scenario(model, scenario);
+      jpm_tb_coh_check check = scenario >= SC_LEAVE_CLEAN ? run_leave_scenario(model, scenario) :
+          scenario >= SC_FAILED_HOLDER ? run_poison_scenario(model, scenario) : run_scenario(model, scenario);
       bit ok;
       if (scenario == SC_CLEAN) ok = check.errors == 0 && check.stale_wbs[1] == 2 && check.snoop_data[0] == 1 &&
           check.grants[0] == 3 && check.grants[1] == 3;
+      else if (scenario == SC_LEAVE_CLEAN) ok = check.errors == 0 && check.snoop_data[0] == 1;
       else if (wanted[k] == CK_KINDS) ok = check.errors == 0 && check.poisons_required == 1 && check.poisons_written +
           check.poisons_withdrawn == 1;
       else ok = check.found[wanted[k]] > 0;

@@ -479,13 +479,16 @@ package jpm_tb_coh_pkg;
       bit was_poisoned = memory_poison.exists(line) && memory_poison[line];
       memory[line] = data;
       memory_poison[line] = 1;
+      // Take a required poison before an optional one
       if (pending.exists(line)) begin
-        for (int k = 0; k < pending[line].size(); k++) begin
-          if (pending[line][k].kind != HW_POISON) continue;
-          trace(line, cycle, $sformatf("poison of host %0d written", pending[line][k].host));
-          pending[line].delete(k);
-          poisons_written++;
-          return;
+        for (int pass = 0; pass < 2; pass++) begin
+          for (int k = 0; k < pending[line].size(); k++) begin
+            if (pending[line][k].kind != HW_POISON || pending[line][k].optional != pass) continue;
+            trace(line, cycle, $sformatf("poison of host %0d written", pending[line][k].host));
+            pending[line].delete(k);
+            if (pass == 0) poisons_written++;
+            return;
+          end
         end
       end
       if (was_poisoned) begin
@@ -509,7 +512,7 @@ package jpm_tb_coh_pkg;
         strays[k].withdrawn = 1;
         errors--;
         found[CK_WRITE]--;
-        poisons_withdrawn++;
+        if (!optional) poisons_withdrawn++;
         if (!quiet) $display("%s line %h: the poisoned write at cycle %0d is explained after all, and its CK_WRITE is withdrawn",
                              name, line, strays[k].cycle);
         if (!optional) poisons_required++;
@@ -528,10 +531,12 @@ package jpm_tb_coh_pkg;
       failed[host] = 1;
       failed_cycle[host] = cycle;
 
-      // Lines held E, and reads in flight that may have been granted E
+      // Lines held E, and lines that the filter may still record E, such as reads in flight or reads answered with
+      // POISON or ERROR
       foreach (view[line]) begin
         if (view[line].state[host] == HOLD_E) required[line] = 1;
-        else if (view[line].read_out[host]) optional[line] = 1;
+        else if (view[line].read_out[host] || (view[line].recorded[host] && view[line].state[host] == HOLD_I))
+          optional[line] = 1;
       end
 
       // Snoops that went unanswered

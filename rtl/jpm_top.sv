@@ -207,6 +207,20 @@ module jpm_top
   logic [6:0] shx_used;
   logic coh_clearing;
   logic coh_lost;
+  logic coh_clear;
+
+  // Sweeps and leave ends
+  logic sweep_valid;
+  logic [HOST_W-1:0] sweep_host;
+  logic sweep_leave;
+  shx_idx_t sweep_shx;
+  logic sweep_ready;
+  logic sweep_done;
+  logic [NUM_HOSTS-1:0] sweep_busy;
+  logic leave_query_valid;
+  logic [HOST_W-1:0] leave_query_host;
+  shx_idx_t leave_query_shx;
+  logic leave_busy;
   logic [NUM_HOSTS-1:0][5:0] snoops_out;
   logic [NUM_HOSTS-1:0] snoop_sent;
   logic [NUM_HOSTS-1:0] snoop_data;
@@ -326,8 +340,22 @@ module jpm_top
       .o_sram_sec       (),
       .o_host_sec       (dec_sram_sec),
       .i_coh_lost       (coh_lost),
+      .i_coh_clearing   (coh_clearing),
+      .o_coh_clear      (coh_clear),
       .o_shx            (shx),
-      .o_shx_used       (shx_used)
+      .o_shx_used       (shx_used),
+      .i_fail_stop      (fail_stop),
+      .o_sweep_valid    (sweep_valid),
+      .o_sweep_host     (sweep_host),
+      .o_sweep_leave    (sweep_leave),
+      .o_sweep_shx      (sweep_shx),
+      .i_sweep_ready    (sweep_ready),
+      .i_sweep_done     (sweep_done),
+      .o_sweep_busy     (sweep_busy),
+      .o_leave_query_valid(leave_query_valid),
+      .o_leave_query_host(leave_query_host),
+      .o_leave_query_shx(leave_query_shx),
+      .i_leave_busy     (leave_busy)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -596,7 +624,8 @@ module jpm_top
       .i_trk_err_valid  (trk_glob_err_valid),
       .i_trk_err        (trk_glob_err),
       .i_trk_err_drop   (trk_glob_err_drop),
-      .i_snoop_data_held(snoop_data_held)
+      .i_snoop_data_held(snoop_data_held),
+      .i_sweep_busy     (sweep_busy)
   );
 
   // Assertions

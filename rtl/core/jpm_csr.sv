@@ -83,8 +83,10 @@ module jpm_csr
     input err_rec_t                 i_trk_err       = '0,
     input logic                     i_trk_err_drop  = 1'b0,
 
-    // Snoop data waiting in each port's write data buffer
-    input logic [NUM_HOSTS-1:0] i_snoop_data_held = '0
+    // Snoop data waiting in each port's write data buffer, and sweeps of each host waiting
+    // or running
+    input logic [NUM_HOSTS-1:0] i_snoop_data_held = '0,
+    input logic [NUM_HOSTS-1:0] i_sweep_busy      = '0
 );
 
   localparam int RESTART_CYCLES = 4;
@@ -138,7 +140,6 @@ module jpm_csr
   logic [NUM_HOSTS-1:0][1:0] restart_result_r;
   logic [NUM_HOSTS-1:0][3:0] restart_reason_r;
   logic [NUM_HOSTS-1:0][3:0] restart_reason;
-  logic [NUM_HOSTS-1:0] shared_member;
   logic [NUM_HOSTS-1:0] coh_busy;
 
   // Error queues
@@ -196,6 +197,7 @@ module jpm_csr
       .i_coh_lost       (i_coh_lost),
       .i_snoops_out     (i_snoops_out),
       .i_snoop_data_held(i_snoop_data_held),
+      .i_sweep_busy     (i_sweep_busy),
       .i_patrol_count   (i_patrol_count),
       .i_writeback_count(i_writeback_count),
       .i_drop_count     (i_drop_count),
@@ -234,19 +236,10 @@ module jpm_csr
       .o_cmd_last_shared(cmd_last_shared)
   );
 
-  // Find the hosts that are members of a shared extent
-  always_comb begin
-    shared_member = '0;
-    for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
-      if (i_shx[entry].valid) shared_member |= i_shx[entry].member;
-    end
-  end
-
   // Restart a fail-stopped port whose host holds nothing, snoop data included. A member's
-  // port stays failed, because this version has no sweep to clear the lines that the
-  // filter records for it.
+  // port also waits for its fail-stop sweep, so that the filter no longer names it.
   for (genvar p = 0; p < NUM_HOSTS; p++) begin : g_restart
-    assign coh_busy[p] = i_snoop_data_held[p] || shared_member[p];
+    assign coh_busy[p] = i_snoop_data_held[p] || i_sweep_busy[p];
     assign restart_reason[p] = {
       coh_busy[p], i_rrb_held[p], i_host_busy[p], i_link_status[p].state != LS_FAILED
     };

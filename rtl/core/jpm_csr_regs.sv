@@ -61,6 +61,7 @@ module jpm_csr_regs
     input logic                            i_coh_lost,
     input logic       [NUM_HOSTS-1:0][5:0] i_snoops_out,
     input logic       [NUM_HOSTS-1:0]      i_snoop_data_held,
+    input logic       [NUM_HOSTS-1:0]      i_sweep_busy,
 
     // Counters
     input logic [             31:0]       i_patrol_count,
@@ -239,6 +240,7 @@ module jpm_csr_regs
         C_HOST_STATUS: begin
           rdata[5:0]  = i_snoops_out[coh_sel];
           rdata[15:8] = i_link_status[coh_sel].snoop_limit;
+          rdata[16]   = i_sweep_busy[coh_sel];
           rdata[17]   = i_snoop_data_held[coh_sel];
         end
         C_SNOOPS: rdata = i_coh_count[coh_sel][COH_SNOOPS];

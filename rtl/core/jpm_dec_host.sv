@@ -6,7 +6,10 @@ module jpm_dec_host
     parameter int EXTENT_LOG2 = 28,
     parameter int DEVICE_LOG2 = 39,
     parameter int EXTENTS = EXT_NUM,
-    parameter int HOST = 0
+    parameter int HOST = 0,
+    // Cycles after a request of the leaving extent enters jpm_trk before its tracker is
+    // sure to show in the leave query
+    parameter int LEAVE_QUIET = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -34,6 +37,16 @@ module jpm_dec_host
     output logic     o_cmd_ack,
     output logic     o_cmd_ok,
     output logic     o_cmd_rw,
+
+    // Leave of this host: its extent entry, and the end that writes its table entry
+    // invalid
+    input  logic     i_leave_active,
+    input  shx_idx_t i_leave_shx,
+    output logic     o_leave_quiet,
+    input  logic     i_end_req,
+    input  ext_idx_t i_end_index,
+    output logic     o_end_ack,
+    output logic     o_end_ok,
 
     output logic     o_init_done,
     output logic     o_err_valid,
@@ -84,6 +97,12 @@ module jpm_dec_host
     HC_APPLY = 3'd4,
     HC_DONE  = 3'd5
   } host_cmd_state_e;
+
+  typedef enum logic [1:0] {
+    ES_IDLE  = 2'd0,
+    ES_DRAIN = 2'd1,
+    ES_APPLY = 2'd2
+  } end_state_e;
 
   // Table port
   logic ram_en;
@@ -178,10 +197,25 @@ module jpm_dec_host
   logic map_entry_free;
   logic map_shared_ok;
   logic unmap_ok;
+  logic unmap_member;
+  logic member_unmap_ok;
+  shx_entry_t cmd_shx_entry;
   owner_key_t cmd_owner;
   logic cmd_rw_r;
 
-  logic [2:0] port_users;
+  // Leave end
+  end_state_e end_state_r;
+  logic end_ok_r;
+  logic end_write;
+  logic leave_push;
+  logic leave_pop;
+  logic leave_head;
+  logic [OUT_CNT_W-1:0] leave_count_r;
+  logic [$clog2(LEAVE_QUIET+1)-1:0] leave_recent_r;
+  logic leave_s1;
+  logic leave_s2;
+
+  logic [3:0] port_users;
 
   // Records, at most two a request, with two places for those that wait
   logic rec_first_valid;
@@ -212,7 +246,7 @@ module jpm_dec_host
   // Accept a request when its result is sure of a place in the output queue
   assign in_flight = (OUT_CNT_W + 1)'(s1_valid_r) + (OUT_CNT_W + 1)'(s2_valid_r) +
       (OUT_CNT_W + 1)'(out_count);
-  assign hold = i_cmd_req || cmd_state_r != HC_IDLE;
+  assign hold = i_cmd_req || cmd_state_r != HC_IDLE || i_end_req || end_state_r != ES_IDLE;
   assign o_req_ready = i_rst_n && init_done_r && !hold && !fix_pending_r && !sweep_force_r &&
       in_flight < (OUT_CNT_W + 1)'(OUT_DEPTH);
   assign lookup_go = i_req_valid && o_req_ready;
@@ -239,6 +273,10 @@ module jpm_dec_host
     end else if (cmd_state_r == HC_READ) begin
       ram_en   = 1'b1;
       ram_addr = i_cmd.index;
+    end else if (end_state_r == ES_APPLY) begin
+      ram_en   = end_write;
+      ram_we   = 1'b1;
+      ram_addr = i_end_index;
     end else if (fix_go) begin
       ram_en    = 1'b1;
       ram_we    = 1'b1;
@@ -587,7 +625,11 @@ module jpm_dec_host
       (cmd_owner.state == XS_SHARED && !i_shx[cmd_owner.index[SHX_IDX_W-1:0]].member[HOST]));
   assign map_ok = is_map && map_entry_free &&
       (i_cmd.shared ? map_shared_ok : cmd_owner.state == XS_CLEAN);
-  assign unmap_ok = is_unmap && owner_match;
+  assign cmd_shx_entry = i_shx[cmd_owner.index[SHX_IDX_W-1:0]];
+  assign unmap_member = cmd_owner.state == XS_SHARED;
+  assign member_unmap_ok = unmap_member && cmd_shx_entry.member[HOST] &&
+      cmd_shx_entry.index[HOST] == i_cmd.index && !cmd_shx_entry.leaving[HOST];
+  assign unmap_ok = is_unmap && (owner_match || member_unmap_ok);
   assign owner_match = cmd_owner.state == XS_OWNED && cmd_owner.host == i_cmd.host &&
       cmd_owner.index == i_cmd.index;
 
@@ -641,9 +683,11 @@ module jpm_dec_host
         cmd_entry_r.rw    <= i_cmd.rw;
         cmd_entry_r.dev   <= i_cmd.dev;
       end else begin
-        // Leave an entry that maps another extent, which a table error can leave behind
+        // Leave an entry that maps another extent, which a table error can leave behind.
+        // A member keeps its entry until its leave ends.
         cmd_ok_r    <= unmap_ok;
-        cmd_write_r <= unmap_ok && (read_ded || !read_entry.valid || read_entry.dev == i_cmd.dev);
+        cmd_write_r <= unmap_ok && !unmap_member &&
+            (read_ded || !read_entry.valid || read_entry.dev == i_cmd.dev);
       end
     end
   end
@@ -652,10 +696,84 @@ module jpm_dec_host
   assign o_cmd_ok  = cmd_ok_r;
   assign o_cmd_rw  = cmd_rw_r;
 
+  // Mark the queued requests of the leaving extent
+  assign leave_push = out_push && i_leave_active && !out_data.drain && out_data.shared &&
+      out_data.shx == i_leave_shx;
+  assign leave_pop = o_trk_valid && i_trk_ready && leave_head;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  jpm_fifo #(
+      .WIDTH(1),
+      .DEPTH(OUT_DEPTH)
+  ) u_leave_marks (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (out_push),
+      .i_data (leave_push),
+      .o_full (),
+      .i_pop  (o_trk_valid && i_trk_ready),
+      .o_data (leave_head),
+      .o_empty(),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Count them, and time each one from its hand-off to the trackers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leave_count_r  <= '0;
+      leave_recent_r <= '0;
+    end else begin
+      leave_count_r <= leave_count_r + OUT_CNT_W'(leave_push) - OUT_CNT_W'(leave_pop);
+      if (leave_pop) begin
+        leave_recent_r <= $bits(leave_recent_r)'(LEAVE_QUIET);
+      end else if (leave_recent_r != '0) begin
+        leave_recent_r <= leave_recent_r - 1'b1;
+      end
+    end
+  end
+
+  // Find the leaving extent in the two stages
+  assign leave_s1 = s1_valid_r && s1_lookup_r && match_any && match_shx == i_leave_shx;
+  assign leave_s2 = s2_valid_r && s2_lookup_r && s2_hit_r && s2_shx_r == i_leave_shx;
+  assign o_leave_quiet = i_leave_active && !leave_s1 && !leave_s2 && leave_count_r == '0 &&
+      leave_recent_r == '0;
+
+  // End a leave with the pipeline held and empty. A request of the extent that slipped in
+  // before the hold makes the end fail, and the leave asks again later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_state_r <= ES_IDLE;
+      end_ok_r    <= 1'b0;
+    end else begin
+      case (end_state_r)
+        ES_IDLE: begin
+          if (i_end_req && cmd_state_r == HC_IDLE) begin
+            end_state_r <= ES_DRAIN;
+          end
+        end
+        ES_DRAIN: begin
+          if (!s1_valid_r && !s2_valid_r && !fix_pending_r) begin
+            end_state_r <= ES_APPLY;
+            end_ok_r    <= o_leave_quiet;
+          end
+        end
+        default: end_state_r <= ES_IDLE;
+      endcase
+    end
+  end
+
+  assign end_write = end_ok_r;
+  assign o_end_ack = end_state_r == ES_APPLY;
+  assign o_end_ok  = end_ok_r;
+
   // Assertions
   // The proof front end has no $onehot0, so the port check clears the lowest set bit
   assign port_users = {
-    lookup_go, sweep_go, fix_go && cmd_state_r != HC_READ && cmd_state_r != HC_APPLY
+    lookup_go,
+    sweep_go,
+    fix_go && cmd_state_r != HC_READ && cmd_state_r != HC_APPLY && end_state_r != ES_APPLY,
+    end_state_r == ES_APPLY && end_write
   };
 
   a_trk_stable :
@@ -688,6 +806,15 @@ module jpm_dec_host
   a_shared_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_push && out_data.shared |-> !out_data.drain && out_data.err == DE_NONE && s2_member);
+  a_end_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      end_state_r != ES_IDLE |-> cmd_state_r == HC_IDLE && !i_cmd_req);
+  a_end_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      end_state_r == ES_APPLY |-> !s1_valid_r && !s2_valid_r && !lookup_go && !sweep_go);
+  a_leave_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      leave_count_r <= out_count);
   a_not_ready_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !o_req_ready);
 

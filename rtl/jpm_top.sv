@@ -368,30 +368,6 @@ module jpm_top
   logic                      swe_ready;
   logic                      sweep_trk_busy;
 
-  // Sweep start, leave end and filter clear from jpm_dec. These ties hold until jpm_dec
-  // drives the signals, and go when its wiring is merged.
-  logic              sweep_valid;
-  logic [HOST_W-1:0] sweep_host;
-  logic              sweep_leave;
-  shx_idx_t          sweep_shx;
-  logic              sweep_ready;
-  logic              sweep_done;
-  logic              leave_query_valid;
-  logic [HOST_W-1:0] leave_query_host;
-  shx_idx_t          leave_query_shx;
-  logic              leave_busy;
-  logic              coh_clear;
-  logic              sweep_top_unused;
-
-  assign sweep_valid       = 1'b0;
-  assign sweep_host        = '0;
-  assign sweep_leave       = 1'b0;
-  assign sweep_shx         = '0;
-  assign leave_query_valid = 1'b0;
-  assign leave_query_host  = '0;
-  assign leave_query_shx   = '0;
-  assign coh_clear         = 1'b0;
-  assign sweep_top_unused  = ^{sweep_ready, sweep_done, leave_busy};
 
   jpm_trk #(
       .FILTER_SETS(FILTER_SETS)

@@ -143,7 +143,11 @@ module jpm_dec_host_check
        (i_cmd.shared && cmd_owner.state == XS_SHARED &&
         !i_shx[cmd_owner.index[SHX_IDX_W-1:0]].member[HOST])) &&
       (!cmd_ok_r || i_cmd.op != XC_UNMAP || (cmd_owner.state == XS_OWNED &&
-       cmd_owner.host == i_cmd.host && cmd_owner.index == i_cmd.index)));
+       cmd_owner.host == i_cmd.host && cmd_owner.index == i_cmd.index) ||
+       (cmd_owner.state == XS_SHARED && !cmd_write_r &&
+        i_shx[cmd_owner.index[SHX_IDX_W-1:0]].member[HOST] &&
+        i_shx[cmd_owner.index[SHX_IDX_W-1:0]].index[HOST] == i_cmd.index &&
+        !i_shx[cmd_owner.index[SHX_IDX_W-1:0]].leaving[HOST])));
 
   // Tie every table word to the owner table. A valid entry maps a device extent that this
   // host owns at the entry's index with the same rights, and every word holds its check
@@ -278,7 +282,8 @@ module jpm_dec_host_check
 
   assign cmd_word_data = table_word[i_cmd.index[INDEX_W-1:0]][ENTRY_W-1:0];
   assign unmap_word_ok = cmd_state_r != HC_APPLY || !cmd_ok_r || i_cmd.op != XC_UNMAP ||
-      !cmd_word_data[ENTRY_W-1] || cmd_word_data[EXT_IDX_W-1:0] != i_cmd.dev || cmd_write_r;
+      !cmd_word_data[ENTRY_W-1] || cmd_word_data[EXT_IDX_W-1:0] != i_cmd.dev || cmd_write_r ||
+      i_owner[i_cmd.dev[INDEX_W-1:0]].state == XS_SHARED;
 
   // Tie the membership found in stage 2 to the shared-extent table, which changes only
   // while the pipeline is empty

@@ -29,7 +29,11 @@ module jpm_dec_owner_check
     input logic     [  NUM_HOSTS:0] offer_slot_r,
     input logic     [          2:0] cmd_state_r,
     input logic                     cmd_dirty_r,
-    input logic     [NUM_HOSTS-1:0] host_init_done
+    input logic     [NUM_HOSTS-1:0] host_init_done,
+    // Leaves: the drains that belong to one, and the end of a last member
+    input logic     [NUM_HOSTS-1:0] leave_draining,
+    input logic                     end_free,
+    input ext_idx_t                 end_dev
 );
 
   // Values one cycle old
@@ -40,6 +44,8 @@ module jpm_dec_owner_check
   logic zero_done_prev_r;
   ext_idx_t zero_done_ext_prev_r;
   logic [EXTENTS-1:0] drain_end_prev_r;
+  logic end_free_prev_r;
+  ext_idx_t end_dev_prev_r;
 
   // Commands and zero-fills in flight
   logic cmd_busy_r;
@@ -64,7 +70,7 @@ module jpm_dec_owner_check
   always_comb begin
     drain_end = '0;
     for (int host = 0; host < NUM_HOSTS; host++) begin
-      if (i_drain_done[host]) begin
+      if (i_drain_done[host] && !leave_draining[host]) begin
         drain_end[drain_ext_r[host]] = 1'b1;
       end
     end
@@ -78,6 +84,8 @@ module jpm_dec_owner_check
     zero_done_prev_r     <= i_zero_done_valid;
     zero_done_ext_prev_r <= i_zero_done_ext;
     drain_end_prev_r     <= drain_end;
+    end_free_prev_r      <= end_free;
+    end_dev_prev_r       <= end_dev;
   end
 
   // Track the register block command and the zero-fills the scrub engine holds
@@ -111,7 +119,8 @@ module jpm_dec_owner_check
       zeroing_ok[extent] = !rst_n_prev_r || current.state != XS_ZEROING ||
           previous.state == XS_ZEROING ||
           (previous.state == XS_DIRTY && cmd_here && cmd_prev_r.op == XC_ZERO) ||
-          (previous.state == XS_DRAINING && drain_end_prev_r[extent]);
+          (previous.state == XS_DRAINING && drain_end_prev_r[extent]) ||
+          (previous.state == XS_SHARED && end_free_prev_r && end_dev_prev_r == ext_idx_t'(extent));
       clean_ok[extent] = !rst_n_prev_r || current.state != XS_CLEAN || previous.state == XS_CLEAN ||
           (previous.state == XS_ZEROING && zero_done_prev_r &&
            zero_done_ext_prev_r == ext_idx_t'(extent));
@@ -138,7 +147,8 @@ module jpm_dec_owner_check
   assign cmd_range_ok = !i_cmd_valid || (32'(i_cmd.dev) < EXTENTS && 32'(i_cmd.index) < EXTENTS);
   assign zero_done_known = !i_zero_done_valid ||
       (32'(i_zero_done_ext) < EXTENTS && zero_out_r[i_zero_done_ext]);
-  assign drain_done_known = (i_drain_done & ~(drain_busy_r & ~zero_pend_r[NUM_HOSTS-1:0])) == '0;
+  assign drain_done_known =
+      (i_drain_done & ~(drain_busy_r & ~zero_pend_r[NUM_HOSTS-1:0]) & ~leave_draining) == '0;
 
   if (FORMAL) begin : g_assume
     logic started_r = 1'b0;

@@ -701,12 +701,12 @@ module jpm_dec
     end
   end
 
-  assign o_leave_query_valid = query_valid_r && end_state_r == EN_IDLE;
+  assign o_leave_query_valid = query_valid_r && end_waiting[query_host_r] && end_state_r == EN_IDLE;
   assign o_leave_query_host  = query_host_r;
   assign o_leave_query_shx   = leave_shx_r[query_host_r];
 
   // End a leave on a clear answer to a settled query, between commands
-  assign end_ready = o_leave_query_valid && end_waiting[query_host_r] &&
+  assign end_ready = o_leave_query_valid &&
       query_age_r >= HOLD_W'(QUERY_SETTLE) && !i_leave_busy && leave_quiet[query_host_r];
   assign end_start = end_ready && cmd_state_nxt == cmd_state_r &&
       (cmd_state_r == CS_IDLE || cmd_state_r == CS_DRAIN_WAIT);
@@ -822,7 +822,7 @@ module jpm_dec
   ));
   a_drain_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_drain_done & ~drain_draining) == '0);
+      (i_drain_done & ~drain_draining & ~leave_draining) == '0);
 
   // Every entry in use names a SHARED extent that points back at it
   if (SHARED_ENTRIES < 1 || SHARED_ENTRIES > SHX_ENTRIES) begin : g_shared_entries_check

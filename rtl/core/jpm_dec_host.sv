@@ -199,7 +199,7 @@ module jpm_dec_host
   logic unmap_ok;
   logic unmap_member;
   logic member_unmap_ok;
-  shx_entry_t cmd_shx_entry;
+  shx_idx_t cmd_shx;
   owner_key_t cmd_owner;
   logic cmd_rw_r;
 
@@ -625,10 +625,10 @@ module jpm_dec_host
       (cmd_owner.state == XS_SHARED && !i_shx[cmd_owner.index[SHX_IDX_W-1:0]].member[HOST]));
   assign map_ok = is_map && map_entry_free &&
       (i_cmd.shared ? map_shared_ok : cmd_owner.state == XS_CLEAN);
-  assign cmd_shx_entry = i_shx[cmd_owner.index[SHX_IDX_W-1:0]];
+  assign cmd_shx = cmd_owner.index[SHX_IDX_W-1:0];
   assign unmap_member = cmd_owner.state == XS_SHARED;
-  assign member_unmap_ok = unmap_member && cmd_shx_entry.member[HOST] &&
-      cmd_shx_entry.index[HOST] == i_cmd.index && !cmd_shx_entry.leaving[HOST];
+  assign member_unmap_ok = unmap_member && i_shx[cmd_shx].member[HOST] &&
+      i_shx[cmd_shx].index[HOST] == i_cmd.index && !i_shx[cmd_shx].leaving[HOST];
   assign unmap_ok = is_unmap && (owner_match || member_unmap_ok);
   assign owner_match = cmd_owner.state == XS_OWNED && cmd_owner.host == i_cmd.host &&
       cmd_owner.index == i_cmd.index;

@@ -12,6 +12,8 @@ module tb_dec;
   localparam int WATCHDOG_CYCLES = 300_000;
   localparam int ENTRY_W = 13;
   localparam int WORD_W = 19;
+  // Stub trackers show a request this many cycles after they take it
+  localparam int TRK_SHOW = 3;
 
   typedef struct {
     bit valid;
@@ -64,6 +66,34 @@ module tb_dec;
   logic coh_lost = 1'b0;
   shx_entry_t [SHX_ENTRIES-1:0] shx;
   logic [6:0] shx_used;
+  logic coh_clearing = 1'b0;
+  logic coh_clear;
+  logic [NUM_HOSTS-1:0] fail_stop = '0;
+  logic sweep_valid;
+  logic [HOST_W-1:0] sweep_host;
+  logic sweep_leave;
+  shx_idx_t sweep_shx;
+  logic sweep_ready = 1'b0;
+  logic sweep_done = 1'b0;
+  logic [NUM_HOSTS-1:0] sweep_busy;
+  logic leave_query_valid;
+  logic [HOST_W-1:0] leave_query_host;
+  shx_idx_t leave_query_shx;
+  logic leave_busy = 1'b0;
+
+  // A sweep as the filter sees it, and a tracker of a LEAVING host
+  typedef struct {
+    int host;
+    bit leave;
+    int shx;
+  } model_sweep_t;
+
+  typedef struct {
+    int host;
+    int shx;
+    int shown;
+    int retired;
+  } model_tracker_t;
 
   // Reference model
   model_entry_t table_model[NUM_HOSTS][EXT_NUM];
@@ -91,6 +121,26 @@ module tb_dec;
   int checked_marker = 0;
   int cycle = 0;
   string test_name;
+
+  // Leaves, sweeps and the stubs of the filter and the trackers. A leave steps through
+  // 1 drain, 2 sweep and 3 end, and 0 is none.
+  int leave_step[NUM_HOSTS];
+  int leave_dev[NUM_HOSTS];
+  bit leave_marked[NUM_HOSTS];
+  int snoop_hold_until[NUM_HOSTS];
+  int snoop_hold_max = 80;
+  int tracker_life_max = 40;
+  model_sweep_t sweep_expect_q[$];
+  model_sweep_t sweep_running;
+  bit sweep_is_running = 1'b0;
+  int sweeps_done = 0;
+  int leaves_ended = 0;
+  model_tracker_t tracker_q[$];
+  bit end_block = 1'b0;
+  bit hold_busy = 1'b0;
+  logic busy_d1 = 1'b0;
+  logic [NUM_HOSTS-1:0] fail_prev = '0;
+  int clears = 0;
 
   jpm_dec #(
       .EXTENT_LOG2(EXTENT_LOG2),
@@ -123,8 +173,22 @@ module tb_dec;
       .o_err            (err),
       .o_sram_sec       (sram_sec),
       .i_coh_lost       (coh_lost),
+      .i_coh_clearing   (coh_clearing),
+      .o_coh_clear      (coh_clear),
       .o_shx            (shx),
-      .o_shx_used       (shx_used)
+      .o_shx_used       (shx_used),
+      .i_fail_stop      (fail_stop),
+      .o_sweep_valid    (sweep_valid),
+      .o_sweep_host     (sweep_host),
+      .o_sweep_leave    (sweep_leave),
+      .o_sweep_shx      (sweep_shx),
+      .i_sweep_ready    (sweep_ready),
+      .i_sweep_done     (sweep_done),
+      .o_sweep_busy     (sweep_busy),
+      .o_leave_query_valid(leave_query_valid),
+      .o_leave_query_host(leave_query_host),
+      .o_leave_query_shx(leave_query_shx),
+      .i_leave_busy     (leave_busy)
   );
 
   always #1 clk = ~clk;
@@ -222,6 +286,12 @@ module tb_dec;
           end
           if (trk_req[host].drain) begin
             drain_q[host].push_back(int'(trk_req[host].dline[EXT_IDX_W-1:0]));
+            if (leave_step[host] == 1) leave_marked[host] = 1'b1;
+          end
+          // A request of a LEAVING host after its marker holds a tracker for a while
+          if (!trk_req[host].drain && trk_req[host].shared && leave_marked[host]) begin
+            tracker_q.push_back('{host, int'(trk_req[host].shx), cycle + TRK_SHOW,
+                                  cycle + TRK_SHOW + $urandom_range(0, tracker_life_max)});
           end
           if (exact_check) begin
             if (expect_q[host].size() == 0) begin
@@ -279,9 +349,10 @@ module tb_dec;
       end
     end
 
-    // The drain ends at the pulse, so the owner becomes ZEROING there
+    // The drain ends at the pulse, so the owner becomes ZEROING there. A leave's drain
+    // starts its sweep instead, or goes straight to its end while coherence is lost.
     always @(posedge clk) begin
-      if (rst_n && drain_done[h]) begin
+      if (rst_n && drain_done[h] && leave_step[h] != 1) begin
         for (int extent = 0; extent < EXT_NUM; extent++) begin
           if (owner_model[extent].state == XS_DRAINING && owner_model[extent].host == h) begin
             owner_model[extent] = '{XS_ZEROING, 0, 0, 0};
@@ -314,6 +385,169 @@ module tb_dec;
         owner_model[extent] = '{XS_CLEAN, 0, 0, 0};
         @(negedge clk);
         zero_done_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Filter side: take each sweep after a while and report it done later
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && sweep_valid) begin
+        repeat ($urandom_range(0, 4)) @(negedge clk);
+        sweep_ready <= 1'b1;
+        @(negedge clk);
+        sweep_ready <= 1'b0;
+        repeat ($urandom_range(2, 60)) @(negedge clk);
+        sweep_done <= 1'b1;
+        @(negedge clk);
+        sweep_done <= 1'b0;
+      end
+    end
+  end
+
+  // Check sweeps against the model: order, fields and the hosts shown busy
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit [NUM_HOSTS-1:0] expect_busy;
+      logic [NUM_HOSTS-1:0] fail_new;
+      bit [NUM_HOSTS-1:0] member;
+      member = '0;
+      foreach (shared_model[dev]) member |= shared_model[dev].member;
+      fail_new = fail_stop & ~fail_prev;
+      expect_busy = '0;
+      foreach (sweep_expect_q[i]) expect_busy[sweep_expect_q[i].host] = 1'b1;
+      if (sweep_is_running) expect_busy[sweep_running.host] = 1'b1;
+      expect_busy |= fail_new & member;
+      if (sweep_busy !== expect_busy) begin
+        fail($sformatf("sweep busy %b expected %b", sweep_busy, expect_busy));
+      end
+      if (sweep_valid && sweep_is_running) fail("a sweep offered while another runs");
+      if (sweep_done) begin
+        if (!sweep_is_running) begin
+          fail("sweep done with none running");
+        end else begin
+          sweeps_done++;
+          if (sweep_running.leave) begin
+            leave_step[sweep_running.host] = 3;
+            snoop_hold_until[sweep_running.host] = cycle + $urandom_range(0, snoop_hold_max);
+          end
+        end
+        sweep_is_running = 1'b0;
+      end
+      if (sweep_valid && sweep_ready) begin
+        if (sweep_expect_q.size() == 0) begin
+          fail($sformatf("unexpected sweep host %0d leave %0d entry %0d", sweep_host, sweep_leave,
+                         sweep_shx));
+        end else begin
+          sweep_running = sweep_expect_q.pop_front();
+          sweep_is_running = 1'b1;
+          if (int'(sweep_host) != sweep_running.host || sweep_leave != sweep_running.leave ||
+              (sweep_leave && int'(sweep_shx) != sweep_running.shx)) begin
+            fail($sformatf("sweep host %0d leave %0d entry %0d expected %p", sweep_host,
+                           sweep_leave, sweep_shx, sweep_running));
+          end
+        end
+      end
+      // A leave's drain starts its sweep, or its end while coherence is lost. Leaves come
+      // first among the sweeps started in one cycle.
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (drain_done[host] && leave_step[host] == 1) begin
+          if (coh_lost) begin
+            leave_step[host] = 3;
+            snoop_hold_until[host] = cycle + $urandom_range(0, snoop_hold_max);
+          end else begin
+            leave_step[host] = 2;
+            sweep_expect_q.push_back('{host, 1'b1, shx_entry_of[leave_dev[host]]});
+          end
+        end
+      end
+      // A member's port fail-stop starts a sweep of every shared extent
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (fail_new[host] && member[host]) sweep_expect_q.push_back('{host, 1'b0, 0});
+      end
+      fail_prev = fail_stop;
+    end else begin
+      fail_prev = '0;
+    end
+  end
+
+  // Tracker side of the leave query: busy while a tracker of the host on the extent has
+  // not retired or a snoop of the host is held, answered two cycles behind the query
+  always @(posedge clk) begin
+    logic busy_now;
+    busy_now = 1'b0;
+    if (leave_query_valid) begin
+      int host;
+      host = int'(leave_query_host);
+      if (leave_step[host] != 3) fail($sformatf("leave query of host %0d in step %0d", host,
+                                                leave_step[host]));
+      else if (int'(leave_query_shx) != shx_entry_of[leave_dev[host]])
+        fail($sformatf("leave query of host %0d names entry %0d", host, leave_query_shx));
+      foreach (tracker_q[i]) begin
+        if (tracker_q[i].host == host && tracker_q[i].shx == int'(leave_query_shx) &&
+            tracker_q[i].shown <= cycle && tracker_q[i].retired >= cycle)
+          busy_now = 1'b1;
+      end
+      if (snoop_hold_until[host] >= cycle || hold_busy || end_block) busy_now = 1'b1;
+    end
+    busy_d1 <= busy_now;
+    leave_busy <= busy_d1;
+  end
+
+  // Follow each end into the model, after checking that nothing of the host was left
+  always @(posedge clk) begin
+    if (rst_n && u_dut.end_apply) begin
+      int host;
+      int dev;
+      int index;
+      host = int'(u_dut.end_host_r);
+      dev = leave_dev[host];
+      if (leave_step[host] != 3) fail($sformatf("host %0d left in step %0d", host, leave_step[host]));
+      if (snoop_hold_until[host] >= cycle - 2) fail($sformatf("host %0d left with a snoop held", host));
+      foreach (tracker_q[i]) begin
+        if (tracker_q[i].host == host && tracker_q[i].shx == shx_entry_of[dev] &&
+            tracker_q[i].retired >= cycle)
+          fail($sformatf("host %0d left with a tracker that retires at %0d", host,
+                         tracker_q[i].retired));
+      end
+      for (int i = tracker_q.size() - 1; i >= 0; i--) begin
+        if (tracker_q[i].host == host) tracker_q.delete(i);
+      end
+      index = shared_model[dev].index[host];
+      table_model[host][index].valid = 1'b0;
+      shared_model[dev].member[host] = 1'b0;
+      shared_model[dev].leaving[host] = 1'b0;
+      if (shared_model[dev].member == '0) begin
+        shared_model.delete(dev);
+        shx_entry_of.delete(dev);
+        owner_model[dev] = '{XS_ZEROING, 0, 0, 0};
+      end
+      leave_step[host] = 0;
+      leave_dev[host] = -1;
+      leave_marked[host] = 1'b0;
+      leaves_ended++;
+    end
+  end
+
+  // Filter clear: once asked, clear for a while and then drop LOST
+  always @(posedge clk) begin
+    if (rst_n && coh_clear) begin
+      clears++;
+      if (!coh_lost) fail("filter clear asked with coherence not lost");
+      if (shared_model.num() != 0) fail($sformatf("filter clear with %0d shared extents",
+                                                  shared_model.num()));
+    end
+  end
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && clears != 0 && coh_lost && !coh_clearing) begin
+        coh_clearing <= 1'b1;
+        repeat (20) @(negedge clk);
+        coh_clearing <= 1'b0;
+        coh_lost <= 1'b0;
       end
     end
   end
@@ -390,6 +624,10 @@ module tb_dec;
         if (expect_q[host].size() != 0 || drain_q[host].size() != 0 || trk_valid[host]) idle = 0;
       end
       if (zero_valid || zero_ready || zero_done_valid) idle = 0;
+      if (sweep_valid || sweep_is_running || sweep_expect_q.size() != 0) idle = 0;
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (leave_step[host] != 0) idle = 0;
+      end
     end
   endtask
 
@@ -403,13 +641,19 @@ module tb_dec;
       XC_ZERO: return owner.state == XS_DIRTY ? XR_OK : XR_REFUSED;
       XC_MAP: begin
         if (!shared) return owner.state == XS_CLEAN && entry_free ? XR_OK : XR_REFUSED;
-        if (coh_lost || !entry_free) return XR_REFUSED;
+        if (coh_lost || coh_clearing || !entry_free) return XR_REFUSED;
         if (owner.state == XS_CLEAN && shared_model.num() < SHX_ENTRIES) return XR_OK;
         if (owner.state == XS_SHARED && !shared_model[dev].member[host]) return XR_OK;
         return XR_REFUSED;
       end
-      XC_UNMAP:
-      return owner.state == XS_OWNED && owner.host == host && owner.index == index ? XR_OK : XR_REFUSED;
+      XC_UNMAP: begin
+        if (owner.state == XS_SHARED) begin
+          return shared_model[dev].member[host] && shared_model[dev].index[host] == index &&
+              !shared_model[dev].leaving[host] ? XR_OK : XR_REFUSED;
+        end
+        return owner.state == XS_OWNED && owner.host == host && owner.index == index ?
+            XR_OK : XR_REFUSED;
+      end
       default: return XR_REFUSED;
     endcase
   endfunction
@@ -438,8 +682,14 @@ module tb_dec;
         table_model[host][index] = '{1'b1, rw, dev};
       end
       XC_UNMAP: begin
-        owner_model[dev].state = XS_DRAINING;
-        if (table_model[host][index].dev == dev) table_model[host][index].valid = 1'b0;
+        if (owner_model[dev].state == XS_SHARED) begin
+          shared_model[dev].leaving[host] = 1'b1;
+          leave_step[host] = 1;
+          leave_dev[host] = dev;
+        end else begin
+          owner_model[dev].state = XS_DRAINING;
+          if (table_model[host][index].dev == dev) table_model[host][index].valid = 1'b0;
+        end
         if (exact_check) begin
           trk_req_t marker;
           marker = '0;
@@ -506,6 +756,14 @@ module tb_dec;
                          input bit shared = 1'b0);
     int expected;
     int state_before;
+    // Keep leaves from ending under a MAP or ZERO, whose outcome they could change. An
+    // UNMAP may wait for a leave of its host to end, and no end changes its outcome.
+    if (op != XC_UNMAP) begin
+      @(negedge clk);
+      end_block = 1'b1;
+      repeat (4) @(negedge clk);
+      while (u_dut.end_state_r != 0) @(negedge clk);
+    end
     expected = predict(op, host, index, dev, shared);
     state_before = owner_model[dev].state;
     // ZERO hands the extent over before it reports done
@@ -538,6 +796,7 @@ module tb_dec;
     if (result == XR_OK && op != XC_ZERO) apply_model(op, host, index, dev, rw, shared);
     @(negedge clk);
     cmd_valid <= 1'b0;
+    end_block = 1'b0;
     check_shx();
     if (shx_used != 7'(shared_model.num())) fail($sformatf("%0d entries in use reported", shx_used));
   endtask
@@ -611,6 +870,8 @@ module tb_dec;
   task automatic finish_test();
     $display("checked %0d translations, %0d errors and %0d drain markers", checked_ok,
              checked_error, checked_marker);
+    $display("%0d leaves ended, %0d sweeps done, %0d filter clears", leaves_ended, sweeps_done,
+             clears);
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
     end else begin
@@ -1029,8 +1290,8 @@ module tb_dec;
 
   // Shared extents
 
-  // Mark members LEAVING in the unit and the model. No command of this version sets
-  // LEAVING, so the test writes the table flops directly.
+  // Mark members LEAVING in the unit and the model without a leave, by writing the table
+  // flops, so that translation of LEAVING members can be tested for as long as needed
   task automatic set_leaving(int dev, int host, bit value);
     @(negedge clk);
     u_dut.shx_r[shx_entry_of[dev]].leaving[host] = value;
@@ -1059,8 +1320,8 @@ module tb_dec;
     command(XC_MAP, 1, 8, 100, 1'b0, result, 1'b1);  // already a member
     command(XC_MAP, 2, 7, 100, 1'b1, result);  // SHARED, not CLEAN
     command(XC_ZERO, 0, 0, 100, 1'b0, result);  // not DIRTY
-    command(XC_UNMAP, 0, 1, 100, 1'b0, result);  // member, refused for now
-    command(XC_UNMAP, 1, 7, 100, 1'b0, result);
+    command(XC_UNMAP, 0, 2, 100, 1'b0, result);  // member at another index
+    command(XC_UNMAP, 2, 1, 100, 1'b0, result);  // not a member
     zero_and_wait(101);
     command(XC_MAP, 0, 1, 101, 1'b1, result, 1'b1);  // entry valid
     map(2, 3, 102, 1'b1);
@@ -1407,6 +1668,12 @@ module tb_dec;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     for (int extent = 0; extent < EXT_NUM; extent++) owner_model[extent] = '{XS_DIRTY, 0, 0, 0};
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      leave_step[host] = 0;
+      leave_dev[host] = -1;
+      leave_marked[host] = 1'b0;
+      snoop_hold_until[host] = 0;
+    end
     for (int host = 0; host < NUM_HOSTS; host++) begin
       for (int index = 0; index < EXT_NUM; index++) table_model[host][index] = '{1'b0, 1'b0, 0};
     end

@@ -545,7 +545,7 @@ module tb_dec;
       @(negedge clk);
       if (rst_n && clears != 0 && coh_lost && !coh_clearing) begin
         coh_clearing <= 1'b1;
-        repeat (20) @(negedge clk);
+        repeat (40) @(negedge clk);
         coh_clearing <= 1'b0;
         coh_lost <= 1'b0;
       end
@@ -1665,6 +1665,200 @@ module tb_dec;
     $display("%0d shared extents at the end", shared_model.num());
   endtask
 
+  // Wait for the leave of a host to end
+  task automatic wait_left(int host);
+    while (leave_step[host] != 0) @(negedge clk);
+  endtask
+
+  // Send one request of a host to a table index
+  task automatic send_at(int host, int index, req_op_e op, int tag);
+    ing_req_t request;
+    request = fixed_request(index, op, tag);
+    send(host, request);
+  endtask
+
+  // The three steps of a leave, one member at a time, down to the last
+  task automatic test_shared_leave();
+    int result;
+    int start;
+    $display("UNMAP of a member: LEAVING from the command, then drain, sweep and end");
+    map_shared(0, 5, 120, 1'b1);
+    map_shared(1, 6, 120, 1'b0);
+    map_shared(2, 7, 120, 1'b1);
+    check_owner(120);
+    command(XC_UNMAP, 1, 5, 120, 1'b0, result);  // member at another index
+    command(XC_UNMAP, 3, 5, 120, 1'b0, result);  // not a member
+    hold_drain = 1;
+    command(XC_UNMAP, 0, 5, 120, 1'b0, result);
+    if (result != XR_OK) fail("UNMAP of a member refused");
+    send_at(0, 5, REQ_RD, 1);
+    send_at(0, 5, REQ_RD_OWN, 2);
+    send_at(0, 5, REQ_WR_FULL, 3);
+    send_at(0, 5, REQ_WR_PART, 4);
+    send_at(0, 5, REQ_WB, 5);
+    send_at(1, 6, REQ_WB, 6);  // read-only member
+    send_at(2, 7, REQ_RD_OWN, 7);
+    $display("MAP of the LEAVING member is refused");
+    command(XC_MAP, 0, 9, 120, 1'b1, result, 1'b1);
+    repeat (50) @(negedge clk);
+    if (leave_step[0] != 1 || sweep_valid) fail("sweep started before the drain ended");
+    hold_drain = 0;
+    while (leave_step[0] == 1) @(negedge clk);
+    while (leave_step[0] == 2) @(negedge clk);
+    $display("the end waits for the leave query to come back clear");
+    hold_busy = 1'b1;
+    repeat (200) @(negedge clk);
+    if (leave_step[0] != 3) fail("leave ended while the trackers answered busy");
+    if (shx[shx_entry_of[120]].member[0] !== 1'b1) fail("member left while busy");
+    hold_busy = 1'b0;
+    start = cycle;
+    wait_left(0);
+    $display("  ended %0d cycles after the query cleared", cycle - start);
+    check_shx();
+    check_owner(120);
+    send_at(0, 5, REQ_WB, 8);
+    send_at(0, 5, REQ_RD, 9);
+    $display("a second host's UNMAP waits for nothing of the first");
+    command(XC_UNMAP, 2, 7, 120, 1'b0, result);
+    if (result != XR_OK) fail("UNMAP of the second member refused");
+    $display("the host's next UNMAP stays busy until its leave ends");
+    map(2, 8, 121, 1'b1);
+    hold_busy = 1'b1;
+    fork
+      begin
+        command(XC_UNMAP, 2, 8, 121, 1'b0, result);
+        if (leave_step[2] != 0) fail("second UNMAP done before the leave ended");
+      end
+      begin
+        repeat (300) @(negedge clk);
+        if (!cmd_valid || leave_step[2] != 3) fail("UNMAP not waiting on the leave end");
+        hold_busy = 1'b0;
+      end
+    join
+    wait_quiet();
+    check_owner(121);
+    $display("the last member frees the entry and the extent goes to zero-fill");
+    command(XC_UNMAP, 1, 6, 120, 1'b0, result);
+    wait_left(1);
+    if (owner_model[120].state != XS_ZEROING) fail("extent not ZEROING after its last member");
+    check_owner(120);
+    wait_quiet();
+    if (owner_model[120].state != XS_CLEAN) fail("extent not CLEAN after the zero-fill");
+    check_owner(120);
+    map_shared(3, 2, 120, 1'b0);
+    check_owner(120);
+  endtask
+
+  // WBs of LEAVING members while their leaves end, and commands alongside
+  task automatic test_shared_leave_traffic();
+    int indices[$];
+    bit done;
+    $display("members leave and rejoin while every host sends requests");
+    coh_ops = 1'b1;
+    indices = '{0, 1, 2, 3};
+    done = 1'b0;
+    fork
+      begin
+        for (int round = 0; round < 40; round++) begin
+          int dev;
+          int host;
+          int result;
+          dev = 90 + $urandom_range(0, 1);
+          host = $urandom_range(0, 3);
+          if (owner_model[dev].state == XS_DIRTY) zero_and_wait(dev);
+          if (owner_model[dev].state == XS_SHARED && shared_model[dev].member[host]) begin
+            command(XC_UNMAP, host, shared_model[dev].index[host], dev, 1'b0, result);
+          end else begin
+            command(XC_MAP, host, $urandom_range(0, 3), dev, 1'b1, result, 1'b1);
+          end
+          if (round % 10 == 0) $display("  round %0d, %0d leaves ended", round, leaves_ended);
+          repeat ($urandom_range(0, 60)) @(negedge clk);
+        end
+        done = 1'b1;
+      end
+      begin
+        while (!done) stream(0, 50, indices, 1'b0);
+      end
+      begin
+        while (!done) stream(1, 50, indices, 1'b1);
+      end
+      begin
+        while (!done) stream(2, 50, indices, 1'b0);
+      end
+      begin
+        while (!done) stream(3, 50, indices, 1'b1);
+      end
+    join
+    wait_quiet();
+    if (leaves_ended < 5) fail($sformatf("only %0d leaves ended", leaves_ended));
+  endtask
+
+  // Fail-stop sweeps of members, queued behind leaves in the order started
+  task automatic test_shared_sweeps();
+    int result;
+    $display("a member's fail-stop starts a sweep, a private host's none");
+    map_shared(0, 1, 130, 1'b1);
+    map_shared(1, 1, 130, 1'b1);
+    map_shared(2, 2, 131, 1'b1);
+    map(3, 1, 132, 1'b1);
+    @(negedge clk);
+    fail_stop[3] = 1'b1;
+    fail_stop[0] = 1'b1;
+    repeat (5) @(negedge clk);
+    if (sweep_busy[0] !== 1'b1 || sweep_busy[3] !== 1'b0) fail("SWEEP shown wrong after fail-stop");
+    wait_quiet();
+    if (sweep_busy !== '0) fail("SWEEP still shown after the sweep");
+    $display("a leave in its drain, then fail-stops: sweeps run in start order");
+    hold_drain = 1;
+    command(XC_UNMAP, 1, 1, 130, 1'b0, result);
+    @(negedge clk);
+    fail_stop[2] = 1'b1;
+    repeat (3) @(negedge clk);
+    fail_stop[1] = 1'b1;
+    repeat (20) @(negedge clk);
+    hold_drain = 0;
+    wait_quiet();
+    $display("memberships survive a restart, and a new fail-stop sweeps again");
+    fail_stop = '0;
+    repeat (3) @(negedge clk);
+    check_shx();
+    fail_stop[2] = 1'b1;
+    wait_quiet();
+    if (sweeps_done != 5) fail($sformatf("%0d sweeps done, 5 expected", sweeps_done));
+    fail_stop = '0;
+  endtask
+
+  // Leaves while coherence is lost need no sweep, and the filter clears after the last
+  task automatic test_shared_lost();
+    int result;
+    $display("coherence lost with two shared extents in use");
+    map_shared(0, 1, 140, 1'b1);
+    map_shared(1, 1, 140, 1'b0);
+    map_shared(2, 3, 141, 1'b1);
+    coh_lost = 1'b1;
+    repeat (50) @(negedge clk);
+    if (clears != 0) fail("filter cleared with shared extents in use");
+    command(XC_MAP, 3, 1, 140, 1'b1, result, 1'b1);
+    command(XC_UNMAP, 0, 1, 140, 1'b0, result);
+    command(XC_UNMAP, 2, 3, 141, 1'b0, result);
+    wait_left(0);
+    wait_left(2);
+    if (sweeps_done != 0) fail("a leave swept while coherence was lost");
+    if (clears != 0) fail("filter cleared with a member left");
+    zero_and_wait(142);
+    command(XC_UNMAP, 1, 1, 140, 1'b0, result);
+    wait_left(1);
+    repeat (3) @(negedge clk);
+    if (clears != 1) fail($sformatf("%0d filter clears after the last member left", clears));
+    $display("MAP with SHARED refused while the filter clears");
+    while (!coh_clearing && coh_lost) @(negedge clk);
+    command(XC_MAP, 0, 4, 142, 1'b1, result, 1'b1);
+    while (coh_lost) @(negedge clk);
+    map_shared(0, 4, 142, 1'b1);
+    repeat (50) @(negedge clk);
+    if (clears != 1) fail("filter cleared twice");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     for (int extent = 0; extent < EXT_NUM; extent++) owner_model[extent] = '{XS_DIRTY, 0, 0, 0};
@@ -1699,6 +1893,10 @@ module tb_dec;
       "shared_busy": test_shared_busy();
       "shared_rate": test_shared_rate();
       "shared_mixed": test_shared_mixed();
+      "shared_leave": test_shared_leave();
+      "shared_leave_traffic": test_shared_leave_traffic();
+      "shared_sweeps": test_shared_sweeps();
+      "shared_lost": test_shared_lost();
       default: fail({"unknown test ", test_name});
     endcase
     wait_quiet();

@@ -95,6 +95,7 @@ module tb_csr;
   err_rec_t trk_err = '0;
   logic trk_err_drop = 1'b0;
   logic [NUM_HOSTS-1:0] snoop_data_held = '0;
+  logic [NUM_HOSTS-1:0] sweep_busy = '0;
 
   rw_reg_t rw_regs[$];
   int errors = 0;
@@ -155,7 +156,8 @@ module tb_csr;
       .i_trk_err_valid  (trk_err_valid),
       .i_trk_err        (trk_err),
       .i_trk_err_drop   (trk_err_drop),
-      .i_snoop_data_held(snoop_data_held)
+      .i_snoop_data_held(snoop_data_held),
+      .i_sweep_busy     (sweep_busy)
   );
 
   always #1 clk = ~clk;
@@ -867,11 +869,12 @@ module tb_csr;
         snoops_out[host] = 6'($urandom_range(0, 32));
         link_status[host].snoop_limit = 8'($urandom_range(0, 128));
         snoop_data_held[host] = 1'($urandom);
+        sweep_busy[host] = 1'($urandom);
       end
       expect_reg(R_COH_STATUS, {22'b0, coh_clearing, coh_lost, 1'b0, shx_used}, "COH_STATUS");
       for (int host = 0; host < NUM_HOSTS; host++) begin
         expect_reg('h300 + 'h10 * host, {
-                   14'b0, snoop_data_held[host], 1'b0, link_status[host].snoop_limit, 2'b0,
+                   14'b0, snoop_data_held[host], sweep_busy[host], link_status[host].snoop_limit, 2'b0,
                    snoops_out[host]}, "COH_HOST_STATUS");
       end
     end
@@ -933,6 +936,7 @@ module tb_csr;
     end
 
     $display("a restart waits for the snoop data of the port");
+    sweep_busy = '0;
     link_status[2].state = LS_FAILED;
     snoop_data_held = 4'b0100;
     write_reg('h100 + 'h40 * 2 + 4, 3);
@@ -943,17 +947,22 @@ module tb_csr;
     expect_reg('h100 + 'h40 * 2 + 8, 'hA2, "PORT_RESTART busy and with snoop data held");
     host_busy[2] = 1'b0;
     snoop_data_held = 4'b1011;
-    $display("a restart of a shared extent's member is refused");
+    $display("a restart waits for the sweep of the host");
+    sweep_busy = 4'b0100;
+    write_reg('h100 + 'h40 * 2 + 4, 3);
+    expect_reg('h100 + 'h40 * 2 + 8, 'h82, "PORT_RESTART with its sweep waiting");
+    if (port_rst_n != '1) fail("port reset on a refused restart");
+    expect_reg('h300 + 'h10 * 2, {14'b0, snoop_data_held[2], sweep_busy[2],
+               link_status[2].snoop_limit, 2'b0, snoops_out[2]}, "COH_HOST_STATUS SWEEP");
+    $display("a member's restart is accepted once its sweep is done");
+    sweep_busy = 4'b1011;
     shx = '0;
     shx[37].valid = 1'b1;
     shx[37].member = 4'b0100;
-    shx[5].member = 4'b1111;  // an entry not in use names nobody
     write_reg('h100 + 'h40 * 2 + 4, 3);
-    expect_reg('h100 + 'h40 * 2 + 8, 'h82, "PORT_RESTART of a member");
-    if (port_rst_n != '1) fail("port reset on a refused restart");
-    shx[37].member = 4'b1011;
-    write_reg('h100 + 'h40 * 2 + 4, 3);
-    expect_reg('h100 + 'h40 * 2 + 8, 'h01, "PORT_RESTART accepted");
+    expect_reg('h100 + 'h40 * 2 + 8, 'h01, "PORT_RESTART of a member accepted");
+    expect_reg('h300 + 'h10 * 2, {14'b0, snoop_data_held[2], sweep_busy[2],
+               link_status[2].snoop_limit, 2'b0, snoops_out[2]}, "COH_HOST_STATUS after the sweep");
   endtask
 
   // Global queue order: managers, scrub, filter slices, trackers, then code 15

@@ -33,7 +33,9 @@ module jpm_dec_owner_check
     // Leaves: the drains that belong to one, and the end of a last member
     input logic     [NUM_HOSTS-1:0] leave_draining,
     input logic                     end_free,
-    input ext_idx_t                 end_dev
+    input ext_idx_t                 end_dev,
+    input logic                     i_sweep_done,
+    input logic                     sweep_run_r
 );
 
   // Values one cycle old
@@ -147,6 +149,8 @@ module jpm_dec_owner_check
   assign cmd_range_ok = !i_cmd_valid || (32'(i_cmd.dev) < EXTENTS && 32'(i_cmd.index) < EXTENTS);
   assign zero_done_known = !i_zero_done_valid ||
       (32'(i_zero_done_ext) < EXTENTS && zero_out_r[i_zero_done_ext]);
+  logic sweep_done_known;
+  assign sweep_done_known = !i_sweep_done || sweep_run_r;
   assign drain_done_known =
       (i_drain_done & ~(drain_busy_r & ~zero_pend_r[NUM_HOSTS-1:0]) & ~leave_draining) == '0;
 
@@ -169,6 +173,8 @@ module jpm_dec_owner_check
     assume property (@(posedge i_clk) disable iff (!i_rst_n) zero_done_known);
     m_drain_done_known :
     assume property (@(posedge i_clk) disable iff (!i_rst_n) drain_done_known);
+    m_sweep_done_known :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n) sweep_done_known);
   end else begin : g_check_inputs
     a_cmd_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_held);

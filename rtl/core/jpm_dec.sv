@@ -213,6 +213,8 @@ module jpm_dec
   logic sweep_pop;
   sweep_req_t sweep_head;
   logic [NUM_HOSTS-1:0] sweep_queued;
+  logic [NUM_HOSTS-1:0] fail_queued;
+  logic [NUM_HOSTS-1:0] host_end_busy;
 
   // Lost coherence
   logic clear_sent_r;
@@ -249,6 +251,7 @@ module jpm_dec
         .i_end_index(shx_r[leave_shx_r[h]].index[h]),
         .o_end_ack  (host_end_ack[h]),
         .o_end_ok   (host_end_ok[h]),
+        .o_end_busy (host_end_busy[h]),
         .o_init_done(host_init_done[h]),
         .o_err_valid(o_err_valid[h]),
         .o_err      (o_err[h]),
@@ -615,7 +618,8 @@ module jpm_dec
   end
 
   assign fail_new = i_fail_stop & ~fail_seen_r;
-  assign sweep_fail_new = fail_new & member_any_r;
+  // A fail-stop sweep already waiting covers a second fail-stop of the host
+  assign sweep_fail_new = fail_new & member_any_r & ~fail_queued;
 
   // Queue sweeps in the order started, leaves first within a cycle. A host has at most one
   // leave sweep and one fail-stop sweep waiting or running, so the queue never fills.
@@ -663,9 +667,12 @@ module jpm_dec
   // Show the hosts with a sweep waiting or running, and a port that has just failed
   always_comb begin
     sweep_queued = '0;
+    fail_queued  = '0;
     for (int slot = 0; slot < SWEEP_SLOTS; slot++) begin
+      automatic logic [SWEEP_PTR_W-1:0] at = SWEEP_PTR_W'(sweep_head_r + SWEEP_PTR_W'(slot));
       if (SWEEP_CNT_W'(slot) < sweep_count_r) begin
-        sweep_queued[sweep_q_r[SWEEP_PTR_W'(sweep_head_r + SWEEP_PTR_W'(slot))].host] = 1'b1;
+        sweep_queued[sweep_q_r[at].host] = 1'b1;
+        fail_queued[sweep_q_r[at].host] |= !sweep_q_r[at].leave;
       end
     end
   end
@@ -841,6 +848,23 @@ module jpm_dec
   // Sweeps, leaves and lost coherence
   logic [SWEEP_CNT_W:0] sweep_total;
   logic [NUM_HOSTS-1:0] leave_shx_bad;
+  logic [NUM_HOSTS-1:0] sweep_host_bad;
+
+  // Give each host at most one leave sweep, in its sweep step, and one fail-stop sweep
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      automatic int leaves = 0;
+      automatic int fails = 0;
+      for (int slot = 0; slot < SWEEP_SLOTS; slot++) begin
+        automatic logic [SWEEP_PTR_W-1:0] at = SWEEP_PTR_W'(sweep_head_r + SWEEP_PTR_W'(slot));
+        if (SWEEP_CNT_W'(slot) < sweep_count_r && sweep_q_r[at].host == HOST_W'(h)) begin
+          if (sweep_q_r[at].leave) leaves++;
+          else fails++;
+        end
+      end
+      sweep_host_bad[h] = leaves > 1 || fails > 1 || (leaves == 1) != (leave_step_r[h] == LV_SWEEP);
+    end
+  end
 
   always_comb begin
     sweep_total = (SWEEP_CNT_W + 1)'(sweep_count_r);
@@ -854,6 +878,10 @@ module jpm_dec
   a_sweep_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sweep_total <= (SWEEP_CNT_W + 1)'(SWEEP_SLOTS));
+  a_sweep_per_host :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_host_bad == '0);
+  a_end_paired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (host_end_busy & ~host_end_req) == '0);
   a_sweep_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_done |-> sweep_run_r);
   a_sweep_stable :

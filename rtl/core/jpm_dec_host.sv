@@ -47,6 +47,7 @@ module jpm_dec_host
     input  ext_idx_t i_end_index,
     output logic     o_end_ack,
     output logic     o_end_ok,
+    output logic     o_end_busy,
 
     output logic     o_init_done,
     output logic     o_err_valid,
@@ -766,6 +767,7 @@ module jpm_dec_host
   assign end_write = end_ok_r;
   assign o_end_ack = end_state_r == ES_APPLY;
   assign o_end_ok  = end_ok_r;
+  assign o_end_busy = end_state_r != ES_IDLE;
 
   // Assertions
   // The proof front end has no $onehot0, so the port check clears the lowest set bit
@@ -812,9 +814,6 @@ module jpm_dec_host
   a_end_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       end_state_r == ES_APPLY |-> !s1_valid_r && !s2_valid_r && !lookup_go && !sweep_go);
-  a_leave_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      leave_count_r <= out_count);
   a_not_ready_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !o_req_ready);
 

@@ -484,17 +484,18 @@ module jpm_dec_host
     end
   end
 
+  // Each entry carries whether it is a request of the leaving extent
   jpm_fifo #(
-      .WIDTH($bits(trk_req_t)),
+      .WIDTH($bits(trk_req_t) + 1),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (out_push),
-      .i_data (out_data),
+      .i_data ({leave_push, out_data}),
       .o_full (out_full),
       .i_pop  (o_trk_valid && i_trk_ready),
-      .o_data (o_trk_req),
+      .o_data ({leave_head, o_trk_req}),
       .o_empty(out_empty),
       .o_count(out_count)
   );
@@ -701,23 +702,6 @@ module jpm_dec_host
   assign leave_push = out_push && i_leave_active && !out_data.drain && out_data.shared &&
       out_data.shx == i_leave_shx;
   assign leave_pop = o_trk_valid && i_trk_ready && leave_head;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  jpm_fifo #(
-      .WIDTH(1),
-      .DEPTH(OUT_DEPTH)
-  ) u_leave_marks (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (out_push),
-      .i_data (leave_push),
-      .o_full (),
-      .i_pop  (o_trk_valid && i_trk_ready),
-      .o_data (leave_head),
-      .o_empty(),
-      .o_count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Count them, and time each one from its hand-off to the trackers
   always_ff @(posedge i_clk) begin

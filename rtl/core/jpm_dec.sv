@@ -882,6 +882,9 @@ module jpm_dec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_host_bad == '0);
   a_end_paired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (host_end_busy & ~host_end_req) == '0);
+  a_end_host_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      end_state_r != EN_HOST || end_waiting[end_host_r]);
   a_sweep_run_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !sweep_run_r || sweep_count_r != '0);
   a_sweep_done_expected :

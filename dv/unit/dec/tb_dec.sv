@@ -12,6 +12,8 @@ module tb_dec;
   localparam int WATCHDOG_CYCLES = 300_000;
   localparam int ENTRY_W = 13;
   localparam int WORD_W = 19;
+  // Stub trackers show a request this many cycles after they take it
+  localparam int TRK_SHOW = 3;
 
   typedef struct {
     bit valid;
@@ -64,6 +66,34 @@ module tb_dec;
   logic coh_lost = 1'b0;
   shx_entry_t [SHX_ENTRIES-1:0] shx;
   logic [6:0] shx_used;
+  logic coh_clearing = 1'b0;
+  logic coh_clear;
+  logic [NUM_HOSTS-1:0] fail_stop = '0;
+  logic sweep_valid;
+  logic [HOST_W-1:0] sweep_host;
+  logic sweep_leave;
+  shx_idx_t sweep_shx;
+  logic sweep_ready = 1'b0;
+  logic sweep_done = 1'b0;
+  logic [NUM_HOSTS-1:0] sweep_busy;
+  logic leave_query_valid;
+  logic [HOST_W-1:0] leave_query_host;
+  shx_idx_t leave_query_shx;
+  logic leave_busy = 1'b0;
+
+  // A sweep as the filter sees it, and a tracker of a LEAVING host
+  typedef struct {
+    int host;
+    bit leave;
+    int shx;
+  } model_sweep_t;
+
+  typedef struct {
+    int host;
+    int shx;
+    int shown;
+    int retired;
+  } model_tracker_t;
 
   // Reference model
   model_entry_t table_model[NUM_HOSTS][EXT_NUM];
@@ -91,6 +121,26 @@ module tb_dec;
   int checked_marker = 0;
   int cycle = 0;
   string test_name;
+
+  // Leaves, sweeps and the stubs of the filter and the trackers. A leave steps through
+  // 1 drain, 2 sweep and 3 end, and 0 is none.
+  int leave_step[NUM_HOSTS];
+  int leave_dev[NUM_HOSTS];
+  bit leave_marked[NUM_HOSTS];
+  int snoop_hold_until[NUM_HOSTS];
+  int snoop_hold_max = 80;
+  int tracker_life_max = 40;
+  model_sweep_t sweep_expect_q[$];
+  model_sweep_t sweep_running;
+  bit sweep_is_running = 1'b0;
+  int sweeps_done = 0;
+  int leaves_ended = 0;
+  model_tracker_t tracker_q[$];
+  bit end_block = 1'b0;
+  bit hold_busy = 1'b0;
+  logic busy_d1 = 1'b0;
+  logic [NUM_HOSTS-1:0] fail_prev = '0;
+  int clears = 0;
 
   jpm_dec #(
       .EXTENT_LOG2(EXTENT_LOG2),
@@ -123,8 +173,22 @@ module tb_dec;
       .o_err            (err),
       .o_sram_sec       (sram_sec),
       .i_coh_lost       (coh_lost),
+      .i_coh_clearing   (coh_clearing),
+      .o_coh_clear      (coh_clear),
       .o_shx            (shx),
-      .o_shx_used       (shx_used)
+      .o_shx_used       (shx_used),
+      .i_fail_stop      (fail_stop),
+      .o_sweep_valid    (sweep_valid),
+      .o_sweep_host     (sweep_host),
+      .o_sweep_leave    (sweep_leave),
+      .o_sweep_shx      (sweep_shx),
+      .i_sweep_ready    (sweep_ready),
+      .i_sweep_done     (sweep_done),
+      .o_sweep_busy     (sweep_busy),
+      .o_leave_query_valid(leave_query_valid),
+      .o_leave_query_host(leave_query_host),
+      .o_leave_query_shx(leave_query_shx),
+      .i_leave_busy     (leave_busy)
   );
 
   always #1 clk = ~clk;
@@ -222,6 +286,12 @@ module tb_dec;
           end
           if (trk_req[host].drain) begin
             drain_q[host].push_back(int'(trk_req[host].dline[EXT_IDX_W-1:0]));
+            if (leave_step[host] == 1) leave_marked[host] = 1'b1;
+          end
+          // A request of a LEAVING host after its marker holds a tracker for a while
+          if (!trk_req[host].drain && trk_req[host].shared && leave_marked[host]) begin
+            tracker_q.push_back('{host, int'(trk_req[host].shx), cycle + TRK_SHOW,
+                                  cycle + TRK_SHOW + $urandom_range(0, tracker_life_max)});
           end
           if (exact_check) begin
             if (expect_q[host].size() == 0) begin
@@ -279,9 +349,10 @@ module tb_dec;
       end
     end
 
-    // The drain ends at the pulse, so the owner becomes ZEROING there
+    // The drain ends at the pulse, so the owner becomes ZEROING there. A leave's drain
+    // starts its sweep instead, or goes straight to its end while coherence is lost.
     always @(posedge clk) begin
-      if (rst_n && drain_done[h]) begin
+      if (rst_n && drain_done[h] && leave_step[h] != 1) begin
         for (int extent = 0; extent < EXT_NUM; extent++) begin
           if (owner_model[extent].state == XS_DRAINING && owner_model[extent].host == h) begin
             owner_model[extent] = '{XS_ZEROING, 0, 0, 0};
@@ -314,6 +385,173 @@ module tb_dec;
         owner_model[extent] = '{XS_CLEAN, 0, 0, 0};
         @(negedge clk);
         zero_done_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Filter side: take each sweep after a while and report it done later
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && sweep_valid) begin
+        repeat ($urandom_range(0, 4)) @(negedge clk);
+        sweep_ready <= 1'b1;
+        @(negedge clk);
+        sweep_ready <= 1'b0;
+        repeat ($urandom_range(2, 60)) @(negedge clk);
+        sweep_done <= 1'b1;
+        @(negedge clk);
+        sweep_done <= 1'b0;
+      end
+    end
+  end
+
+  // Check sweeps against the model: order, fields and the hosts shown busy
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit [NUM_HOSTS-1:0] expect_busy;
+      logic [NUM_HOSTS-1:0] fail_new;
+      bit [NUM_HOSTS-1:0] member;
+      member = '0;
+      foreach (shared_model[dev]) member |= shared_model[dev].member;
+      fail_new = fail_stop & ~fail_prev;
+      expect_busy = '0;
+      foreach (sweep_expect_q[i]) expect_busy[sweep_expect_q[i].host] = 1'b1;
+      if (sweep_is_running) expect_busy[sweep_running.host] = 1'b1;
+      expect_busy |= fail_new & member;
+      if (sweep_busy !== expect_busy) begin
+        fail($sformatf("sweep busy %b expected %b", sweep_busy, expect_busy));
+      end
+      if (sweep_valid && sweep_is_running) fail("a sweep offered while another runs");
+      if (sweep_done) begin
+        if (!sweep_is_running) begin
+          fail("sweep done with none running");
+        end else begin
+          sweeps_done++;
+          if (sweep_running.leave) begin
+            leave_step[sweep_running.host] = 3;
+            snoop_hold_until[sweep_running.host] = cycle + $urandom_range(0, snoop_hold_max);
+          end
+        end
+        sweep_is_running = 1'b0;
+      end
+      if (sweep_valid && sweep_ready) begin
+        if (sweep_expect_q.size() == 0) begin
+          fail($sformatf("unexpected sweep host %0d leave %0d entry %0d", sweep_host, sweep_leave,
+                         sweep_shx));
+        end else begin
+          sweep_running = sweep_expect_q.pop_front();
+          sweep_is_running = 1'b1;
+          if (int'(sweep_host) != sweep_running.host || sweep_leave != sweep_running.leave ||
+              (sweep_leave && int'(sweep_shx) != sweep_running.shx)) begin
+            fail($sformatf("sweep host %0d leave %0d entry %0d expected %p", sweep_host,
+                           sweep_leave, sweep_shx, sweep_running));
+          end
+        end
+      end
+      // A leave's drain starts its sweep, or its end while coherence is lost. Leaves come
+      // first among the sweeps started in one cycle.
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (drain_done[host] && leave_step[host] == 1) begin
+          if (coh_lost) begin
+            leave_step[host] = 3;
+            snoop_hold_until[host] = cycle + $urandom_range(0, snoop_hold_max);
+          end else begin
+            leave_step[host] = 2;
+            sweep_expect_q.push_back('{host, 1'b1, shx_entry_of[leave_dev[host]]});
+          end
+        end
+      end
+      // A member's port fail-stop starts a sweep of every shared extent
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        bit waiting;
+        waiting = 1'b0;
+        foreach (sweep_expect_q[i]) waiting |= sweep_expect_q[i].host == host && !sweep_expect_q[i].leave;
+        waiting |= sweep_is_running && sweep_running.host == host && !sweep_running.leave;
+        if (fail_new[host] && member[host] && !waiting) sweep_expect_q.push_back('{host, 1'b0, 0});
+      end
+      fail_prev = fail_stop;
+    end else begin
+      fail_prev = '0;
+    end
+  end
+
+  // Tracker side of the leave query: busy while a tracker of the host on the extent has
+  // not retired or a snoop of the host is held, answered two cycles behind the query
+  always @(posedge clk) begin
+    logic busy_now;
+    busy_now = 1'b0;
+    if (leave_query_valid) begin
+      int host;
+      host = int'(leave_query_host);
+      if (leave_step[host] != 3) fail($sformatf("leave query of host %0d in step %0d", host,
+                                                leave_step[host]));
+      else if (int'(leave_query_shx) != shx_entry_of[leave_dev[host]])
+        fail($sformatf("leave query of host %0d names entry %0d", host, leave_query_shx));
+      foreach (tracker_q[i]) begin
+        if (tracker_q[i].host == host && tracker_q[i].shx == int'(leave_query_shx) &&
+            tracker_q[i].shown <= cycle && tracker_q[i].retired >= cycle)
+          busy_now = 1'b1;
+      end
+      if (snoop_hold_until[host] >= cycle || hold_busy || end_block) busy_now = 1'b1;
+    end
+    busy_d1 <= busy_now;
+    leave_busy <= busy_d1;
+  end
+
+  // Follow each end into the model, after checking that nothing of the host was left
+  always @(posedge clk) begin
+    if (rst_n && u_dut.end_apply) begin
+      int host;
+      int dev;
+      int index;
+      host = int'(u_dut.end_host_r);
+      dev = leave_dev[host];
+      if (leave_step[host] != 3) fail($sformatf("host %0d left in step %0d", host, leave_step[host]));
+      if (snoop_hold_until[host] >= cycle - 2) fail($sformatf("host %0d left with a snoop held", host));
+      foreach (tracker_q[i]) begin
+        if (tracker_q[i].host == host && tracker_q[i].shx == shx_entry_of[dev] &&
+            tracker_q[i].retired >= cycle)
+          fail($sformatf("host %0d left with a tracker that retires at %0d", host,
+                         tracker_q[i].retired));
+      end
+      for (int i = tracker_q.size() - 1; i >= 0; i--) begin
+        if (tracker_q[i].host == host) tracker_q.delete(i);
+      end
+      index = shared_model[dev].index[host];
+      table_model[host][index].valid = 1'b0;
+      shared_model[dev].member[host] = 1'b0;
+      shared_model[dev].leaving[host] = 1'b0;
+      if (shared_model[dev].member == '0) begin
+        shared_model.delete(dev);
+        shx_entry_of.delete(dev);
+        owner_model[dev] = '{XS_ZEROING, 0, 0, 0};
+      end
+      leave_step[host] = 0;
+      leave_dev[host] = -1;
+      leave_marked[host] = 1'b0;
+      leaves_ended++;
+    end
+  end
+
+  // Filter clear: once asked, clear for a while and then drop LOST
+  always @(posedge clk) begin
+    if (rst_n && coh_clear) begin
+      clears++;
+      if (!coh_lost) fail("filter clear asked with coherence not lost");
+      if (shared_model.num() != 0) fail($sformatf("filter clear with %0d shared extents",
+                                                  shared_model.num()));
+    end
+  end
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && clears != 0 && coh_lost && !coh_clearing) begin
+        coh_clearing <= 1'b1;
+        repeat (40) @(negedge clk);
+        coh_clearing <= 1'b0;
+        coh_lost <= 1'b0;
       end
     end
   end
@@ -391,6 +629,10 @@ module tb_dec;
         if (expect_q[host].size() != 0 || drain_q[host].size() != 0 || trk_valid[host]) idle = 0;
       end
       if (zero_valid || zero_ready || zero_done_valid) idle = 0;
+      if (sweep_valid || sweep_is_running || sweep_expect_q.size() != 0) idle = 0;
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (leave_step[host] != 0) idle = 0;
+      end
     end
   endtask
 
@@ -404,13 +646,19 @@ module tb_dec;
       XC_ZERO: return owner.state == XS_DIRTY ? XR_OK : XR_REFUSED;
       XC_MAP: begin
         if (!shared) return owner.state == XS_CLEAN && entry_free ? XR_OK : XR_REFUSED;
-        if (coh_lost || !entry_free) return XR_REFUSED;
+        if (coh_lost || coh_clearing || !entry_free) return XR_REFUSED;
         if (owner.state == XS_CLEAN && shared_model.num() < SHX_ENTRIES) return XR_OK;
         if (owner.state == XS_SHARED && !shared_model[dev].member[host]) return XR_OK;
         return XR_REFUSED;
       end
-      XC_UNMAP:
-      return owner.state == XS_OWNED && owner.host == host && owner.index == index ? XR_OK : XR_REFUSED;
+      XC_UNMAP: begin
+        if (owner.state == XS_SHARED) begin
+          return shared_model[dev].member[host] && shared_model[dev].index[host] == index &&
+              !shared_model[dev].leaving[host] ? XR_OK : XR_REFUSED;
+        end
+        return owner.state == XS_OWNED && owner.host == host && owner.index == index ?
+            XR_OK : XR_REFUSED;
+      end
       default: return XR_REFUSED;
     endcase
   endfunction
@@ -440,8 +688,14 @@ module tb_dec;
         table_model[host][index] = '{1'b1, rw, dev};
       end
       XC_UNMAP: begin
-        owner_model[dev].state = XS_DRAINING;
-        if (table_model[host][index].dev == dev) table_model[host][index].valid = 1'b0;
+        if (owner_model[dev].state == XS_SHARED) begin
+          shared_model[dev].leaving[host] = 1'b1;
+          leave_step[host] = 1;
+          leave_dev[host] = dev;
+        end else begin
+          owner_model[dev].state = XS_DRAINING;
+          if (table_model[host][index].dev == dev) table_model[host][index].valid = 1'b0;
+        end
         if (exact_check) begin
           trk_req_t marker;
           marker = '0;
@@ -509,6 +763,14 @@ module tb_dec;
     /*verilator no_inline_task*/
     int expected;
     int state_before;
+    // Keep leaves from ending under a MAP or ZERO, whose outcome they could change. An
+    // UNMAP may wait for a leave of its host to end, and no end changes its outcome.
+    if (op != XC_UNMAP) begin
+      @(negedge clk);
+      end_block = 1'b1;
+      repeat (4) @(negedge clk);
+      while (u_dut.end_state_r != 0) @(negedge clk);
+    end
     expected = predict(op, host, index, dev, shared);
     state_before = owner_model[dev].state;
     // ZERO hands the extent over before it reports done
@@ -541,6 +803,7 @@ module tb_dec;
     if (result == XR_OK && op != XC_ZERO) apply_model(op, host, index, dev, rw, shared);
     @(negedge clk);
     cmd_valid <= 1'b0;
+    end_block = 1'b0;
     check_shx();
     if (shx_used != 7'(shared_model.num())) fail($sformatf("%0d entries in use reported", shx_used));
   endtask
@@ -615,6 +878,8 @@ module tb_dec;
   task automatic finish_test();
     $display("checked %0d translations, %0d errors and %0d drain markers", checked_ok,
              checked_error, checked_marker);
+    $display("%0d leaves ended, %0d sweeps done, %0d filter clears", leaves_ended, sweeps_done,
+             clears);
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
     end else begin
@@ -1033,8 +1298,8 @@ module tb_dec;
 
   // Shared extents
 
-  // Mark members LEAVING in the unit and the model. No command of this version sets
-  // LEAVING, so the test writes the table flops directly.
+  // Mark members LEAVING in the unit and the model without a leave, by writing the table
+  // flops, so that translation of LEAVING members can be tested for as long as needed
   task automatic set_leaving(int dev, int host, bit value);
     @(negedge clk);
     u_dut.shx_r[shx_entry_of[dev]].leaving[host] = value;
@@ -1063,8 +1328,8 @@ module tb_dec;
     command(XC_MAP, 1, 8, 100, 1'b0, result, 1'b1);  // already a member
     command(XC_MAP, 2, 7, 100, 1'b1, result);  // SHARED, not CLEAN
     command(XC_ZERO, 0, 0, 100, 1'b0, result);  // not DIRTY
-    command(XC_UNMAP, 0, 1, 100, 1'b0, result);  // member, refused for now
-    command(XC_UNMAP, 1, 7, 100, 1'b0, result);
+    command(XC_UNMAP, 0, 2, 100, 1'b0, result);  // member at another index
+    command(XC_UNMAP, 2, 1, 100, 1'b0, result);  // not a member
     zero_and_wait(101);
     command(XC_MAP, 0, 1, 101, 1'b1, result, 1'b1);  // entry valid
     map(2, 3, 102, 1'b1);
@@ -1408,9 +1673,214 @@ module tb_dec;
     $display("%0d shared extents at the end", shared_model.num());
   endtask
 
+  // Wait for the leave of a host to end
+  task automatic wait_left(int host);
+    while (leave_step[host] != 0) @(negedge clk);
+  endtask
+
+  // Send one request of a host to a table index
+  task automatic send_at(int host, int index, req_op_e op, int tag);
+    ing_req_t request;
+    request = fixed_request(index, op, tag);
+    send(host, request);
+  endtask
+
+  // The three steps of a leave, one member at a time, down to the last
+  task automatic test_shared_leave();
+    int result;
+    int start;
+    $display("UNMAP of a member: LEAVING from the command, then drain, sweep and end");
+    map_shared(0, 5, 120, 1'b1);
+    map_shared(1, 6, 120, 1'b0);
+    map_shared(2, 7, 120, 1'b1);
+    check_owner(120);
+    command(XC_UNMAP, 1, 5, 120, 1'b0, result);  // member at another index
+    command(XC_UNMAP, 3, 5, 120, 1'b0, result);  // not a member
+    hold_drain = 1;
+    command(XC_UNMAP, 0, 5, 120, 1'b0, result);
+    if (result != XR_OK) fail("UNMAP of a member refused");
+    send_at(0, 5, REQ_RD, 1);
+    send_at(0, 5, REQ_RD_OWN, 2);
+    send_at(0, 5, REQ_WR_FULL, 3);
+    send_at(0, 5, REQ_WR_PART, 4);
+    send_at(0, 5, REQ_WB, 5);
+    send_at(1, 6, REQ_WB, 6);  // read-only member
+    send_at(2, 7, REQ_RD_OWN, 7);
+    $display("MAP of the LEAVING member is refused");
+    command(XC_MAP, 0, 9, 120, 1'b1, result, 1'b1);
+    repeat (50) @(negedge clk);
+    if (leave_step[0] != 1 || sweep_valid) fail("sweep started before the drain ended");
+    hold_drain = 0;
+    while (leave_step[0] == 1) @(negedge clk);
+    while (leave_step[0] == 2) @(negedge clk);
+    $display("the end waits for the leave query to come back clear");
+    hold_busy = 1'b1;
+    repeat (200) @(negedge clk);
+    if (leave_step[0] != 3) fail("leave ended while the trackers answered busy");
+    if (shx[shx_entry_of[120]].member[0] !== 1'b1) fail("member left while busy");
+    hold_busy = 1'b0;
+    start = cycle;
+    wait_left(0);
+    $display("  ended %0d cycles after the query cleared", cycle - start);
+    check_shx();
+    check_owner(120);
+    send_at(0, 5, REQ_WB, 8);
+    send_at(0, 5, REQ_RD, 9);
+    $display("a second host's UNMAP waits for nothing of the first");
+    command(XC_UNMAP, 2, 7, 120, 1'b0, result);
+    if (result != XR_OK) fail("UNMAP of the second member refused");
+    $display("the host's next UNMAP stays busy until its leave ends");
+    map(2, 8, 121, 1'b1);
+    hold_busy = 1'b1;
+    fork
+      begin
+        command(XC_UNMAP, 2, 8, 121, 1'b0, result);
+        if (leave_step[2] != 0) fail("second UNMAP done before the leave ended");
+      end
+      begin
+        repeat (300) @(negedge clk);
+        if (!cmd_valid || leave_step[2] != 3) fail("UNMAP not waiting on the leave end");
+        hold_busy = 1'b0;
+      end
+    join
+    wait_quiet();
+    check_owner(121);
+    $display("the last member frees the entry and the extent goes to zero-fill");
+    command(XC_UNMAP, 1, 6, 120, 1'b0, result);
+    wait_left(1);
+    if (owner_model[120].state != XS_ZEROING) fail("extent not ZEROING after its last member");
+    check_owner(120);
+    wait_quiet();
+    if (owner_model[120].state != XS_CLEAN) fail("extent not CLEAN after the zero-fill");
+    check_owner(120);
+    map_shared(3, 2, 120, 1'b0);
+    check_owner(120);
+  endtask
+
+  // WBs of LEAVING members while their leaves end, and commands alongside
+  task automatic test_shared_leave_traffic();
+    int indices[$];
+    bit done;
+    $display("members leave and rejoin while every host sends requests");
+    coh_ops = 1'b1;
+    indices = '{0, 1, 2, 3};
+    done = 1'b0;
+    fork
+      begin
+        for (int round = 0; round < 40; round++) begin
+          int dev;
+          int host;
+          int result;
+          dev = 90 + $urandom_range(0, 1);
+          host = $urandom_range(0, 3);
+          if (owner_model[dev].state == XS_DIRTY) zero_and_wait(dev);
+          if (owner_model[dev].state == XS_SHARED && shared_model[dev].member[host]) begin
+            command(XC_UNMAP, host, shared_model[dev].index[host], dev, 1'b0, result);
+          end else begin
+            command(XC_MAP, host, $urandom_range(0, 3), dev, 1'b1, result, 1'b1);
+          end
+          if (round % 10 == 0) $display("  round %0d, %0d leaves ended", round, leaves_ended);
+          repeat ($urandom_range(0, 60)) @(negedge clk);
+        end
+        done = 1'b1;
+      end
+      begin
+        while (!done) stream(0, 50, indices, 1'b0);
+      end
+      begin
+        while (!done) stream(1, 50, indices, 1'b1);
+      end
+      begin
+        while (!done) stream(2, 50, indices, 1'b0);
+      end
+      begin
+        while (!done) stream(3, 50, indices, 1'b1);
+      end
+    join
+    wait_quiet();
+    if (leaves_ended < 5) fail($sformatf("only %0d leaves ended", leaves_ended));
+  endtask
+
+  // Fail-stop sweeps of members, queued behind leaves in the order started
+  task automatic test_shared_sweeps();
+    int result;
+    $display("a member's fail-stop starts a sweep, a private host's none");
+    map_shared(0, 1, 130, 1'b1);
+    map_shared(1, 1, 130, 1'b1);
+    map_shared(2, 2, 131, 1'b1);
+    map(3, 1, 132, 1'b1);
+    @(negedge clk);
+    fail_stop[3] = 1'b1;
+    fail_stop[0] = 1'b1;
+    repeat (5) @(negedge clk);
+    if (sweep_busy[0] !== 1'b1 || sweep_busy[3] !== 1'b0) fail("SWEEP shown wrong after fail-stop");
+    wait_quiet();
+    if (sweep_busy !== '0) fail("SWEEP still shown after the sweep");
+    $display("a leave in its drain, then fail-stops: sweeps run in start order");
+    hold_drain = 1;
+    command(XC_UNMAP, 1, 1, 130, 1'b0, result);
+    @(negedge clk);
+    fail_stop[2] = 1'b1;
+    repeat (3) @(negedge clk);
+    fail_stop[1] = 1'b1;
+    $display("a port that fails again while its sweep waits adds no sweep");
+    @(negedge clk);
+    fail_stop[2] = 1'b0;
+    @(negedge clk);
+    fail_stop[2] = 1'b1;
+    repeat (20) @(negedge clk);
+    hold_drain = 0;
+    wait_quiet();
+    $display("memberships survive a restart, and a new fail-stop sweeps again");
+    fail_stop = '0;
+    repeat (3) @(negedge clk);
+    check_shx();
+    fail_stop[2] = 1'b1;
+    wait_quiet();
+    if (sweeps_done < 5) fail($sformatf("%0d sweeps done, 5 or more expected", sweeps_done));
+    fail_stop = '0;
+  endtask
+
+  // Leaves while coherence is lost need no sweep, and the filter clears after the last
+  task automatic test_shared_lost();
+    int result;
+    $display("coherence lost with two shared extents in use");
+    map_shared(0, 1, 140, 1'b1);
+    map_shared(1, 1, 140, 1'b0);
+    map_shared(2, 3, 141, 1'b1);
+    coh_lost = 1'b1;
+    repeat (50) @(negedge clk);
+    if (clears != 0) fail("filter cleared with shared extents in use");
+    command(XC_MAP, 3, 1, 140, 1'b1, result, 1'b1);
+    command(XC_UNMAP, 0, 1, 140, 1'b0, result);
+    command(XC_UNMAP, 2, 3, 141, 1'b0, result);
+    wait_left(0);
+    wait_left(2);
+    if (sweeps_done != 0) fail("a leave swept while coherence was lost");
+    if (clears != 0) fail("filter cleared with a member left");
+    zero_and_wait(142);
+    command(XC_UNMAP, 1, 1, 140, 1'b0, result);
+    wait_left(1);
+    repeat (3) @(negedge clk);
+    if (clears != 1) fail($sformatf("%0d filter clears after the last member left", clears));
+    $display("MAP with SHARED refused while the filter clears");
+    while (!coh_clearing && coh_lost) @(negedge clk);
+    command(XC_MAP, 0, 4, 142, 1'b1, result, 1'b1);
+    while (coh_lost) @(negedge clk);
+    map_shared(0, 4, 142, 1'b1);
+    repeat (50) @(negedge clk);
+    if (clears != 1) fail("filter cleared twice");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     for (int extent = 0; extent < EXT_NUM; extent++) owner_model[extent] = '{XS_DIRTY, 0, 0, 0};
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      leave_step[host] = 0;
+      leave_dev[host] = -1;
+      leave_marked[host] = 1'b0;
+      snoop_hold_until[host] = 0;
+    end
     for (int host = 0; host < NUM_HOSTS; host++) begin
       for (int index = 0; index < EXT_NUM; index++) table_model[host][index] = '{1'b0, 1'b0, 0};
     end
@@ -1436,6 +1906,10 @@ module tb_dec;
       "shared_busy": test_shared_busy();
       "shared_rate": test_shared_rate();
       "shared_mixed": test_shared_mixed();
+      "shared_leave": test_shared_leave();
+      "shared_leave_traffic": test_shared_leave_traffic();
+      "shared_sweeps": test_shared_sweeps();
+      "shared_lost": test_shared_lost();
       default: fail({"unknown test ", test_name});
     endcase
     wait_quiet();

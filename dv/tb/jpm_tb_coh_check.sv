@@ -106,7 +106,7 @@ package jpm_tb_coh_pkg;
     answer_t     answers[COH_HOSTS][$];
 
     // Fail-stopped hosts and the poison they leave
-    bit          sweeps = 0;
+    bit          sweeps = 1;
     bit          failed[COH_HOSTS];
     longint      failed_cycle[COH_HOSTS];
     bit          memory_poison[longint];

@@ -127,7 +127,7 @@ package jpm_tb_model_pkg;
     int           errors = 0;
     int           max_messages = 40;
     bit           lenient_reads = 0;
-    bit           member_leave = 0;
+    bit           member_leave = 1;
 
     owner_t       owner[];
     share_t       share[];

@@ -2014,27 +2014,22 @@ task automatic coh_expect_poison_records(longint lines[$], string what);
   end
 endtask
 
-// The checker reports every poisoned write of a shared line, and these are the ones the specification asks for.
-// Take off exactly that many CK_WRITE reports, and fail on any other report.
-task automatic coh_accept_poison_writes(int found_before[CK_KINDS], int errors_before, int expected, string what);
-  int extra = coh.found[CK_WRITE] - found_before[CK_WRITE];
+// The checker knows which poisoned writes a failed E holder needs, so it must report nothing here
+task automatic coh_expect_poison_writes(int found_before[CK_KINDS], int expected, string what);
   for (int k = 0; k < CK_KINDS; k++) begin
     check_e kind = check_e'(k);
-    if (k != CK_WRITE && coh.found[k] != found_before[k])
+    if (coh.found[k] != found_before[k])
       fail($sformatf("%s: %0d new %s reports of the checker", what, coh.found[k] - found_before[k], kind.name()));
   end
-  progress($sformatf("%s: %0d poisoned writes of shared lines seen by the checker, %0d expected", what, extra,
-                     expected));
-  if (extra != expected) begin
-    fail($sformatf("%s: %0d poisoned writes of shared lines, expected %0d", what, extra, expected));
-    return;
-  end
-  coh.errors -= expected;
+  progress($sformatf("%s: %0d poisoned writes of shared lines required by the checker, %0d written, %0d expected",
+                     what, coh.poisons_required, coh.poisons_written + coh.poisons_withdrawn, expected));
+  if (coh.poisons_required != expected || coh.poisons_written + coh.poisons_withdrawn != expected)
+    fail($sformatf("%s: %0d poisoned writes required and %0d written, expected %0d", what, coh.poisons_required,
+                   coh.poisons_written + coh.poisons_withdrawn, expected));
 endtask
 
-task automatic coh_snapshot_checker(output int found[CK_KINDS], output int errors);
+task automatic coh_snapshot_checker(output int found[CK_KINDS]);
   for (int k = 0; k < CK_KINDS; k++) found[k] = coh.found[k];
-  errors = coh.errors;
 endtask
 
 // Private extents at index 0, device extent 8 + host, with the cache tags kept out of private traffic
@@ -2062,6 +2057,7 @@ task automatic coh_malformed_stop(int host, string what);
   progress($sformatf("%s: host %0d port stopped transmitting in cycle %0d", what, host, stop));
   repeat (100) @(posedge clk);
   link_expect_failed(host, LINK_REASON_MALFORMED);
+  coh.host_failed(host, stop);
   `JPM_COH_DO(host, flush_requests())
   model.abandon_host(host);
   link_wait_down(host, 2000);
@@ -2089,7 +2085,6 @@ task automatic test_coh_snoop_timeout();
   longint waited;
   longint poison_lines[$];
   int found_before[CK_KINDS];
-  int errors_before;
   jpm_tb_cache_pkg::jpm_tb_cache silent;
   jpm_tb_cache_pkg::jpm_tb_cache owner;
 
@@ -2121,7 +2116,7 @@ task automatic test_coh_snoop_timeout();
   if (value != 32'(timeout)) fail($sformatf("SNOOP_TIMEOUT reads %0d after writing %0d", value, timeout));
   coh_clear_all_records();
   coh_fail_count(0, stops_before);
-  coh_snapshot_checker(found_before, errors_before);
+  coh_snapshot_checker(found_before);
   coh_clear_logs();
   silent.swallow_snoops = 1;
   spec_allow_poison(coh_device_line(slot, 0));
@@ -2183,6 +2178,7 @@ task automatic test_coh_snoop_timeout();
   end else begin
     repeat (100) @(posedge clk);
     link_expect_failed(0, COH_REASON_SNOOP_TIMEOUT);
+    coh.host_failed(0, stop);
     coh_fail_count(0, stops_after);
     if (stops_after != stops_before + 1) fail($sformatf("host 0: FAIL_STOPS went from %0d to %0d", stops_before,
                                                         stops_after));
@@ -2198,7 +2194,7 @@ task automatic test_coh_snoop_timeout();
     progress("host 3 read line 1, which host 0 held S, and checked its data");
     coh_expect_poison_records(poison_lines, "snoop timeout");
     coh_expect_quiet_queues(4'b1110, "snoop timeout");
-    coh_accept_poison_writes(found_before, errors_before, 1, "snoop timeout");
+    coh_expect_poison_writes(found_before, 1, "snoop timeout");
     for (int h = 1; h < HOSTS; h++) check_port_active(h);
   end
 
@@ -2235,8 +2231,9 @@ task automatic test_coh_snoop_timeout();
   for (int h = 1; h < HOSTS; h++) check_port_active(h);
 endtask
 
-// A member's port fail-stops. Its restart is refused while the sweeps are not built, a private host's restart is
-// accepted, and the other members' accesses to the lines it held complete.
+// A member's port fail-stops. The other members' accesses to the lines it held complete, its restart is refused
+// with COH_BUSY until its fail-stop sweep is over, and it then reads as a member again. A private host's restart
+// is accepted at once.
 task automatic test_coh_restart_member();
   /*verilator no_inline_task*/
   int slot;
@@ -2246,7 +2243,6 @@ task automatic test_coh_restart_member();
   bit [511:0] fresh;
   longint poison_lines[$];
   int found_before[CK_KINDS];
-  int errors_before;
   int ids[2];
   jpm_tb_cache_pkg::jpm_tb_cache failed;
   jpm_tb_cache_pkg::jpm_tb_cache other;
@@ -2275,7 +2271,7 @@ task automatic test_coh_restart_member();
   progress("host 0 holds line 0 E dirty, line 1 E clean, lines 2 and 3 S");
 
   coh_clear_all_records();
-  coh_snapshot_checker(found_before, errors_before);
+  coh_snapshot_checker(found_before);
   for (int offset = 0; offset < 2; offset++) begin
     spec_allow_poison(coh_device_line(slot, offset));
     poison_lines.push_back(coh_device_line(slot, offset));
@@ -2311,30 +2307,45 @@ task automatic test_coh_restart_member();
   coh_expect_poison_records(poison_lines, "member fail-stop");
   coh_expect_quiet_queues(4'b1010, "member fail-stop");
 
-  // Ask for the member's restart, refused while the sweeps are not built
+  // Restart the member once its fail-stop sweep is over. Until then every
+  // refusal must name COH_BUSY.
   begin
+    longint start = cycle;
+    longint waited;
     bit accepted = 0;
-    for (int attempt = 0; attempt < 3 && !accepted; attempt++) begin
+    int refusals = 0;
+    while (!accepted && cycle - start < 40000) begin
       apb_write(link_reg(0, LINK_PORT_CTRL), LINK_CTRL_ENABLE | LINK_CTRL_RESTART);
       apb_read(link_reg(0, LINK_PORT_RESTART), value);
-      progress($sformatf("host 0 restart %0d: PORT_RESTART %h", attempt, value));
-      if (value[1:0] != 2'd2 || !value[7] || value[4])
-        fail($sformatf("host 0 restart %0d: PORT_RESTART %h, expected RESULT refused with COH_BUSY on a failed port",
-                       attempt, value));
       accepted = value[1:0] == 2'd1;
-      if (!accepted) repeat (500) @(posedge clk);
+      if (!accepted) begin
+        if (value[1:0] != 2'd2 || !value[7] || value[4])
+          fail($sformatf("host 0 restart: PORT_RESTART %h, expected RESULT refused with COH_BUSY while its sweep runs",
+                         value));
+        refusals++;
+        repeat (256) @(posedge clk);
+      end
     end
-    if (!accepted) link_expect_failed(0, LINK_REASON_MALFORMED);
-    else progress("host 0 restart accepted, so its port is left to train");
+    progress($sformatf("host 0 restart accepted %0d cycles after the first request, %0d refusals with COH_BUSY",
+                       cycle - start, refusals));
+    if (!accepted) fail("host 0 restart still refused 40000 cycles after its fail-stop");
+    else begin
+      link_wait_up(0, LINK_UP_CYCLES, waited);
+      progress($sformatf("host 0 link up again after %0d cycles", waited));
+      coh.host_restarted(0);
+      coh_load_check(0, coh_line(0, slot, 2), fresh, "host 0 read of line 2 after its restart");
+      progress("host 0 read line 2 again as a member after its restart");
+    end
   end
 
   // Fail and restart the private host, then run clean traffic
   coh_malformed_stop(2, "private host");
   link_restart(2, 100000);
+  coh.host_restarted(2);
   run_traffic(4'b1110, 300, 50, 30);
   drain_and_check();
   for (int h = 1; h < HOSTS; h++) check_port_active(h);
-  coh_accept_poison_writes(found_before, errors_before, 2, "member fail-stop");
+  coh_expect_poison_writes(found_before, 2, "member fail-stop");
 endtask
 
 task automatic run_coh_test(string name, output bit handled);

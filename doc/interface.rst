@@ -1225,48 +1225,6 @@ minor version of 1. A block of minor version 0 does not implement them, so
 you must read ``VERSION`` before you map a shared extent, because such a
 block would map it as a private one.
 
-The leave of a member, the leave sweep and the fail-stop sweep, and the
-removal of a cancelled requester's grant are left to a later version. The
-filter patrol and the background sweep of the extent tables run as
-specified, and so does the snoop timeout. This version handles the events
-that need the missing parts as follows, and the sections below describe the
-full feature:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Event
-     - Outcome in this version
-   * - UNMAP of a member
-     - Refused, with ``RESULT`` refused. A host stays a member until the
-       block is reset, so the leave, record code 18 and the LEAVING state
-       are never seen
-   * - A member's port fail-stops
-     - Its outstanding and unsent snoops complete without data, and a
-       tracker whose snoop went to it as the E holder writes the line
-       poisoned with record code 19, as specified. No sweep follows, so the
-       filter still records the host. A later lookup that would snoop it
-       counts the snoop as answered at once without data, and writes the
-       line poisoned if the host was E
-   * - ``PORT_RESTART`` of a member
-     - Refused with ``COH_BUSY``, because no sweep can remove the host from
-       the filter. Since UNMAP of a member is refused as well, the port of
-       a member that fail-stops stays fail-stopped until the block is
-       reset, and its lines are answered as the row above says
-   * - A requester's port fails before its response is packed, after its
-       tracker has passed the filter
-     - The tracker writes any snoop data and carries out its write or WB,
-       and retires without a response, as specified. It does not remove
-       the grant that it recorded, so a later lookup of the line counts the
-       failed host's snoop as answered, and writes the line poisoned if the
-       grant was E
-   * - A double-bit error in a filter way
-     - Coherence is lost as specified, but no member can leave, so
-       ``LOST`` stays set and every shared access gets ERROR until the
-       block is reset
-   * - ``SWEEP`` of ``COH_HOST_STATUS``
-     - Reads 0
-
 Membership
 ^^^^^^^^^^
 
@@ -1286,7 +1244,9 @@ unchanged.
    * - MAP with ``SHARED``
      - The host's entry is invalid, and either the extent is CLEAN and a
        shared-extent table entry is free, or the extent is SHARED and the
-       host is not in its member mask
+       host is not in its member mask, and coherence is not lost and the
+       filter is not being written invalid (``LOST`` and ``CLEARING`` of
+       ``COH_STATUS`` read 0)
      - The host becomes a member at its index and with its rights, at the
        command's point in its request stream. A CLEAN extent becomes
        SHARED with this host as its only member
@@ -1922,7 +1882,9 @@ causes in this table, ``REASON`` names the one that comes first in it.
        data slot until the write has read the data from it. The tracker
        then passes the filter once more to remove any grant it recorded for
        its host, and retires without a response. No poison is written,
-       because the host never received the line
+       because the host never received the line. Only a read records a
+       grant, so a write or WB retires after its own write without that
+       pass
    * - WB from a host that the filter does not show E
      - Dropped, CPL with OK, counted in ``COH_STALE_WBS``. This is a normal
        race, not an error
@@ -1959,6 +1921,9 @@ tracker of the failed host records after the sweep has read its set is
 removed by that tracker itself, as the table says. A sweep reads a set in a
 cycle in which the slice starts no lookup, and takes priority over lookups in
 one cycle of every 16, and its reads take no part in the same-set wait. A
+sweep read corrects a single-bit error for its own use and counts it, but
+does not write the set back, and a double-bit error found by a sweep read
+loses coherence as any other read does. A
 restart of the port is accepted only once its sweep and every sweep tracker
 of the sweep have retired and its write data buffer holds no snoop data that
 waits to be written (``COH_BUSY`` in ``PORT_RESTART``). The host's

@@ -670,9 +670,7 @@ implements them reads a minor version of 1 or more in ``VERSION``, as this
 version does. A block of minor version 0 does not decode the registers below,
 so an access to one answers ``PSLVERR``, its new fields of existing registers
 read zero, and it runs a MAP with ``SHARED`` set as a private MAP. You must
-therefore check ``VERSION`` before you map a shared extent. The interface
-specification lists what this version leaves to a later one (Shared extents,
-Outcome in this version).
+therefore check ``VERSION`` before you map a shared extent.
 
 .. list-table:: Fields added to existing registers
    :header-rows: 1
@@ -709,10 +707,8 @@ Outcome in this version).
    * - ``PORT_RESTART``
      - 7
      - ``COH_BUSY``
-     - The restart was refused because a sweep of the host is running or
-       its write data buffer holds snoop data not yet written. This version,
-       which has no sweep, also refuses the restart of a host that is a
-       member of a shared extent
+     - The restart was refused because a sweep of the host waits or runs,
+       or its write data buffer holds snoop data not yet written
 
 ``HOST``, ``INDEX`` and ``RW`` of ``EXT_STATE`` read zero in SHARED.
 
@@ -786,7 +782,8 @@ Host ``h`` (0 to 3) also has a block of coherence registers at ``0x300 +
      - 5:0 ``SNOOPS``, snoops of the host outstanding. 15:8
        ``SNOOP_LIMIT``, the class-C limit that the host granted at its last
        bring-up, 1 to 128, or 0 before the first. 16 ``SWEEP``: a sweep of
-       the host is running. 17 ``SNOOP_DATA``: its write data buffer holds
+       the host waits or runs. Sweeps run one at a time, so a host's sweep
+       can wait behind another host's. 17 ``SNOOP_DATA``: its write data buffer holds
        snoop data not yet written
    * - 0x4
      - ``COH_SNOOPS``
@@ -815,12 +812,13 @@ Host ``h`` (0 to 3) also has a block of coherence registers at ``0x300 +
      - all four
      - Entry ``EXT_INDEX`` of host ``EXT_HOST`` is invalid, and either the
        extent is CLEAN and a shared-extent table entry is free, or the
-       extent is SHARED and the host is not in its member mask
+       extent is SHARED and the host is not in its member mask, and
+       ``LOST`` and ``CLEARING`` of ``COH_STATUS`` read 0
      - The entry is written, the extent is SHARED and the host is a member
    * - UNMAP of a member
      - ``EXT_HOST``, ``EXT_INDEX``, ``EXT_DEV``
      - The extent is SHARED and the host is a member at that index that is
-       not LEAVING. This version refuses it
+       not LEAVING
      - The member is LEAVING
 
 To share device extent ``x`` between hosts, zero it and poll for CLEAN as
@@ -829,9 +827,9 @@ for a private extent. Then, for each host ``h`` with entry ``i``, write
 write 0x6 to ``EXT_CMD`` (MAP with ``SHARED``), and poll ``EXT_STATUS``
 until ``BUSY`` is low. ``RESULT`` must read OK.
 
-To take a member out, in a version that implements the leave, write 3 to
-``EXT_CMD`` (UNMAP) with its arguments.
-``LEAVING`` of ``EXT_MEMBERh`` then reads 1 until the member's leave has
+To take a member out, write 3 to ``EXT_CMD`` (UNMAP) with its arguments.
+The command is done once the member is LEAVING, and ``LEAVING`` of
+``EXT_MEMBERh`` then reads 1 until the member's leave has
 ended, when ``MEMBER`` reads 0. After the last member has left, the extent
 reads ZEROING while it is zero-filled and CLEAN after that. A host's next
 UNMAP stays busy until its leave has ended.

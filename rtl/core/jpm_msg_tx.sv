@@ -61,32 +61,42 @@ module jpm_msg_tx
   localparam int LINE_CNT_W = $clog2(LINES_PER_FLIT + 1);
   localparam int LINE_IDX_W = $clog2(LINES_PER_FLIT);
   localparam int TICK_W = $clog2(TIMEOUT_TICK);
-  localparam int EGR_DEPTH = 2 * LINES_PER_FLIT;
+  localparam int BUFFERS = 4;
+  localparam int BUF_W = $clog2(BUFFERS);
+  localparam int SEALED_W = $clog2(BUFFERS);
+  localparam int EGR_DEPTH = BUFFERS * LINES_PER_FLIT;
+  localparam int EGR_CNT_W = $clog2(EGR_DEPTH + 1);
+  localparam int EGR_SEL_W = $clog2(EGR_DEPTH + 1);
 
   typedef struct packed {
     logic [1:0]            port;
     rrb_idx_t              slot;
-    logic                  buffer;
+    logic [BUF_W-1:0]      buffer;
     logic [LINE_IDX_W-1:0] line;
     logic [HDR_IDX_W-1:0]  hdr;
   } egr_req_t;
 
   typedef struct packed {
     logic                  valid;
-    logic                  buffer;
+    logic [BUF_W-1:0]      buffer;
     logic [LINE_IDX_W-1:0] line;
     logic [HDR_IDX_W-1:0]  hdr;
   } egr_wait_t;
 
-  // Two flit buffers: one takes responses while the other, sealed, waits for its
-  // lines and for the transmitter
-  msg_hdr_t [1:0][SLOTS_PER_FLIT-1:0] hdr_r;
-  line_t [1:0][LINES_PER_FLIT-1:0] line_r;
-  logic [1:0][HDR_CNT_W-1:0] hdr_count_r;
-  logic [1:0][LINE_CNT_W-1:0] line_count_r;
-  logic [1:0][LINE_CNT_W-1:0] pending_r;
-  logic fill_r;
-  logic sealed_r;
+  // Flit buffers in a ring: one takes responses, the sealed ones wait in order
+  // for their lines and for the transmitter
+  msg_hdr_t [BUFFERS-1:0][SLOTS_PER_FLIT-1:0] hdr_r;
+  line_t [BUFFERS-1:0][LINES_PER_FLIT-1:0] line_r;
+  logic [BUFFERS-1:0][HDR_CNT_W-1:0] hdr_count_r;
+  logic [BUFFERS-1:0][LINE_CNT_W-1:0] line_count_r;
+  logic [BUFFERS-1:0][LINE_CNT_W-1:0] pending_r;
+  logic [BUF_W-1:0] fill_r;
+  logic [BUF_W-1:0] head_r;
+  logic [SEALED_W-1:0] sealed_r;
+  logic [SEALED_W-1:0] sealed_left;
+  logic fill_full;
+  logic pending_over;
+  logic [EGR_CNT_W-1:0] pending_total;
 
   // Credits
   cred_t cpl_sent_r;
@@ -116,13 +126,20 @@ module jpm_msg_tx
 
   // Egress
   egr_req_t egr_new;
-  egr_req_t egr_head;
   egr_req_t egr_issue;
+  egr_req_t [EGR_DEPTH-1:0] egr_queue_r;
+  egr_req_t [EGR_DEPTH:0] egr_cand;
+  logic [EGR_DEPTH:0] egr_cand_valid;
+  logic [EGR_SEL_W-1:0] egr_sel;
+  logic egr_take;
+  logic egr_shift;
   logic egr_push;
-  logic egr_pop;
   logic egr_full;
-  logic egr_empty;
-  logic [$clog2(EGR_DEPTH+1)-1:0] egr_count;
+  logic [EGR_CNT_W-1:0] egr_count_r;
+  logic [1:0] egr_turn_r;
+  logic [1:0] egr_phase_r;
+  logic [1:0] egr_want;
+  logic egr_preferred;
   egr_wait_t [RRB_READ_LAT-1:0] egr_wait_r;
   egr_wait_t egr_arrive;
 
@@ -182,25 +199,39 @@ module jpm_msg_tx
     snoop_msg.addr = i_snoop.addr;
   end
 
-  // Hand the sealed buffer over once its lines are in, and seal the filling one as
-  // soon as the other is free, so a lone response leaves without waiting
-  assign o_flit_valid = sealed_r && pending_r[!fill_r] == '0 && !i_stop;
+  function automatic logic [BUF_W-1:0] next_buffer(input logic [BUF_W-1:0] buffer);
+    return buffer == BUF_W'(BUFFERS - 1) ? '0 : buffer + 1'b1;
+  endfunction
+
+  // Hand the oldest sealed buffer over once its lines are in
+  assign o_flit_valid = sealed_r != '0 && pending_r[head_r] == '0 && !i_stop;
   assign send = o_flit_valid && i_flit_ready;
 
   // Send zeros in unused line slots, so no stale line is sent again
   always_comb begin
-    o_flit.hdr = hdr_r[!fill_r];
+    o_flit.hdr = hdr_r[head_r];
     for (int line = 0; line < LINES_PER_FLIT; line++) begin
-      o_flit.data[line] = LINE_CNT_W'(line) < line_count_r[!fill_r] ? line_r[!fill_r][line] : '0;
+      o_flit.data[line] = LINE_CNT_W'(line) < line_count_r[head_r] ? line_r[head_r][line] : '0;
     end
   end
-  assign seal = !i_stop && (!sealed_r || send) &&
-      (hdr_count_r[fill_r] != '0 || pack || snoop_pack);
+
+  // Seal the filling buffer as soon as no sealed one waits, so a lone response
+  // leaves without waiting. A full buffer is also sealed behind those that
+  // wait, so that its lines have one or more flit times to come from the read
+  // return buffers. Sealed only at the send, lines packed in the last cycles
+  // often missed the next flit start, which then went out IDLE.
+  assign sealed_left = sealed_r - SEALED_W'(send);
+  assign fill_full = HDR_CNT_W'(hdr_count_r[fill_r] + HDR_CNT_W'(pack) + HDR_CNT_W'(snoop_pack)) ==
+      HDR_CNT_W'(SLOTS_PER_FLIT) ||
+      LINE_CNT_W'(line_count_r[fill_r] + LINE_CNT_W'(pack && i_rsp.is_data)) == LINE_CNT_W'(LINES_PER_FLIT);
+  assign seal = !i_stop && (hdr_count_r[fill_r] != '0 || pack || snoop_pack) &&
+      (sealed_left == '0 || (fill_full && sealed_left < SEALED_W'(BUFFERS - 1)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_stop) begin
-      fill_r <= 1'b0;
-      sealed_r <= 1'b0;
+      fill_r <= '0;
+      head_r <= '0;
+      sealed_r <= '0;
       hdr_r <= '0;
       hdr_count_r <= '0;
       line_count_r <= '0;
@@ -208,9 +239,10 @@ module jpm_msg_tx
     end else begin
       // Empty the buffer just sent
       if (send) begin
-        hdr_r[!fill_r] <= '0;
-        hdr_count_r[!fill_r] <= '0;
-        line_count_r[!fill_r] <= '0;
+        hdr_r[head_r] <= '0;
+        hdr_count_r[head_r] <= '0;
+        line_count_r[head_r] <= '0;
+        head_r <= next_buffer(head_r);
       end
 
       // Add the response, then the snoop
@@ -231,18 +263,16 @@ module jpm_msg_tx
       if (egr_arrive.valid && i_egr_poison) begin
         hdr_r[egr_arrive.buffer][egr_arrive.hdr].status <= RSP_POISON;
       end
-      for (int buffer = 0; buffer < 2; buffer++) begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
         pending_r[buffer] <= pending_r[buffer] +
-            LINE_CNT_W'(pack_line && fill_r == buffer[0]) -
-            LINE_CNT_W'(egr_arrive.valid && egr_arrive.buffer == buffer[0]);
+            LINE_CNT_W'(pack_line && fill_r == BUF_W'(buffer)) -
+            LINE_CNT_W'(egr_arrive.valid && egr_arrive.buffer == BUF_W'(buffer));
       end
 
       if (seal) begin
-        fill_r   <= !fill_r;
-        sealed_r <= 1'b1;
-      end else if (send) begin
-        sealed_r <= 1'b0;
+        fill_r <= next_buffer(fill_r);
       end
+      sealed_r <= sealed_left + SEALED_W'(seal);
     end
   end
 
@@ -256,7 +286,7 @@ module jpm_msg_tx
     end
   end
 
-  // Queue egress reads behind the one being offered
+  // Describe the egress read of the line being packed
   always_comb begin
     egr_new.port = i_rsp.axi_port;
     egr_new.slot = i_rsp.rrb_slot;
@@ -265,29 +295,74 @@ module jpm_msg_tx
     egr_new.hdr = pack_hdr;
   end
 
+  // List the queued reads oldest first, then the new one
+  always_comb begin
+    for (int entry = 0; entry <= EGR_DEPTH; entry++) begin
+      if (entry < EGR_DEPTH && EGR_CNT_W'(entry) < egr_count_r) begin
+        egr_cand[entry] = egr_queue_r[entry];
+        egr_cand_valid[entry] = 1'b1;
+      end else begin
+        egr_cand[entry] = egr_new;
+        egr_cand_valid[entry] = pack_line && EGR_CNT_W'(entry) == egr_count_r;
+      end
+    end
+  end
+
+  // Offer the oldest read of this cycle's port, else the oldest read. The
+  // four packers share the read ports of the four read return buffers, and
+  // in order they collide so often that a packer gets about two reads in
+  // three cycles, less than a full flit of lines needs. Each packer turns
+  // its port every cycle and moves its phase when a read of its own port is
+  // refused, so the packers settle on different ports.
+  assign egr_want = egr_turn_r + egr_phase_r;
+
+  always_comb begin
+    egr_sel = '0;
+    egr_preferred = 1'b0;
+    for (int entry = EGR_DEPTH; entry >= 0; entry--) begin
+      if (egr_cand_valid[entry] && egr_cand[entry].port == egr_want) begin
+        egr_sel = EGR_SEL_W'(entry);
+        egr_preferred = 1'b1;
+      end
+    end
+  end
+
   // Keep reading the queued lines after a stop and drop their data, because
   // the read is what frees the read buffer slot of a response already packed
-  assign egr_issue = egr_empty ? egr_new : egr_head;
-  assign o_egr_valid = !egr_empty || pack_line;
+  assign egr_issue = egr_cand[egr_sel];
+  assign o_egr_valid = egr_count_r != '0 || pack_line;
   assign o_egr_port = egr_issue.port;
   assign o_egr_slot = egr_issue.slot;
-  assign egr_pop = !egr_empty && i_egr_ready;
-  assign egr_push = pack_line && !(egr_empty && i_egr_ready);
+  assign egr_take = o_egr_valid && i_egr_ready;
+  assign egr_shift = egr_take && EGR_CNT_W'(egr_sel) != egr_count_r;
+  assign egr_push = pack_line && !(egr_take && !egr_shift);
+  assign egr_full = egr_count_r == EGR_CNT_W'(EGR_DEPTH);
 
-  jpm_fifo #(
-      .WIDTH($bits(egr_req_t)),
-      .DEPTH(EGR_DEPTH)
-  ) u_egr_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (egr_push),
-      .i_data (egr_new),
-      .o_full (egr_full),
-      .i_pop  (egr_pop),
-      .o_data (egr_head),
-      .o_empty(egr_empty),
-      .o_count(egr_count)
-  );
+  // Close the gap of the read taken and append the new one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      egr_count_r <= '0;
+    end else begin
+      egr_count_r <= egr_count_r + EGR_CNT_W'(egr_push) - EGR_CNT_W'(egr_shift);
+    end
+    for (int entry = 0; entry < EGR_DEPTH; entry++) begin
+      if (egr_shift && EGR_SEL_W'(entry) >= egr_sel) begin
+        egr_queue_r[entry] <= egr_cand[entry+1];
+      end else if (!egr_shift && egr_push && EGR_CNT_W'(entry) == egr_count_r) begin
+        egr_queue_r[entry] <= egr_new;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      egr_turn_r <= '0;
+      egr_phase_r <= '0;
+    end else begin
+      egr_turn_r <= egr_turn_r + 1'b1;
+      if (o_egr_valid && !i_egr_ready && egr_preferred) egr_phase_r <= egr_phase_r + 1'b1;
+    end
+  end
 
   // Follow each egress read to its data
   always_ff @(posedge i_clk) begin
@@ -396,29 +471,35 @@ module jpm_msg_tx
 
   // Assertions
   a_egr_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop) egr_push |-> !egr_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop) egr_push && egr_full |-> egr_shift);
   a_egr_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
       egr_arrive.valid == i_egr_data_valid);
-  a_egr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
-      o_egr_valid && !i_egr_ready |=> o_egr_valid && $stable(
-      {o_egr_port, o_egr_slot}
-  ));
+  a_egr_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_egr_valid && !i_egr_ready |=> o_egr_valid);
   a_flit_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
       o_flit_valid && !i_flit_ready |=> o_flit_valid && $stable(
       o_flit
   ));
+  always_comb begin
+    pending_over = 1'b0;
+    pending_total = '0;
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      if (pending_r[buffer] > line_count_r[buffer]) pending_over = 1'b1;
+      pending_total += EGR_CNT_W'(pending_r[buffer]);
+    end
+  end
+
   a_pending_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pending_over);
+  a_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pending_r[0] <= line_count_r[0] && pending_r[1] <= line_count_r[1]);
+      32'(sealed_r) < BUFFERS && 32'(fill_r) < BUFFERS && 32'(head_r) < BUFFERS);
   a_egr_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop) egr_count <= $bits(
-      egr_count
-  )'(pending_r[0]) + $bits(
-      egr_count
-  )'(pending_r[1]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_stop)
+      egr_count_r <= pending_total);
   a_two_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pack && snoop_pack |-> 32'(hdr_count_r[fill_r]) + 2 <= SLOTS_PER_FLIT);

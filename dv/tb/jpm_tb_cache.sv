@@ -57,6 +57,7 @@ package jpm_tb_cache_pkg;
     bit [39:0] addr;
     longint  taken;
     longint  ready;
+    bit      bad;
   } tb_answer_t;
 
   typedef enum int {
@@ -125,6 +126,11 @@ package jpm_tb_cache_pkg;
     // returns its class-C credit, so the block sees a live but silent member.
     bit swallow_snoops = 1'b0;
     longint swallowed = 0;
+
+    // Misbehaving answers, each counting down once per answer it changes.
+    // A bad id answer carries the snoop id plus 32, which is never outstanding.
+    int bad_id_answers = 0;
+    int shared_data_answers = 0;
 
     // Lines, operations and tags
     tb_line_t lines[bit [39:0]];
@@ -334,6 +340,7 @@ package jpm_tb_cache_pkg;
       tb_answer_t answer;
       answer.message = '{opcode: opcode, tag: id, status: TB_ST_OK, addr: addr, mask: '1, data: data};
       answer.addr = '0;
+      answer.bad = 1'b0;
       answer.taken = now;
       answer.ready = now;
       ans_q.push_back(answer);
@@ -675,6 +682,7 @@ package jpm_tb_cache_pkg;
       state = lines[addr].state;
       dirty = lines[addr].dirty;
       answer.message = '{opcode: TB_OP_BI_RSP, tag: id, status: TB_ST_OK, addr: '0, mask: '1, data: '0};
+      answer.bad = 1'b0;
       waiting = saved_wb(addr, wb_data);
       if (waiting > 0) begin
         // A line of a shared extent is granted again only after the CPL of
@@ -687,6 +695,19 @@ package jpm_tb_cache_pkg;
       end else if (state == TB_LS_E && dirty) begin
         answer.message.opcode = TB_OP_BI_RSP_DATA;
         answer.message.data = lines[addr].data;
+      end
+
+      // Break the answer rules on request
+      if (shared_data_answers > 0 && state == TB_LS_S && answer.message.opcode == TB_OP_BI_RSP) begin
+        shared_data_answers--;
+        answer.message.opcode = TB_OP_BI_RSP_DATA;
+        answer.message.data = lines[addr].data;
+        answer.bad = 1'b1;
+      end
+      if (bad_id_answers > 0) begin
+        bad_id_answers--;
+        answer.message.tag = id + 8'(TB_SNOOP_IDS);
+        answer.bad = 1'b1;
       end
       if (answer.message.opcode == TB_OP_BI_RSP_DATA) snoop_data++;
       lines[addr].state = TB_LS_I;

@@ -1390,6 +1390,7 @@ module jpm_tb_host
                  answer.message.tag, waited);
       end
       cache.answered(answer, tx_flit_pin);
+      if (answer.bad) bad_flit_pin = last_beat_pin();
     end
 
     // Requests of the cache

@@ -904,6 +904,7 @@ module tb_top #(
 
   // Directed shared-extent tests and figures
   `include "tests_coh.svh"
+  `include "tests_coh_leave.svh"
 
   initial begin
     string name;
@@ -926,6 +927,7 @@ module tb_top #(
     if (!handled) run_fair_test(name, handled);
     if (!handled) run_coh_use_test(name, handled);
     if (!handled) run_coh_test(name, handled);
+    if (!handled) run_coh_leave_test(name, handled);
     if (!handled) fail($sformatf("no test named %s", name));
     finish_test();
   end

@@ -4,7 +4,7 @@ localparam int LEAVE_REASON_SNOOP_ID = 12;
 localparam int LEAVE_REASON_SNOOP_DATA = 13;
 localparam bit [11:0] LEAVE_HOST_SWEEP = 12'h000;
 localparam int LEAVE_WAIT = 100000;
-localparam int LEAVE_RESTART_WAIT = 60000;
+localparam int LEAVE_RESTART_WAIT = 20000;
 localparam int LEAVE_DIRTY = 4;
 
 // The host agents sit in a generate loop, so each access names its instance
@@ -819,7 +819,7 @@ task automatic test_coh_retrain_member();
         end
         link_wait_down(1, LINK_RETRAIN_LIMIT);
         link_wait_up(1, LINK_RETRAIN_LIMIT, waited);
-        progress($sformatf("round %0d: host 1 link up again %0d cycles after the lane stuck", round, cycle - start));
+        progress($sformatf("round %0d: host 1 link up again %0d cycles after the fault", round, cycle - start));
       end
     join
     foreach (ids[k]) begin

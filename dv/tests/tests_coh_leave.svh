@@ -189,6 +189,9 @@ task automatic leave_restart_member(int host, longint stop, string what, output 
     if (status[16] && !result[7])
       fail($sformatf("%s: restart of host %0d refused without COH_BUSY while SWEEP reads 1 (%h)", what, host,
                      result));
+    if (!status[16] && !status[17] && result[7])
+      fail($sformatf("%s: restart of host %0d refused with COH_BUSY while COH_HOST_STATUS reads %h", what, host,
+                     status));
     if (result[7:4] == 4'b0000)
       fail($sformatf("%s: restart of host %0d refused with no reason (%h)", what, host, result));
     if (cycle - start > LEAVE_RESTART_WAIT) begin
@@ -389,6 +392,39 @@ task automatic test_coh_leave_rejoin();
   progress("host 3 read every line of the extent after the last leave");
 endtask
 
+// Global records gathered over a test, so that the queue of 16 never overflows
+int leave_global_codes[$];
+bit [39:0] leave_global_addrs[$];
+
+task automatic leave_collect_global();
+  int codes[$];
+  bit [39:0] addrs[$];
+  coh_pop_records(ERRQ_GLOBAL, codes, addrs);
+  foreach (codes[n]) begin
+    leave_global_codes.push_back(codes[n]);
+    leave_global_addrs.push_back(addrs[n]);
+  end
+endtask
+
+// Code 19 exactly once for each listed device line, and for no other line
+task automatic leave_check_poison_records(longint lines[$], string what);
+  leave_collect_global();
+  foreach (leave_global_codes[n])
+    progress($sformatf("%s: global record code %0d address %h", what, leave_global_codes[n], leave_global_addrs[n]));
+  foreach (lines[k]) begin
+    int seen = 0;
+    foreach (leave_global_codes[n])
+      if (leave_global_codes[n] == ER_COH_POISON && leave_global_addrs[n] == 40'(lines[k])) seen++;
+    if (seen != 1) fail($sformatf("%s: %0d records of code 19 for device line %h, expected 1", what, seen, lines[k]));
+  end
+  foreach (leave_global_codes[n]) begin
+    if (leave_global_codes[n] == ER_COH_POISON && !(longint'(leave_global_addrs[n]) inside {lines}))
+      fail($sformatf("%s: code 19 for device line %h, which no failed holder held E", what, leave_global_addrs[n]));
+  end
+  leave_global_codes.delete();
+  leave_global_addrs.delete();
+endtask
+
 // Responses of every host in a window
 task automatic leave_window(longint length, output longint counts[HOSTS]);
   longint opening[4];
@@ -539,6 +575,7 @@ task automatic test_coh_crash_dirty();
                                                                      5 + k));
   coh_load_check(3, coh_line(3, slot, 4), written[4], "host 3 read of line 4 after its full write");
   progress("reads of the crashed lines got POISON, the full writes were kept");
+  leave_collect_global();
 
   // The other hosts kept their throughput
   link_stop_traffic();
@@ -569,7 +606,7 @@ task automatic test_coh_crash_dirty();
   progress($sformatf("COH_POISONS moved by %0d", value - poisons_before));
   if (value - poisons_before != CRASH_LINES)
     fail($sformatf("COH_POISONS moved by %0d, expected %0d", value - poisons_before, CRASH_LINES));
-  coh_expect_poison_records(poison_lines, "crash");
+  leave_check_poison_records(poison_lines, "crash");
   coh_expect_quiet_queues(4'b1101, "crash");
   for (int h = 0; h < HOSTS; h++) check_port_active(h);
   begin
@@ -922,9 +959,10 @@ task automatic test_coh_model_crash_queued();
     leave_expect_raw(3, full_id, TB_ST_OK, 0, '0, $sformatf("round %0d queued full write", round));
     coh_load_check(0, coh_line(0, slot, round), full, $sformatf("round %0d read after the full write", round));
     drain_and_check();
+    leave_collect_global();
     if (errors != 0) break;
   end
-  coh_expect_poison_records(poison_lines, "crash with accesses queued");
+  leave_check_poison_records(poison_lines, "crash with accesses queued");
   coh_expect_quiet_queues(4'b1101, "crash with accesses queued");
   begin
     int expected[CK_KINDS];
@@ -985,11 +1023,12 @@ task automatic test_coh_model_crash_writeback();
     end else
       fail($sformatf("round %0d: read after the crash got status %0d with %s data", round, status,
                      data == old ? "the old" : "unknown"));
+    leave_collect_global();
     if (errors != 0) break;
   end
   progress($sformatf("%0d rounds wrote the WB back, %0d poisoned the line", written_back, poisoned));
   if (written_back == 0) fail("no round failed the host after its WB had passed the filter");
-  coh_expect_poison_records(poison_lines, "crash after a write-back");
+  leave_check_poison_records(poison_lines, "crash after a write-back");
   begin
     int expected[CK_KINDS];
     foreach (expected[k]) expected[k] = 0;
@@ -1021,7 +1060,8 @@ task automatic test_coh_model_leave_snoop();
     bit accepted;
     longint start;
     longint cycles;
-    longint serial = leaver.serial;
+    longint serial = leaver.serial - 1;
+    longint end_serial;
     int id;
     int position;
     int offset = round;
@@ -1045,6 +1085,7 @@ task automatic test_coh_model_leave_snoop();
     if (!accepted) break;
     leave_wait_end(1, slot, start, cycles);
     if (cycles < 0) break;
+    end_serial = leaver.serial - 1;
     position = coh_find(1, jpm_tb_cache_pkg::CE_ANSWER, coh_line(1, slot, offset), serial);
     if (position >= 0) begin
       longint answered = coh_logged(1, position).pin;
@@ -1062,7 +1103,7 @@ task automatic test_coh_model_leave_snoop();
 
     // Nothing reaches the host after its leave
     repeat (2000) @(posedge clk);
-    if (coh_find(1, jpm_tb_cache_pkg::CE_SNOOP, coh_line(1, slot, offset), leaver.serial - 1) >= 0)
+    if (coh_find(1, jpm_tb_cache_pkg::CE_SNOOP, coh_line(1, slot, offset), end_serial) >= 0)
       fail($sformatf("round %0d: a snoop reached host 1 after its leave", round));
     leaver.set_answer_delay(0, 0);
     leave_rejoin(1, slot);

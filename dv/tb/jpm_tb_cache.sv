@@ -128,7 +128,8 @@ package jpm_tb_cache_pkg;
     longint swallowed = 0;
 
     // Misbehaving answers, each counting down once per answer it changes.
-    // A bad id answer carries the snoop id plus 32, which is never outstanding.
+    // A bad id answer carries the snoop id plus 32, which is never outstanding,
+    // and data for an S line is the line inverted, so that a write of it shows.
     int bad_id_answers = 0;
     int shared_data_answers = 0;
 
@@ -701,7 +702,7 @@ package jpm_tb_cache_pkg;
       if (shared_data_answers > 0 && state == TB_LS_S && answer.message.opcode == TB_OP_BI_RSP) begin
         shared_data_answers--;
         answer.message.opcode = TB_OP_BI_RSP_DATA;
-        answer.message.data = lines[addr].data;
+        answer.message.data = ~lines[addr].data;
         answer.bad = 1'b1;
       end
       if (bad_id_answers > 0) begin

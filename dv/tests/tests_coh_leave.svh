@@ -177,6 +177,7 @@ task automatic leave_restart_member(int host, longint stop, string what, output 
   bit [31:0] result;
   bit [31:0] status;
   int refusals = 0;
+  int wrong = 0;
   longint start = cycle;
   refused_cycles = -1;
   forever begin
@@ -186,13 +187,13 @@ task automatic leave_restart_member(int host, longint stop, string what, output 
     if (result[1:0] == 2'd1) break;
     if (refusals++ == 0) progress($sformatf("%s: restart of host %0d refused, PORT_RESTART %h, COH_HOST_STATUS %h",
                                             what, host, result, status));
-    if (status[16] && !result[7])
+    if (status[16] && !result[7] && wrong++ == 0)
       fail($sformatf("%s: restart of host %0d refused without COH_BUSY while SWEEP reads 1 (%h)", what, host,
                      result));
-    if (!status[16] && !status[17] && result[7])
+    if (!status[16] && !status[17] && result[7] && wrong++ == 0)
       fail($sformatf("%s: restart of host %0d refused with COH_BUSY while COH_HOST_STATUS reads %h", what, host,
                      status));
-    if (result[7:4] == 4'b0000)
+    if (result[7:4] == 4'b0000 && wrong++ == 0)
       fail($sformatf("%s: restart of host %0d refused with no reason (%h)", what, host, result));
     if (cycle - start > LEAVE_RESTART_WAIT) begin
       fail($sformatf("%s: restart of host %0d refused for %0d cycles (PORT_RESTART %h, COH_HOST_STATUS %h)", what,

@@ -358,9 +358,8 @@ task automatic test_coh_leave_rejoin();
                                                                            round));
     leaver.set_answer_delay(0, 0);
     leave_rejoin(0, slot);
-    if (round % 10 == 9)
-      progress($sformatf("%0d leaves, %0d cycles each on average, %0d at most", round + 1, total / (round + 1),
-                         most));
+    progress($sformatf("round %0d: leave of %0d cycles, %0d on average, %0d at most", round, cycles,
+                       total / (round + 1), most));
   end
   measure("coh_leave_cycles", rounds > 0 ? real'(total) / real'(rounds) : 0.0, "cycles per leave", "printed");
 

@@ -570,10 +570,11 @@ version of the RTL implements shared extents without the leave, the sweeps
 and the removal of a cancelled requester's grant, and the specification
 states what it does instead (Shared extents, Outcome in this version). That
 change was read in the same way, with only the requirements, the
-specification and the change, and rows S32 to S38 are its faults. The last
-column names each test with its state. Tests of the leave, the crash of a
-member and the sweeps are not written yet, because this version has none of
-them.
+specification and the change, and rows S32 to S38 are its faults. The leave,
+the leave and fail-stop sweeps and the ungrant pass were then built and the
+outcome table removed, and that change was read once more in the same way.
+Rows S39 to S46 are its faults. The last column names each test with its
+state.
 
 .. list-table::
    :header-rows: 1
@@ -1049,3 +1050,81 @@ them.
        version, and the outcome table names the two sweeps that are left
        out and says that the patrol and the background sweep run.
      - ``coh_use`` (UNMAP of a member refused), ``filter_patrol`` (unit)
+   * - S39
+     - An eviction tracker has sent a BI_SNP to a host that holds the victim
+       exclusive and dirty when another lookup finds a double-bit error. The
+       text let eviction and sweep trackers retire at once, while their
+       snoops, already sent, were to be answered and their data written, so
+       the answer would find no tracker or its data would be written late.
+     - Medium
+     - A tracker whose snoops were decided before the error waits for their
+       answers and writes their data as usual. Eviction and sweep trackers
+       retire at their next lookup, which gets the ERROR.
+     - None. No test makes a double-bit error while an eviction's snoop is
+       out (README, Known issues)
+   * - S40
+     - A lookup decides a snoop of an exclusive holder, and the snoop waits
+       for a class-C credit when a double-bit error is found. The text said
+       that no snoop is sent while coherence is lost, so the waiting tracker
+       would either hang or read memory without the holder's data.
+     - High
+     - Snoops that lookups decided before the error are sent, answered and
+       their data written as usual. Only lookups after the error decide none.
+     - None. No test covers a snoop queued at the error (README, Known
+       issues)
+   * - S41
+     - Host H fail-stops while its sweep tracker waits at the head of line
+       L behind a read that snoops member D, whose port software has
+       DISABLED. The snoop waits without a limit, so H's sweep never ends,
+       H's restart is refused, and every sweep queued behind it waits too.
+     - High
+     - None in this version. The wait without a limit of a paused member
+       (row S16) is kept, and the specification now states that it also
+       holds sweeps. Software must not leave a member's port disabled.
+     - None (text only, README, Known issues)
+   * - S42
+     - A LEAVING read-write member keeps sending WBs to lines of the
+       extent, always with one in flight. Each is handled, stale or not, and
+       its tracker keeps the End step from ever seeing the host without a
+       tracker on the extent, so the leave never ends and a second UNMAP
+       holds the command interface of every host.
+     - High
+     - None in this version. The specification states the outcome. A bound
+       would refuse the WBs of a LEAVING member once its sweep is over,
+       because it can no longer hold a line exclusive.
+     - None (README, Known issues)
+   * - S43
+     - The last member H is LEAVING when a MAP with SHARED of host G is
+       accepted. If G became a member only at the command's point in its
+       request stream, H's End would free the entry and zero the extent
+       under G.
+     - Medium
+     - The host enters the member mask in the cycle the MAP is accepted,
+       and the End step reads the mask, so the leave never frees an entry
+       with a member. The text now says so.
+     - None. No test maps a host while the last member's leave ends
+   * - S44
+     - The command table accepted UNMAP only for a member that is not
+       LEAVING, while the text said that a second UNMAP of a LEAVING host
+       stays busy, so a test could not tell refusal from waiting.
+     - Medium
+     - The second UNMAP waits (``BUSY``) until the leave has ended and is
+       then judged as any UNMAP, so it is refused once the host has left.
+       While it waits, no other command is taken.
+     - ``dec_shared_leave`` and ``dec_shared_leave_traffic`` (unit)
+   * - S45
+     - A member fail-stops while coherence is lost. The text did not say
+       whether its fail-stop sweep runs, whether its reads of the bad set
+       raise record code 20 again, or when the sweep ends, and the restart
+       waits for it.
+     - Medium
+     - Open. The outcome is not specified and no test covers it (README,
+       Known issues).
+     - None
+   * - S46
+     - A host that fail-stops during its own leave has two sweeps, and the
+       restart text named one, so a restart between the two was undefined.
+     - Low
+     - A restart is accepted only once no sweep of the host waits or runs,
+       which is what ``SWEEP`` and ``COH_BUSY`` show.
+     - ``csr_shared`` (unit, a waiting sweep refuses the restart)

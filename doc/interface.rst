@@ -1292,7 +1292,16 @@ write-back taken while LEAVING may free its entry before the sweep reads the
 set, and its write must still reach memory before the zero-fill.
 
 A host has at most one drain or leave in progress. An UNMAP of a host whose
-previous UNMAP or leave has not ended stays busy until it has.
+previous UNMAP or leave has not ended stays busy until it has, and is then
+judged as any UNMAP, so it is refused if the host has meanwhile left.
+Commands are taken one at a time, so while it waits no other command is
+taken either. A LEAVING member that never stops sending WBs to the extent
+keeps its leave from ending, and so holds such a command.
+
+A MAP with ``SHARED`` puts the host into the member mask in the cycle it is
+accepted, and the host's requests translate as a member's from the command's
+point in its request stream. A leave that ends after that acceptance
+therefore never finds the leaving host the last member.
 
 Translation of a request to a shared extent passes when the host is a
 member at this index and the request is allowed by the table below. A
@@ -1504,7 +1513,7 @@ a snoop with it as good data, because WB and BI_RSP_DATA carry no poison.
 
 When coherence has been lost (see `Coherence errors`_), every host must drop
 every line of its shared extents, without writing it back, before you unmap
-any member. The block sends no snoop while coherence is lost and clears the
+any member. The block decides no snoop while coherence is lost and clears the
 filter once the last member has left, so a line still cached after that
 would be held with no record of it in the filter.
 
@@ -1908,7 +1917,8 @@ second starve timer, with the rules and the limit of the first, measures the
 BI_SNP at the head of the port's class-C queue, which waits only for a host
 class-C credit or room in the flit layer. While a member's port is DISABLED,
 or trains without reaching GO, its snoops wait without a time limit, and so
-do the other hosts' accesses to the lines that it holds.
+do the other hosts' accesses to the lines that it holds, a sweep tracker
+that reaches such a line, and so the sweeps queued behind that sweep.
 
 A fail-stop sweep works like the sweep of a leave. It reads every set of
 every slice, takes a sweep tracker for every entry that names the failed
@@ -1924,8 +1934,9 @@ one cycle of every 16, and its reads take no part in the same-set wait. A
 sweep read corrects a single-bit error for its own use and counts it, but
 does not write the set back, and a double-bit error found by a sweep read
 loses coherence as any other read does. A
-restart of the port is accepted only once its sweep and every sweep tracker
-of the sweep have retired and its write data buffer holds no snoop data that
+restart of the port is accepted only once no sweep of the host waits or runs,
+that is once every set of its sweeps has been read and every sweep tracker of
+them has retired, and its write data buffer holds no snoop data that
 waits to be written (``COH_BUSY`` in ``PORT_RESTART``). The host's
 memberships are configuration and survive the fail-stop.
 
@@ -1935,8 +1946,10 @@ the lookup that finds the error, every tracker of a shared line that reaches
 a slice gets an ERROR response (RD_DATA with ERROR, or CPL with ERROR and
 nothing written), sends no snoop and changes no entry. A tracker that waits
 for an eviction gets its ERROR response at once, and eviction and sweep
-trackers retire at once. Snoops already sent are answered and their data
-written as usual, and a leave needs no sweep but still ends only when its
+trackers retire at their next lookup. Snoops that lookups decided before the
+error, sent or still queued, are sent, answered and their data written as
+usual, and the trackers that wait for them go on as usual until their next
+lookup, and a leave needs no sweep but still ends only when its
 drain is done and the host's snoops on the extent have ended, as in the End
 step of a leave. ``LOST`` in ``COH_STATUS`` is set, MAP with ``SHARED`` is
 refused, and hosts must treat the data of their shared extents as lost and

@@ -663,11 +663,13 @@ state.
      - High
      - The filter RAM reads one set and writes another in every cycle.
      - ``coh_measure`` (four hosts reading shared lines with RD_REQ only, on
-       lines of their own and on the same lines, and the idle read). The idle
-       read passes at 46 cycles. The test fails on the share: 75.3% of the
-       memory bandwidth on own lines and 73.7% on the same lines, against 80%.
-       The same read-only load on private extents, printed by the test, reaches
-       73.5%, so the filter is not the limit
+       lines of their own and on the same lines, and the idle read). It
+       passes: 46 cycles, and 83.7% of the memory bandwidth on own lines and
+       80.3% on the same lines, against 80%. The limit had been the read data
+       link, where the four packers' in-order reads of the read return buffers
+       collided and a flit whose lines came late went out idle. The packer
+       now keeps four flit buffers and spreads its buffer reads over the
+       ports
    * - S6
      - A member's link retrains for 2,000 cycles while a snoop of it waits,
        and a snoop timer that ran through the retrain fail-stops a healthy

@@ -58,7 +58,19 @@ COVERAGE_SKIP += --skip-test link_bad_host_malformed_s41 --skip-test link_bad_ho
 	--skip-test link_starve_one_s77 --skip-test link_starve_one_s78 \
 	--skip-test link_greedy_readers_s75 --skip-test link_greedy_readers_s76 \
 	--skip-test mem_one_host_s7 --skip-test mem_four_hosts_s11 \
-	--skip-test coh_use_s92 --skip-test coh_use_s93
+	--skip-test coh_use_s92 --skip-test coh_use_s93 \
+	--skip-test coh_crash_dirty_s132 --skip-test coh_crash_dirty_s133 \
+	--skip-test coh_leave_rejoin_s135 --skip-test coh_leave_rejoin_s136 \
+	--skip-test coh_misbehave_s138 --skip-test coh_misbehave_s139 \
+	--skip-test coh_retrain_member_s141 --skip-test coh_retrain_member_s142 \
+	--skip-test coh_model_crash_queued_s144 --skip-test coh_model_crash_queued_s145 \
+	--skip-test coh_model_crash_writeback_s147 --skip-test coh_model_crash_writeback_s148 \
+	--skip-test coh_model_leave_snoop_s150 --skip-test coh_model_leave_snoop_s151 \
+	--skip-test coh_model_leave_last_writeback_s153 --skip-test coh_model_leave_last_writeback_s154
+
+# The use case with leaves at two sets a slice needs a build of its own, as the
+# other reduced filter sizes above
+COVERAGE_SKIP += --skip-test coh_use_leave_small_filter
 
 coverage: cases
 	@command -v $(VERILATOR_COVERAGE) >/dev/null || { echo "coverage: $(VERILATOR_COVERAGE) not found"; exit 1; }

@@ -121,8 +121,13 @@ took about 2,000 s of processor together. They are the seeds 41 and 42 of
 ``link_bad_host_malformed``, 31 and 32 of ``link_starve`` and
 ``link_starve_cap``, 72, 73, 77 and 78 of ``link_starve_one``, 75 and 76 of
 ``link_greedy_readers``, ``mem_one_host_s7``, ``mem_four_hosts_s11``, and
-92 and 93 of ``coh_use``. Each of them runs in the simulator under ``make
-test``, and the first seed of each stays in the coverage run.
+92 and 93 of ``coh_use``, and the second and third seeds of the leave and
+crash tests (``coh_crash_dirty``, ``coh_leave_rejoin``, ``coh_misbehave``,
+``coh_retrain_member`` and the four ``coh_model_crash_*`` and
+``coh_model_leave_*`` tests). Each of them runs in the simulator under
+``make test``, and the first seed of each stays in the coverage run.
+``coh_use_leave_small_filter`` is left out as the other runs at two sets a
+slice are.
 
 Builds and scheduling
 ---------------------

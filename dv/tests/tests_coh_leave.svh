@@ -22,43 +22,56 @@ localparam int LEAVE_DIRTY = 4;
 
 // Expected checker reports, taken off the count once each is seen
 int leave_found_before[CK_KINDS];
-int leave_errors_before;
 
-// Keep the model in step with a leave
-function automatic void leave_model_start(int host, int slot);
-  model.share[coh_slot_dev[slot]].leaving[host] = 1;
+// Checker poison counts at the snapshot
+longint leave_required_before;
+longint leave_written_before;
+
+// The last member's zero-fill may start before a poll sees its leave end, while the checker still sees
+// the extent shared. Kept at each UNMAP: CK_WRITE count and the extent's lines that the checker holds zero.
+int leave_write_reports;
+bit leave_zero_lines[longint];
+
+function automatic bit leave_line_zero(longint line);
+  return coh.memory.exists(line) && coh.memory[line] == '0;
 endfunction
 
-function automatic void leave_model_end(int host, int slot);
-  int device_extent = coh_slot_dev[slot];
-  int index = coh_index(host, slot);
-  model.share[device_extent].members[host] = 0;
-  model.share[device_extent].leaving[host] = 0;
-  model.table_entry[host][index].valid = 0;
-  model.table_entry[host][index].shared = 0;
-  if (model.share[device_extent].members == 0) begin
-    model.owner[device_extent].state = XS_ZEROING;
-    model.shared_entries--;
+function automatic void leave_note_unmap(int slot);
+  int shift = model.extent_log2 - 6;
+  leave_write_reports = coh.found[CK_WRITE];
+  leave_zero_lines.delete();
+  foreach (coh.memory[line])
+    if ((line >> shift) == coh_slot_dev[slot] && leave_line_zero(line)) leave_zero_lines[line] = 1;
+endfunction
+
+// At the end of the last member's leave, a CK_WRITE since its UNMAP must be a zero write of the extent
+function automatic void leave_take_zero_fill(int host, int slot);
+  int shift = model.extent_log2 - 6;
+  int reports = coh.found[CK_WRITE] - leave_write_reports;
+  int zeroed = 0;
+  foreach (coh.memory[line])
+    if ((line >> shift) == coh_slot_dev[slot] && leave_line_zero(line) && !leave_zero_lines.exists(line)) zeroed++;
+  if (reports == 0) return;
+  progress($sformatf("host %0d: %0d CK_WRITE reports during the last leave, %0d lines of the extent zero-filled",
+                     host, reports, zeroed));
+  if (reports > zeroed) begin
+    fail($sformatf("host %0d: %0d CK_WRITE reports during the last leave, only %0d zero-filled lines explain them",
+                   host, reports, zeroed));
+    return;
   end
-  coh_cache(host).remove_member(index);
+  coh.found[CK_WRITE] -= reports;
+  coh.errors -= reports;
+endfunction
+
+// The test's own membership record of a slot
+function automatic void leave_forget_member(int host, int slot);
+  coh_cache(host).remove_member(coh_index(host, slot));
   coh_slot_members[slot][host] = 0;
 endfunction
 
-// The checker is not told of fail-stops. A failed member lost every line and every snoop at its fresh
-// bring-up, so drop them from the checker's view once its port is FAILED.
-function automatic void leave_forget_failed_host(int host);
-  foreach (coh.view[line]) begin
-    coh.view[line].state[host] = HOLD_I;
-    coh.view[line].recorded[host] = 0;
-    coh.view[line].read_out[host] = 0;
-  end
-  for (int id = 0; id < TB_SNOOP_IDS; id++) coh.snoop_out[host][id] = 0;
-endfunction
-
-// The zero-fill after the last member's leave starts before a poll can see the end, so take the extent out of
-// the checker's shared lines at that member's UNMAP. The next owner's reads check the zeros instead.
-function automatic void leave_model_closing(int slot);
-  model.owner[coh_slot_dev[slot]].state = XS_ZEROING;
+// A member's port reads FAILED: tell the checker, with the cycle it stopped transmitting
+function automatic void leave_host_failed(int host, longint stop);
+  coh.host_failed(host, stop);
 endfunction
 
 // Read EXT_MEMBERh of a slot's extent
@@ -76,6 +89,8 @@ task automatic leave_unmap(int host, int slot, output bit accepted);
   bit member;
   bit leaving;
   longint start = cycle;
+  model.begin_unmap(host, coh_index(host, slot));
+  leave_note_unmap(slot);
   apb_write(REG_EXT_HOST, 32'(host));
   apb_write(REG_EXT_INDEX, 32'(coh_index(host, slot)));
   apb_write(REG_EXT_DEV, 32'(coh_slot_dev[slot]));
@@ -85,16 +100,17 @@ task automatic leave_unmap(int host, int slot, output bit accepted);
     if (cycle - start > LEAVE_WAIT) begin
       fail($sformatf("UNMAP of member host %0d of extent %0d still busy", host, coh_slot_dev[slot]));
       accepted = 0;
+      model.end_unmap(host, coh_index(host, slot), 0);
       return;
     end
   end while (status & EXT_STATUS_BUSY);
   accepted = status[2:1] == 2'(EXT_RESULT_OK);
+  model.end_unmap(host, coh_index(host, slot), accepted);
   if (!accepted) begin
     fail($sformatf("UNMAP of member host %0d of extent %0d: RESULT %0d, expected OK", host, coh_slot_dev[slot],
                    status[2:1]));
     return;
   end
-  leave_model_start(host, slot);
   leave_member_reg(host, slot, member, leaving);
   if (member && !leaving) fail($sformatf("host %0d: EXT_MEMBER shows a member, not LEAVING, after its UNMAP", host));
 endtask
@@ -120,7 +136,11 @@ task automatic leave_wait_end(int host, int slot, longint started, output longin
   end
   if (leaving) fail($sformatf("host %0d: EXT_MEMBER reads LEAVING without MEMBER", host));
   cycles = cycle - started;
-  leave_model_end(host, slot);
+  if ($countones(model.share[coh_slot_dev[slot]].members) == 1 && model.share[coh_slot_dev[slot]].members[host])
+    leave_take_zero_fill(host, slot);
+  model.end_leave(host, coh_index(host, slot));
+  coh.leave_ended(host, coh_slot_dev[slot]);
+  leave_forget_member(host, slot);
 endtask
 
 // Join a slot again as a read-write member
@@ -131,7 +151,20 @@ task automatic leave_rejoin(int host, int slot);
 endtask
 
 task automatic leave_snapshot();
-  coh_snapshot_checker(leave_found_before, leave_errors_before);
+  coh_snapshot_checker(leave_found_before);
+  leave_required_before = coh.poisons_required;
+  leave_written_before = coh.poisons_written + coh.poisons_withdrawn;
+endtask
+
+// Poisoned writes that the checker required since the snapshot, and that came, at least and at most
+task automatic leave_check_poisons(longint least, longint most, string what);
+  longint required = coh.poisons_required - leave_required_before;
+  longint written = coh.poisons_written + coh.poisons_withdrawn - leave_written_before;
+  progress($sformatf("%s: %0d poisoned writes required by the checker, %0d written", what, required, written));
+  if (required < least || required > most)
+    fail($sformatf("%s: the checker required %0d poisoned writes, expected %0d to %0d", what, required, least, most));
+  if (written != required)
+    fail($sformatf("%s: %0d of %0d required poisoned writes came", what, written, required));
 endtask
 
 // Take off the checker reports that a case makes on purpose, and fail on any other
@@ -222,6 +255,7 @@ task automatic leave_restart_member(int host, longint stop, string what, output 
   if (status[16] || status[17])
     fail($sformatf("%s: restart of host %0d accepted while COH_HOST_STATUS reads %h", what, host, status));
   refused_cycles = cycle - stop;
+  coh.host_restarted(host);
   progress($sformatf("%s: restart of host %0d accepted %0d cycles after the fail-stop, after %0d refusals", what,
                      host, refused_cycles, refusals));
 endtask
@@ -388,7 +422,6 @@ task automatic test_coh_leave_rejoin();
     bit accepted;
     longint cycles;
     longint start = cycle;
-    if (h == 0) leave_model_closing(slot);
     leave_unmap(h, slot, accepted);
     if (!accepted) break;
     leave_wait_end(h, slot, start, cycles);
@@ -566,7 +599,7 @@ task automatic test_coh_crash_dirty();
         for (int k = 0; k < 3; k++) late_reads[k] = coh_cache(0).post_raw(TB_OP_RD_REQ, coh_line(0, slot, 5 + k));
         repeat (100) @(posedge clk);
         link_expect_failed(1, LINK_REASON_MALFORMED);
-        leave_forget_failed_host(1);
+        leave_host_failed(1, stop);
         `JPM_LEAVE_DO(1, flush_requests())
         model.abandon_host(1);
         link_wait_down(1, 2000);
@@ -631,8 +664,8 @@ task automatic test_coh_crash_dirty();
   begin
     int expected[CK_KINDS];
     foreach (expected[k]) expected[k] = 0;
-    expected[CK_WRITE] = CRASH_LINES;
     leave_accept_reports(expected, "crash");
+    leave_check_poisons(CRASH_LINES, CRASH_LINES, "crash");
   end
 endtask
 
@@ -656,7 +689,7 @@ task automatic leave_answer_stop(int host, longint started, int reason, string w
   end
   repeat (100) @(posedge clk);
   link_expect_failed(host, reason);
-  leave_forget_failed_host(host);
+  leave_host_failed(host, stop);
   coh_fail_count(host, stops_after);
   if (stops_after != stops_before + 1)
     fail($sformatf("%s: FAIL_STOPS of host %0d went from %0d to %0d", what, host, stops_before, stops_after));
@@ -664,14 +697,13 @@ task automatic leave_answer_stop(int host, longint started, int reason, string w
   model.abandon_host(host);
 endtask
 
-// The block drops snoop data that a sharer sends, so the checker must not wait for it to reach memory. Mark
-// the checker's copy optional as soon as the answer is seen.
-task automatic leave_forget_sharer_data(longint line, int host, int max_cycles);
+// The block drops snoop data that a sharer sends, which the checker does not know, and its fail-stop
+// comes too late to make the data optional before the next read. Mark it optional once seen.
+task automatic leave_see_sharer_data(longint line, int host, int max_cycles);
   for (int waited = 0; waited < max_cycles; waited++) begin
     if (coh.pending.exists(line)) begin
-      foreach (coh.pending[line][k]) begin
-        if (coh.pending[line][k].host == host && coh.pending[line][k].kind == HW_SNOOP &&
-            !coh.pending[line][k].optional) begin
+      for (int k = 0; k < coh.pending[line].size(); k++) begin
+        if (coh.pending[line][k].host == host && coh.pending[line][k].kind == HW_SNOOP) begin
           coh.pending[line][k].optional = 1;
           return;
         end
@@ -744,7 +776,7 @@ task automatic test_coh_misbehave();
       progress("host 2 answers the snoop of line 1, which it holds S, with BI_RSP_DATA");
       coh_cache(2).shared_data_answers = 1;
       fork
-        leave_forget_sharer_data(coh_device_line(slot, 1), 2, 5000);
+        leave_see_sharer_data(coh_device_line(slot, 1), 2, 5000);
       join_none
       started = cycle;
       good.own_load_pct = 100;
@@ -777,7 +809,7 @@ task automatic test_coh_misbehave();
                            stop - snoop_pin, low, high, COH_TIMEOUT_MARGIN));
           repeat (100) @(posedge clk);
           link_expect_failed(3, COH_REASON_SNOOP_TIMEOUT);
-          leave_forget_failed_host(3);
+          leave_host_failed(3, stop);
           `JPM_LEAVE_DO(3, flush_requests())
           model.abandon_host(3);
           coh_wait_op(0, id, 20000, "host 0 RD_OWN of line 2");
@@ -803,8 +835,8 @@ task automatic test_coh_misbehave();
     int expected[CK_KINDS];
     foreach (expected[k]) expected[k] = 0;
     expected[CK_ANSWER] = 2;
-    expected[CK_WRITE] = 1;
     leave_accept_reports(expected, "misbehaving members");
+    leave_check_poisons(1, 1, "misbehaving members");
   end
 endtask
 
@@ -917,7 +949,7 @@ task automatic leave_recover(int host, longint stop, string what);
   longint refused_cycles;
   longint waited;
   repeat (100) @(posedge clk);
-  leave_forget_failed_host(host);
+  leave_host_failed(host, stop);
   `JPM_LEAVE_DO(host, flush_requests())
   model.abandon_host(host);
   link_wait_down(host, 2000);
@@ -989,8 +1021,8 @@ task automatic test_coh_model_crash_queued();
   begin
     int expected[CK_KINDS];
     foreach (expected[k]) expected[k] = 0;
-    expected[CK_WRITE] = 2 * poison_lines.size();
     leave_accept_reports(expected, "crash with accesses queued");
+    leave_check_poisons(poison_lines.size(), poison_lines.size(), "crash with accesses queued");
   end
 endtask
 
@@ -1054,8 +1086,8 @@ task automatic test_coh_model_crash_writeback();
   begin
     int expected[CK_KINDS];
     foreach (expected[k]) expected[k] = 0;
-    expected[CK_WRITE] = poisoned;
     leave_accept_reports(expected, "crash after a write-back");
+    leave_check_poisons(0, poisoned, "crash after a write-back");
   end
 endtask
 
@@ -1174,7 +1206,6 @@ task automatic test_coh_model_leave_last_writeback();
     end
     last.set_answer_delay(50 * round, 50 * round);
     start = cycle;
-    leave_model_closing(slot);
     leave_unmap(1, slot, accepted);
     if (!accepted) break;
     repeat (10 * round) @(posedge clk);

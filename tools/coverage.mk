@@ -72,6 +72,11 @@ COVERAGE_SKIP += --skip-test link_bad_host_malformed_s41 --skip-test link_bad_ho
 # other reduced filter sizes above
 COVERAGE_SKIP += --skip-test coh_use_leave_small_filter
 
+# The leave test of 100 rounds and the crash test with its long windows take
+# 500 to 800 s of processor each. The leave and crash paths run in this run
+# through coh_use_leave and the coh_model_leave_* and coh_model_crash_* tests.
+COVERAGE_SKIP += --skip-test coh_leave_rejoin --skip-test coh_crash_dirty
+
 coverage: cases
 	@command -v $(VERILATOR_COVERAGE) >/dev/null || { echo "coverage: $(VERILATOR_COVERAGE) not found"; exit 1; }
 	$(PYTHON) scripts/run_coverage.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \

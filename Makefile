@@ -20,6 +20,9 @@ include tools/coverage.mk
 .DEFAULT_GOAL := all
 
 JOBS    ?= $(shell nproc)
+# Wall-clock limit of one test run. The leave test of 100 rounds takes about
+# 800 s of processor, and a loaded machine can double its wall time.
+TEST_TIMEOUT ?= 3600
 RTL_F    = rtl/jpm.f
 TOP      = jpm_top
 
@@ -51,7 +54,8 @@ $(PYTHON_READY): scripts/requirements.txt
 	touch $@
 
 test: cases
-	$(PYTHON) scripts/run_tests.py --sim "$(SIM)" --random-fmt "$(SIM_RANDOM_FMT)" --build $(BUILD)/test --jobs $(JOBS)
+	$(PYTHON) scripts/run_tests.py --sim "$(SIM)" --random-fmt "$(SIM_RANDOM_FMT)" --build $(BUILD)/test --jobs $(JOBS) \
+		--timeout $(TEST_TIMEOUT)
 
 elab:
 	@echo "elab: synthesis lint of $(TOP)"

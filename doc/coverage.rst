@@ -127,7 +127,10 @@ crash tests (``coh_crash_dirty``, ``coh_leave_rejoin``, ``coh_misbehave``,
 ``coh_model_leave_*`` tests). Each of them runs in the simulator under
 ``make test``, and the first seed of each stays in the coverage run.
 ``coh_use_leave_small_filter`` is left out as the other runs at two sets a
-slice are.
+slice are. ``coh_leave_rejoin`` and ``coh_crash_dirty`` are left out because
+each takes 500 to 800 s of processor in the simulator. The leave and crash
+paths run in the coverage run through ``coh_use_leave`` and the
+``coh_model_leave_*`` and ``coh_model_crash_*`` tests.
 
 Builds and scheduling
 ---------------------

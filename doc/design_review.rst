@@ -618,9 +618,9 @@ state.
        answered without data and first poisons the line if that host was
        exclusive.
      - ``model/coh_msg.m`` run with a crash, ``coh_model_crash_queued`` and
-       ``coh_crash_exclusive`` (use case 7 with a read and a full write of the
-       crashed host's exclusive line already queued). The two tests are not
-       written yet, because this version has no fail-stop sweep
+       ``coh_crash_dirty`` (use case 7 with reads and full writes of the
+       crashed host's exclusive dirty lines already queued). Both pass on
+       three seeds
    * - S3
      - After the UNMAP of member A, A evicts its dirty exclusive line X and
        sends WB X, which gets ERROR as an access after the UNMAP. A frees
@@ -631,9 +631,8 @@ state.
        still handled by the rule table, and every other access gets ERROR.
        The leave sweep also runs through sweep trackers.
      - ``model/coh_msg.m`` run with a leave, ``coh_model_leave_writeback`` and
-       ``coh_leave_writeback`` (use case 8 with write-backs sent after the
-       UNMAP). The two tests are not written yet, because this version refuses
-       the UNMAP of a member
+       ``coh_leave_rejoin`` (100 leaves and rejoins under traffic, with
+       write-backs sent after each UNMAP). Both pass on three seeds
    * - S4
      - Way 3 of a full set holds V and becomes the victim for X's miss.
        B's WB V, ahead of the eviction tracker, frees the entry, and C's
@@ -677,8 +676,8 @@ state.
      - Low
      - The snoop timer counts only while the snooped port's flit layer
        runs, as the starve timer does.
-     - ``coh_snoop_retrain``, not written yet, because this version has no
-       snoop timeout
+     - ``coh_retrain_member`` (a retrain in the middle of snoops with a small
+       ``SNOOP_TIMEOUT``). It passes on three seeds
    * - S7
      - A snoop limit of 128 does not fit the seven free bits of the
        training control word.
@@ -707,8 +706,8 @@ state.
      - Low
      - The tracker removes its own grant at the head of its line and
        retires without a response.
-     - ``model/coh_msg.m`` run with a crash, ``coh_requester_crash``. The test
-       is not written yet, because this version has no fail-stop sweep
+     - ``model/coh_msg.m`` run with a crash, ``trk_ungrant`` and
+       ``trk_ungrant_s2`` (unit). They pass
    * - S10
      - A MAP of a host that is still LEAVING the same extent gives it a
        second place, and the end of the old leave then removes the new
@@ -749,9 +748,8 @@ state.
      - High
      - A tracker that has passed the filter carries out its memory
        operation whatever happens to its requester's port.
-     - ``model/coh_msg.m`` run with a crash, ``coh_model_crash_writeback`` and
-       ``coh_requester_crash``. The two tests are not written yet, because this
-       version has no fail-stop sweep
+     - ``model/coh_msg.m`` run with a crash, ``coh_model_crash_writeback``. It
+       passes on three seeds
    * - S14
      - A member fail-stops after answering a snoop with data that is still
        in its write data buffer, and its restart resets the buffer before

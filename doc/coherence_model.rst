@@ -437,7 +437,7 @@ Tests from the counterexamples
        of X from the others wait in X's chain. The read returns POISON, the
        merge completes with ERROR and the full write's value survives
    * - Write-back after UNMAP
-     - ``coh_model_leave_writeback``
+     - ``coh_model_leave_last_writeback``, ``coh_leave_rejoin``
      - A leaving host writes back a dirty line after its UNMAP, and the
        others read its data
    * - Reader of the victim line ahead of the eviction

@@ -630,7 +630,7 @@ state.
      - The member is LEAVING until its leave ends. Its WB to the extent is
        still handled by the rule table, and every other access gets ERROR.
        The leave sweep also runs through sweep trackers.
-     - ``model/coh_msg.m`` run with a leave, ``coh_model_leave_writeback`` and
+     - ``model/coh_msg.m`` run with a leave, ``coh_model_leave_last_writeback`` and
        ``coh_leave_rejoin`` (100 leaves and rejoins under traffic, with
        write-backs sent after each UNMAP). Both pass on three seeds
    * - S4

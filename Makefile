@@ -54,7 +54,7 @@ $(PYTHON_READY): scripts/requirements.txt
 	touch $@
 
 test: cases
-	$(PYTHON) scripts/run_tests.py --sim "$(SIM)" --random-fmt "$(SIM_RANDOM_FMT)" --build $(BUILD)/test --jobs $(JOBS) \
+	$(PYTHON) scripts/run_tests.py --sim "$(SIM) $(SIM_TEST_OPTS)" --random-fmt "$(SIM_RANDOM_FMT)" --build $(BUILD)/test --jobs $(JOBS) \
 		--timeout $(TEST_TIMEOUT)
 
 elab:

@@ -344,6 +344,7 @@ module jpm_top
       .o_coh_clear      (coh_clear),
       .o_shx            (shx),
       .o_shx_used       (shx_used),
+      .i_port_enable    (cfg.port_enable),
       .i_fail_stop      (fail_stop),
       .o_sweep_valid    (sweep_valid),
       .o_sweep_host     (sweep_host),

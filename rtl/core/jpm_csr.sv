@@ -142,6 +142,10 @@ module jpm_csr
   logic [NUM_HOSTS-1:0][3:0] restart_reason;
   logic [NUM_HOSTS-1:0] coh_busy;
 
+  // Ports whose ENABLE may not be cleared
+  host_mask_t member_any;
+  logic [NUM_HOSTS-1:0] enable_hold;
+
   // Error queues
   err_rec_t [QUEUES-1:0] queue_head;
   qcnt_t [QUEUES-1:0] queue_count;
@@ -175,6 +179,7 @@ module jpm_csr
       .o_queue_sel      (queue_sel),
       .o_queue_offset   (queue_offset),
       .i_link_status    (i_link_status),
+      .i_enable_hold    (enable_hold),
       .i_prbs_count     (i_prbs_count),
       .i_restart_result (restart_result_r),
       .i_restart_reason (restart_reason_r),
@@ -235,6 +240,20 @@ module jpm_csr
       .o_cmd_last_op    (cmd_last_op),
       .o_cmd_last_shared(cmd_last_shared)
   );
+
+  // Keep the port of a member enabled unless it has failed. A MAP with SHARED that is still
+  // busy counts, because it checks ENABLE before it makes the host a member.
+  always_comb begin
+    member_any = '0;
+    for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
+      if (i_shx[entry].valid) member_any |= i_shx[entry].member;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_HOSTS; p++) begin : g_enable_hold
+    assign enable_hold[p] = i_link_status[p].state != LS_FAILED && (member_any[p] ||
+        (o_cmd_valid && o_cmd.op == XC_MAP && o_cmd.shared && o_cmd.host == HOST_W'(p)));
+  end
 
   // Restart a fail-stopped port whose host holds nothing, snoop data included. A member's
   // port also waits for its fail-stop sweep, so that the filter no longer names it.

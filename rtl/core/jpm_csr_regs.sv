@@ -35,6 +35,7 @@ module jpm_csr_regs
 
     // Ports
     input link_status_t [NUM_HOSTS-1:0]                                      i_link_status,
+    input logic         [NUM_HOSTS-1:0]                                      i_enable_hold,
     input logic         [NUM_HOSTS-1:0][    NUM_LANES-1:0][PRBS_COUNT_W-1:0] i_prbs_count,
     input logic         [NUM_HOSTS-1:0][              1:0]                   i_restart_result,
     input logic         [NUM_HOSTS-1:0][              3:0]                   i_restart_reason,
@@ -364,7 +365,8 @@ module jpm_csr_regs
       cfg_r.snoop_timeout   <= 16'd16;
     end else if (write) begin
       if (port_hit && port_offset == P_CTRL) begin
-        cfg_r.port_enable[port_sel] <= i_pwdata[0];
+        cfg_r.port_enable[port_sel] <= i_pwdata[0] ||
+            (i_enable_hold[port_sel] && cfg_r.port_enable[port_sel]);
       end
       case (paddr_r)
         A_ARB_WEIGHT: cfg_r.arb_weight <= i_pwdata[4*NUM_SRC-1:0];
@@ -394,5 +396,8 @@ module jpm_csr_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> i_paddr == paddr_r);
   a_pready_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
+  a_member_enable_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ($past(cfg_r.port_enable) & $past(i_enable_hold) & ~cfg_r.port_enable) == '0);
 
 endmodule

@@ -57,6 +57,8 @@ module jpm_dec
     output logic                         o_coh_clear,
     output shx_entry_t [SHX_ENTRIES-1:0] o_shx,
     output logic       [            6:0] o_shx_used,
+    // ENABLE of each port, which MAP with SHARED needs
+    input  logic       [NUM_HOSTS-1:0]   i_port_enable = '1,
 
     // Sweeps of the filter, run by jpm_coh one at a time
     input  logic     [NUM_HOSTS-1:0] i_fail_stop = '0,
@@ -177,6 +179,7 @@ module jpm_dec
   logic [NUM_HOSTS-1:0] leave_draining;
   logic [NUM_HOSTS-1:0] leave_start;
   logic [NUM_HOSTS-1:0] leave_quiet;
+  logic [NUM_HOSTS-1:0] leave_running;
   logic [NUM_HOSTS-1:0] host_end_req;
   logic [NUM_HOSTS-1:0] host_end_ack;
   logic [NUM_HOSTS-1:0] host_end_ok;
@@ -239,6 +242,7 @@ module jpm_dec
         .i_shx      (shx_r),
         .i_shx_free (shx_free_r),
         .i_coh_lost (i_coh_lost || i_coh_clearing || clear_sent_r),
+        .i_port_enable(i_port_enable[h]),
         .i_cmd_req  (host_cmd_req[h]),
         .i_cmd      (i_cmd),
         .o_cmd_ack  (host_cmd_ack[h]),
@@ -246,6 +250,7 @@ module jpm_dec
         .o_cmd_rw   (host_cmd_rw[h]),
         .i_leave_active(leave_active[h]),
         .i_leave_shx(leave_shx_r[h]),
+        .i_leave_swept(end_waiting[h]),
         .o_leave_quiet(leave_quiet[h]),
         .i_end_req  (host_end_req[h]),
         .i_end_index(shx_r[leave_shx_r[h]].index[h]),
@@ -563,6 +568,7 @@ module jpm_dec
     assign leave_active[h] = leave_step_r[h] != LV_IDLE;
     assign leave_draining[h] = leave_step_r[h] == LV_DRAIN;
     assign end_waiting[h] = leave_step_r[h] == LV_END;
+    assign leave_running[h] = sweep_run_r && sweep_head.leave && sweep_head.host == HOST_W'(h);
 
     // A leave while coherence is lost needs no sweep, because the filter answers nothing
     assign sweep_leave_new[h] = i_drain_done[h] && leave_draining[h] && !i_coh_lost;
@@ -585,7 +591,7 @@ module jpm_dec
             end
           end
           LV_SWEEP: begin
-            if (sweep_pop && sweep_head.leave && sweep_head.host == HOST_W'(h)) begin
+            if (leave_running[h] ? sweep_pop : i_coh_lost) begin
               leave_step_r[h] <= LV_END;
             end
           end
@@ -618,8 +624,9 @@ module jpm_dec
   end
 
   assign fail_new = i_fail_stop & ~fail_seen_r;
-  // A fail-stop sweep already waiting covers a second fail-stop of the host
-  assign sweep_fail_new = fail_new & member_any_r & ~fail_queued;
+  // A fail-stop sweep already waiting covers a second fail-stop of the host. While coherence
+  // is lost no sweep is queued, because the filter is cleared before it is used again.
+  assign sweep_fail_new = fail_new & member_any_r & ~fail_queued & {NUM_HOSTS{!i_coh_lost}};
 
   // Queue sweeps in the order started, leaves first within a cycle. A host has at most one
   // leave sweep and one fail-stop sweep waiting or running, so the queue never fills.
@@ -648,6 +655,10 @@ module jpm_dec
           count = count + 1'b1;
         end
       end
+      // Drop every waiting sweep once coherence is lost, and let a running one end
+      if (i_coh_lost) begin
+        count = SWEEP_CNT_W'(sweep_run_r && !sweep_pop);
+      end
       sweep_count_r <= count;
       if (sweep_pop) begin
         sweep_head_r <= sweep_head_r + 1'b1;
@@ -659,7 +670,7 @@ module jpm_dec
   end
 
   // Offer the oldest sweep once the one before it is done
-  assign o_sweep_valid = i_rst_n && sweep_count_r != '0 && !sweep_run_r;
+  assign o_sweep_valid = i_rst_n && sweep_count_r != '0 && !sweep_run_r && !i_coh_lost;
   assign o_sweep_host  = sweep_head.host;
   assign o_sweep_leave = sweep_head.leave;
   assign o_sweep_shx   = sweep_head.shx;
@@ -891,9 +902,12 @@ module jpm_dec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_done |-> sweep_run_r);
   a_sweep_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_sweep_valid && !i_sweep_ready |=> o_sweep_valid && $stable(
+      o_sweep_valid && !i_sweep_ready |=> i_coh_lost || o_sweep_valid && $stable(
       {o_sweep_host, o_sweep_leave, o_sweep_shx}
   ));
+  a_no_sweep_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_coh_lost |=> sweep_count_r <= SWEEP_CNT_W'(sweep_run_r));
   a_leave_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) leave_shx_bad == '0);
   a_end_between_commands :

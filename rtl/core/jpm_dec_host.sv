@@ -30,6 +30,8 @@ module jpm_dec_host
     input shx_entry_t [SHX_ENTRIES-1:0] i_shx,
     input logic                         i_shx_free,
     input logic                         i_coh_lost,
+    // ENABLE of this host's port
+    input logic                         i_port_enable,
 
     // MAP or UNMAP of this host
     input  logic     i_cmd_req,
@@ -42,6 +44,7 @@ module jpm_dec_host
     // invalid
     input  logic     i_leave_active,
     input  shx_idx_t i_leave_shx,
+    input  logic     i_leave_swept,
     output logic     o_leave_quiet,
     input  logic     i_end_req,
     input  ext_idx_t i_end_index,
@@ -151,6 +154,7 @@ module jpm_dec_host
   ext_idx_t s2_shx_dev_r;
   logic s2_shx_rw_r;
   logic s2_shx_leaving_r;
+  logic s2_shx_swept_r;
   logic s2_member;
   logic s2_rebuilt;
   req_op_e s2_private_op;
@@ -380,6 +384,7 @@ module jpm_dec_host
       s2_shx_dev_r     <= match_dev;
       s2_shx_rw_r      <= match_rw;
       s2_shx_leaving_r <= match_leaving;
+      s2_shx_swept_r   <= match_leaving && i_leave_swept && match_shx == i_leave_shx;
     end
   end
 
@@ -445,6 +450,10 @@ module jpm_dec_host
         s2_err = DE_LEAVING;
       end else if (s2_req_r.op != REQ_RD && !s2_shx_rw_r) begin
         s2_err = DE_READONLY;
+      end else if (s2_shx_swept_r) begin
+        // The sweep has taken the host out of every entry of the extent, so the WB is
+        // stale. It fails as for a host that is not a member and keeps the leave from waiting.
+        s2_err = DE_OWNER;
       end
     end else if (s2_is_write && !s2_entry_r.rw) begin
       s2_err = DE_READONLY;
@@ -623,7 +632,7 @@ module jpm_dec_host
   assign cmd_owner = s2_cand_r[i_cmd.dev[INDEX_W-1:GROUP_W]];
   // A member's entry with a double-bit error is not free, because it will be rebuilt
   assign map_entry_free = !read_entry.valid || (read_ded && !match_any);
-  assign map_shared_ok = !i_coh_lost && ((cmd_owner.state == XS_CLEAN && i_shx_free) ||
+  assign map_shared_ok = !i_coh_lost && i_port_enable && ((cmd_owner.state == XS_CLEAN && i_shx_free) ||
       (cmd_owner.state == XS_SHARED && !i_shx[cmd_owner.index[SHX_IDX_W-1:0]].member[HOST]));
   assign map_ok = is_map && map_entry_free &&
       (i_cmd.shared ? map_shared_ok : cmd_owner.state == XS_CLEAN);
@@ -719,8 +728,10 @@ module jpm_dec_host
   end
 
   // Find the leaving extent in the two stages
-  assign leave_s1 = s1_valid_r && s1_lookup_r && match_any && match_shx == i_leave_shx;
-  assign leave_s2 = s2_valid_r && s2_lookup_r && s2_hit_r && s2_shx_r == i_leave_shx;
+  assign leave_s1 = s1_valid_r && s1_lookup_r && match_any && match_shx == i_leave_shx &&
+      !i_leave_swept;
+  assign leave_s2 = s2_valid_r && s2_lookup_r && s2_hit_r && s2_shx_r == i_leave_shx &&
+      !s2_shx_swept_r;
   assign o_leave_quiet = i_leave_active && !leave_s1 && !leave_s2 && leave_count_r == '0 &&
       leave_recent_r == '0;
 
@@ -792,6 +803,9 @@ module jpm_dec_host
   a_shared_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_push && out_data.shared |-> !out_data.drain && out_data.err == DE_NONE && s2_member);
+  a_swept_wb_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_push && s2_lookup_r && s2_shx_swept_r |-> !out_data.shared);
   a_end_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       end_state_r != ES_IDLE |-> cmd_state_r == HC_IDLE && !i_cmd_req);

@@ -1083,6 +1083,131 @@ module tb_csr;
     if (irq_host != 0) fail("interrupt after reset");
   endtask
 
+  // ENABLE of a member's port, kept set unless the port has failed
+  task automatic test_port_enable();
+    bit [NUM_HOSTS-1:0] enable_model;
+    bit busy_model;
+    bit busy_map_shared;
+    int busy_host;
+    int kept;
+    int cleared;
+    $display("ENABLE of a host that is no member clears");
+    init_done = 1'b1;
+    for (int port = 0; port < NUM_HOSTS; port++) link_status[port].state = LS_ACTIVE;
+    write_reg(port_base(1) + 4, 0);
+    expect_reg(port_base(1) + 4, 0, "PORT_CTRL of a host that is no member");
+    write_reg(port_base(1) + 4, 1);
+    $display("ENABLE of a member, LEAVING or not, stays set");
+    shx[9].valid = 1'b1;
+    shx[9].member = 4'b0010;
+    write_reg(port_base(1) + 4, 0);
+    expect_reg(port_base(1) + 4, 1, "PORT_CTRL of a member");
+    if (cfg.port_enable !== 4'b1111) fail("a member's port disabled");
+    shx[9].leaving = 4'b0010;
+    write_reg(port_base(1) + 4, 0);
+    expect_reg(port_base(1) + 4, 1, "PORT_CTRL of a LEAVING member");
+    $display("an entry not in use holds nothing");
+    shx[9].valid = 1'b0;
+    write_reg(port_base(1) + 4, 0);
+    expect_reg(port_base(1) + 4, 0, "PORT_CTRL of a host in an entry not in use");
+    write_reg(port_base(1) + 4, 1);
+    shx[9].valid = 1'b1;
+    $display("a failed member's restart request clears ENABLE");
+    link_status[1].state = LS_FAILED;
+    write_reg(port_base(1) + 4, 2);
+    expect_reg(port_base(1) + 4, 0, "PORT_CTRL of a failed member after RESTART");
+    link_status[1].state = LS_DISABLED;
+    write_reg(port_base(1) + 4, 0);
+    expect_reg(port_base(1) + 4, 0, "PORT_CTRL written 0 stays 0");
+    write_reg(port_base(1) + 4, 1);
+    expect_reg(port_base(1) + 4, 1, "PORT_CTRL of a member set again");
+    link_status[1].state = LS_ACTIVE;
+    $display("a MAP with SHARED of the host that is still busy holds ENABLE");
+    write_reg(R_EXT_HOST, 3);
+    write_reg(R_EXT_CMD, 6);
+    write_reg(port_base(3) + 4, 0);
+    expect_reg(port_base(3) + 4, 1, "PORT_CTRL under a busy MAP with SHARED");
+    write_reg(port_base(0) + 4, 0);
+    expect_reg(port_base(0) + 4, 0, "PORT_CTRL of another host under the MAP");
+    cmd_done = 1'b1;
+    @(negedge clk);
+    cmd_done = 1'b0;
+    write_reg(port_base(3) + 4, 0);
+    expect_reg(port_base(3) + 4, 0, "PORT_CTRL after the MAP was refused");
+    write_reg(R_EXT_CMD, 2);
+    write_reg(port_base(3) + 4, 1);
+    write_reg(port_base(3) + 4, 0);
+    expect_reg(port_base(3) + 4, 0, "PORT_CTRL under a private MAP");
+    cmd_done = 1'b1;
+    @(negedge clk);
+    cmd_done = 1'b0;
+    for (int port = 0; port < NUM_HOSTS; port++) write_reg(port_base(port) + 4, 1);
+
+    $display("random memberships, port states, commands and writes against the model");
+    enable_model = '1;
+    busy_model = 1'b0;
+    busy_map_shared = 1'b0;
+    busy_host = 0;
+    kept = 0;
+    cleared = 0;
+    for (int step = 0; step < 400; step++) begin
+      int port;
+      int value;
+      bit hold;
+      bit member;
+      if ($urandom_range(0, 3) == 0) begin
+        random_shx();
+        for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
+          if ($urandom_range(0, 7) != 0) shx[entry].valid = 1'b0;
+        end
+      end
+      if ($urandom_range(0, 3) == 0) begin
+        for (int host = 0; host < NUM_HOSTS; host++) begin
+          link_status[host].state = $urandom_range(0, 2) == 0 ? LS_FAILED : LS_ACTIVE;
+        end
+      end
+      if (!busy_model && $urandom_range(0, 4) == 0) begin
+        int op;
+        op = $urandom_range(1, 3);
+        busy_host = $urandom_range(0, 3);
+        busy_map_shared = op == 2 && $urandom_range(0, 1) == 1;
+        write_reg(R_EXT_HOST, busy_host);
+        write_reg(R_EXT_CMD, op | (int'(busy_map_shared) << 2));
+        busy_model = 1'b1;
+      end else if (busy_model && $urandom_range(0, 3) == 0) begin
+        cmd_done = 1'b1;
+        @(negedge clk);
+        cmd_done = 1'b0;
+        busy_model = 1'b0;
+      end
+      port = $urandom_range(0, 3);
+      value = $urandom_range(0, 2) == 0 ? 1 : 0;
+      member = 1'b0;
+      for (int entry = 0; entry < SHX_ENTRIES; entry++) begin
+        if (shx[entry].valid && shx[entry].member[port]) member = 1'b1;
+      end
+      hold = link_status[port].state != LS_FAILED &&
+          (member || (busy_model && busy_map_shared && busy_host == port));
+      write_reg(port_base(port) + 4, value);
+      if (value == 0 && enable_model[port]) begin
+        if (hold) kept++;
+        else cleared++;
+      end
+      enable_model[port] = value == 1 || (hold && enable_model[port]);
+      expect_reg(port_base(port) + 4, int'(enable_model[port]), "PORT_CTRL ENABLE");
+      if (cfg.port_enable !== enable_model) begin
+        fail($sformatf("port enables %b expected %b", cfg.port_enable, enable_model));
+      end
+    end
+    if (busy_model) begin
+      cmd_done = 1'b1;
+      @(negedge clk);
+      cmd_done = 1'b0;
+    end
+    $display("%0d clears kept for members, %0d clears taken", kept, cleared);
+    if (kept < 20 || cleared < 20) fail("too few clears of either kind");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
     $display("tb_csr: test %s", test_name);
@@ -1109,6 +1234,7 @@ module tb_csr;
       "reset": test_reset();
       "shared": test_shared();
       "coh_records": test_coh_records();
+      "port_enable": test_port_enable();
       default: fail({"unknown test ", test_name});
     endcase
     finish_test();

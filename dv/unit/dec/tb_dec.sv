@@ -80,6 +80,7 @@ module tb_dec;
   logic [HOST_W-1:0] leave_query_host;
   shx_idx_t leave_query_shx;
   logic leave_busy = 1'b0;
+  logic [NUM_HOSTS-1:0] port_enable = '1;
 
   // A sweep as the filter sees it, and a tracker of a LEAVING host
   typedef struct {
@@ -129,6 +130,8 @@ module tb_dec;
   bit leave_marked[NUM_HOSTS];
   int snoop_hold_until[NUM_HOSTS];
   int snoop_hold_max = 80;
+  int sweep_hold_min = 2;
+  int sweep_hold_max = 60;
   int tracker_life_max = 40;
   model_sweep_t sweep_expect_q[$];
   model_sweep_t sweep_running;
@@ -141,6 +144,7 @@ module tb_dec;
   logic busy_d1 = 1'b0;
   logic [NUM_HOSTS-1:0] fail_prev = '0;
   int clears = 0;
+  int swept_wbs = 0;
 
   jpm_dec #(
       .EXTENT_LOG2(EXTENT_LOG2),
@@ -177,6 +181,7 @@ module tb_dec;
       .o_coh_clear      (coh_clear),
       .o_shx            (shx),
       .o_shx_used       (shx_used),
+      .i_port_enable    (port_enable),
       .i_fail_stop      (fail_stop),
       .o_sweep_valid    (sweep_valid),
       .o_sweep_host     (sweep_host),
@@ -222,6 +227,17 @@ module tb_dec;
     return -1;
   endfunction
 
+  // Whether the leave of a host has passed its sweep step. The model moves the step in an
+  // always block at the same clock edge as the caller, so the edge's own events count too.
+  function automatic bit leave_swept(int host);
+    bit own_running;
+    own_running = sweep_is_running && sweep_running.leave && sweep_running.host == host;
+    if (leave_step[host] == 3) return 1'b1;
+    if (leave_step[host] == 1) return drain_done[host] && coh_lost;
+    if (leave_step[host] == 2) return own_running ? sweep_done : coh_lost;
+    return 1'b0;
+  endfunction
+
   // Expected translation of one request against the model. A member's entry with a
   // double-bit error is rebuilt, so the caller passes rebuilt to add code 5 ahead.
   function automatic void expect_request(int host, ing_req_t request, bit rebuilt = 1'b0);
@@ -246,6 +262,10 @@ module tb_dec;
       else if (member) begin
         if (shared_model[shared_dev].leaving[host] && request.op != REQ_WB) code = DE_LEAVING;
         else if (request.op != REQ_RD && !shared_model[shared_dev].rw[host]) code = DE_READONLY;
+        else if (shared_model[shared_dev].leaving[host] && leave_swept(host)) begin
+          code = DE_OWNER;
+          swept_wbs++;
+        end
       end else if (private_op(request.op) != REQ_RD && !entry.rw) code = DE_READONLY;
       else if (owner_model[entry.dev].state != XS_OWNED || owner_model[entry.dev].host != host ||
                owner_model[entry.dev].index != index)
@@ -394,14 +414,19 @@ module tb_dec;
     forever begin
       @(negedge clk);
       if (rst_n && sweep_valid) begin
+        bit taken;
         repeat ($urandom_range(0, 4)) @(negedge clk);
         sweep_ready <= 1'b1;
+        @(posedge clk);
+        taken = sweep_valid;
         @(negedge clk);
         sweep_ready <= 1'b0;
-        repeat ($urandom_range(2, 60)) @(negedge clk);
-        sweep_done <= 1'b1;
-        @(negedge clk);
-        sweep_done <= 1'b0;
+        if (taken) begin
+          repeat ($urandom_range(sweep_hold_min, sweep_hold_max)) @(negedge clk);
+          sweep_done <= 1'b1;
+          @(negedge clk);
+          sweep_done <= 1'b0;
+        end
       end
     end
   end
@@ -418,11 +443,12 @@ module tb_dec;
       expect_busy = '0;
       foreach (sweep_expect_q[i]) expect_busy[sweep_expect_q[i].host] = 1'b1;
       if (sweep_is_running) expect_busy[sweep_running.host] = 1'b1;
-      expect_busy |= fail_new & member;
+      if (!coh_lost) expect_busy |= fail_new & member;
       if (sweep_busy !== expect_busy) begin
         fail($sformatf("sweep busy %b expected %b", sweep_busy, expect_busy));
       end
       if (sweep_valid && sweep_is_running) fail("a sweep offered while another runs");
+      if (sweep_valid && coh_lost) fail("a sweep offered while coherence is lost");
       if (sweep_done) begin
         if (!sweep_is_running) begin
           fail("sweep done with none running");
@@ -449,6 +475,17 @@ module tb_dec;
           end
         end
       end
+      // Losing coherence drops every waiting sweep, and a leave whose sweep was dropped
+      // goes on to its end
+      if (coh_lost) begin
+        foreach (sweep_expect_q[i]) begin
+          if (sweep_expect_q[i].leave) begin
+            leave_step[sweep_expect_q[i].host] = 3;
+            snoop_hold_until[sweep_expect_q[i].host] = cycle + $urandom_range(0, snoop_hold_max);
+          end
+        end
+        sweep_expect_q.delete();
+      end
       // A leave's drain starts its sweep, or its end while coherence is lost. Leaves come
       // first among the sweeps started in one cycle.
       for (int host = 0; host < NUM_HOSTS; host++) begin
@@ -468,7 +505,8 @@ module tb_dec;
         waiting = 1'b0;
         foreach (sweep_expect_q[i]) waiting |= sweep_expect_q[i].host == host && !sweep_expect_q[i].leave;
         waiting |= sweep_is_running && sweep_running.host == host && !sweep_running.leave;
-        if (fail_new[host] && member[host] && !waiting) sweep_expect_q.push_back('{host, 1'b0, 0});
+        if (fail_new[host] && member[host] && !waiting && !coh_lost)
+          sweep_expect_q.push_back('{host, 1'b0, 0});
       end
       fail_prev = fail_stop;
     end else begin
@@ -646,7 +684,7 @@ module tb_dec;
       XC_ZERO: return owner.state == XS_DIRTY ? XR_OK : XR_REFUSED;
       XC_MAP: begin
         if (!shared) return owner.state == XS_CLEAN && entry_free ? XR_OK : XR_REFUSED;
-        if (coh_lost || coh_clearing || !entry_free) return XR_REFUSED;
+        if (coh_lost || coh_clearing || !entry_free || !port_enable[host]) return XR_REFUSED;
         if (owner.state == XS_CLEAN && shared_model.num() < SHX_ENTRIES) return XR_OK;
         if (owner.state == XS_SHARED && !shared_model[dev].member[host]) return XR_OK;
         return XR_REFUSED;
@@ -1872,6 +1910,143 @@ module tb_dec;
     if (clears != 1) fail("filter cleared twice");
   endtask
 
+  // A LEAVING member that always has a WB of the extent in flight, and its second UNMAP
+  task automatic test_shared_leave_wb();
+    int result;
+    int second;
+    int swept_at;
+    int ended_at;
+    bit stop;
+    $display("a LEAVING member keeps one WB of the extent in flight until it has left");
+    map_shared(0, 5, 150, 1'b1);
+    map_shared(1, 6, 150, 1'b1);
+    tracker_life_max = 60;
+    command(XC_UNMAP, 0, 5, 150, 1'b0, result);
+    if (result != XR_OK) fail("UNMAP of a member refused");
+    stop = 1'b0;
+    swept_at = 0;
+    ended_at = 0;
+    fork
+      begin
+        int tag;
+        tag = 0;
+        while (!stop) begin
+          send_at(0, 5, REQ_WB, tag % 64);
+          tag++;
+        end
+      end
+      begin
+        while (leave_step[0] != 3) @(negedge clk);
+        swept_at = cycle;
+        $display("  sweep over at cycle %0d, second UNMAP written", swept_at);
+        command(XC_UNMAP, 0, 5, 150, 1'b0, second);
+        ended_at = cycle;
+        if (leave_step[0] != 0) fail("second UNMAP done before the leave ended");
+        $display("  leave ended and second UNMAP done %0d cycles after the sweep",
+                 ended_at - swept_at);
+        if (ended_at - swept_at > 2000) fail("the leave took more than 2,000 cycles after its sweep");
+        repeat (100) @(negedge clk);
+        stop = 1'b1;
+      end
+      begin
+        int waited;
+        waited = 0;
+        while (!stop && waited < 20_000) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (!stop) begin
+          fail("the leave never ended while the host kept sending WBs");
+          finish_test();
+        end
+      end
+    join
+    $display("  %0d WBs refused after the sweep", swept_wbs);
+    if (swept_wbs == 0) fail("no WB met the end of the sweep");
+    wait_quiet();
+    check_shx();
+    check_owner(150);
+  endtask
+
+  // Sweeps waiting or running when coherence is lost, and fail-stops while it is lost
+  task automatic test_shared_lost_sweeps();
+    int result;
+    int done_before;
+    $display("a fail-stop sweep runs, another and a leave sweep wait behind it");
+    map_shared(0, 1, 160, 1'b1);
+    map_shared(1, 1, 160, 1'b1);
+    map_shared(2, 1, 160, 1'b1);
+    map_shared(3, 1, 161, 1'b1);
+    sweep_hold_min = 300;
+    sweep_hold_max = 400;
+    @(negedge clk);
+    fail_stop[0] = 1'b1;
+    while (!sweep_is_running) @(negedge clk);
+    fail_stop[1] = 1'b1;
+    command(XC_UNMAP, 2, 1, 160, 1'b0, result);
+    while (leave_step[2] != 2) @(negedge clk);
+    repeat (3) @(negedge clk);
+    if (sweep_busy !== 4'b0111) fail($sformatf("SWEEP %b before the loss, 0111 expected", sweep_busy));
+    done_before = sweeps_done;
+    $display("coherence lost: the waiting sweeps are dropped, the running one ends");
+    coh_lost = 1'b1;
+    repeat (3) @(negedge clk);
+    if (sweep_busy !== 4'b0001) fail($sformatf("SWEEP %b after the loss, 0001 expected", sweep_busy));
+    if (u_dut.leave_step_r[2] != 3) fail("the leave whose sweep was dropped is not at its end");
+    $display("a member that fails while coherence is lost gets no sweep");
+    fail_stop[3] = 1'b1;
+    repeat (3) @(negedge clk);
+    if (sweep_busy[3] !== 1'b0) fail("a sweep queued while coherence is lost");
+    wait_left(2);
+    while (sweep_is_running) @(negedge clk);
+    repeat (100) @(negedge clk);
+    if (sweeps_done != done_before + 1) begin
+      fail($sformatf("%0d sweeps ended while coherence was lost, 1 expected",
+                     sweeps_done - done_before));
+    end
+    if (sweep_busy !== '0) fail("SWEEP still shown with no sweep running");
+    $display("the last members leave, the filter clears, and sweeps start again");
+    sweep_hold_min = 2;
+    sweep_hold_max = 60;
+    command(XC_UNMAP, 0, 1, 160, 1'b0, result);
+    command(XC_UNMAP, 1, 1, 160, 1'b0, result);
+    command(XC_UNMAP, 3, 1, 161, 1'b0, result);
+    for (int host = 0; host < NUM_HOSTS; host++) wait_left(host);
+    while (coh_lost) @(negedge clk);
+    if (sweeps_done != done_before + 1) fail("a leave swept while coherence was lost");
+    fail_stop = '0;
+    repeat (3) @(negedge clk);
+    map_shared(1, 2, 162, 1'b1);
+    fail_stop[1] = 1'b1;
+    wait_quiet();
+    if (sweeps_done != done_before + 2) fail("no sweep after coherence came back");
+    fail_stop = '0;
+  endtask
+
+  // MAP with SHARED of a host whose port has ENABLE cleared
+  task automatic test_shared_port_enable();
+    int result;
+    $display("MAP with SHARED refused while the host's port is disabled");
+    map_shared(0, 1, 170, 1'b1);
+    zero_and_wait(171);
+    @(negedge clk);
+    port_enable[1] = 1'b0;
+    command(XC_MAP, 1, 1, 170, 1'b1, result, 1'b1);
+    if (result != XR_REFUSED) fail("MAP with SHARED of a disabled port accepted");
+    command(XC_MAP, 1, 2, 171, 1'b1, result);
+    if (result != XR_OK) fail("private MAP of a disabled port refused");
+    $display("a member whose port is disabled still leaves");
+    port_enable[0] = 1'b0;
+    command(XC_UNMAP, 0, 1, 170, 1'b0, result);
+    if (result != XR_OK) fail("UNMAP of a disabled member refused");
+    wait_left(0);
+    @(negedge clk);
+    port_enable = '1;
+    map_shared(1, 3, 172, 1'b1);
+    map_shared(0, 4, 172, 1'b1);
+    check_shx();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     for (int extent = 0; extent < EXT_NUM; extent++) owner_model[extent] = '{XS_DIRTY, 0, 0, 0};
@@ -1910,6 +2085,9 @@ module tb_dec;
       "shared_leave_traffic": test_shared_leave_traffic();
       "shared_sweeps": test_shared_sweeps();
       "shared_lost": test_shared_lost();
+      "shared_leave_wb": test_shared_leave_wb();
+      "shared_lost_sweeps": test_shared_lost_sweeps();
+      "shared_port_enable": test_shared_port_enable();
       default: fail({"unknown test ", test_name});
     endcase
     wait_quiet();

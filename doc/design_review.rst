@@ -1078,10 +1078,16 @@ state.
        DISABLED. The snoop waits without a limit, so H's sweep never ends,
        H's restart is refused, and every sweep queued behind it waits too.
      - High
-     - None in this version. The wait without a limit of a paused member
-       (row S16) is kept, and the specification now states that it also
-       holds sweeps. Software must not leave a member's port disabled.
-     - None (text only, README, Known issues)
+     - A write of 0 to ``ENABLE`` leaves it set while the host is a
+       member, LEAVING included, or a MAP with ``SHARED`` of it is busy,
+       unless the port is FAILED, and MAP with ``SHARED`` is refused while
+       ``ENABLE`` is 0. A member's port is then never DISABLED while its
+       host can hold a line. This replaces the pause of a member that row
+       S16 kept. To stop a member's port, you unmap the host first.
+     - ``csr_port_enable`` and ``csr_port_enable_s2`` (unit, the hold
+       against a model over random memberships, port states and
+       commands), ``dec_shared_port_enable`` (unit, the MAP refusal). The
+       top-level test is not written yet
    * - S42
      - A LEAVING read-write member keeps sending WBs to lines of the
        extent, always with one in flight. Each is handled, stale or not, and
@@ -1089,10 +1095,16 @@ state.
        tracker on the extent, so the leave never ends and a second UNMAP
        holds the command interface of every host.
      - High
-     - None in this version. The specification states the outcome. A bound
-       would refuse the WBs of a LEAVING member once its sweep is over,
-       because it can no longer hold a line exclusive.
-     - None (README, Known issues)
+     - Once the sweep step of a leave is over, a WB of the host to the
+       extent fails translation with record code 4, as for a host that is
+       not a member. The drain and the sweep leave the host in no entry of
+       the extent, so such a WB is stale, and its data reached memory in
+       the answer to the sweep's snoop. The End step then waits only for
+       the WBs taken before the sweep ended.
+     - ``dec_shared_leave_wb`` and ``dec_shared_leave_wb_s2`` (unit, one WB
+       always in flight, the leave and a second UNMAP end within 2,000
+       cycles of the sweep, each WB's outcome checked against a model). The
+       top-level test is not written yet
    * - S43
      - The last member H is LEAVING when a MAP with SHARED of host G is
        accepted. If G became a member only at the command's point in its
@@ -1118,9 +1130,16 @@ state.
        raise record code 20 again, or when the sweep ends, and the restart
        waits for it.
      - Medium
-     - Open. The outcome is not specified and no test covers it (README,
-       Known issues).
-     - None
+     - No sweep starts while coherence is lost. A fail-stop then queues
+       none and poisons nothing, because the filter is cleared and every
+       shared extent zero-filled before its lines are read again. Waiting
+       sweeps are dropped when coherence is lost, and a leave whose sweep is
+       dropped goes on to its End step. A running sweep ends on its own.
+       Code 20 is raised only while ``LOST`` reads 0. The restart follows
+       the usual rule.
+     - ``dec_shared_lost_sweeps`` and ``dec_shared_lost_sweeps_s2`` (unit,
+       one sweep running and two waiting when coherence is lost, and a
+       fail-stop while it is lost). The top-level test is not written yet
    * - S46
      - A host that fail-stops during its own leave has two sweeps, and the
        restart text named one, so a restart between the two was undefined.

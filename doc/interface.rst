@@ -1246,7 +1246,7 @@ unchanged.
        shared-extent table entry is free, or the extent is SHARED and the
        host is not in its member mask, and coherence is not lost and the
        filter is not being written invalid (``LOST`` and ``CLEARING`` of
-       ``COH_STATUS`` read 0)
+       ``COH_STATUS`` read 0), and ``ENABLE`` of the host's port reads 1
      - The host becomes a member at its index and with its rights, at the
        command's point in its request stream. A CLEAN extent becomes
        SHARED with this host as its only member
@@ -1295,8 +1295,9 @@ A host has at most one drain or leave in progress. An UNMAP of a host whose
 previous UNMAP or leave has not ended stays busy until it has, and is then
 judged as any UNMAP, so it is refused if the host has meanwhile left.
 Commands are taken one at a time, so while it waits no other command is
-taken either. A LEAVING member that never stops sending WBs to the extent
-keeps its leave from ending, and so holds such a command.
+taken either. Because the WBs of a LEAVING member fail translation once its
+sweep is over (see below), that wait ends once the WBs taken before then
+have retired, even while the host keeps sending WBs.
 
 A MAP with ``SHARED`` puts the host into the member mask in the cycle it is
 accepted, and the host's requests translate as a member's from the command's
@@ -1326,7 +1327,8 @@ failure, and never reaches the filter.
    * - Read-write, LEAVING
      - ERROR, record code 18
      - ERROR, record code 18
-     - Allowed, and handled by the rule table
+     - Allowed, and handled by the rule table, until the sweep step of the
+       leave is over. ERROR, record code 4, after that
    * - Read-only, LEAVING
      - ERROR, record code 18
      - ERROR, record code 18
@@ -1336,6 +1338,19 @@ A host that is not a member fails translation as for a private extent that
 it does not own. RD_OWN and WB to a private extent of the host are handled
 as RD_REQ and WR_FULL, so a host can use one cache protocol for all its
 memory.
+
+Once the sweep step of a leave is over, a WB of the leaving host to that
+extent fails translation as the WB of a host that is not a member would, so
+it never reaches the filter and the End step does not wait for it. Such a
+WB can only be stale. The drain leaves no read of the host in flight, so no
+lookup records the host after the sweep has read its set, and the sweep
+takes the host out of every entry of the extent. Any dirty data that the WB
+carries goes to memory with the host's answer (a BI_RSP_DATA with the saved
+WB data) to the snoop that took the line from it, which the sweep or an
+earlier lookup decided, and the End step waits for that snoop. A host can
+therefore get CPL with ERROR for a WB that crossed such a snoop, and it
+drops the saved data as after any CPL. A leave while coherence is lost has no sweep step, and its
+WBs fail in this way from the end of its drain.
 
 Shared-extent messages
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1829,7 +1844,9 @@ have no order, as for private extents.
    * - A WB crosses a BI_SNP of its line
      - The host answers BI_RSP_DATA from the saved WB data. The WB passes
        the filter later, finds the host no longer E, is dropped and gets
-       CPL with OK. A stale WB never overwrites newer data
+       CPL with OK. A stale WB never overwrites newer data. A WB of a
+       LEAVING host that reaches translation after its sweep is over gets
+       CPL with ERROR instead (see Membership)
    * - An uncached write by a host that holds the line
      - Every holder is snooped, the writer included, and the writer gets
        its BI_SNP after the CPL of any earlier request of that line
@@ -1879,7 +1896,7 @@ causes in this table, ``REASON`` names the one that comes first in it.
      - Its outstanding and unsent snoops complete without data, and a
        tracker whose snoop went to it as the E holder writes the line
        poisoned before its own operation, record code 19. A sweep of the
-       host follows, as below
+       host follows, as below, unless coherence is lost
    * - A requester's port fail-stops before its response is packed
      - A tracker that has not yet passed the filter (see `The snoop
        filter`_) is cancelled. It makes no lookup and retires without a
@@ -1901,6 +1918,9 @@ causes in this table, ``REASON`` names the one that comes first in it.
      - ERROR response, record code 3
    * - Any request but WB from a LEAVING member
      - ERROR response, record code 18
+   * - WB from a LEAVING read-write member after the sweep step of its
+       leave
+     - ERROR response, record code 4 (see Membership)
    * - Double-bit error in a filter way
      - Coherence is lost, as below, record code 20
 
@@ -1915,10 +1935,26 @@ every tick counts, the port fail-stops between (``SNOOP_TIMEOUT`` - 1) x 256
 + 1 and ``SNOOP_TIMEOUT`` x 256 cycles after the BI_SNP is packed. A
 second starve timer, with the rules and the limit of the first, measures the
 BI_SNP at the head of the port's class-C queue, which waits only for a host
-class-C credit or room in the flit layer. While a member's port is DISABLED,
-or trains without reaching GO, its snoops wait without a time limit, and so
-do the other hosts' accesses to the lines that it holds, a sweep tracker
-that reaches such a line, and so the sweeps queued behind that sweep.
+class-C credit or room in the flit layer.
+
+The port of a member is never DISABLED while its host can hold a line,
+because a snoop of a DISABLED port would wait without a time limit, and so
+would the other hosts' accesses to the lines that it holds, a sweep tracker
+that reaches such a line, and the sweeps queued behind that sweep. A write
+of 0 to ``ENABLE`` in ``PORT_CTRL`` therefore leaves it set while the host
+is in the member mask of a shared extent, LEAVING included, or while a MAP
+with ``SHARED`` of the host is in progress, unless the port's ``STATE`` is
+FAILED. MAP with ``SHARED`` is refused while ``ENABLE`` of the host's port
+reads 0. A snoop of a FAILED port counts as answered at once, so the
+restart request still clears ``ENABLE``. After the restart the member's port
+stays DISABLED until you set ``ENABLE``, but the restart waited for the
+host's sweep and trackers, so the filter names the host on no line (or,
+while coherence is lost, decides no snoop of it), and the host takes no line
+until its port has trained. To stop the port of a member, unmap the host
+from every shared extent and wait for its leaves to end. A member's snoops
+still wait while its port trains without reaching GO, and the retrain bucket
+ends that wait with a fail-stop (see Retraining) unless ``TRAIN_TIMEOUT`` is
+zero.
 
 A fail-stop sweep works like the sweep of a leave. It reads every set of
 every slice, takes a sweep tracker for every entry that names the failed
@@ -1955,7 +1991,22 @@ step of a leave. ``LOST`` in ``COH_STATUS`` is set, MAP with ``SHARED`` is
 refused, and hosts must treat the data of their shared extents as lost and
 drop their lines, as the host obligations require. Once every member of
 every shared extent has left, the block writes every way of the filter
-invalid, which takes ``FILTER_SETS`` cycles, and clears ``LOST``.
+invalid, which takes ``FILTER_SETS`` cycles, and clears ``LOST``. Record code
+20 is raised only by a read that finds a double-bit error while ``LOST``
+reads 0, so a later find, by a lookup or a sweep read, raises none.
+
+No sweep starts while coherence is lost. The filter is written invalid
+before it is used again, and every shared extent is zero-filled when its
+last member leaves, so a line that a sweep would remove or poison can never
+be read again. A member whose port fail-stops while ``LOST`` reads 1
+therefore gets no fail-stop sweep, and none of its lines is poisoned. When
+coherence is lost, every sweep that waits is dropped, and a leave whose
+sweep is dropped goes on to its End step. A sweep that runs at that moment is
+not stopped. Its reads of the remaining sets find no line, the lines that
+it found before still take sweep trackers, and each of its sweep trackers
+ends as the trackers above do, so the sweep ends. A restart is accepted by
+the usual rule, so while coherence is lost it waits at most for a sweep of
+the host that was running when ``LOST`` rose.
 
 A snoop data write that times out or gets an AXI error response raises
 record code 6 or 7, and the tracker then writes the line poisoned in its

@@ -480,7 +480,10 @@ without a session never fails for want of a partner, and
 ``TRAIN_TIMEOUT + 1`` cycles when ``TRAIN_TIMEOUT`` is not zero. Clear ``ENABLE`` to stop a port, and set it
 to start again. Clearing it has no effect on a port whose ``STATE`` is
 FAILED, which only a restart leaves, and a fail-stop cause already in the
-pipeline when you clear it still takes the port to FAILED.
+pipeline when you clear it still takes the port to FAILED. A write of 0
+leaves ``ENABLE`` set, and it reads back 1, while the host is a member of a
+shared extent or a MAP with ``SHARED`` of the host is busy, unless
+``STATE`` is FAILED (see Shared extents).
 
 A write of 0x2 to ``PORT_CTRL`` requests a restart and clears ``ENABLE`` in
 the same write. If the restart is accepted, the port comes out of its reset
@@ -783,7 +786,8 @@ Host ``h`` (0 to 3) also has a block of coherence registers at ``0x300 +
        ``SNOOP_LIMIT``, the class-C limit that the host granted at its last
        bring-up, 1 to 128, or 0 before the first. 16 ``SWEEP``: a sweep of
        the host waits or runs. Sweeps run one at a time, so a host's sweep
-       can wait behind another host's. 17 ``SNOOP_DATA``: its write data buffer holds
+       can wait behind another host's. While ``LOST`` reads 1 no sweep is
+       queued, and one that waited is dropped. 17 ``SNOOP_DATA``: its write data buffer holds
        snoop data not yet written
    * - 0x4
      - ``COH_SNOOPS``
@@ -813,7 +817,8 @@ Host ``h`` (0 to 3) also has a block of coherence registers at ``0x300 +
      - Entry ``EXT_INDEX`` of host ``EXT_HOST`` is invalid, and either the
        extent is CLEAN and a shared-extent table entry is free, or the
        extent is SHARED and the host is not in its member mask, and
-       ``LOST`` and ``CLEARING`` of ``COH_STATUS`` read 0
+       ``LOST`` and ``CLEARING`` of ``COH_STATUS`` read 0, and ``ENABLE``
+       of the host's ``PORT_CTRL`` reads 1
      - The entry is written, the extent is SHARED and the host is a member
    * - UNMAP of a member
      - ``EXT_HOST``, ``EXT_INDEX``, ``EXT_DEV``
@@ -830,14 +835,18 @@ until ``BUSY`` is low. ``RESULT`` must read OK.
 To take a member out, write 3 to ``EXT_CMD`` (UNMAP) with its arguments.
 The command is done once the member is LEAVING, and ``LEAVING`` of
 ``EXT_MEMBERh`` then reads 1 until the member's leave has
-ended, when ``MEMBER`` reads 0. After the last member has left, the extent
+ended, when ``MEMBER`` reads 0. You can clear ``ENABLE`` of the host's port
+once it is a member of no shared extent. After the last member has left, the extent
 reads ZEROING while it is zero-filled and CLEAN after that. A host's next
 UNMAP stays busy until its leave has ended.
 
 Shared extents add three record codes. Code 3 is also raised for an RD_OWN
-or WB of a read-only member, code 5 also when a member's extent-table entry
-is rebuilt from the shared-extent table instead of written invalid, and
-code 15 of the global queue has one bit for each filter slice.
+or WB of a read-only member, code 4 also for a WB of a LEAVING member once
+the sweep step of its leave is over, code 5 also when a member's
+extent-table entry is rebuilt from the shared-extent table instead of
+written invalid, and code 15 of the global queue has one bit for each
+filter slice. Code 20 is raised only while ``LOST`` reads 0, so it names
+the double-bit errors that lost coherence and no later one.
 
 .. list-table:: Record codes added
    :header-rows: 1

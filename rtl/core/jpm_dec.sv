@@ -74,7 +74,9 @@ module jpm_dec
     output logic              o_leave_query_valid,
     output logic [HOST_W-1:0] o_leave_query_host,
     output shx_idx_t          o_leave_query_shx,
-    input  logic              i_leave_busy = 1'b0
+    input  logic              i_leave_busy = 1'b0,
+    // The snoop part of the answer. Left at 1, it keeps every WB of a leaving host passing.
+    input  logic              i_leave_snooped = 1'b1
 );
 
   localparam int INDEX_W = $clog2(EXTENTS);
@@ -180,6 +182,8 @@ module jpm_dec
   logic [NUM_HOSTS-1:0] leave_start;
   logic [NUM_HOSTS-1:0] leave_quiet;
   logic [NUM_HOSTS-1:0] leave_running;
+  logic [NUM_HOSTS-1:0] leave_settled_r;
+  logic [NUM_HOSTS-1:0] leave_settled_nxt;
   logic [NUM_HOSTS-1:0] host_end_req;
   logic [NUM_HOSTS-1:0] host_end_ack;
   logic [NUM_HOSTS-1:0] host_end_ok;
@@ -250,7 +254,7 @@ module jpm_dec
         .o_cmd_rw   (host_cmd_rw[h]),
         .i_leave_active(leave_active[h]),
         .i_leave_shx(leave_shx_r[h]),
-        .i_leave_swept(end_waiting[h]),
+        .i_leave_settled(leave_settled_r[h]),
         .o_leave_quiet(leave_quiet[h]),
         .i_end_req  (host_end_req[h]),
         .i_end_index(shx_r[leave_shx_r[h]].index[h]),
@@ -723,6 +727,24 @@ module jpm_dec
   assign o_leave_query_host  = query_host_r;
   assign o_leave_query_shx   = leave_shx_r[query_host_r];
 
+  // Mark a leave at its end step settled once a settled query finds no snoop of the host on
+  // the extent. No lookup can snoop the host there after its sweep, so the mark holds.
+  always_comb begin
+    leave_settled_nxt = leave_settled_r & end_waiting;
+    if (end_apply) leave_settled_nxt[end_host_r] = 1'b0;
+    if (o_leave_query_valid && query_age_r >= HOLD_W'(QUERY_SETTLE) && !i_leave_snooped) begin
+      leave_settled_nxt[query_host_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leave_settled_r <= '0;
+    end else begin
+      leave_settled_r <= leave_settled_nxt;
+    end
+  end
+
   // End a leave on a clear answer to a settled query, between commands
   assign end_ready = o_leave_query_valid &&
       query_age_r >= HOLD_W'(QUERY_SETTLE) && !i_leave_busy && leave_quiet[query_host_r];
@@ -905,6 +927,8 @@ module jpm_dec
       o_sweep_valid && !i_sweep_ready |=> i_coh_lost || o_sweep_valid && $stable(
       {o_sweep_host, o_sweep_leave, o_sweep_shx}
   ));
+  a_settled_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (leave_settled_r & ~end_waiting) == '0);
   a_no_sweep_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_coh_lost |=> sweep_count_r <= SWEEP_CNT_W'(sweep_run_r));

@@ -44,7 +44,7 @@ module jpm_dec_host
     // invalid
     input  logic     i_leave_active,
     input  shx_idx_t i_leave_shx,
-    input  logic     i_leave_swept,
+    input  logic     i_leave_settled,
     output logic     o_leave_quiet,
     input  logic     i_end_req,
     input  ext_idx_t i_end_index,
@@ -154,7 +154,7 @@ module jpm_dec_host
   ext_idx_t s2_shx_dev_r;
   logic s2_shx_rw_r;
   logic s2_shx_leaving_r;
-  logic s2_shx_swept_r;
+  logic s2_shx_settled_r;
   logic s2_member;
   logic s2_rebuilt;
   req_op_e s2_private_op;
@@ -384,7 +384,7 @@ module jpm_dec_host
       s2_shx_dev_r     <= match_dev;
       s2_shx_rw_r      <= match_rw;
       s2_shx_leaving_r <= match_leaving;
-      s2_shx_swept_r   <= match_leaving && i_leave_swept && match_shx == i_leave_shx;
+      s2_shx_settled_r <= match_leaving && i_leave_settled && match_shx == i_leave_shx;
     end
   end
 
@@ -450,9 +450,9 @@ module jpm_dec_host
         s2_err = DE_LEAVING;
       end else if (s2_req_r.op != REQ_RD && !s2_shx_rw_r) begin
         s2_err = DE_READONLY;
-      end else if (s2_shx_swept_r) begin
-        // The sweep has taken the host out of every entry of the extent, so the WB is
-        // stale. It fails as for a host that is not a member and keeps the leave from waiting.
+      end else if (s2_shx_settled_r) begin
+        // No entry of the extent names the host and no snoop of it there is left, so the WB
+        // is stale and its data is already in. It fails as for a host that is not a member.
         s2_err = DE_OWNER;
       end
     end else if (s2_is_write && !s2_entry_r.rw) begin
@@ -729,9 +729,9 @@ module jpm_dec_host
 
   // Find the leaving extent in the two stages
   assign leave_s1 = s1_valid_r && s1_lookup_r && match_any && match_shx == i_leave_shx &&
-      !i_leave_swept;
+      !i_leave_settled;
   assign leave_s2 = s2_valid_r && s2_lookup_r && s2_hit_r && s2_shx_r == i_leave_shx &&
-      !s2_shx_swept_r;
+      !s2_shx_settled_r;
   assign o_leave_quiet = i_leave_active && !leave_s1 && !leave_s2 && leave_count_r == '0 &&
       leave_recent_r == '0;
 
@@ -803,9 +803,9 @@ module jpm_dec_host
   a_shared_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_push && out_data.shared |-> !out_data.drain && out_data.err == DE_NONE && s2_member);
-  a_swept_wb_refused :
+  a_settled_wb_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_push && s2_lookup_r && s2_shx_swept_r |-> !out_data.shared);
+      out_push && s2_lookup_r && s2_shx_settled_r |-> !out_data.shared);
   a_end_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       end_state_r != ES_IDLE |-> cmd_state_r == HC_IDLE && !i_cmd_req);

@@ -80,6 +80,7 @@ module tb_dec;
   logic [HOST_W-1:0] leave_query_host;
   shx_idx_t leave_query_shx;
   logic leave_busy = 1'b0;
+  logic leave_snooped = 1'b1;
   logic [NUM_HOSTS-1:0] port_enable = '1;
 
   // A sweep as the filter sees it, and a tracker of a LEAVING host
@@ -126,6 +127,7 @@ module tb_dec;
   // Leaves, sweeps and the stubs of the filter and the trackers. A leave steps through
   // 1 drain, 2 sweep and 3 end, and 0 is none.
   int leave_step[NUM_HOSTS];
+  int leave_entered[NUM_HOSTS];
   int leave_dev[NUM_HOSTS];
   bit leave_marked[NUM_HOSTS];
   int snoop_hold_until[NUM_HOSTS];
@@ -142,6 +144,7 @@ module tb_dec;
   bit end_block = 1'b0;
   bit hold_busy = 1'b0;
   logic busy_d1 = 1'b0;
+  logic snooped_d1 = 1'b1;
   logic [NUM_HOSTS-1:0] fail_prev = '0;
   int clears = 0;
   int swept_wbs = 0;
@@ -193,7 +196,8 @@ module tb_dec;
       .o_leave_query_valid(leave_query_valid),
       .o_leave_query_host(leave_query_host),
       .o_leave_query_shx(leave_query_shx),
-      .i_leave_busy     (leave_busy)
+      .i_leave_busy     (leave_busy),
+      .i_leave_snooped  (leave_snooped)
   );
 
   always #1 clk = ~clk;
@@ -227,15 +231,11 @@ module tb_dec;
     return -1;
   endfunction
 
-  // Whether the leave of a host has passed its sweep step. The model moves the step in an
-  // always block at the same clock edge as the caller, so the edge's own events count too.
+  // Whether the WBs of a leaving host are refused. The specification leaves the cycle open
+  // once the leave is at its end and no snoop of the host is left, so the unit's own mark
+  // is taken here, as it stands after this edge, and checked against those bounds below.
   function automatic bit leave_swept(int host);
-    bit own_running;
-    own_running = sweep_is_running && sweep_running.leave && sweep_running.host == host;
-    if (leave_step[host] == 3) return 1'b1;
-    if (leave_step[host] == 1) return drain_done[host] && coh_lost;
-    if (leave_step[host] == 2) return own_running ? sweep_done : coh_lost;
-    return 1'b0;
+    return u_dut.leave_settled_nxt[host];
   endfunction
 
   // Expected translation of one request against the model. A member's entry with a
@@ -456,6 +456,7 @@ module tb_dec;
           sweeps_done++;
           if (sweep_running.leave) begin
             leave_step[sweep_running.host] = 3;
+            leave_entered[sweep_running.host] = cycle;
             snoop_hold_until[sweep_running.host] = cycle + $urandom_range(0, snoop_hold_max);
           end
         end
@@ -481,6 +482,7 @@ module tb_dec;
         foreach (sweep_expect_q[i]) begin
           if (sweep_expect_q[i].leave) begin
             leave_step[sweep_expect_q[i].host] = 3;
+            leave_entered[sweep_expect_q[i].host] = cycle;
             snoop_hold_until[sweep_expect_q[i].host] = cycle + $urandom_range(0, snoop_hold_max);
           end
         end
@@ -492,6 +494,7 @@ module tb_dec;
         if (drain_done[host] && leave_step[host] == 1) begin
           if (coh_lost) begin
             leave_step[host] = 3;
+            leave_entered[host] = cycle;
             snoop_hold_until[host] = cycle + $urandom_range(0, snoop_hold_max);
           end else begin
             leave_step[host] = 2;
@@ -518,7 +521,9 @@ module tb_dec;
   // not retired or a snoop of the host is held, answered two cycles behind the query
   always @(posedge clk) begin
     logic busy_now;
+    logic snooped_now;
     busy_now = 1'b0;
+    snooped_now = 1'b0;
     if (leave_query_valid) begin
       int host;
       host = int'(leave_query_host);
@@ -532,9 +537,30 @@ module tb_dec;
           busy_now = 1'b1;
       end
       if (snoop_hold_until[host] >= cycle || hold_busy || end_block) busy_now = 1'b1;
+      snooped_now = snoop_hold_until[host] >= cycle;
     end
     busy_d1 <= busy_now;
     leave_busy <= busy_d1;
+    snooped_d1 <= snooped_now;
+    leave_snooped <= snooped_d1;
+  end
+
+  // A leave's WBs are refused only at its end with no snoop of the host left, and no later
+  // than 200 cycles after that, which covers the query passing among four leaving hosts
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (u_dut.leave_settled_nxt[host] && !u_dut.leave_settled_r[host]) begin
+          if (leave_step[host] != 3 && !(leave_step[host] == 2 && sweep_done))
+            fail($sformatf("host %0d: WBs refused in leave step %0d", host, leave_step[host]));
+          if (snoop_hold_until[host] >= cycle - 2)
+            fail($sformatf("host %0d: WBs refused while a snoop of it is held", host));
+        end
+        if (leave_step[host] == 3 && !u_dut.leave_settled_r[host] &&
+            cycle - snoop_hold_until[host] > 200 && cycle - leave_entered[host] > 200)
+          fail($sformatf("host %0d: WBs still taken 200 cycles after its snoops ended", host));
+      end
+    end
   end
 
   // Follow each end into the model, after checking that nothing of the host was left
@@ -1921,6 +1947,7 @@ module tb_dec;
     map_shared(0, 5, 150, 1'b1);
     map_shared(1, 6, 150, 1'b1);
     tracker_life_max = 60;
+    snoop_hold_max = 400;
     command(XC_UNMAP, 0, 5, 150, 1'b0, result);
     if (result != XR_OK) fail("UNMAP of a member refused");
     stop = 1'b0;
@@ -1938,7 +1965,8 @@ module tb_dec;
       begin
         while (leave_step[0] != 3) @(negedge clk);
         swept_at = cycle;
-        $display("  sweep over at cycle %0d, second UNMAP written", swept_at);
+        $display("  sweep over at cycle %0d, snoops held until %0d, second UNMAP written",
+                 swept_at, snoop_hold_until[0]);
         command(XC_UNMAP, 0, 5, 150, 1'b0, second);
         ended_at = cycle;
         if (leave_step[0] != 0) fail("second UNMAP done before the leave ended");
@@ -2052,6 +2080,7 @@ module tb_dec;
     for (int extent = 0; extent < EXT_NUM; extent++) owner_model[extent] = '{XS_DIRTY, 0, 0, 0};
     for (int host = 0; host < NUM_HOSTS; host++) begin
       leave_step[host] = 0;
+      leave_entered[host] = 0;
       leave_dev[host] = -1;
       leave_marked[host] = 1'b0;
       snoop_hold_until[host] = 0;

@@ -1296,7 +1296,7 @@ previous UNMAP or leave has not ended stays busy until it has, and is then
 judged as any UNMAP, so it is refused if the host has meanwhile left.
 Commands are taken one at a time, so while it waits no other command is
 taken either. Because the WBs of a LEAVING member fail translation once its
-sweep is over (see below), that wait ends once the WBs taken before then
+leave has settled (see below), that wait ends once the WBs taken before then
 have retired, even while the host keeps sending WBs.
 
 A MAP with ``SHARED`` puts the host into the member mask in the cycle it is
@@ -1327,8 +1327,8 @@ failure, and never reaches the filter.
    * - Read-write, LEAVING
      - ERROR, record code 18
      - ERROR, record code 18
-     - Allowed, and handled by the rule table, until the sweep step of the
-       leave is over. ERROR, record code 4, after that
+     - Allowed, and handled by the rule table, until the leave has settled.
+       ERROR, record code 4, after that
    * - Read-only, LEAVING
      - ERROR, record code 18
      - ERROR, record code 18
@@ -1339,18 +1339,32 @@ it does not own. RD_OWN and WB to a private extent of the host are handled
 as RD_REQ and WR_FULL, so a host can use one cache protocol for all its
 memory.
 
-Once the sweep step of a leave is over, a WB of the leaving host to that
-extent fails translation as the WB of a host that is not a member would, so
-it never reaches the filter and the End step does not wait for it. Such a
-WB can only be stale. The drain leaves no read of the host in flight, so no
-lookup records the host after the sweep has read its set, and the sweep
-takes the host out of every entry of the extent. Any dirty data that the WB
-carries goes to memory with the host's answer (a BI_RSP_DATA with the saved
-WB data) to the snoop that took the line from it, which the sweep or an
-earlier lookup decided, and the End step waits for that snoop. A host can
+A leave has settled once both of these hold:
+
+* Its sweep step is over. That is the case once the sweep has read every
+  set and every sweep tracker of the leave has retired, and ``SWEEP`` of
+  ``COH_HOST_STATUS`` then falls unless a fail-stop sweep of the host waits.
+  A leave whose sweep is dropped, or that has none because coherence is
+  lost, is past its sweep step from that moment.
+* No snoop of the host on a line of the extent waits to be sent, waits for
+  its answer, or has left snoop data that is not yet written.
+
+From then on, a WB of the leaving host to that extent fails translation as
+the WB of a host that is not a member would, so it never reaches the filter
+and the End step does not wait for it. The block finds the second condition
+by asking the trackers, and it refuses the WBs no later than 200 cycles
+after both conditions hold. No register shows that moment, so a WB taken in
+those 200 cycles may have either outcome, and a WB taken before the leave
+has settled is handled by the rule table as before.
+
+A WB refused in this way can only be stale. The drain leaves no read of the
+host in flight, so no lookup records the host after the sweep has read its
+set, and the sweep takes the host out of every entry of the extent. The
+dirty data of such a WB has gone to memory with the host's answer (a
+BI_RSP_DATA with the saved WB data) to the snoop that took the line from it,
+because that snoop was answered before the leave settled. A host can
 therefore get CPL with ERROR for a WB that crossed such a snoop, and it
-drops the saved data as after any CPL. A leave while coherence is lost has no sweep step, and its
-WBs fail in this way from the end of its drain.
+drops the saved data as after any CPL.
 
 Shared-extent messages
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1845,8 +1859,8 @@ have no order, as for private extents.
      - The host answers BI_RSP_DATA from the saved WB data. The WB passes
        the filter later, finds the host no longer E, is dropped and gets
        CPL with OK. A stale WB never overwrites newer data. A WB of a
-       LEAVING host that reaches translation after its sweep is over gets
-       CPL with ERROR instead (see Membership)
+       LEAVING host that reaches translation after its leave has settled
+       gets CPL with ERROR instead (see Membership)
    * - An uncached write by a host that holds the line
      - Every holder is snooped, the writer included, and the writer gets
        its BI_SNP after the CPL of any earlier request of that line
@@ -1918,8 +1932,7 @@ causes in this table, ``REASON`` names the one that comes first in it.
      - ERROR response, record code 3
    * - Any request but WB from a LEAVING member
      - ERROR response, record code 18
-   * - WB from a LEAVING read-write member after the sweep step of its
-       leave
+   * - WB from a LEAVING read-write member after its leave has settled
      - ERROR response, record code 4 (see Membership)
    * - Double-bit error in a filter way
      - Coherence is lost, as below, record code 20
@@ -1987,11 +2000,14 @@ error, sent or still queued, are sent, answered and their data written as
 usual, and the trackers that wait for them go on as usual until their next
 lookup, and a leave needs no sweep but still ends only when its
 drain is done and the host's snoops on the extent have ended, as in the End
-step of a leave. ``LOST`` in ``COH_STATUS`` is set, MAP with ``SHARED`` is
+step of a leave. An ERROR response given because coherence is lost raises
+no record, so a WB of a LEAVING host that reaches a slice then gets CPL with
+ERROR and no record. ``LOST`` in ``COH_STATUS`` is set, MAP with ``SHARED`` is
 refused, and hosts must treat the data of their shared extents as lost and
 drop their lines, as the host obligations require. Once every member of
 every shared extent has left, the block writes every way of the filter
-invalid, which takes ``FILTER_SETS`` cycles, and clears ``LOST``. Record code
+invalid, which takes ``FILTER_SETS`` cycles, and clears ``LOST``. This clear
+leaves ``INIT_DONE`` set and the ports as they are. Record code
 20 is raised only by a read that finds a double-bit error while ``LOST``
 reads 0, so a later find, by a lookup or a sweep read, raises none.
 
@@ -1999,7 +2015,10 @@ No sweep starts while coherence is lost. The filter is written invalid
 before it is used again, and every shared extent is zero-filled when its
 last member leaves, so a line that a sweep would remove or poison can never
 be read again. A member whose port fail-stops while ``LOST`` reads 1
-therefore gets no fail-stop sweep, and none of its lines is poisoned. When
+therefore gets no fail-stop sweep, and no sweep poisons its lines. Its
+snoops that lookups decided before coherence was lost still complete as
+the fail-stop row of the table above says, so a tracker whose snoop went to
+it as the E holder still writes the line poisoned, with record code 19. When
 coherence is lost, every sweep that waits is dropped, and a leave whose
 sweep is dropped goes on to its End step. A sweep that runs at that moment is
 not stopped. Its reads of the remaining sets find no line, the lines that

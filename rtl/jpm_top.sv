@@ -97,6 +97,7 @@ module jpm_top
   logic [NUM_HOSTS-1:0] dec_sram_sec;
   logic dec_init_done;
   logic init_done;
+  logic init_held_r;
 
   // Extent commands
   logic cmd_valid;
@@ -360,8 +361,18 @@ module jpm_top
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Enable the ports once the extent tables and the filter are both written
-  assign init_done = dec_init_done && !coh_clearing;
+  // Enable the ports once the extent tables and the filter are both written after reset.
+  // The clear that follows lost coherence writes the filter again and must not take the
+  // ports down, so the first completion is held.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_held_r <= 1'b0;
+    end else if (dec_init_done && !coh_clearing) begin
+      init_held_r <= 1'b1;
+    end
+  end
+
+  assign init_done = init_held_r || (dec_init_done && !coh_clearing);
 
   // Sweep entries, jpm_coh to the sweep trackers
   logic                      swe_valid;

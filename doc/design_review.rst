@@ -573,8 +573,9 @@ change was read in the same way, with only the requirements, the
 specification and the change, and rows S32 to S38 are its faults. The leave,
 the leave and fail-stop sweeps and the ungrant pass were then built and the
 outcome table removed, and that change was read once more in the same way.
-Rows S39 to S46 are its faults. The last column names each test with its
-state.
+Rows S39 to S46 are its faults. The rules that close rows S41, S42 and S45
+were read in the same way, and rows S47 to S50 are their faults. The last
+column names each test with its state.
 
 .. list-table::
    :header-rows: 1
@@ -1095,16 +1096,19 @@ state.
        tracker on the extent, so the leave never ends and a second UNMAP
        holds the command interface of every host.
      - High
-     - Once the sweep step of a leave is over, a WB of the host to the
-       extent fails translation with record code 4, as for a host that is
-       not a member. The drain and the sweep leave the host in no entry of
-       the extent, so such a WB is stale, and its data reached memory in
-       the answer to the sweep's snoop. The End step then waits only for
-       the WBs taken before the sweep ended.
+     - Once the leave has settled, a WB of the host to the extent fails
+       translation with record code 4, as for a host that is not a member.
+       A leave has settled when its sweep step is over and no snoop of the
+       host on the extent is left (rows S47 and S48). The drain and the
+       sweep leave the host in no entry of the extent, so such a WB is
+       stale, and its data reached memory in the answer to the snoop that
+       took the line. The End step then waits only for the WBs taken before
+       the leave settled.
      - ``dec_shared_leave_wb`` and ``dec_shared_leave_wb_s2`` (unit, one WB
        always in flight, the leave and a second UNMAP end within 2,000
-       cycles of the sweep, each WB's outcome checked against a model). The
-       top-level test is not written yet
+       cycles of the sweep, each WB's outcome checked against a model, and
+       no refusal while a snoop of the host is held). The top-level test is
+       not written yet
    * - S43
      - The last member H is LEAVING when a MAP with SHARED of host G is
        accepted. If G became a member only at the command's point in its
@@ -1131,7 +1135,7 @@ state.
        waits for it.
      - Medium
      - No sweep starts while coherence is lost. A fail-stop then queues
-       none and poisons nothing, because the filter is cleared and every
+       none, and no sweep poisons its lines, because the filter is cleared and every
        shared extent zero-filled before its lines are read again. Waiting
        sweeps are dropped when coherence is lost, and a leave whose sweep is
        dropped goes on to its End step. A running sweep ends on its own.
@@ -1147,3 +1151,53 @@ state.
      - A restart is accepted only once no sweep of the host waits or runs,
        which is what ``SWEEP`` and ``COH_BUSY`` show.
      - ``csr_shared`` (unit, a waiting sweep refuses the restart)
+   * - S47
+     - Hosts A and B are read-write members, and A holds L exclusive and
+       dirty. B's RD_OWN L decides a snoop of A, which waits for a class-C
+       credit. A is then unmapped, and its sweep finds no entry naming A and
+       ends. A's WB L was refused at translation as soon as the sweep was
+       over, so A dropped the saved data, and when the snoop arrived it
+       answered BI_RSP. B read the old L with OK.
+     - High
+     - The refusal waits until no snoop of the host on the extent waits to
+       be sent, waits for its answer, or has snoop data not yet written. The
+       decoder learns that from a second answer to the leave query. A WB
+       taken before then goes to its line's chain behind the snooping
+       tracker, so its CPL follows the snoop as before.
+     - ``dec_shared_leave_wb`` and ``_s2`` (unit, a snoop of the host held
+       for up to 400 cycles after the sweep, and a check that no WB is
+       refused while it is held)
+   * - S48
+     - "The sweep step is over" could be read as the sweep's last set read,
+       while a sweep tracker still waits in a line's chain behind another
+       host's read. A WB refused then would be lost when that tracker's
+       snoop is answered with BI_RSP. A WB taken in the cycle the step ends
+       had two expected outcomes.
+     - Medium
+     - The step is over once every set is read and every sweep tracker of
+       the leave has retired, which ``SWEEP`` shows. The refusal starts no
+       later than 200 cycles after the leave has settled, and a WB in
+       between may have either outcome.
+     - ``dec_shared_leave_wb`` (unit, the refusal checked against both
+       bounds)
+   * - S49
+     - The text said that none of the lines of a member that fail-stops
+       while coherence is lost is poisoned, while the fail-stop row has a
+       tracker whose snoop went to that member as the E holder write the
+       line poisoned. Built as written, such a tracker would return the old
+       line with OK.
+     - Medium
+     - The sentence now covers only the sweep. Snoops decided before the
+       error still complete as the fail-stop row says, with poison. The RTL
+       already did so.
+     - None at the unit level. The top-level test is not written yet
+   * - S50
+     - A leave whose sweep is dropped when coherence is lost, or whose sweep
+       runs on, had no stated outcome for its WBs, and a WB that reaches a
+       slice while coherence is lost had no stated record.
+     - Low
+     - A dropped sweep puts the leave past its sweep step, so its WBs are
+       refused once it has settled. An ERROR response given because
+       coherence is lost raises no record.
+     - ``dec_shared_lost_sweeps`` and ``_s2`` (unit, the dropped leave goes
+       to its end). The record rule is not tested

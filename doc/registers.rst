@@ -842,7 +842,7 @@ UNMAP stays busy until its leave has ended.
 
 Shared extents add three record codes. Code 3 is also raised for an RD_OWN
 or WB of a read-only member, code 4 also for a WB of a LEAVING member once
-the sweep step of its leave is over, code 5 also when a member's
+its leave has settled (Shared extents, Membership), code 5 also when a member's
 extent-table entry is rebuilt from the shared-extent table instead of
 written invalid, and code 15 of the global queue has one bit for each
 filter slice. Code 20 is raised only while ``LOST`` reads 0, so it names

@@ -1349,13 +1349,13 @@ A leave has settled once both of these hold:
 * No snoop of the host on a line of the extent waits to be sent, waits for
   its answer, or has left snoop data that is not yet written.
 
-From then on, a WB of the leaving host to that extent fails translation as
-the WB of a host that is not a member would, so it never reaches the filter
-and the End step does not wait for it. The block finds the second condition
-by asking the trackers, and it refuses the WBs no later than 200 cycles
-after both conditions hold. No register shows that moment, so a WB taken in
-those 200 cycles may have either outcome, and a WB taken before the leave
-has settled is handled by the rule table as before.
+Once the leave has settled, a WB of the leaving host to that extent fails
+translation as the WB of a host that is not a member would, so it never
+reaches the filter and the End step does not wait for it. The block finds
+the second condition by asking the trackers, and it starts to refuse the
+WBs within 200 cycles after both conditions hold. No register shows that
+moment, so a WB taken in those 200 cycles may have either outcome. A WB
+taken before the leave has settled is handled by the rule table as before.
 
 A WB refused in this way can only be stale. The drain leaves no read of the
 host in flight, so no lookup records the host after the sweep has read its

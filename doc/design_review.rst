@@ -1087,8 +1087,8 @@ column names each test with its state.
        S16 kept. To stop a member's port, you unmap the host first.
      - ``csr_port_enable`` and ``csr_port_enable_s2`` (unit, the hold
        against a model over random memberships, port states and
-       commands), ``dec_shared_port_enable`` (unit, the MAP refusal). The
-       top-level test is not written yet
+       commands), ``dec_shared_port_enable`` (unit, the MAP refusal),
+       ``coh_leave_disable`` (passes)
    * - S42
      - A LEAVING read-write member keeps sending WBs to lines of the
        extent, always with one in flight. Each is handled, stale or not, and
@@ -1107,8 +1107,9 @@ column names each test with its state.
      - ``dec_shared_leave_wb`` and ``dec_shared_leave_wb_s2`` (unit, one WB
        always in flight, the leave and a second UNMAP end within 2,000
        cycles of the sweep, each WB's outcome checked against a model, and
-       no refusal while a snoop of the host is held). The top-level test is
-       not written yet
+       no refusal while a snoop of the host is held). ``coh_leave_wb_flood``
+       passes, but with one WB in flight the leave ends between two WBs, so
+       it does not yet reach the refusal
    * - S43
      - The last member H is LEAVING when a MAP with SHARED of host G is
        accepted. If G became a member only at the command's point in its
@@ -1143,7 +1144,9 @@ column names each test with its state.
        the usual rule.
      - ``dec_shared_lost_sweeps`` and ``dec_shared_lost_sweeps_s2`` (unit,
        one sweep running and two waiting when coherence is lost, and a
-       fail-stop while it is lost). The top-level test is not written yet
+       fail-stop while it is lost). ``coh_lost_fail_stop`` did not finish
+       within its time limit in one run, and ``coh_lost_fail_queue`` was
+       not run
    * - S46
      - A host that fail-stops during its own leave has two sweeps, and the
        restart text named one, so a restart between the two was undefined.

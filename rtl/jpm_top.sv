@@ -222,6 +222,7 @@ module jpm_top
   logic [HOST_W-1:0] leave_query_host;
   shx_idx_t leave_query_shx;
   logic leave_busy;
+  logic leave_snooped;
   logic [NUM_HOSTS-1:0][5:0] snoops_out;
   logic [NUM_HOSTS-1:0] snoop_sent;
   logic [NUM_HOSTS-1:0] snoop_data;
@@ -357,7 +358,8 @@ module jpm_top
       .o_leave_query_valid(leave_query_valid),
       .o_leave_query_host(leave_query_host),
       .o_leave_query_shx(leave_query_shx),
-      .i_leave_busy     (leave_busy)
+      .i_leave_busy     (leave_busy),
+      .i_leave_snooped  (leave_snooped)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -435,6 +437,7 @@ module jpm_top
       .i_leave_query_host (leave_query_host),
       .i_leave_query_shx  (leave_query_shx),
       .o_leave_busy       (leave_busy),
+      .o_leave_snooped    (leave_snooped),
       .o_stale_wb         (stale_wb),
       .o_evict_taken      (evict_taken),
       .o_err_valid_glob   (trk_glob_err_valid),

@@ -1107,9 +1107,10 @@ column names each test with its state.
      - ``dec_shared_leave_wb`` and ``dec_shared_leave_wb_s2`` (unit, one WB
        always in flight, the leave and a second UNMAP end within 2,000
        cycles of the sweep, each WB's outcome checked against a model, and
-       no refusal while a snoop of the host is held), ``coh_leave_wb_flood``
-       (four WBs always in flight and the host's snoop answers held back,
-       passes)
+       no refusal while a snoop of the host is held). ``coh_leave_wb_flood``
+       (four WBs always in flight) passed only on a tree without the snoop
+       answer of the leave query, where no WB is refused, and is still to be
+       run with it
    * - S43
      - The last member H is LEAVING when a MAP with SHARED of host G is
        accepted. If G became a member only at the command's point in its

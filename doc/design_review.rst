@@ -1145,9 +1145,10 @@ column names each test with its state.
        the usual rule.
      - ``dec_shared_lost_sweeps`` and ``dec_shared_lost_sweeps_s2`` (unit,
        one sweep running and two waiting when coherence is lost, and a
-       fail-stop while it is lost). ``coh_lost_fail_stop`` did not finish
-       within its time limit in one run, and ``coh_lost_fail_queue`` was
-       not run
+       fail-stop while it is lost). In one run each, ``coh_lost_fail_stop``
+       did not finish within its time limit, and ``coh_lost_fail_queue``
+       failed because the first host's sweep poisoned its lines before the
+       testbench had noted its fail-stop and the second host never failed
    * - S46
      - A host that fail-stops during its own leave has two sweeps, and the
        restart text named one, so a restart between the two was undefined.

@@ -8,6 +8,8 @@ module jpm_coh_rules
     localparam int WAY_W       = FILTER_WAY_W
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
+    input logic                           i_clk,
+    input logic                           i_apply,
     input coh_req_t                       i_req,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [COH_TAG_MAX_W-1:0] i_tag,

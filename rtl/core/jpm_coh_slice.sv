@@ -449,6 +449,8 @@ module jpm_coh_slice
   jpm_coh_rules #(
       .FILTER_WAYS(FILTER_WAYS)
   ) u_rules (
+      .i_clk         (i_clk),
+      .i_apply       (s2_valid_r && !s2_patrol_r),
       .i_req         (s2_req_r),
       .i_tag         (tag_of(s2_req_r.dline)),
       .i_wait_tag    (tag_of(s2_req_r.wait_dline)),

@@ -92,10 +92,13 @@ module jpm_msg_tx
   logic [BUFFERS-1:0][LINE_CNT_W-1:0] pending_r;
   logic [BUF_W-1:0] fill_r;
   logic [BUF_W-1:0] head_r;
+  logic [BUFFERS-1:0] head_sel_r;
+  logic [BUFFERS-1:0][LINES_PER_FLIT-1:0] line_used_r;
   logic [SEALED_W-1:0] sealed_r;
   logic [SEALED_W-1:0] sealed_left;
   logic fill_full;
   logic pending_over;
+  logic head_mismatch;
   logic [EGR_CNT_W-1:0] pending_total;
 
   // Credits
@@ -207,11 +210,17 @@ module jpm_msg_tx
   assign o_flit_valid = sealed_r != '0 && pending_r[head_r] == '0 && !i_stop;
   assign send = o_flit_valid && i_flit_ready;
 
-  // Send zeros in unused line slots, so no stale line is sent again
+  // Send zeros in unused line slots, so no stale line is sent again. The
+  // head is selected by a one-hot register and the used slots by a mask kept
+  // beside the line counts, because this select feeds the SECDED encoder of
+  // the replay buffer in the same cycle.
   always_comb begin
-    o_flit.hdr = hdr_r[head_r];
-    for (int line = 0; line < LINES_PER_FLIT; line++) begin
-      o_flit.data[line] = LINE_CNT_W'(line) < line_count_r[head_r] ? line_r[head_r][line] : '0;
+    o_flit = '0;
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      if (head_sel_r[buffer]) o_flit.hdr |= hdr_r[buffer];
+      for (int line = 0; line < LINES_PER_FLIT; line++) begin
+        if (head_sel_r[buffer] && line_used_r[buffer][line]) o_flit.data[line] |= line_r[buffer][line];
+      end
     end
   end
 
@@ -231,6 +240,8 @@ module jpm_msg_tx
     if (!i_rst_n || i_stop) begin
       fill_r <= '0;
       head_r <= '0;
+      head_sel_r <= BUFFERS'(1);
+      line_used_r <= '0;
       sealed_r <= '0;
       hdr_r <= '0;
       hdr_count_r <= '0;
@@ -242,7 +253,9 @@ module jpm_msg_tx
         hdr_r[head_r] <= '0;
         hdr_count_r[head_r] <= '0;
         line_count_r[head_r] <= '0;
+        line_used_r[head_r] <= '0;
         head_r <= next_buffer(head_r);
+        head_sel_r <= {head_sel_r[BUFFERS-2:0], head_sel_r[BUFFERS-1]};
       end
 
       // Add the response, then the snoop
@@ -250,6 +263,7 @@ module jpm_msg_tx
         hdr_r[fill_r][pack_hdr] <= pack_msg;
         if (i_rsp.is_data) begin
           line_count_r[fill_r] <= line_count_r[fill_r] + 1'b1;
+          line_used_r[fill_r][pack_index] <= 1'b1;
         end
       end
       if (snoop_pack) begin
@@ -503,6 +517,17 @@ module jpm_msg_tx
   a_two_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pack && snoop_pack |-> 32'(hdr_count_r[fill_r]) + 2 <= SLOTS_PER_FLIT);
+  always_comb begin
+    head_mismatch = head_sel_r != BUFFERS'(1) << head_r;
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      for (int line = 0; line < LINES_PER_FLIT; line++) begin
+        if (line_used_r[buffer][line] != (LINE_CNT_W'(line) < line_count_r[buffer])) head_mismatch = 1'b1;
+      end
+    end
+  end
+
+  a_head_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !head_mismatch);
   a_rsp_has_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rsp_valid && i_rsp.has_line |-> i_rsp.is_data);

@@ -152,6 +152,7 @@ module jpm_msg_rx
   logic [DATA_CNT_W-1:0] write_base;
   logic [DATA_CNT_W-1:0] write_left;
   logic [DATA_CNT_W-1:0] write_base_r;
+  logic [LINES_PER_FLIT-1:0] write_sel_r;
   logic [DATA_CNT_W-1:0] write_left_r;
   logic write_index;
 
@@ -470,21 +471,17 @@ module jpm_msg_rx
   assign o_wdb_we = i_rst_n && write_left != '0;
   assign write_index = write_base < DATA_CNT_W'(LINES_PER_FLIT);
 
+  // Select the line by a one-hot copy of the base, which spares the decode
+  // ahead of the fan-out to every data and mask bit
   always_comb begin
-    case (write_base)
-      DATA_CNT_W'(0): begin
-        o_wdb_line = stage_line_r[0];
-        o_wdb_mask = stage_mask_r[0];
+    o_wdb_line = '0;
+    o_wdb_mask = '0;
+    for (int line = 0; line < LINES_PER_FLIT; line++) begin
+      if (write_sel_r[line]) begin
+        o_wdb_line |= stage_line_r[line];
+        o_wdb_mask |= stage_mask_r[line];
       end
-      DATA_CNT_W'(1): begin
-        o_wdb_line = stage_line_r[1];
-        o_wdb_mask = stage_mask_r[1];
-      end
-      default: begin
-        o_wdb_line = stage_line_r[2];
-        o_wdb_mask = stage_mask_r[2];
-      end
-    endcase
+    end
   end
 
   assign write_dst.snoop = write_base >= stage_wreqs_r;
@@ -508,9 +505,16 @@ module jpm_msg_rx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_base_r <= '0;
+      write_sel_r  <= LINES_PER_FLIT'(1);
       write_left_r <= '0;
     end else begin
       write_base_r <= write_left > DATA_CNT_W'(1) ? write_base + 1'b1 : '0;
+      if (write_left > DATA_CNT_W'(1)) begin
+        write_sel_r <= {write_sel_r[LINES_PER_FLIT-2:0], 1'b0} |
+            {write_sel_r[LINES_PER_FLIT-1], {(LINES_PER_FLIT - 1){1'b0}}};
+      end else begin
+        write_sel_r <= LINES_PER_FLIT'(1);
+      end
       write_left_r <= write_left != '0 ? write_left - 1'b1 : '0;
     end
   end
@@ -589,6 +593,10 @@ module jpm_msg_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> write_left_r == '0);
   a_write_base_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_left_r == '0 |-> write_base_r == '0);
+  a_write_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_sel_r == LINES_PER_FLIT'(1) << (write_base_r < DATA_CNT_W'(LINES_PER_FLIT) ? write_base_r :
+      DATA_CNT_W'(LINES_PER_FLIT - 1)));
   a_write_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wdb_we |-> write_index);
   a_reads_bounded :

@@ -91,6 +91,8 @@ module jpm_msg_tx
   logic [BUFFERS-1:0][LINE_CNT_W-1:0] line_count_r;
   logic [BUFFERS-1:0][LINE_CNT_W-1:0] pending_r;
   logic [BUF_W-1:0] fill_r;
+  logic [HDR_CNT_W-1:0] fill_hdr_count_r;
+  logic [LINE_CNT_W-1:0] fill_line_count_r;
   logic [BUF_W-1:0] head_r;
   logic [BUFFERS-1:0] head_sel_r;
   logic [BUFFERS-1:0][LINES_PER_FLIT-1:0] line_used_r;
@@ -169,22 +171,24 @@ module jpm_msg_tx
   // It never waits for a response, and takes the last free slot before one.
   assign o_snoop_ready = i_rst_n && i_link_active && !i_stop &&
       cred_t'(snoop_sent_r - snoop_returned_r) < i_partner_credit_c &&
-      hdr_count_r[fill_r] < HDR_CNT_W'(SLOTS_PER_FLIT);
+      fill_hdr_count_r < HDR_CNT_W'(SLOTS_PER_FLIT);
   assign snoop_take = i_snoop_valid && o_snoop_ready;
 
   // Pack one response per cycle into the filling buffer, ahead of a snoop of the same cycle.
   // Ready means the response is in the buffer, so every snoop handed over later lands
-  // in a later slot of this flit or in a later flit.
-  assign room = HDR_CNT_W'(hdr_count_r[fill_r] + HDR_CNT_W'(snoop_take)) <
+  // in a later slot of this flit or in a later flit. The counts of the filling buffer
+  // are kept in registers of their own, because the ready goes on to the tracker
+  // unit in the same cycle.
+  assign room = HDR_CNT_W'(fill_hdr_count_r + HDR_CNT_W'(snoop_take)) <
       HDR_CNT_W'(SLOTS_PER_FLIT) &&
-      (!i_rsp.is_data || line_count_r[fill_r] < LINE_CNT_W'(LINES_PER_FLIT));
+      (!i_rsp.is_data || fill_line_count_r < LINE_CNT_W'(LINES_PER_FLIT));
   assign o_rsp_ready = i_rst_n && i_link_active && !i_stop && credit_ok && room;
   assign pack = i_rsp_valid && o_rsp_ready;
   assign snoop_pack = snoop_take;
-  assign snoop_hdr = HDR_IDX_W'(hdr_count_r[fill_r] + HDR_CNT_W'(pack));
+  assign snoop_hdr = HDR_IDX_W'(fill_hdr_count_r + HDR_CNT_W'(pack));
   assign pack_line = pack && i_rsp.is_data && i_rsp.has_line;
-  assign pack_hdr = HDR_IDX_W'(hdr_count_r[fill_r]);
-  assign pack_index = LINE_IDX_W'(line_count_r[fill_r]);
+  assign pack_hdr = HDR_IDX_W'(fill_hdr_count_r);
+  assign pack_index = LINE_IDX_W'(fill_line_count_r);
   assign o_tag_clear_valid = pack;
   assign o_tag_clear = i_rsp.tag;
 
@@ -230,15 +234,17 @@ module jpm_msg_tx
   // return buffers. Sealed only at the send, lines packed in the last cycles
   // often missed the next flit start, which then went out IDLE.
   assign sealed_left = sealed_r - SEALED_W'(send);
-  assign fill_full = HDR_CNT_W'(hdr_count_r[fill_r] + HDR_CNT_W'(pack) + HDR_CNT_W'(snoop_pack)) ==
+  assign fill_full = HDR_CNT_W'(fill_hdr_count_r + HDR_CNT_W'(pack) + HDR_CNT_W'(snoop_pack)) ==
       HDR_CNT_W'(SLOTS_PER_FLIT) ||
-      LINE_CNT_W'(line_count_r[fill_r] + LINE_CNT_W'(pack && i_rsp.is_data)) == LINE_CNT_W'(LINES_PER_FLIT);
-  assign seal = !i_stop && (hdr_count_r[fill_r] != '0 || pack || snoop_pack) &&
+      LINE_CNT_W'(fill_line_count_r + LINE_CNT_W'(pack && i_rsp.is_data)) == LINE_CNT_W'(LINES_PER_FLIT);
+  assign seal = !i_stop && (fill_hdr_count_r != '0 || pack || snoop_pack) &&
       (sealed_left == '0 || (fill_full && sealed_left < SEALED_W'(BUFFERS - 1)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_stop) begin
       fill_r <= '0;
+      fill_hdr_count_r <= '0;
+      fill_line_count_r <= '0;
       head_r <= '0;
       head_sel_r <= BUFFERS'(1);
       line_used_r <= '0;
@@ -262,7 +268,7 @@ module jpm_msg_tx
       if (pack) begin
         hdr_r[fill_r][pack_hdr] <= pack_msg;
         if (i_rsp.is_data) begin
-          line_count_r[fill_r] <= line_count_r[fill_r] + 1'b1;
+          line_count_r[fill_r] <= fill_line_count_r + 1'b1;
           line_used_r[fill_r][pack_index] <= 1'b1;
         end
       end
@@ -270,7 +276,7 @@ module jpm_msg_tx
         hdr_r[fill_r][snoop_hdr] <= snoop_msg;
       end
       if (pack || snoop_pack) begin
-        hdr_count_r[fill_r] <= hdr_count_r[fill_r] + HDR_CNT_W'(pack) + HDR_CNT_W'(snoop_pack);
+        hdr_count_r[fill_r] <= fill_hdr_count_r + HDR_CNT_W'(pack) + HDR_CNT_W'(snoop_pack);
       end
 
       // Take arriving lines, poison changes the status
@@ -283,8 +289,14 @@ module jpm_msg_tx
             LINE_CNT_W'(egr_arrive.valid && egr_arrive.buffer == BUF_W'(buffer));
       end
 
+      // The next buffer is empty at a seal, or is emptied by this cycle's send
       if (seal) begin
         fill_r <= next_buffer(fill_r);
+        fill_hdr_count_r <= '0;
+        fill_line_count_r <= '0;
+      end else begin
+        fill_hdr_count_r <= fill_hdr_count_r + HDR_CNT_W'(pack) + HDR_CNT_W'(snoop_pack);
+        fill_line_count_r <= fill_line_count_r + LINE_CNT_W'(pack && i_rsp.is_data);
       end
       sealed_r <= sealed_left + SEALED_W'(seal);
     end
@@ -518,7 +530,8 @@ module jpm_msg_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pack && snoop_pack |-> 32'(hdr_count_r[fill_r]) + 2 <= SLOTS_PER_FLIT);
   always_comb begin
-    head_mismatch = head_sel_r != BUFFERS'(1) << head_r;
+    head_mismatch = head_sel_r != BUFFERS'(1) << head_r || fill_hdr_count_r != hdr_count_r[fill_r] ||
+        fill_line_count_r != line_count_r[fill_r];
     for (int buffer = 0; buffer < BUFFERS; buffer++) begin
       for (int line = 0; line < LINES_PER_FLIT; line++) begin
         if (line_used_r[buffer][line] != (LINE_CNT_W'(line) < line_count_r[buffer])) head_mismatch = 1'b1;

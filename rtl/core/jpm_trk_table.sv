@@ -129,47 +129,47 @@ module jpm_trk_table
   typedef logic [TRACKERS-1:0] trk_vec_t;
   typedef logic [ID_W-1:0] trk_idx_t;
 
-  trk_vec_t valid_r, valid_nxt;
-  trk_vec_t active_r, active_nxt;
-  trk_vec_t tail_r, tail_nxt;
-  trk_vec_t next_valid_r, next_valid_nxt;
-  trk_vec_t rrb_held_r, rrb_held_nxt;
-  trk_vec_t timed_out_r, timed_out_nxt;
-  trk_vec_t poison_r, poison_nxt;
-  trk_vec_t is_read_r, is_read_nxt;
-  trk_vec_t has_line_r, has_line_nxt;
-  trk_vec_t writeback_r, writeback_nxt;
-  trk_vec_t retire_q_r, retire_q_nxt;
-  mstate_e [TRACKERS-1:0] mstate_r, mstate_nxt;
-  rstate_e [TRACKERS-1:0] rstate_r, rstate_nxt;
-  logic [TRACKERS-1:0][HOST_W-1:0] host_r, host_nxt;
-  tag_t [TRACKERS-1:0] tag_r, tag_nxt;
-  dline_t [TRACKERS-1:0] dline_r, dline_nxt;
-  wdb_idx_t [TRACKERS-1:0] wdb_r, wdb_nxt;
-  rrb_idx_t [TRACKERS-1:0] rrb_r, rrb_nxt;
-  issue_kind_e [TRACKERS-1:0] kind_r, kind_nxt;
-  logic [TRACKERS-1:0][1:0] status_r, status_nxt;
-  trk_idx_t [TRACKERS-1:0] next_r, next_nxt;
-  logic [TRACKERS-1:0][TRK_STAMP_W-1:0] stamp_r, stamp_nxt;
-  trk_vec_t shared_r, shared_nxt;
-  trk_vec_t own_r, own_nxt;
-  trk_vec_t wb_r, wb_nxt;
-  shx_idx_t [TRACKERS-1:0] shx_r, shx_nxt;
-  cstate_e [TRACKERS-1:0] cstate_r, cstate_nxt;
-  trk_vec_t passed_r, passed_nxt;
-  trk_vec_t pass2_r, pass2_nxt;
-  host_mask_t [TRACKERS-1:0] snoop_r, snoop_nxt;
-  trk_vec_t sd_valid_r, sd_valid_nxt;
-  logic [TRACKERS-1:0][HOST_W-1:0] sd_host_r, sd_host_nxt;
-  snoop_slot_t [TRACKERS-1:0] sd_slot_r, sd_slot_nxt;
-  trk_vec_t sd_poison_r, sd_poison_nxt;
-  trk_vec_t sd_lost_r, sd_lost_nxt;
-  trk_vec_t sd_timeout_r, sd_timeout_nxt;
-  trk_vec_t pred_live_r, pred_live_nxt;
-  trk_vec_t early_r, early_nxt;
-  trk_vec_t next_read_r, next_read_nxt;
-  trk_vec_t release_r, release_nxt;
-  trk_vec_t stale_r, stale_nxt;
+  trk_vec_t valid_r;
+  trk_vec_t active_r;
+  trk_vec_t tail_r;
+  trk_vec_t next_valid_r;
+  trk_vec_t rrb_held_r;
+  trk_vec_t timed_out_r;
+  trk_vec_t poison_r;
+  trk_vec_t is_read_r;
+  trk_vec_t has_line_r;
+  trk_vec_t writeback_r;
+  trk_vec_t retire_q_r;
+  mstate_e [TRACKERS-1:0] mstate_r;
+  rstate_e [TRACKERS-1:0] rstate_r;
+  logic [TRACKERS-1:0][HOST_W-1:0] host_r;
+  tag_t [TRACKERS-1:0] tag_r;
+  dline_t [TRACKERS-1:0] dline_r;
+  wdb_idx_t [TRACKERS-1:0] wdb_r;
+  rrb_idx_t [TRACKERS-1:0] rrb_r;
+  issue_kind_e [TRACKERS-1:0] kind_r;
+  logic [TRACKERS-1:0][1:0] status_r;
+  trk_idx_t [TRACKERS-1:0] next_r;
+  logic [TRACKERS-1:0][TRK_STAMP_W-1:0] stamp_r;
+  trk_vec_t shared_r;
+  trk_vec_t own_r;
+  trk_vec_t wb_r;
+  shx_idx_t [TRACKERS-1:0] shx_r;
+  cstate_e [TRACKERS-1:0] cstate_r;
+  trk_vec_t passed_r;
+  trk_vec_t pass2_r;
+  host_mask_t [TRACKERS-1:0] snoop_r;
+  trk_vec_t sd_valid_r;
+  logic [TRACKERS-1:0][HOST_W-1:0] sd_host_r;
+  snoop_slot_t [TRACKERS-1:0] sd_slot_r;
+  trk_vec_t sd_poison_r;
+  trk_vec_t sd_lost_r;
+  trk_vec_t sd_timeout_r;
+  trk_vec_t pred_live_r;
+  trk_vec_t early_r;
+  trk_vec_t next_read_r;
+  trk_vec_t release_r;
+  trk_vec_t stale_r;
 
   trk_vec_t is_host;
   trk_vec_t is_evict;
@@ -189,8 +189,52 @@ module jpm_trk_table
     end
   end
 
-  // Next state of every tracker
-  always_comb begin
+  // Step every tracker at the clock edge. The next state is worked out
+  // here rather than in a comb block, because the simulator would run a
+  // block this large again on every change of any of its inputs.
+  always_ff @(posedge i_clk) begin : p_step
+    trk_vec_t valid_nxt;
+    trk_vec_t active_nxt;
+    trk_vec_t tail_nxt;
+    trk_vec_t next_valid_nxt;
+    trk_vec_t rrb_held_nxt;
+    trk_vec_t timed_out_nxt;
+    trk_vec_t poison_nxt;
+    trk_vec_t is_read_nxt;
+    trk_vec_t has_line_nxt;
+    trk_vec_t writeback_nxt;
+    trk_vec_t retire_q_nxt;
+    mstate_e [TRACKERS-1:0] mstate_nxt;
+    rstate_e [TRACKERS-1:0] rstate_nxt;
+    logic [TRACKERS-1:0][HOST_W-1:0] host_nxt;
+    tag_t [TRACKERS-1:0] tag_nxt;
+    dline_t [TRACKERS-1:0] dline_nxt;
+    wdb_idx_t [TRACKERS-1:0] wdb_nxt;
+    rrb_idx_t [TRACKERS-1:0] rrb_nxt;
+    issue_kind_e [TRACKERS-1:0] kind_nxt;
+    logic [TRACKERS-1:0][1:0] status_nxt;
+    trk_idx_t [TRACKERS-1:0] next_nxt;
+    logic [TRACKERS-1:0][TRK_STAMP_W-1:0] stamp_nxt;
+    trk_vec_t shared_nxt;
+    trk_vec_t own_nxt;
+    trk_vec_t wb_nxt;
+    shx_idx_t [TRACKERS-1:0] shx_nxt;
+    cstate_e [TRACKERS-1:0] cstate_nxt;
+    trk_vec_t passed_nxt;
+    trk_vec_t pass2_nxt;
+    host_mask_t [TRACKERS-1:0] snoop_nxt;
+    trk_vec_t sd_valid_nxt;
+    logic [TRACKERS-1:0][HOST_W-1:0] sd_host_nxt;
+    snoop_slot_t [TRACKERS-1:0] sd_slot_nxt;
+    trk_vec_t sd_poison_nxt;
+    trk_vec_t sd_lost_nxt;
+    trk_vec_t sd_timeout_nxt;
+    trk_vec_t pred_live_nxt;
+    trk_vec_t early_nxt;
+    trk_vec_t next_read_nxt;
+    trk_vec_t release_nxt;
+    trk_vec_t stale_nxt;
+
     valid_nxt = valid_r;
     active_nxt = active_r;
     tail_nxt = tail_r;
@@ -554,9 +598,8 @@ module jpm_trk_table
         snoop_nxt[i] = '0;
       end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
+    // Update the table
     if (!i_rst_n) begin
       valid_r <= '0;
       active_r <= '0;

@@ -31,6 +31,11 @@ module jpm_tb_phy
   longint flipped_bits;
 
   bit [HISTORY*TB_LANE_W-1:0] history[TB_LANES];
+
+  // Latency stages held in a ring, stage 0 at slot front. The ring turns
+  // instead of copying every stage on every cycle, which cost more than the
+  // rest of the model.
+  int front;
   bit [TB_LANES-1:0][TB_LANE_W-1:0] data_pipe[LATENCY];
   bit [TB_LANES-1:0] valid_pipe[LATENCY];
   bit word_pipe[LATENCY];
@@ -63,6 +68,7 @@ module jpm_tb_phy
         tail_ui_pipe[stage][lane] = 0;
       end
     end
+    front = 0;
     bursts = 0;
     flipped_bits = 0;
   end
@@ -165,35 +171,40 @@ module jpm_tb_phy
     bit [TB_LANES-1:0][TB_LANE_W-1:0] data;
     bit [TB_LANES-1:0] valid;
     bit gap;
+    int last;
+    int oldest;
     data = '0;
     valid = '0;
     gap = 1'b1;
     for (int lane = 0; lane < TB_LANES; lane++) if (i_valid[lane] === 1'b1) gap = 1'b0;
-    for (int stage = LATENCY - 1; stage > 0; stage--) begin
-      data_pipe[stage] = data_pipe[stage-1];
-      valid_pipe[stage] = valid_pipe[stage-1];
-      word_pipe[stage] = word_pipe[stage-1];
-      tail_pipe[stage] = tail_pipe[stage-1];
-      tail_ui_pipe[stage] = tail_ui_pipe[stage-1];
+
+    // Turn the ring by one stage. The slot of the oldest stage becomes
+    // stage 0, and a gap keeps the tail bits of the stage before it.
+    last = front;
+    front = front == 0 ? LATENCY - 1 : front - 1;
+    oldest = front == 0 ? LATENCY - 1 : front - 1;
+    if (gap) begin
+      tail_pipe[front] = tail_pipe[last];
+      tail_ui_pipe[front] = tail_ui_pipe[last];
     end
     for (int lane = 0; lane < TB_LANES && !gap; lane++) begin
       history[lane] = {i_data[lane], history[lane][HISTORY*TB_LANE_W-1:TB_LANE_W]};
       data[lane] = history[lane][(HISTORY-1)*TB_LANE_W-skew[lane]+:TB_LANE_W];
       valid[lane] = i_valid[lane] === 1'b1;
       impair(lane, data[lane], valid[lane]);
-      tail_pipe[0][lane] = held_bits(lane);
-      tail_ui_pipe[0][lane] = skew[lane];
+      tail_pipe[front][lane] = held_bits(lane);
+      tail_ui_pipe[front][lane] = skew[lane];
     end
-    data_pipe[0] = data;
-    valid_pipe[0] = valid;
-    word_pipe[0] = !gap;
+    data_pipe[front] = data;
+    valid_pipe[front] = valid;
+    word_pipe[front] = !gap;
 
     // Present the oldest stage, and the bits behind it if it carries a word
-    o_data <= data_pipe[LATENCY-1];
-    o_valid <= valid_pipe[LATENCY-1];
-    if (word_pipe[LATENCY-1]) begin
-      tail <= tail_pipe[LATENCY-1];
-      tail_ui <= tail_ui_pipe[LATENCY-1];
+    o_data <= data_pipe[oldest];
+    o_valid <= valid_pipe[oldest];
+    if (word_pipe[oldest]) begin
+      tail <= tail_pipe[oldest];
+      tail_ui <= tail_ui_pipe[oldest];
     end
   end
 

@@ -100,6 +100,17 @@ module tb_top #(
 
   always #1 clk = !clk;
 
+`ifdef VERILATOR
+  // Hand the reset to the DUT at the falling edge. Tests drive rst_n from
+  // their tasks, and Verilator evaluates every comb block that reads a signal
+  // written by a task once more at each clock edge, which doubled the run
+  // time. Every rising edge still sees the reset that the test set after the
+  // edge before. The other simulator keeps the direct connection, because a
+  // further process there moves the random seeds of all the others.
+  logic dut_rst_n = 0;
+  always @(negedge clk) dut_rst_n <= rst_n;
+`endif
+
   jpm_top #(
       .EXTENT_LOG2(EXTENT_LOG2),
       .DEVICE_LOG2(DEVICE_LOG2),
@@ -107,7 +118,11 @@ module tb_top #(
       .FILTER_WAYS(FILTER_WAYS)
   ) u_dut (
       .i_clk         (clk),
+`ifdef VERILATOR
+      .i_rst_n       (dut_rst_n),
+`else
       .i_rst_n       (rst_n),
+`endif
       .i_rx_data     (rx_data),
       .i_rx_valid    (rx_valid),
       .i_rx_phy_ready(rx_phy_ready),

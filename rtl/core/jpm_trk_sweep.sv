@@ -42,9 +42,6 @@ module jpm_trk_sweep
 
   typedef logic [ID_W-1:0] trk_idx_t;
 
-  // Fields read by tracker number, padded to a power of two
-  localparam int TRK_SLOTS = 1 << ID_W;
-
   typedef struct packed {
     logic                   live;
     logic [TRK_STAMP_W-1:0] stamp;
@@ -53,7 +50,6 @@ module jpm_trk_sweep
     dline_t                 dline;
   } sweep_view_t;
 
-  sweep_view_t [TRK_SLOTS-1:0] sweep_view;
   sweep_view_t sweep_sel;
 
   logic [TICK_W-1:0] tick_div_r;
@@ -73,16 +69,16 @@ module jpm_trk_sweep
   logic [NUM_HOSTS-1:0] err_valid_r;
   err_rec_t [NUM_HOSTS-1:0] err_r;
 
-  // Collect the fields that the sweep reads by tracker number
+  // Read the fields of the swept tracker
   always_comb begin
-    for (int i = TRACKERS; i < TRK_SLOTS; i++) sweep_view[i] = '0;
-    for (int i = 0; i < TRACKERS; i++) begin
-      sweep_view[i].live = i_valid[i] && i_mstate[i] == M_ISSUED && !i_timed_out[i] &&
-          !i_cancel[i] && !i_rd_hit[i] && !i_wr_hit[i];
-      sweep_view[i].stamp = i_stamp[i];
-      sweep_view[i].host = i_host[i];
-      sweep_view[i].tag = i_tag[i];
-      sweep_view[i].dline = i_dline[i];
+    sweep_sel = '0;
+    if (32'(sweep_r) < TRACKERS) begin
+      sweep_sel.live = i_valid[sweep_r] && i_mstate[sweep_r] == M_ISSUED && !i_timed_out[sweep_r] &&
+          !i_cancel[sweep_r] && !i_rd_hit[sweep_r] && !i_wr_hit[sweep_r];
+      sweep_sel.stamp = i_stamp[sweep_r];
+      sweep_sel.host = i_host[sweep_r];
+      sweep_sel.tag = i_tag[sweep_r];
+      sweep_sel.dline = i_dline[sweep_r];
     end
   end
 
@@ -99,17 +95,16 @@ module jpm_trk_sweep
         if (i_pop_valid[p][k] && i_pop_id[p][k] == sweep_r) sweep_popped = 1'b1;
       end
     end
-    sweep_sel = sweep_view[sweep_r];
     sweep_age = tick_r - sweep_sel.stamp;
     pop_age = tick_r - pop_tick_r;
     sweep_expired = i_timeout != '0 &&
         ((sweep_sel.live && sweep_age >= i_timeout) ||
          (sweep_popped && pop_age >= i_timeout));
     o_timeout = '0;
-    for (int i = 0; i < HOST_TRACKERS; i++) begin
-      o_timeout[i] = sweep_expired_r && sweep_hold_r == ID_W'(i) && i_valid[i] &&
-          i_mstate[i] == M_ISSUED && !i_timed_out[i] && !i_cancel[i] && !i_rd_hit[i] &&
-          !i_wr_hit[i];
+    if (sweep_expired_r && 32'(sweep_hold_r) < HOST_TRACKERS && i_valid[sweep_hold_r] &&
+        i_mstate[sweep_hold_r] == M_ISSUED && !i_timed_out[sweep_hold_r] &&
+        !i_cancel[sweep_hold_r] && !i_rd_hit[sweep_hold_r] && !i_wr_hit[sweep_hold_r]) begin
+      o_timeout[sweep_hold_r] = 1'b1;
     end
     sweep_fire = |o_timeout;
   end

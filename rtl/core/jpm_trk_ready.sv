@@ -94,15 +94,28 @@ module jpm_trk_ready
     assign pop[s][CLASS_WR] = i_wr_pop[s];
   end
 
+  // Turn the tracker sources into one vector per source bit and per source
+  logic [SRC_W-1:0][TRACKERS-1:0] src_bit;
+  logic [NUM_SRC-1:0][TRACKERS-1:0] src_is;
+
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      for (int b = 0; b < SRC_W; b++) src_bit[b][i] = i_src[i][b];
+    end
+    for (int s = 0; s < NUM_SRC; s++) begin
+      src_is[s] = '1;
+      for (int b = 0; b < SRC_W; b++) src_is[s] &= ((s >> b) & 1) != 0 ? src_bit[b] : ~src_bit[b];
+    end
+  end
+
   for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_pick
     // Offer only trackers whose list has room
     always_comb begin
-      for (int i = 0; i < TRACKERS; i++) begin
-        pick_req[k][i] = 1'b0;
-        for (int s = 0; s < NUM_SRC; s++) begin
-          if (i_src[i] == SRC_W'(s)) pick_req[k][i] = i_ready[k][i] && pick_room[s][k];
-        end
+      pick_req[k] = '0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (pick_room[s][k]) pick_req[k] |= src_is[s];
       end
+      pick_req[k] &= i_ready[k];
     end
 
     jpm_trk_pick #(
@@ -118,11 +131,7 @@ module jpm_trk_ready
 
     // Take the source of the picked tracker from its grant
     for (genvar b = 0; b < SRC_W; b++) begin : g_src_bit
-      logic [TRACKERS-1:0] src_bit;
-      always_comb begin
-        for (int i = 0; i < TRACKERS; i++) src_bit[i] = i_src[i][b];
-      end
-      assign pick_src[k][b] = |(o_pick_grant[k] & src_bit);
+      assign pick_src[k][b] = |(o_pick_grant[k] & src_bit[b]);
     end
 
     // Register the pick by source, so that the room check of the next pick

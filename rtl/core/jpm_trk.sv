@@ -260,6 +260,10 @@ module jpm_trk
   logic [TRACKERS-1:0][8:0] set_of;
   logic [TRACKERS-1:0][1:0] port_of;
   logic [TRACKERS-1:0][ALLOC_W-1:0] src_of;
+  trk_vec_t [NUM_AXI-1:0] on_port;
+  logic [NUM_HOSTS-1:0][HOST_TRACKERS-1:0] of_host;
+  trk_vec_t offer, offer_write, retire_ready;
+  logic [HOST_TRACKERS-1:0] rsp_owed;
 
   issue_view_t [TRK_SLOTS-1:0] issue_view;
   logic [TRK_SLOTS-1:0][HOST_W-1:0] host_view;
@@ -502,6 +506,15 @@ module jpm_trk
       waiting[i] = valid_r[i] && mstate_r[i] == M_WAIT;
       listed[i]  = valid_r[i] && mstate_r[i] == M_LISTED;
     end
+
+    // Mark the trackers of each port and host in whole vectors
+    for (int p = 0; p < NUM_AXI; p++) begin
+      for (int i = 0; i < TRACKERS; i++) on_port[p][i] = port_of[i] == 2'(p);
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int i = 0; i < HOST_TRACKERS; i++) of_host[h][i] = host_r[i] == HOST_W'(h);
+    end
+    for (int i = 0; i < HOST_TRACKERS; i++) rsp_owed[i] = valid_r[i] && rstate_r[i] == R_PEND && !cancel[i];
   end
 
   // Collect the fields that are read by tracker number
@@ -729,13 +742,29 @@ module jpm_trk
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
       src_vec[i] = SRC_W'(src_of[i]);
-      for (int p = 0; p < NUM_AXI; p++) begin
-        for (int k = 0; k < NUM_CLASSES; k++) begin
-          lpick_req[p][k][i] = valid_r[i] && (mstate_r[i] == M_READY || go_fast[i]) &&
-              (!cancel[i] || cancel_mem[i]) && !retire_q_r[i] && port_of[i] == 2'(p) &&
-              ((eff_kind[i] == IK_WRITE || eff_kind[i] == IK_PWRITE) == (k == CLASS_WR));
-        end
+      offer[i] = valid_r[i] && (mstate_r[i] == M_READY || go_fast[i]) &&
+          (!cancel[i] || cancel_mem[i]) && !retire_q_r[i];
+      offer_write[i] = eff_kind[i] == IK_WRITE || eff_kind[i] == IK_PWRITE;
+    end
+    for (int p = 0; p < NUM_AXI; p++) begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        lpick_req[p][k] = offer & on_port[p] & (k == CLASS_WR ? offer_write : ~offer_write);
       end
+    end
+  end
+
+  // Find the trackers to retire or whose RRB slot to release
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      retire_ready[i] = valid_r[i] && !retire_q_r[i] && !ungrant_need[i] &&
+          ((cancel[i] && !cancel_mem[i] && !(shared_r[i] && pred_live_r[i]) &&
+            (mstate_r[i] == M_READY || mstate_r[i] == M_LISTED)) ||
+           (mstate_r[i] == M_DONE && rstate_r[i] == R_SENT && rrb_held_r[i] &&
+            !(shared_r[i] && active_r[i] && pred_live_r[i])) ||
+           (shared_r[i] && active_r[i] && !pred_live_r[i] && mstate_r[i] == M_DONE &&
+            rstate_r[i] == R_SENT) ||
+           (cancel[i] && shared_r[i] && !passed_r[i] && !pred_live_r[i] &&
+            mstate_r[i] == M_COH && (cstate_r[i] == C_ENTER || cstate_r[i] == C_FULL)));
     end
   end
 
@@ -788,19 +817,7 @@ module jpm_trk
     end
 
     // Retire cancelled trackers and release RRB slots, one per port
-    always_comb begin
-      for (int i = 0; i < TRACKERS; i++) begin
-        ret_req[p][i] = valid_r[i] && !retire_q_r[i] && port_of[i] == 2'(p) && !ungrant_need[i] &&
-            ((cancel[i] && !cancel_mem[i] && !(shared_r[i] && pred_live_r[i]) &&
-              (mstate_r[i] == M_READY || mstate_r[i] == M_LISTED)) ||
-             (mstate_r[i] == M_DONE && rstate_r[i] == R_SENT && rrb_held_r[i] &&
-              !(shared_r[i] && active_r[i] && pred_live_r[i])) ||
-             (shared_r[i] && active_r[i] && !pred_live_r[i] && mstate_r[i] == M_DONE &&
-              rstate_r[i] == R_SENT) ||
-             (cancel[i] && shared_r[i] && !passed_r[i] && !pred_live_r[i] &&
-              mstate_r[i] == M_COH && (cstate_r[i] == C_ENTER || cstate_r[i] == C_FULL)));
-      end
-    end
+    assign ret_req[p] = retire_ready & on_port[p];
 
     jpm_trk_pick #(
         .N(TRACKERS)
@@ -928,10 +945,7 @@ module jpm_trk
   // Responses, picked per host into a short queue
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_rsp
     always_comb begin
-      for (int i = 0; i < HOST_TRACKERS; i++) begin
-        rpick_req[h][i] = valid_r[i] && host_r[i] == HOST_W'(h) && rstate_r[i] == R_PEND &&
-            !cancel[i];
-      end
+      rpick_req[h] = rsp_owed & of_host[h];
       rpick_view[h] = rsp_view[rpick_id_r[h]];
       rsp_push_data[h].is_data = rpick_view[h].is_read;
       rsp_push_data[h].tag = rpick_view[h].tag;

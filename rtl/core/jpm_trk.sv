@@ -1585,21 +1585,35 @@ module jpm_trk
   assign o_leave_busy = leave_busy_r;
 
   // Assertions
+  // Check the completions in violation vectors, because a property that
+  // indexes the tracker arrays makes the simulator sample them whole
+  logic [NUM_AXI-1:0] bad_read_issued;
+  logic [NUM_AXI-1:0] bad_write_issued;
+  logic [NUM_AXI-1:0] bad_read_port;
+  logic [NUM_AXI-1:0] bad_write_port;
+
+  always_comb begin
+    for (int p = 0; p < NUM_AXI; p++) begin
+      bad_read_issued[p] = rd_done_valid_r[p] && !(valid_r[rd_done_id[p]] &&
+          mstate_r[rd_done_id[p]] == M_ISSUED &&
+          (eff_kind[rd_done_id[p]] == IK_READ || eff_kind[rd_done_id[p]] == IK_PREAD));
+      bad_write_issued[p] = wr_done_valid_r[p] && !(valid_r[wr_done_id[p]] &&
+          mstate_r[wr_done_id[p]] == M_ISSUED &&
+          (eff_kind[wr_done_id[p]] == IK_WRITE || eff_kind[wr_done_id[p]] == IK_PWRITE));
+      bad_read_port[p] = rd_done_valid_r[p] && port_of[rd_done_id[p]] != 2'(p);
+      bad_write_port[p] = wr_done_valid_r[p] && port_of[wr_done_id[p]] != 2'(p);
+    end
+  end
+
   for (genvar p = 0; p < NUM_AXI; p++) begin : g_assert_port
     a_read_done_issued :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_done_valid_r[p] |-> valid_r[rd_done_id[p]] && mstate_r[rd_done_id[p]] == M_ISSUED &&
-          (eff_kind[rd_done_id[p]] == IK_READ || eff_kind[rd_done_id[p]] == IK_PREAD));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_read_issued[p]);
     a_write_done_issued :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_done_valid_r[p] |-> valid_r[wr_done_id[p]] && mstate_r[wr_done_id[p]] == M_ISSUED &&
-          (eff_kind[wr_done_id[p]] == IK_WRITE || eff_kind[wr_done_id[p]] == IK_PWRITE));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_write_issued[p]);
     a_read_done_port :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_done_valid_r[p] |-> port_of[rd_done_id[p]] == 2'(p));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_read_port[p]);
     a_write_done_port :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_done_valid_r[p] |-> port_of[wr_done_id[p]] == 2'(p));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_write_port[p]);
     a_done_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!rd_done_valid_r[p] || 32'(rd_done_r[p].trk) < TRACKERS) &&

@@ -95,6 +95,7 @@ module jpm_trk
     input  logic [HOST_W-1:0] i_leave_query_host,
     input  shx_idx_t          i_leave_query_shx,
     output logic              o_leave_busy,
+    output logic              o_leave_snooped,
 
     // Counter events
     output logic [NUM_HOSTS-1:0] o_stale_wb,
@@ -1550,16 +1551,20 @@ module jpm_trk
   logic [HOST_W-1:0] leave_host_r;
   shx_idx_t leave_shx_r;
   trk_vec_t leave_hit;
+  trk_vec_t leave_snoop_hit;
   trk_vec_t leave_sweep;
   logic leave_busy_r;
+  logic leave_snooped_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       leave_query_r <= 1'b0;
       leave_busy_r  <= 1'b0;
+      leave_snooped_r <= 1'b0;
     end else begin
       leave_query_r <= i_leave_query_valid;
       leave_busy_r  <= leave_query_r && leave_hit != '0;
+      leave_snooped_r <= leave_query_r && leave_snoop_hit != '0;
     end
     leave_host_r <= i_leave_query_host;
     leave_shx_r  <= i_leave_query_shx;
@@ -1579,10 +1584,12 @@ module jpm_trk
       snooped = snoop_r[i][leave_host_r] || (sd_valid_r[i] && sd_host_r[i] == leave_host_r);
       leave_hit[i] = valid_r[i] && (is_evict[i] ? snooped :
           shx_r[i] == leave_shx_r && (owner || snooped));
+      leave_snoop_hit[i] = valid_r[i] && snooped && (is_evict[i] || shx_r[i] == leave_shx_r);
     end
   end
 
   assign o_leave_busy = leave_busy_r;
+  assign o_leave_snooped = leave_snooped_r;
 
   // Assertions
   // Check the completions in violation vectors, because a property that

@@ -175,6 +175,7 @@ module tb_trk
   logic [HOST_W-1:0] leave_query_host = '0;
   shx_idx_t leave_query_shx = '0;
   logic leave_busy;
+  logic leave_snooped;
 
   always #1 clk = ~clk;
 
@@ -241,6 +242,7 @@ module tb_trk
       .i_leave_query_host (leave_query_host),
       .i_leave_query_shx  (leave_query_shx),
       .o_leave_busy       (leave_busy),
+      .o_leave_snooped    (leave_snooped),
       .o_stale_wb         (stale_wb),
       .o_evict_taken      (evict_taken),
       .o_err_valid_glob   (err_valid_glob),
@@ -1333,6 +1335,9 @@ module tb_trk
         end
       end
       if (leave_busy) leave_busy_seen++;
+
+      // A snoop that holds the leave also keeps the query busy
+      if (leave_snooped && !leave_busy) fail("leave query snooped but not busy");
     end
   end
 

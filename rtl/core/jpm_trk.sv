@@ -95,6 +95,7 @@ module jpm_trk
     input  logic [HOST_W-1:0] i_leave_query_host,
     input  shx_idx_t          i_leave_query_shx,
     output logic              o_leave_busy,
+    output logic              o_leave_snooped,
 
     // Counter events
     output logic [NUM_HOSTS-1:0] o_stale_wb,
@@ -260,6 +261,10 @@ module jpm_trk
   logic [TRACKERS-1:0][8:0] set_of;
   logic [TRACKERS-1:0][1:0] port_of;
   logic [TRACKERS-1:0][ALLOC_W-1:0] src_of;
+  trk_vec_t [NUM_AXI-1:0] on_port;
+  logic [NUM_HOSTS-1:0][HOST_TRACKERS-1:0] of_host;
+  trk_vec_t offer, offer_write, retire_ready;
+  logic [HOST_TRACKERS-1:0] rsp_owed;
 
   issue_view_t [TRK_SLOTS-1:0] issue_view;
   logic [TRK_SLOTS-1:0][HOST_W-1:0] host_view;
@@ -502,6 +507,15 @@ module jpm_trk
       waiting[i] = valid_r[i] && mstate_r[i] == M_WAIT;
       listed[i]  = valid_r[i] && mstate_r[i] == M_LISTED;
     end
+
+    // Mark the trackers of each port and host in whole vectors
+    for (int p = 0; p < NUM_AXI; p++) begin
+      for (int i = 0; i < TRACKERS; i++) on_port[p][i] = port_of[i] == 2'(p);
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int i = 0; i < HOST_TRACKERS; i++) of_host[h][i] = host_r[i] == HOST_W'(h);
+    end
+    for (int i = 0; i < HOST_TRACKERS; i++) rsp_owed[i] = valid_r[i] && rstate_r[i] == R_PEND && !cancel[i];
   end
 
   // Collect the fields that are read by tracker number
@@ -729,13 +743,29 @@ module jpm_trk
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
       src_vec[i] = SRC_W'(src_of[i]);
-      for (int p = 0; p < NUM_AXI; p++) begin
-        for (int k = 0; k < NUM_CLASSES; k++) begin
-          lpick_req[p][k][i] = valid_r[i] && (mstate_r[i] == M_READY || go_fast[i]) &&
-              (!cancel[i] || cancel_mem[i]) && !retire_q_r[i] && port_of[i] == 2'(p) &&
-              ((eff_kind[i] == IK_WRITE || eff_kind[i] == IK_PWRITE) == (k == CLASS_WR));
-        end
+      offer[i] = valid_r[i] && (mstate_r[i] == M_READY || go_fast[i]) &&
+          (!cancel[i] || cancel_mem[i]) && !retire_q_r[i];
+      offer_write[i] = eff_kind[i] == IK_WRITE || eff_kind[i] == IK_PWRITE;
+    end
+    for (int p = 0; p < NUM_AXI; p++) begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        lpick_req[p][k] = offer & on_port[p] & (k == CLASS_WR ? offer_write : ~offer_write);
       end
+    end
+  end
+
+  // Find the trackers to retire or whose RRB slot to release
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      retire_ready[i] = valid_r[i] && !retire_q_r[i] && !ungrant_need[i] &&
+          ((cancel[i] && !cancel_mem[i] && !(shared_r[i] && pred_live_r[i]) &&
+            (mstate_r[i] == M_READY || mstate_r[i] == M_LISTED)) ||
+           (mstate_r[i] == M_DONE && rstate_r[i] == R_SENT && rrb_held_r[i] &&
+            !(shared_r[i] && active_r[i] && pred_live_r[i])) ||
+           (shared_r[i] && active_r[i] && !pred_live_r[i] && mstate_r[i] == M_DONE &&
+            rstate_r[i] == R_SENT) ||
+           (cancel[i] && shared_r[i] && !passed_r[i] && !pred_live_r[i] &&
+            mstate_r[i] == M_COH && (cstate_r[i] == C_ENTER || cstate_r[i] == C_FULL)));
     end
   end
 
@@ -788,19 +818,7 @@ module jpm_trk
     end
 
     // Retire cancelled trackers and release RRB slots, one per port
-    always_comb begin
-      for (int i = 0; i < TRACKERS; i++) begin
-        ret_req[p][i] = valid_r[i] && !retire_q_r[i] && port_of[i] == 2'(p) && !ungrant_need[i] &&
-            ((cancel[i] && !cancel_mem[i] && !(shared_r[i] && pred_live_r[i]) &&
-              (mstate_r[i] == M_READY || mstate_r[i] == M_LISTED)) ||
-             (mstate_r[i] == M_DONE && rstate_r[i] == R_SENT && rrb_held_r[i] &&
-              !(shared_r[i] && active_r[i] && pred_live_r[i])) ||
-             (shared_r[i] && active_r[i] && !pred_live_r[i] && mstate_r[i] == M_DONE &&
-              rstate_r[i] == R_SENT) ||
-             (cancel[i] && shared_r[i] && !passed_r[i] && !pred_live_r[i] &&
-              mstate_r[i] == M_COH && (cstate_r[i] == C_ENTER || cstate_r[i] == C_FULL)));
-      end
-    end
+    assign ret_req[p] = retire_ready & on_port[p];
 
     jpm_trk_pick #(
         .N(TRACKERS)
@@ -928,10 +946,7 @@ module jpm_trk
   // Responses, picked per host into a short queue
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_rsp
     always_comb begin
-      for (int i = 0; i < HOST_TRACKERS; i++) begin
-        rpick_req[h][i] = valid_r[i] && host_r[i] == HOST_W'(h) && rstate_r[i] == R_PEND &&
-            !cancel[i];
-      end
+      rpick_req[h] = rsp_owed & of_host[h];
       rpick_view[h] = rsp_view[rpick_id_r[h]];
       rsp_push_data[h].is_data = rpick_view[h].is_read;
       rsp_push_data[h].tag = rpick_view[h].tag;
@@ -1536,16 +1551,20 @@ module jpm_trk
   logic [HOST_W-1:0] leave_host_r;
   shx_idx_t leave_shx_r;
   trk_vec_t leave_hit;
+  trk_vec_t leave_snoop_hit;
   trk_vec_t leave_sweep;
   logic leave_busy_r;
+  logic leave_snooped_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       leave_query_r <= 1'b0;
       leave_busy_r  <= 1'b0;
+      leave_snooped_r <= 1'b0;
     end else begin
       leave_query_r <= i_leave_query_valid;
       leave_busy_r  <= leave_query_r && leave_hit != '0;
+      leave_snooped_r <= leave_query_r && leave_snoop_hit != '0;
     end
     leave_host_r <= i_leave_query_host;
     leave_shx_r  <= i_leave_query_shx;
@@ -1565,27 +1584,43 @@ module jpm_trk
       snooped = snoop_r[i][leave_host_r] || (sd_valid_r[i] && sd_host_r[i] == leave_host_r);
       leave_hit[i] = valid_r[i] && (is_evict[i] ? snooped :
           shx_r[i] == leave_shx_r && (owner || snooped));
+      leave_snoop_hit[i] = valid_r[i] && snooped && (is_evict[i] || shx_r[i] == leave_shx_r);
     end
   end
 
   assign o_leave_busy = leave_busy_r;
+  assign o_leave_snooped = leave_snooped_r;
 
   // Assertions
+  // Check the completions in violation vectors, because a property that
+  // indexes the tracker arrays makes the simulator sample them whole
+  logic [NUM_AXI-1:0] bad_read_issued;
+  logic [NUM_AXI-1:0] bad_write_issued;
+  logic [NUM_AXI-1:0] bad_read_port;
+  logic [NUM_AXI-1:0] bad_write_port;
+
+  always_comb begin
+    for (int p = 0; p < NUM_AXI; p++) begin
+      bad_read_issued[p] = rd_done_valid_r[p] && !(valid_r[rd_done_id[p]] &&
+          mstate_r[rd_done_id[p]] == M_ISSUED &&
+          (eff_kind[rd_done_id[p]] == IK_READ || eff_kind[rd_done_id[p]] == IK_PREAD));
+      bad_write_issued[p] = wr_done_valid_r[p] && !(valid_r[wr_done_id[p]] &&
+          mstate_r[wr_done_id[p]] == M_ISSUED &&
+          (eff_kind[wr_done_id[p]] == IK_WRITE || eff_kind[wr_done_id[p]] == IK_PWRITE));
+      bad_read_port[p] = rd_done_valid_r[p] && port_of[rd_done_id[p]] != 2'(p);
+      bad_write_port[p] = wr_done_valid_r[p] && port_of[wr_done_id[p]] != 2'(p);
+    end
+  end
+
   for (genvar p = 0; p < NUM_AXI; p++) begin : g_assert_port
     a_read_done_issued :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_done_valid_r[p] |-> valid_r[rd_done_id[p]] && mstate_r[rd_done_id[p]] == M_ISSUED &&
-          (eff_kind[rd_done_id[p]] == IK_READ || eff_kind[rd_done_id[p]] == IK_PREAD));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_read_issued[p]);
     a_write_done_issued :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_done_valid_r[p] |-> valid_r[wr_done_id[p]] && mstate_r[wr_done_id[p]] == M_ISSUED &&
-          (eff_kind[wr_done_id[p]] == IK_WRITE || eff_kind[wr_done_id[p]] == IK_PWRITE));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_write_issued[p]);
     a_read_done_port :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_done_valid_r[p] |-> port_of[rd_done_id[p]] == 2'(p));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_read_port[p]);
     a_write_done_port :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_done_valid_r[p] |-> port_of[wr_done_id[p]] == 2'(p));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_write_port[p]);
     a_done_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!rd_done_valid_r[p] || 32'(rd_done_r[p].trk) < TRACKERS) &&

@@ -42,6 +42,11 @@ unchanged from there. The netlist is the same with or without the cache.
 A run fails if the design holds a latch or a combinational loop, or if a
 memory array over 4,096 bits would be built from flops.
 
+The whole block with shared extents needs about 13 GB of memory at its peak
+and about 25 minutes of processor time on 4 threads. On a machine shared
+with other jobs, make sure that this much memory stays free for the whole
+run, because the kernel ends the run when memory runs out.
+
 Constraints
 -----------
 
@@ -132,8 +137,8 @@ both layout corners use.
      - 40
    * - Ingress queue, two banks (``jpm_msg``)
      - fakeregfile_128x64
-     - 2
-     - 8
+     - 4
+     - 16
    * - Extent table (``jpm_dec``)
      - fakeram7_2048x39
      - 1 per host
@@ -146,9 +151,98 @@ both layout corners use.
      - fakeregfile_128x64
      - 2 per AXI port
      - 8
+   * - Snoop filter set, 8 ways of 36 bits (``jpm_coh_slice``)
+     - fakeregfile_128x64
+     - 20 per slice
+     - 80
+   * - Snoop queue, four banks (``jpm_coh_snoop``)
+     - fakeregfile_128x64
+     - 4 per host
+     - 16
 
 Results
 -------
+
+Shared extents
+~~~~~~~~~~~~~~
+
+The RTL with shared extents adds the snoop filter (``jpm_coh``: four slices
+with their set RAMs, the rule table and the snoop queues), 32 internal
+trackers (416 in all), the coherence step and sweep trackers of the tracker
+unit, and a packer with four flit buffers. The whole block was synthesized
+with ``make synth`` at full size on 4 threads, and it misses the clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Flops
+     - Area (um\ :sup:`2`, with macros)
+     - Slack, estimate (ps)
+     - Slack, ideal clock (ps)
+     - Wall time (min)
+   * - ``7e40068`` with the rule-table ports of ``8fa17de``
+     - 2,643,088
+     - 356,141
+     - 453,552
+     - -707
+     - -884
+     - 47
+
+The run holds no latch and 212 macros: 4 fakeram7_2048x39, 12
+fakeram7_256x256 and 196 fakeregfile_128x64. It took 24 minutes of processor
+time and peaked at 12.8 GB. Two earlier runs of the same RTL were ended by
+the kernel when the machine ran out of memory, and gave no figures.
+
+The five worst endpoints with ideal clocks all start at the fill pointer of
+the response packer of port 3 (``u_msg.u_tx.fill_r``) and end in the
+registered pick of a memory ready list of the tracker unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack, ideal clock (ps)
+   * - ``g_port[3].u_port/u_msg.u_tx.fill_r[0]``
+     - ``u_trk/g_port[3].u_ready.picked_r[2]``
+     - -883.6
+   * - ``g_port[3].u_port/u_msg.u_tx.fill_r[0]``
+     - ``u_trk/g_port[3].u_ready.picked_r[8]``
+     - -876.5
+   * - ``g_port[3].u_port/u_msg.u_tx.fill_r[0]``
+     - ``u_trk/g_port[3].u_ready.picked_r[0]``
+     - -875.7
+   * - ``g_port[3].u_port/u_msg.u_tx.fill_r[0]``
+     - ``u_trk/g_port[3].u_ready.picked_r[4]``
+     - -869.4
+   * - ``g_port[3].u_port/u_msg.u_tx.fill_r[0]``
+     - ``u_trk/g_port[3].u_ready.picked_r[6]``
+     - -868.3
+
+The picks of all four ready lists end such paths, from -830 ps to -884 ps.
+The estimate finds two kinds of path late. The first is the path above
+(-707 ps), and the second runs from the AXI read response input
+(``i_axi_rresp``) into the syndrome stage of the read ECC of a memory port
+(``u_mem/g_port[0].u_port.u_ecc.syn2_r``, -15.5 ps), against the 625 ps
+input budget of the AXI ports. The estimate of ``jpm_port``, which gives
+each side of a unit border a share of the period, also misses on the same
+ready (-45.6 ps), on the snoop input of the packer from ``jpm_coh`` into its
+header registers (-9.8 ps) and on three status outputs of the link state
+machine (-18.0 ps to -15.9 ps). These shares are guesses of the estimate and
+only the paths of the whole block decide.
+
+Two units were also synthesized alone from the same script and constraints.
+``jpm_coh`` has 77,329 cells and 11,820 flops and meets the clock by the
+estimate with 2 ps to spare, on a path from its snoop timeout input to its
+fail-stop reason output that crosses the unit with both port budgets. Its
+rule table (``s2_req_r`` to ``s3_ways_r`` of a slice) has 60 ps to spare by
+the estimate and -166 ps with ideal clocks. ``jpm_port`` meets the clock by
+19 ps, see `Worst paths`_.
+
+Before shared extents
+~~~~~~~~~~~~~~~~~~~~~
 
 The full ``jpm_top`` was synthesized at full size with ``make synth`` on 4
 threads. The estimate times the whole block again with its own wires, because
@@ -228,7 +322,7 @@ fakeram7_2048x39 and 92 fakeregfile_128x64. The wall times are those of a
 machine shared with other jobs, with the build cache of an earlier run (see
 `Running synthesis`_), and each run peaked at about 9 GB.
 
-The latest run, on commit ``ce6141a``, which holds the final RTL, meets the
+The latest run, on commit ``ce6141a``, the last RTL before shared extents, meets the
 clock by the estimate with 0.2 ps to spare. Its latest path runs from the
 write base of the flit unpacker (``u_msg.u_rx.write_base_r``) through the
 line select and the SECDED encoder of the write data buffer into the write
@@ -324,6 +418,70 @@ power-up state.
 
 Worst paths
 -----------
+
+The latest path of the block with shared extents crosses two units. The
+response packer offers its ready (``o_rsp_ready``) from the header and line
+counts of the filling buffer, selected by the fill pointer, and from the
+credit counts of the host. The tracker unit uses the ready in the same
+cycle, in its response handshake (``rsp_fire``) and in the stall input of its
+allocator, and from there the path reaches the registered pick of every
+memory ready list.
+With ideal clocks the packer's part takes 775 ps over 10 cells and the
+tracker unit's part 2,111 ps over 47 cells. The tracker unit's part misses
+the clock by itself, so the path can only be closed in the tracker unit, by
+registering what it takes from the ready before the ready lists see it.
+That change was not made, and the block misses the clock until it is.
+
+The packer now keeps the two counts of the filling buffer in registers of
+their own (``fill_hdr_count_r``, ``fill_line_count_r``), which takes the
+four-way select off its part of the path. The next buffer is always empty
+when the filling one is sealed, or is emptied by that cycle's send, so the
+copies are cleared at a seal, and an assertion (``a_head_select``) checks
+them against the counts of the buffer.
+
+In ``jpm_port`` alone the two latest paths ended in the write data of a
+macro behind a SECDED encoder. The first ran from the head pointer of the
+packer through the select of the head buffer into the replay buffer of
+``jpm_ftx`` (19 ps to spare), and the second from the write base of the
+flit unpacker into the write data buffer (22 ps). The second is the path
+that left the RTL before shared extents 0.2 ps in the whole block. The packer now selects
+its head buffer with a one-hot copy of the head pointer and a mask of the
+used line slots, and the unpacker selects its line with a one-hot copy of
+the write base, so neither select needs a decode or a compare. Both change
+no cycle of either unit, and an assertion ties each copy to its pointer.
+With both changes ``jpm_port`` meets the clock by 51 ps, and its latest
+path runs from the read count of the unpacker into the write data of the
+ingress queue. The replay buffer path has 62 ps to spare, and the write data
+buffer path is no longer among the eight latest. With the registered fill
+counts as well, ``jpm_port`` meets the clock by 25 ps. Its latest path then
+runs inside ``jpm_ftx``, from the beat index of the flit builder into the
+write data of the replay buffer, which none of the three changes touched,
+so that figure moves by some tens of picoseconds between runs that change
+other logic of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``jpm_port`` alone
+     - Cells
+     - Slack, estimate (ps)
+     - Latest path
+   * - Before the changes
+     - 147,082
+     - 19
+     - Packer head pointer to the replay buffer
+   * - One-hot head and write selects
+     - 149,143
+     - 51
+     - Unpacker read count to the ingress queue
+   * - Registered fill counts as well
+     - 148,060
+     - 25
+     - Flit builder beat index to the replay buffer
+
+The effect of the registered fill counts on the latest path of the whole
+block was not measured, because the whole block was not synthesized again
+with them. The next run of ``make synth`` gives that figure.
 
 ``jpm_mem`` first missed the clock by 330 ps in its slot allocators. In the
 read return buffer and in the write response table, the free map was updated

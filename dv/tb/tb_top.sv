@@ -103,10 +103,10 @@ module tb_top #(
 `ifdef VERILATOR
   // Hand the reset to the DUT at the falling edge. Tests drive rst_n from
   // their tasks, and Verilator evaluates every comb block that reads a signal
-  // written by a task once more at each clock edge, which doubled the run
-  // time. Every rising edge still sees the reset that the test set after the
-  // edge before. The other simulator keeps the direct connection, because a
-  // further process there moves the random seeds of all the others.
+  // written by a task once more at each clock edge. Every rising edge still
+  // sees the reset that the test set after the edge before. The other
+  // simulator keeps the direct connection, because a further process there
+  // moves the random seeds of all the others.
   logic dut_rst_n = 0;
   always @(negedge clk) dut_rst_n <= rst_n;
 `endif

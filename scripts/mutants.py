@@ -51,7 +51,36 @@ def units():
         "ecc": "rtl/core/jpm_ecc*.sv",
         "scrub": "rtl/core/jpm_scrub*.sv",
         "csr": "rtl/core/jpm_csr*.sv",
+        "coh": "rtl/core/jpm_coh*.sv",
     }
+
+
+def changed_lines(relative, since):
+    """Line numbers of a file that are new or changed since a revision, None for every line."""
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", since, "--", relative],
+                            cwd=ROOT, capture_output=True, text=True, check=True)
+    if not result.stdout:
+        return set()
+    if re.search(r"^new file mode", result.stdout, re.M):
+        return None
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        length = 1 if count == "" else int(count)
+        numbers.update(range(int(start), int(start) + length))
+    return numbers
+
+
+def spread(count, names):
+    """Deal the rows over the named units in turn, and alternate control and data over them."""
+    shares = {name: count // len(names) + (1 if index < count % len(names) else 0)
+              for index, name in enumerate(names)}
+    plan = []
+    turn = 0
+    for name in names:
+        for _ in range(shares[name]):
+            plan.append((name, "control" if turn % 2 == 0 else "data"))
+            turn += 1
+    return plan
 
 
 def candidate_lines(path):
@@ -91,23 +120,53 @@ def draw(args):
         sys.exit("the table exists; later draws only add rows (use --add)")
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
-    pool = {"control": [], "data": []}
-    for unit, pattern in units().items():
-        for path in sorted(glob.glob(os.path.join(ROOT, pattern))):
+    names = args.units.split(",") if args.units else list(units())
+    unknown = [name for name in names if name not in units()]
+    if unknown:
+        sys.exit("unknown units: " + " ".join(unknown))
+    pool = {(name, kind): [] for name in names for kind in ("control", "data")}
+    for unit in names:
+        for path in sorted(glob.glob(os.path.join(ROOT, units()[unit]))):
             relative = os.path.relpath(path, ROOT)
+            fresh = changed_lines(relative, args.since) if args.since else None
             for number, text in candidate_lines(path):
                 if (relative, str(number)) in taken:
                     continue
+                if fresh is not None and number not in fresh:
+                    continue
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
-                pool[kind].append(f"{unit}\t{relative}\t{number}")
+                pool[(unit, kind)].append(f"{unit}\t{relative}\t{number}")
+    if args.since:
+        print(f"lines new or changed since {args.since}: " + ", ".join(
+            f"{unit} {len(pool[(unit, 'control')])} control {len(pool[(unit, 'data')])} data"
+            for unit in names))
+
+    # Ask for each group's share: per unit and kind when spread, else per kind over every unit
+    if args.spread:
+        plan = spread(args.count, names)
+        groups = [((unit, kind), plan.count((unit, kind))) for unit in names
+                  for kind in ("control", "data") if (unit, kind) in plan]
+    else:
+        kinds = (args.kind,) if args.kind else ("control", "data")
+        groups = []
+        for kind in kinds:
+            if args.kind:
+                need = args.count
+            else:
+                need = args.count // 2 if kind == "control" else args.count - args.count // 2
+            groups.append((kind, need))
     picked = []
-    kinds = (args.kind,) if args.kind else ("control", "data")
-    for kind in kinds:
-        if args.kind:
-            need = args.count
+    for group, need in groups:
+        if isinstance(group, tuple):
+            kind = group[1]
+            entries = pool[group]
         else:
-            need = args.count // 2 if kind == "control" else args.count - args.count // 2
-        source = "\n".join(pool[kind]) + "\n"
+            kind = group
+            entries = [entry for (unit, each), found in pool.items() if each == kind
+                       for entry in found]
+        if len(entries) < need:
+            sys.exit(f"only {len(entries)} {kind} lines to draw {need} from in {group}")
+        source = "\n".join(entries) + "\n"
         result = subprocess.run(["shuf", "-n", str(need), f"--random-source={args.seed_file}"],
                                 input=source, capture_output=True, text=True, check=True)
         for entry in result.stdout.strip().splitlines():
@@ -200,7 +259,7 @@ def run_mutant(row, args):
 UNIT_TESTS = {
     "lane": ["lane_"], "ltsm": ["lane_"], "frx": ["flit_"], "ftx": ["flit_"],
     "msg": ["msg_"], "dec": ["dec_"], "csr": ["csr_"], "scrub": ["scrub_"],
-    "trk": ["trk_"], "mem": ["mgr_"], "ecc": ["ecc_cases_", "ecc_unit_"],
+    "trk": ["trk_"], "mem": ["mgr_"], "ecc": ["ecc_cases_", "ecc_unit_"], "coh": ["filter_"],
 }
 
 
@@ -290,6 +349,11 @@ def main():
     p_draw.add_argument("--seed-file", default=os.path.join(ROOT, "dv", "mutants", "seed"))
     p_draw.add_argument("--add", action="store_true")
     p_draw.add_argument("--kind", choices=["control", "data"], default="")
+    p_draw.add_argument("--since", default="",
+                        help="draw only from lines new or changed since this revision")
+    p_draw.add_argument("--units", default="", help="draw only from these units, in this order")
+    p_draw.add_argument("--spread", action="store_true",
+                        help="deal the rows over the units in turn, control and data alternating")
     p_find = sub.add_parser("find")
     p_find.add_argument("--sim", default=os.environ.get("SIM", ""))
     p_find.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))

@@ -296,7 +296,9 @@ def find(args):
 def run(args):
     rows = read_table()
     joined = set(args.units.split(",")) if args.units else None
-    chosen = [r for r in rows if joined is None or r["unit"] in joined]
+    named = set(args.rows.split(",")) if args.rows else None
+    chosen = [r for r in rows if (joined is None or r["unit"] in joined) and
+              (named is None or r["id"] in named)]
     for row in chosen:
         if row["note"].startswith(("waived", "open")):
             print(f"not run  {row['id']} {row['note']}")
@@ -361,6 +363,7 @@ def main():
     p_find.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", default="")
+    p_run.add_argument("--rows", default="", help="run only these rows, such as M33,M34")
     p_run.add_argument("--sim", default=os.environ.get("SIM", ""))
     p_run.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     p_run.add_argument("--keep", action="store_true")

@@ -232,6 +232,7 @@ module tb_msg;
   int snoops_left = 0;
   bit imm_reads = 0;
   bit hold_snoop_returns = 0;
+  bit hdr_noise = 0;
   bit reset_noise = 0;
 
   // Host view
@@ -864,6 +865,13 @@ module tb_msg;
       void'(return_log_snoop.pop_front());
     end
     hdr_valid <= 1'b0;
+    // Fill the credit fields between headers, as the link receiver leaves them after a
+    // header that fails its check
+    if (hdr_noise) begin
+      hdr_credit_a <= cred_t'($urandom);
+      hdr_credit_b <= cred_t'($urandom);
+      hdr_credit_c <= cred_t'($urandom);
+    end
     // Class-C returns never wait for those of classes A and B
     if (rst_n && cycle % 4 == 0 && (!hold_returns || !hold_snoop_returns)) begin
       if (!hold_returns) begin
@@ -1841,6 +1849,7 @@ module tb_msg;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if ($test$plusargs("ftx_random")) ftx_every_four = 0;
     if ($test$plusargs("link_drops")) link_drops = 1;
+    if ($test$plusargs("hdr_noise")) hdr_noise = 1;
     if ($test$plusargs("reset_noise")) reset_noise = 1;
     $display("test %s", test_name);
     reset_dut();

@@ -300,9 +300,9 @@ def run(args):
     chosen = [r for r in rows if (joined is None or r["unit"] in joined) and
               (named is None or r["id"] in named)]
     for row in chosen:
-        if row["note"].startswith(("waived", "open")):
+        if row["note"].startswith(("waived", "open", "equivalent")):
             print(f"not run  {row['id']} {row['note']}")
-    selected = [r for r in chosen if not r["note"].startswith(("waived", "open"))]
+    selected = [r for r in chosen if not r["note"].startswith(("waived", "open", "equivalent"))]
     missing = [r["id"] for r in selected if not r["test"]]
     if missing:
         print("mutants without a test: " + " ".join(missing))

@@ -32,17 +32,27 @@ ROWS = {
     "M21": ("jpm_scrub_wbq", ["rtl/pkg/jpm_pkg.sv", "rtl/core/jpm_mem_pkg.sv",
                               "rtl/core/jpm_scrub_wbq.sv"], [], []),
     "M14": ("jpm_trk_share", ["rtl/pkg/jpm_pkg.sv", "rtl/core/jpm_trk_share.sv"], [], []),
+    "M40": ("jpm_dec", ["rtl/pkg/jpm_pkg.sv", "rtl/common/jpm_secded_enc.sv",
+                        "rtl/common/jpm_secded_dec.sv", "rtl/common/jpm_ram_1rw.sv",
+                        "rtl/common/jpm_fifo.sv", "rtl/core/jpm_dec_host.sv", "rtl/core/jpm_dec.sv"],
+            [], ["jpm_dec_host"]),
+}
+
+# Reduced sizes for units too large to compare as built. A row is proved at such a size only
+# where its line does not depend on the reduced parameters.
+PARAMETERS = {
+    "M40": "-G EXTENTS=4 -G SHARED_ENTRIES=4 -G EXTENT_LOG2=8 -G DEVICE_LOG2=10 ",
 }
 
 SCRIPT = """\
-read_slang --top {top} {boxes}{gold}
+read_slang --top {top} {parameters}{boxes}{gold}
 prep -flatten -top {top}
 chformal -remove
 memory_map
 opt_clean
 rename {top} gold
 design -stash gold
-read_slang --top {top} {boxes}{gate}
+read_slang --top {top} {parameters}{boxes}{gate}
 prep -flatten -top {top}
 chformal -remove
 memory_map
@@ -114,7 +124,7 @@ def prepare(row_id, folder):
     with open(os.path.join(folder, "equiv.ys"), "w", encoding="utf-8") as handle:
         handle.write(SCRIPT.format(top=top, gold=" ".join(gold), gate=" ".join(gate),
                                    blacklist=blacklist_option, boxes=box_options,
-                                   unboxed=unboxed))
+                                   unboxed=unboxed, parameters=PARAMETERS.get(row_id, "")))
 
 
 # Pass only on the closing line of a complete proof, never on the exit code alone

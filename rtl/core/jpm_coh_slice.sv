@@ -593,44 +593,76 @@ module jpm_coh_slice
   a_set_free_with_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_set_free_valid |-> o_res_valid);
 
-  // Filter invariants on every set read and written
-  logic [FILTER_WAYS-1:0] read_hits;
+  // Filter invariants, one violation bit a way. The exclusive and tag checks look at
+  // every set written back, the reservation check at every lookup that will write.
+  logic s2_writes;
+  logic [FILTER_WAYS-1:0] read_hit_extra;
+  logic [FILTER_WAYS-1:0] excl_not_one;
+  logic [FILTER_WAYS-1:0] holder_missing;
+  logic [FILTER_WAYS-1:0] tag_twice;
+  logic [FILTER_WAYS-1:0] reserve_taken;
 
+  assign s2_writes = s2_valid_r && !s2_patrol_r && !s2_lost;
+
+  // Flag a second way that hits the looked-up line
+  always_comb begin
+    logic hit_seen;
+    hit_seen = 1'b0;
+    for (int way = 0; way < FILTER_WAYS; way++) begin
+      logic hit;
+      hit = s2_ways_r[way].valid && s2_ways_r[way].tag == tag_of(s2_req_r.dline);
+      read_hit_extra[way] = s2_writes && hit && hit_seen;
+      hit_seen |= hit;
+    end
+  end
+
+  // Check the holders and tags of the written set
   always_comb begin
     for (int way = 0; way < FILTER_WAYS; way++) begin
-      read_hits[way] = s2_ways_r[way].valid && s2_ways_r[way].tag == tag_of(s2_req_r.dline);
+      host_mask_t holders;
+      holders = s3_ways_r[way].holders;
+      excl_not_one[way] = s3_write_r && s3_ways_r[way].valid && s3_ways_r[way].excl &&
+          (holders == '0 || (holders & (holders - 1'b1)) != '0);
+      holder_missing[way] = s3_write_r && s3_ways_r[way].valid && !s3_ways_r[way].evict &&
+          holders == '0;
+      tag_twice[way] = 1'b0;
+      for (int other = way + 1; other < FILTER_WAYS; other++) begin
+        tag_twice[way] |= s3_write_r && s3_ways_r[way].valid && s3_ways_r[other].valid &&
+            s3_ways_r[way].tag == s3_ways_r[other].tag;
+      end
+    end
+  end
+
+  // Check that a reserved way changes only in the second pass of its own eviction, which
+  // installs the waiting line with its grant or frees the way
+  always_comb begin
+    for (int way = 0; way < FILTER_WAYS; way++) begin
+      logic reserved;
+      logic own_pass;
+      logic kept;
+      logic handed;
+      reserved = s2_ways_r[way].valid && s2_ways_r[way].evict;
+      own_pass = s2_req_r.kind == CK_EVICT2 && int'(s2_req_r.way) == way;
+      kept = rule_ways[way].valid && rule_ways[way].evict &&
+          rule_ways[way].tag == s2_ways_r[way].tag;
+      handed = rule_ways[way] == '0 || (rule_ways[way].valid && !rule_ways[way].evict &&
+          rule_ways[way].tag == tag_of(s2_req_r.wait_dline) &&
+          rule_ways[way].holders == host_mask_t'(1) << s2_req_r.wait_host &&
+          rule_ways[way].excl == s2_req_r.wait_own);
+      reserve_taken[way] = s2_writes && reserved &&
+          ((rule_res == CR_VICTIM && int'(rule_way) == way) || (own_pass ? !handed : !kept));
     end
   end
 
   a_read_hit_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_valid_r && !s2_patrol_r && !s2_lost |-> $onehot0(
-      read_hits
-  ));
-
-  for (genvar way = 0; way < FILTER_WAYS; way++) begin : g_check
-    a_exclusive_one_holder :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        s3_write_r && s3_ways_r[way].valid && s3_ways_r[way].excl |->
-        $onehot(
-        s3_ways_r[way].holders
-    ));
-    a_entry_has_holder :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        s3_write_r && s3_ways_r[way].valid && !s3_ways_r[way].evict |->
-        s3_ways_r[way].holders != '0);
-    for (genvar other = way + 1; other < FILTER_WAYS; other++) begin : g_pair
-      a_tag_once :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          s3_write_r && s3_ways_r[way].valid && s3_ways_r[other].valid |->
-          s3_ways_r[way].tag != s3_ways_r[other].tag);
-    end
-    a_reserved_kept :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        s2_valid_r && !s2_patrol_r && !s2_lost && s2_ways_r[way].valid && s2_ways_r[way].evict &&
-        !(s2_req_r.kind == CK_EVICT2 && int'(s2_req_r.way) == way) |->
-        rule_ways[way].valid && rule_ways[way].evict &&
-        rule_ways[way].tag == s2_ways_r[way].tag);
-  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_hit_extra == '0);
+  a_exclusive_one_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) excl_not_one == '0);
+  a_entry_has_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) holder_missing == '0);
+  a_tag_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_twice == '0);
+  a_reserved_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_taken == '0);
 
 endmodule

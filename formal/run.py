@@ -21,7 +21,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 EQUIV = os.path.join(ROOT, "formal", "mutant", "equiv.py")
 
 # Start these first when no earlier times are known, because they take longest
-HEAVY = ["owner", "replay", "equiv", "wbq"]
+HEAVY = ["owner", "coh_filter", "replay", "equiv", "wbq"]
 SUMMARY = re.compile(r"DONE \(|failed assertion|reached cover|successful proof|"
                      r"counterexample trace")
 

@@ -7,6 +7,7 @@ sets2_ways2: mode prove
 sets2_ways2: depth 3
 cover: mode cover
 cover: depth 20
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

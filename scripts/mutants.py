@@ -70,6 +70,27 @@ def changed_lines(relative, since):
     return numbers
 
 
+def follow(relative, number, since):
+    """Line number in the work tree of a file's line `number` at revision `since`, or None
+    where that line was changed or removed since."""
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", since, "--", relative],
+                            cwd=ROOT, capture_output=True, text=True, check=True)
+    shift = 0
+    for old_start, old_count, new_start, new_count in re.findall(
+            r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        old_start = int(old_start)
+        old_count = 1 if old_count == "" else int(old_count)
+        new_count = 1 if new_count == "" else int(new_count)
+        # A pure insertion is placed after its old line, a change covers its old lines
+        first = old_start + 1 if old_count == 0 else old_start
+        if number < first:
+            break
+        if old_count and number < old_start + old_count:
+            return None
+        shift += new_count - old_count
+    return number + shift
+
+
 def spread(count, names):
     """Deal the rows over the named units in turn, and alternate control and data over them."""
     shares = {name: count // len(names) + (1 if index < count % len(names) else 0)
@@ -329,18 +350,29 @@ def check(args):
     joined = set(args.units.split(",")) if args.units else None
     chosen = [r for r in rows if joined is None or r["unit"] in joined]
     moved = 0
+    updated = 0
     for row in chosen:
         path = os.path.join(ROOT, row["file"])
         lines = open(path).read().splitlines() if os.path.exists(path) else []
         index = int(row["line"]) - 1
         if index < len(lines) and lines[index].strip() == row["old"]:
             continue
-        found = [str(number + 1) for number, text in enumerate(lines) if text.strip() == row["old"]]
-        where = "lines " + ", ".join(found) if found else "nowhere"
+        found = [number + 1 for number, text in enumerate(lines) if text.strip() == row["old"]]
+        where = "lines " + ", ".join(map(str, found)) if found else "nowhere"
         print(f"moved    {row['id']} {row['file']}:{row['line']} holds other text, drawn text at {where}")
         moved += 1
-    print(f"checked {len(chosen)} rows, {moved} not at their recorded line")
-    return 1 if moved else 0
+        # Move the row where git shows its line went, else to the nearest line with its text
+        if args.update and found:
+            followed = follow(row["file"], index + 1, args.since) if args.since else None
+            nearest = followed if followed in found else min(
+                found, key=lambda number: abs(number - index - 1))
+            print(f"updated  {row['id']} line {row['line']} -> {nearest}")
+            row["line"] = str(nearest)
+            updated += 1
+    print(f"checked {len(chosen)} rows, {moved} not at their recorded line, {updated} updated")
+    if updated:
+        write_table(rows)
+    return 1 if moved > updated else 0
 
 
 def main():
@@ -370,6 +402,11 @@ def main():
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_check = sub.add_parser("check", help="every row's drawn text is at its file and line")
     p_check.add_argument("--units", default="")
+    p_check.add_argument("--update", action="store_true",
+                         help="move each row to the nearest line that holds its drawn text")
+    p_check.add_argument("--since", default="",
+                         help="with --update, follow each line through git diff from this revision, "
+                              "at which the table's line numbers were right")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -363,9 +363,13 @@ def check(args):
         moved += 1
         # Move the row where git shows its line went, else to the nearest line with its text
         if args.update and found:
-            followed = follow(row["file"], index + 1, args.since) if args.since else None
-            nearest = followed if followed in found else min(
-                found, key=lambda number: abs(number - index - 1))
+            if args.since:
+                nearest = follow(row["file"], index + 1, args.since)
+                if nearest not in found:
+                    print(f"changed  {row['id']} its line was changed or removed since {args.since}")
+                    continue
+            else:
+                nearest = min(found, key=lambda number: abs(number - index - 1))
             print(f"updated  {row['id']} line {row['line']} -> {nearest}")
             row["line"] = str(nearest)
             updated += 1

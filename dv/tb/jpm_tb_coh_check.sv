@@ -126,6 +126,12 @@ package jpm_tb_coh_pkg;
     longint      reads_checked;
     longint      writes_checked;
     longint      rewrites;
+    longint      sharer_data[COH_HOSTS];
+    longint      zero_fills;
+
+    // Coherence lost after a filter double-bit error, and the cycle the test saw LOST
+    bit          lost = 0;
+    longint      lost_cycle = -1;
 
     function new(jpm_tb_model model, string name = "coh");
       this.model = model;
@@ -142,7 +148,9 @@ package jpm_tb_coh_pkg;
         for (int id = 0; id < TB_SNOOP_IDS; id++) snoop_out[h][id] = 0;
         failed[h] = 0;
         failed_cycle[h] = -1;
+        sharer_data[h] = 0;
       end
+      zero_fills = 0;
       poisons_required = 0;
       poisons_written = 0;
       poisons_withdrawn = 0;
@@ -287,6 +295,8 @@ package jpm_tb_coh_pkg;
         return;
       end
       if (op != TB_RD && op != TB_RD_OWN) return;
+      if (lost && status == TB_ST_OK && sent_cycle >= lost_cycle)
+        report(CK_READ, line, $sformatf("host %0d granted the line by a read sent after coherence was lost", host));
       entry.read_out[host] = 0;
       entry.recorded[host] = 1;
       if (status != TB_ST_OK) begin
@@ -412,6 +422,12 @@ package jpm_tb_coh_pkg;
       end
       if (!wb_waiting && snoop_prior[host][id] != HOLD_E)
         report(CK_ANSWER, line, $sformatf("host %0d sent snoop data for a line it was not granted E", host));
+
+      // Drop the data of a sharer, as the block does before it fail-stops the host
+      if (!wb_waiting && snoop_prior[host][id] == HOLD_S) begin
+        sharer_data[host]++;
+        return;
+      end
       pending[line].push_back('{host, HW_SNOOP, data, '1, cycle, -1, 0});
     endfunction
 
@@ -458,7 +474,14 @@ package jpm_tb_coh_pkg;
           end
         end
       end
+      if (hit < 0 && zero_fill_due(line) && data == '0) begin
+        zero_fill(line, cycle);
+        return;
+      end
       if (hit >= 0) begin
+        if (lost && pending[line][hit].kind != HW_SNOOP && pending[line][hit].cycle >= lost_cycle)
+          report(CK_WRITE, line, $sformatf("%s of host %0d sent after coherence was lost reached memory",
+                                           pending[line][hit].kind.name(), pending[line][hit].host));
         pending[line].delete(hit);
       end else if (data == current) begin
         rewrites++;
@@ -472,6 +495,37 @@ package jpm_tb_coh_pkg;
       if (hit >= 0 && poison_waiting(line, cycle) >= 0)
         report(CK_POISON, line, $sformatf("write reached memory ahead of the poison of the %s",
                                           poison_cause(poison_waiting(line, cycle))));
+    endfunction
+
+    // Every member of the line's extent is LEAVING, so the last leave may end and its zero-fill start before a
+    // register poll shows it
+    function bit zero_fill_due(longint line);
+      longint device_extent = line >> (model.extent_log2 - 6);
+      bit [COH_HOSTS-1:0] members = model.share[device_extent].members;
+      return members != 0 && (members & ~model.share[device_extent].leaving) == 0;
+    endfunction
+
+    // The zero-fill comes only once every host is out of the line and all data sent to it has been written
+    function void zero_fill(longint line, longint cycle);
+      view_t entry = line_view(line);
+      trace(line, cycle, "zero-fill of the last leave");
+      zero_fills++;
+      for (int h = 0; h < COH_HOSTS; h++) begin
+        if (entry.state[h] != HOLD_I || entry.read_out[h])
+          report(CK_MEMBER, line, $sformatf("zero-fill of the last leave while host %0d still %s the line", h,
+                                            entry.read_out[h] ? "reads" : $sformatf("holds %s",
+                                            entry.state[h].name())));
+      end
+      if (pending.exists(line)) begin
+        for (int k = 0; k < pending[line].size(); k++) begin
+          if (pending[line][k].optional || pending[line][k].kind == HW_POISON) continue;
+          report(CK_LOST, line, $sformatf("zero-fill of the last leave ahead of the %s of host %0d sent at cycle %0d",
+                                          pending[line][k].kind.name(), pending[line][k].host,
+                                          pending[line][k].cycle));
+        end
+      end
+      memory[line] = '0;
+      memory_poison[line] = 0;
     endfunction
 
     // A poisoned write must be one that a failed holder or a test asked for, or rewrite a line already poisoned
@@ -532,8 +586,8 @@ package jpm_tb_coh_pkg;
       failed_cycle[host] = cycle;
 
       // Lines held E, and lines that the filter may still record E, such as reads in flight or reads answered with
-      // POISON or ERROR
-      foreach (view[line]) begin
+      // POISON or ERROR. While coherence is lost no sweep runs for the host, so none of them is poisoned.
+      if (!lost) foreach (view[line]) begin
         if (view[line].state[host] == HOLD_E) required[line] = 1;
         else if (view[line].read_out[host] || (view[line].recorded[host] && view[line].state[host] == HOLD_I))
           optional[line] = 1;
@@ -551,6 +605,7 @@ package jpm_tb_coh_pkg;
         answer_t answer = answers[host][k];
         bit late = answer.cycle >= cycle;
         if (answer.cycle < cycle - FAIL_WINDOW || (answer.prior != HOLD_E && !answer.with_data)) continue;
+        if (answer.prior == HOLD_S) continue;
         if (answer.with_data) forget_write(answer.line, host, HW_SNOOP, answer.cycle, late);
         if (late) required[answer.line] = 1;
         else optional[answer.line] = 1;
@@ -631,6 +686,35 @@ package jpm_tb_coh_pkg;
       end
     endfunction
 
+    // COH_STATUS.LOST read 1 in this cycle, so later requests of shared lines must neither be granted nor written
+    // A sweep or tracker whose lookup comes after the error writes no poison, and the test cannot tell which came
+    // first, so every poison still due becomes optional
+    function void coherence_lost(longint cycle);
+      lost = 1;
+      lost_cycle = cycle;
+      foreach (pending[line]) begin
+        for (int k = 0; k < pending[line].size(); k++) begin
+          if (pending[line][k].kind != HW_POISON || pending[line][k].optional) continue;
+          pending[line][k].optional = 1;
+          poisons_required--;
+        end
+      end
+    endfunction
+
+    // Every member has left and LOST reads 0 again
+    function void coherence_back();
+      lost = 0;
+      lost_cycle = -1;
+    endfunction
+
+    // After the loss a host drops its lines of shared extents, as the host obligations require
+    function void lines_dropped(int host);
+      foreach (view[line]) begin
+        view[line].state[host] = HOLD_I;
+        view[line].recorded[host] = 0;
+      end
+    endfunction
+
     // Drop, or make optional, a host's write sent close to its fail-stop
     function void forget_write(longint line, int host, host_write_e kind, longint cycle, bit drop);
       if (!pending.exists(line)) return;
@@ -700,6 +784,8 @@ package jpm_tb_coh_pkg;
     SC_STRAY_POISON,
     SC_LEAVE_CLEAN,
     SC_LEAVE_HOLDING,
+    SC_ZERO_FILL,
+    SC_ZERO_FILL_EARLY,
     SC_KINDS
   } scenario_e;
 
@@ -767,7 +853,10 @@ package jpm_tb_coh_pkg;
     check.answer_sent(1, 5, scenario == SC_SHARER_DATA, d1, 142);
     check.axi_write(port, port_line, merged, encode_line(merged), 150);
     check.response_seen(1, TB_WR_PART, line, TB_ST_OK, zero, 130, 160);
-    if (scenario == SC_SHARER_DATA) return check;
+    if (scenario == SC_SHARER_DATA) begin
+      check.final_check();
+      return check;
+    end
 
     // Host 1 takes it E and writes d2 back, which crosses host 0's RD_OWN
     check.request_sent(1, TB_RD_OWN, line, zero, '0, 200);
@@ -880,6 +969,32 @@ package jpm_tb_coh_pkg;
     return check;
   endfunction
 
+  // Every member is LEAVING. The sweep writes host 0's snoop data and the zero-fill follows, or overtakes it
+  function automatic jpm_tb_coh_check run_zero_fill_scenario(jpm_tb_model model, scenario_e scenario);
+    jpm_tb_coh_check check = new(model, $sformatf("coh self-test %s", scenario.name()));
+    bit [39:0] line0 = model.host_line(1, 3);
+    longint line = model.shared_line(0, line0);
+    int port = int'((line >> 2) & 3);
+    longint port_line = ((line >> 4) << 2) | (line & 3);
+    int device_extent = int'(line >> (model.extent_log2 - 6));
+    bit [3:0] leaving = model.share[device_extent].leaving;
+    line_data_t zero = '0;
+    line_data_t d1 = scenario_data(1);
+    check.quiet = 1;
+    check.request_sent(0, TB_RD_OWN, line, zero, '0, 10);
+    check.axi_read(port, port_line, zero, encode_line(zero), 20);
+    check.response_seen(0, TB_RD_OWN, line, TB_ST_OK, zero, 10, 30);
+
+    model.share[device_extent].leaving = model.share[device_extent].members;
+    check.snoop_seen(0, 2, line0, 50);
+    check.answer_sent(0, 2, 1, d1, 60);
+    if (scenario == SC_ZERO_FILL) check.axi_write(port, port_line, d1, encode_line(d1), 70);
+    check.axi_write(port, port_line, zero, encode_line(zero), 80);
+    model.share[device_extent].leaving = leaving;
+    check.final_check();
+    return check;
+  endfunction
+
   // Each corrupted scenario must raise its own check, and the clean one none
   function automatic int coh_self_test();
     jpm_tb_model model = new(12, 14);
@@ -902,6 +1017,8 @@ package jpm_tb_coh_pkg;
     wanted[SC_STRAY_POISON] = CK_WRITE;
     wanted[SC_LEAVE_CLEAN] = CK_KINDS;
     wanted[SC_LEAVE_HOLDING] = CK_MEMBER;
+    wanted[SC_ZERO_FILL] = CK_KINDS;
+    wanted[SC_ZERO_FILL_EARLY] = CK_LOST;
 
     // Extent 2 shared by hosts 0 and 1, and read-only by host 3
     model.end_shared_map(0, 1, 2, 1, 1);
@@ -909,11 +1026,15 @@ package jpm_tb_coh_pkg;
     model.end_shared_map(3, 7, 2, 0, 1);
     for (int k = 0; k < SC_KINDS; k++) begin
       scenario_e scenario = scenario_e'(k);
-      jpm_tb_coh_check check = scenario >= SC_LEAVE_CLEAN ? run_leave_scenario(model, scenario) :
+      jpm_tb_coh_check check = scenario >= SC_ZERO_FILL ? run_zero_fill_scenario(model, scenario) :
+          scenario >= SC_LEAVE_CLEAN ? run_leave_scenario(model, scenario) :
           scenario >= SC_FAILED_HOLDER ? run_poison_scenario(model, scenario) : run_scenario(model, scenario);
       bit ok;
       if (scenario == SC_CLEAN) ok = check.errors == 0 && check.stale_wbs[1] == 2 && check.snoop_data[0] == 1 &&
           check.grants[0] == 3 && check.grants[1] == 3;
+      else if (scenario == SC_SHARER_DATA) ok = check.found[CK_ANSWER] == 1 && check.errors == 1 &&
+          check.sharer_data[1] == 1;
+      else if (scenario == SC_ZERO_FILL) ok = check.errors == 0 && check.zero_fills == 1;
       else if (scenario == SC_LEAVE_CLEAN) ok = check.errors == 0 && check.snoop_data[0] == 1;
       else if (wanted[k] == CK_KINDS) ok = check.errors == 0 && check.poisons_required == 1 && check.poisons_written +
           check.poisons_withdrawn == 1;

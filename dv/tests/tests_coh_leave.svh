@@ -27,42 +27,6 @@ int leave_found_before[CK_KINDS];
 longint leave_required_before;
 longint leave_written_before;
 
-// The last member's zero-fill may start before a poll sees its leave end, while the checker still sees
-// the extent shared. Kept at each UNMAP: CK_WRITE count and the extent's lines that the checker holds zero.
-int leave_write_reports;
-bit leave_zero_lines[longint];
-
-function automatic bit leave_line_zero(longint line);
-  return coh.memory.exists(line) && coh.memory[line] == '0;
-endfunction
-
-function automatic void leave_note_unmap(int slot);
-  int shift = model.extent_log2 - 6;
-  leave_write_reports = coh.found[CK_WRITE];
-  leave_zero_lines.delete();
-  foreach (coh.memory[line])
-    if ((line >> shift) == coh_slot_dev[slot] && leave_line_zero(line)) leave_zero_lines[line] = 1;
-endfunction
-
-// At the end of the last member's leave, a CK_WRITE since its UNMAP must be a zero write of the extent
-function automatic void leave_take_zero_fill(int host, int slot);
-  int shift = model.extent_log2 - 6;
-  int reports = coh.found[CK_WRITE] - leave_write_reports;
-  int zeroed = 0;
-  foreach (coh.memory[line])
-    if ((line >> shift) == coh_slot_dev[slot] && leave_line_zero(line) && !leave_zero_lines.exists(line)) zeroed++;
-  if (reports == 0) return;
-  progress($sformatf("host %0d: %0d CK_WRITE reports during the last leave, %0d lines of the extent zero-filled",
-                     host, reports, zeroed));
-  if (reports > zeroed) begin
-    fail($sformatf("host %0d: %0d CK_WRITE reports during the last leave, only %0d zero-filled lines explain them",
-                   host, reports, zeroed));
-    return;
-  end
-  coh.found[CK_WRITE] -= reports;
-  coh.errors -= reports;
-endfunction
-
 // The test's own membership record of a slot
 function automatic void leave_forget_member(int host, int slot);
   coh_cache(host).remove_member(coh_index(host, slot));
@@ -90,7 +54,6 @@ task automatic leave_unmap(int host, int slot, output bit accepted);
   bit leaving;
   longint start = cycle;
   model.begin_unmap(host, coh_index(host, slot));
-  leave_note_unmap(slot);
   apb_write(REG_EXT_HOST, 32'(host));
   apb_write(REG_EXT_INDEX, 32'(coh_index(host, slot)));
   apb_write(REG_EXT_DEV, 32'(coh_slot_dev[slot]));
@@ -136,8 +99,6 @@ task automatic leave_wait_end(int host, int slot, longint started, output longin
   end
   if (leaving) fail($sformatf("host %0d: EXT_MEMBER reads LEAVING without MEMBER", host));
   cycles = cycle - started;
-  if ($countones(model.share[coh_slot_dev[slot]].members) == 1 && model.share[coh_slot_dev[slot]].members[host])
-    leave_take_zero_fill(host, slot);
   model.end_leave(host, coh_index(host, slot));
   coh.leave_ended(host, coh_slot_dev[slot]);
   leave_forget_member(host, slot);
@@ -697,23 +658,6 @@ task automatic leave_answer_stop(int host, longint started, int reason, string w
   model.abandon_host(host);
 endtask
 
-// The block drops snoop data that a sharer sends, which the checker does not know, and its fail-stop
-// comes too late to make the data optional before the next read. Mark it optional once seen.
-task automatic leave_see_sharer_data(longint line, int host, int max_cycles);
-  for (int waited = 0; waited < max_cycles; waited++) begin
-    if (coh.pending.exists(line)) begin
-      for (int k = 0; k < coh.pending[line].size(); k++) begin
-        if (coh.pending[line][k].host == host && coh.pending[line][k].kind == HW_SNOOP) begin
-          coh.pending[line][k].optional = 1;
-          return;
-        end
-      end
-    end
-    @(posedge clk);
-  end
-  fail($sformatf("the checker never saw host %0d's snoop data of device line %h", host, line));
-endtask
-
 // Three members break the answer rules in turn while host 0 keeps working: a snoop id that is not outstanding,
 // snoop data for a line held S, and no answer at all
 task automatic test_coh_misbehave();
@@ -775,9 +719,6 @@ task automatic test_coh_misbehave();
       // Host 2 answers a snoop of an S line with data, which must be dropped
       progress("host 2 answers the snoop of line 1, which it holds S, with BI_RSP_DATA");
       coh_cache(2).shared_data_answers = 1;
-      fork
-        leave_see_sharer_data(coh_device_line(slot, 1), 2, 5000);
-      join_none
       started = cycle;
       good.own_load_pct = 100;
       id = good.post_load(coh_line(0, slot, 1));
@@ -836,6 +777,8 @@ task automatic test_coh_misbehave();
     foreach (expected[k]) expected[k] = 0;
     expected[CK_ANSWER] = 2;
     leave_accept_reports(expected, "misbehaving members");
+    if (coh.sharer_data[2] != 1)
+      fail($sformatf("host 2 sent %0d snoop answers with data for lines it held S, expected 1", coh.sharer_data[2]));
     leave_check_poisons(1, 1, "misbehaving members");
   end
 endtask

@@ -133,6 +133,7 @@ package jpm_tb_model_pkg;
     share_t       share[];
     int           shared_entries = 0;
     bit           coh_lost = 0;
+    bit           port_disabled[NUM_HOSTS];
     table_entry_t table_entry[NUM_HOSTS][NUM_INDICES];
     line_data_t   memory[longint];
     bit           poisoned[longint];
@@ -187,6 +188,7 @@ package jpm_tb_model_pkg;
       shared_entries = 0;
       coh_lost = 0;
       for (int h = 0; h < NUM_HOSTS; h++) begin
+        port_disabled[h] = 0;
         for (int i = 0; i < NUM_INDICES; i++) table_entry[h][i] = '{0, 0, 0, 0, -1, 0};
         abandon_host(h);
       end
@@ -245,7 +247,7 @@ package jpm_tb_model_pkg;
     // MAP with SHARED
     function bit shared_map_accepted(int host, int index, int device_extent);
       if (device_extent >= num_extents || index >= NUM_INDICES) return 0;
-      if (table_entry[host][index].valid || coh_lost) return 0;
+      if (table_entry[host][index].valid || coh_lost || port_disabled[host]) return 0;
       if (owner[device_extent].state == XS_CLEAN) return shared_entries < SHARED_ENTRIES;
       return owner[device_extent].state == XS_SHARED && !share[device_extent].members[host];
     endfunction

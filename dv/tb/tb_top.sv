@@ -905,6 +905,7 @@ module tb_top #(
   // Directed shared-extent tests and figures
   `include "tests_coh.svh"
   `include "tests_coh_leave.svh"
+  `include "tests_coh_lost.svh"
 
   initial begin
     string name;

@@ -6,6 +6,7 @@ localparam bit [11:0] LEAVE_HOST_SWEEP = 12'h000;
 localparam int LEAVE_WAIT = 100000;
 localparam int LEAVE_RESTART_WAIT = 20000;
 localparam int LEAVE_DIRTY = 4;
+localparam int LINK_STATE_DISABLED = 9;
 
 // The host agents sit in a generate loop, so each access names its instance
 `define JPM_LEAVE_DO(h, call) \
@@ -1183,6 +1184,277 @@ task automatic test_coh_model_leave_last_writeback();
   coh_expect_quiet_queues(4'b0111, "last leave with write-backs");
 endtask
 
+// One WB of the flood line always in flight from a host, resent on each CPL, until told to stop. Once one gets
+// ERROR no later one may get OK.
+bit leave_flood_stop;
+int leave_flood_ok;
+int leave_flood_error;
+bit leave_flood_reordered;
+
+task automatic leave_wb_flood(int host, bit [39:0] line);
+  jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(host);
+  bit refused = 0;
+  while (!leave_flood_stop) begin
+    int id = cache.post_raw(TB_OP_WB, line, coh_data(host), '1);
+    coh_wait_op(host, id, 20000, $sformatf("host %0d WB of the flood", host));
+    if (!cache.op_done(id)) return;
+    case (cache.op_status(id))
+      TB_ST_OK: begin
+        leave_flood_ok++;
+        if (refused) leave_flood_reordered = 1;
+      end
+      TB_ST_ERROR: begin
+        leave_flood_error++;
+        refused = 1;
+      end
+      default: fail($sformatf("host %0d WB of the flood got status %0d", host, cache.op_status(id)));
+    endcase
+    cache.forget(id);
+  end
+endtask
+
+// A LEAVING member keeps one WB of a line it never held in flight (review row S42). Its leave still ends, a
+// second UNMAP of it comes back REFUSED once it has, and the WBs after the sweep get ERROR with code 4, or code 2
+// once the leave has ended, and write nothing
+task automatic test_coh_leave_wb_flood();
+  /*verilator no_inline_task*/
+  int slot;
+  int index;
+  int codes[$];
+  bit [39:0] addrs[$];
+  int refused_leaving = 0;
+  int refused_after = 0;
+  bit [511:0] written[LEAVE_DIRTY];
+  bit [39:0] flood_line;
+  bit [31:0] value;
+  bit [31:0] stale_before;
+  bit [1:0] status;
+  bit accepted;
+  bit member;
+  bit leaving;
+  longint done;
+  jpm_tb_cache_pkg::jpm_tb_cache leaver = coh_cache(1);
+
+  coh_bring_up(4'b1111);
+  coh_private_all();
+  coh_share(4'b0011, 4'b0000, slot);
+  index = coh_index(1, slot);
+  flood_line = coh_line(1, slot, 10);
+  leave_snapshot();
+  link_start_traffic(4'b1111, 1000000, 50, 30);
+
+  // Dirty lines of the leaver
+  for (int k = 0; k < LEAVE_DIRTY; k++) begin
+    written[k] = coh_data(1);
+    leaver.store(coh_line(1, slot, k), written[k], '1, status);
+    if (status != TB_ST_OK) fail($sformatf("host 1 store of line %0d got status %0d", k, status));
+  end
+  coh_clear_all_records();
+  apb_read(coh_host_reg(1, COH_HOST_STALE_WBS), stale_before);
+
+  // Start the flood, then UNMAP
+  progress("host 1 keeps a WB of line 10 in flight and leaves");
+  leave_flood_stop = 0;
+  leave_flood_ok = 0;
+  leave_flood_error = 0;
+  leave_flood_reordered = 0;
+  fork
+    leave_wb_flood(1, flood_line);
+  join_none
+  repeat (300) @(posedge clk);
+  leave_unmap(1, slot, accepted);
+  if (!accepted) return;
+  done = cycle;
+
+  // A second UNMAP waits for the leave to end and is then refused
+  apb_write(REG_EXT_HOST, 32'd1);
+  apb_write(REG_EXT_INDEX, 32'(index));
+  apb_write(REG_EXT_DEV, 32'(coh_slot_dev[slot]));
+  apb_write(REG_EXT_CMD, 32'(CMD_UNMAP));
+  do apb_read(REG_EXT_STATUS, value); while ((value & EXT_STATUS_BUSY) && cycle - done <= LEAVE_RESTART_WAIT);
+  if (value & EXT_STATUS_BUSY) begin
+    fail($sformatf("second UNMAP of host 1 still busy %0d cycles after the first was done", LEAVE_RESTART_WAIT));
+    leave_flood_stop = 1;
+    return;
+  end
+  progress($sformatf("second UNMAP of host 1 done %0d cycles after the first, %0d WBs OK and %0d ERROR so far",
+                     cycle - done, leave_flood_ok, leave_flood_error));
+  measure("coh_leave_wb_flood_second_unmap", real'(cycle - done), "cycles", "printed");
+  if (value[2:1] != 2'(EXT_RESULT_REFUSED))
+    fail($sformatf("second UNMAP of host 1: RESULT %0d, expected REFUSED", value[2:1]));
+  leave_member_reg(1, slot, member, leaving);
+  if (member) fail("the second UNMAP of host 1 ended while host 1 is still a member");
+  model.end_leave(1, index);
+  coh.leave_ended(1, coh_slot_dev[slot]);
+  leave_forget_member(1, slot);
+
+  // Let the flood meet the ended leave, then stop it
+  repeat (2000) @(posedge clk);
+  leave_flood_stop = 1;
+  coh_wait_idle(4'b0010, 40000, "host 1 after the flood");
+  progress($sformatf("flood: %0d WBs OK, %0d ERROR", leave_flood_ok, leave_flood_error));
+  if (leave_flood_reordered) fail("a WB of host 1 got CPL OK after an earlier one got ERROR");
+  if (leave_flood_error == 0) fail("no WB of host 1 was refused after its leave");
+
+  // One record for each refused WB: code 4 while LEAVING, then code 2
+  apb_read(reg_errq_status(1), value);
+  coh_pop_records(1, codes, addrs);
+  foreach (codes[n]) begin
+    if (codes[n] == 12 || codes[n] == 13) continue;
+    if (addrs[n] != flood_line || !(codes[n] inside {ER_OWNER, ER_UNMAPPED})) begin
+      fail($sformatf("host 1 queue holds code %0d address %h", codes[n], addrs[n]));
+      continue;
+    end
+    if (codes[n] == ER_OWNER) begin
+      refused_leaving++;
+      if (refused_after != 0) fail("a record of code 4 follows one of code 2 in host 1's queue");
+    end else refused_after++;
+  end
+  progress($sformatf("host 1 records: %0d of code 4, %0d of code 2, %0d dropped", refused_leaving, refused_after,
+                     value[31:16]));
+  if (refused_leaving + refused_after + int'(value[31:16]) != leave_flood_error)
+    fail($sformatf("%0d records of refused WBs, %0d dropped, for %0d WBs with ERROR", refused_leaving + refused_after,
+                   value[31:16], leave_flood_error));
+  clear_records(1);
+
+  // COH_STALE_WBS counts only the WBs taken before the sweep was over
+  apb_read(coh_host_reg(1, COH_HOST_STALE_WBS), value);
+  if (value - stale_before != 32'(leave_flood_ok))
+    fail($sformatf("COH_STALE_WBS of host 1 rose by %0d for %0d WBs with CPL OK", value - stale_before,
+                   leave_flood_ok));
+
+  // Memory holds the sweep's snoop data, and no WB of the flood reached it
+  for (int k = 0; k < LEAVE_DIRTY; k++)
+    coh_load_check(0, coh_line(0, slot, k), written[k], $sformatf("host 0 read of line %0d", k));
+  coh_load_check(0, coh_line(0, slot, 10), '0, "host 0 read of the flood line");
+
+  link_stop_traffic();
+  drain_and_check();
+  coh.final_check();
+  begin
+    int expected[CK_KINDS];
+    foreach (expected[k]) expected[k] = 0;
+    leave_accept_reports(expected, "WB flood of a LEAVING member");
+  end
+  coh_expect_quiet_queues(4'b1101, "WB flood of a LEAVING member");
+endtask
+
+// Wait for a port to read a state
+task automatic leave_wait_port(int host, int state, string what);
+  link_port_t port;
+  longint start = cycle;
+  do begin
+    link_read_port(host, port);
+    if (port.state == state) return;
+    repeat (16) @(posedge clk);
+  end while (cycle - start < LEAVE_RESTART_WAIT);
+  fail($sformatf("%s: port %0d reads state %0d, expected %0d", what, host, port.state, state));
+endtask
+
+// A member's port is never DISABLED while its host can hold a line (review row S41). Clearing ENABLE is ignored
+// while the host is a member, takes once it has left, MAP with SHARED is then refused, and a failed member's
+// restart request still clears ENABLE
+task automatic test_coh_leave_disable();
+  /*verilator no_inline_task*/
+  int slot;
+  int retrains;
+  bit [511:0] held = coh_data(1);
+  bit [31:0] value;
+  bit [31:0] result;
+  bit [1:0] status;
+  bit accepted;
+  longint started;
+  longint cycles;
+  longint stop;
+  link_port_t port;
+  jpm_tb_cache_pkg::jpm_tb_cache member = coh_cache(1);
+
+  coh_bring_up(4'b1111);
+  coh_private_all();
+  coh_share(4'b0011, 4'b0000, slot);
+  leave_snapshot();
+  link_start_traffic(4'b1101, 1000000, 50, 30);
+  member.store(coh_line(1, slot, 0), held, '1, status);
+  if (status != TB_ST_OK) fail($sformatf("host 1 store of line 0 got status %0d", status));
+  coh_load_check(1, coh_line(1, slot, 1), '0, "host 1 read of line 1");
+
+  // ENABLE stays set while host 1 is a member
+  progress("PORT_CTRL of member host 1 written 0");
+  retrains = `JPM_LEAVE_GET(1, retrains);
+  apb_write(link_reg(1, LINK_PORT_CTRL), 32'd0);
+  apb_read(link_reg(1, LINK_PORT_CTRL), value);
+  if (!value[0]) fail("ENABLE of member host 1 reads 0 after a write of 0");
+  repeat (2000) @(posedge clk);
+  link_read_port(1, port);
+  if (port.state != LINK_STATE_ACTIVE || `JPM_LEAVE_GET(1, retrains) != retrains)
+    fail($sformatf("port 1 of a member reads state %0d after ENABLE was written 0", port.state));
+  coh_load_own_check(0, coh_line(0, slot, 0), held, "host 0 RD_OWN of host 1's dirty line");
+  coh_load_check(1, coh_line(1, slot, 2), '0, "host 1 read with ENABLE written 0");
+
+  // Once host 1 has left, ENABLE clears and MAP with SHARED is refused
+  started = cycle;
+  leave_unmap(1, slot, accepted);
+  if (!accepted) return;
+  leave_wait_end(1, slot, started, cycles);
+  if (cycles < 0) return;
+  progress("PORT_CTRL of host 1 written 0 after its leave");
+  apb_write(link_reg(1, LINK_PORT_CTRL), 32'd0);
+  apb_read(link_reg(1, LINK_PORT_CTRL), value);
+  if (value[0]) fail("ENABLE of host 1 reads 1 after a write of 0 with no membership");
+  leave_wait_port(1, LINK_STATE_DISABLED, "host 1 after its leave");
+  model.port_disabled[1] = 1;
+  coh_command(CMD_MAP, 1, 1, coh_index(1, slot), coh_slot_dev[slot], 1, 0, "MAP with SHARED of a DISABLED host");
+
+  // With ENABLE set again host 1 trains and joins
+  apb_write(link_reg(1, LINK_PORT_CTRL), LINK_CTRL_ENABLE);
+  model.port_disabled[1] = 0;
+  leave_wait_port(1, LINK_STATE_ACTIVE, "host 1 after ENABLE");
+  wait_links_up(4'b0010, 20000);
+  leave_rejoin(1, slot);
+  coh_load_check(1, coh_line(1, slot, 3), '0, "host 1 read after it joined again");
+
+  // A failed member's restart request clears ENABLE
+  leave_malformed(1, "coh_leave_disable", stop);
+  if (stop < 0) return;
+  repeat (100) @(posedge clk);
+  link_expect_failed(1, LINK_REASON_MALFORMED);
+  leave_host_failed(1, stop);
+  `JPM_LEAVE_DO(1, flush_requests())
+  model.abandon_host(1);
+  started = cycle;
+  forever begin
+    apb_write(link_reg(1, LINK_PORT_CTRL), LINK_CTRL_RESTART);
+    apb_read(link_reg(1, LINK_PORT_RESTART), result);
+    if (result[1:0] == 2'd1) break;
+    if (cycle - started > LEAVE_RESTART_WAIT) begin
+      fail($sformatf("restart of failed member host 1 with 0x2 refused for %0d cycles (%h)", LEAVE_RESTART_WAIT,
+                     result));
+      return;
+    end
+    repeat (64) @(posedge clk);
+  end
+  coh.host_restarted(1);
+  apb_read(link_reg(1, LINK_PORT_CTRL), value);
+  if (value[0]) fail("ENABLE of failed member host 1 reads 1 after its restart request");
+  leave_wait_port(1, LINK_STATE_DISABLED, "host 1 after its restart");
+
+  // The other members' accesses complete without a snoop of host 1
+  coh_mark_counters();
+  coh_load_own_check(0, coh_line(0, slot, 3), '0, "host 0 RD_OWN of a line host 1 read");
+  coh_load_own_check(0, coh_line(0, slot, 2), '0, "host 0 RD_OWN of another line host 1 read");
+  coh_expect_snoops('{-1, 0, -1, -1}, "accesses after host 1's restart");
+
+  link_stop_traffic();
+  drain_and_check();
+  coh.final_check();
+  begin
+    int expected[CK_KINDS];
+    foreach (expected[k]) expected[k] = 0;
+    leave_accept_reports(expected, "disabled member");
+  end
+  coh_expect_quiet_queues(4'b1101, "disabled member");
+endtask
+
 task automatic run_coh_leave_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -1194,7 +1466,9 @@ task automatic run_coh_leave_test(string name, output bit handled);
     "coh_model_crash_writeback": test_coh_model_crash_writeback();
     "coh_model_leave_snoop": test_coh_model_leave_snoop();
     "coh_model_leave_last_writeback": test_coh_model_leave_last_writeback();
-    default: handled = 0;
+    "coh_leave_wb_flood": test_coh_leave_wb_flood();
+    "coh_leave_disable": test_coh_leave_disable();
+    default: run_coh_lost_test(name, handled);
   endcase
 endtask
 

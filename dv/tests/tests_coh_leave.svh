@@ -6,6 +6,7 @@ localparam bit [11:0] LEAVE_HOST_SWEEP = 12'h000;
 localparam int LEAVE_WAIT = 100000;
 localparam int LEAVE_RESTART_WAIT = 20000;
 localparam int LEAVE_DIRTY = 4;
+localparam int LEAVE_TRAFFIC_GAP = 8;
 localparam int LINK_STATE_DISABLED = 9;
 
 // The host agents sit in a generate loop, so each access names its instance
@@ -1241,6 +1242,7 @@ task automatic test_coh_leave_wb_flood();
   index = coh_index(1, slot);
   flood_line = coh_line(1, slot, 10);
   leave_snapshot();
+  issue_gap = LEAVE_TRAFFIC_GAP;
   link_start_traffic(4'b1111, 1000000, 50, 30);
 
   // Dirty lines of the leaver
@@ -1373,6 +1375,7 @@ task automatic test_coh_leave_disable();
   coh_private_all();
   coh_share(4'b0011, 4'b0000, slot);
   leave_snapshot();
+  issue_gap = LEAVE_TRAFFIC_GAP;
   link_start_traffic(4'b1101, 1000000, 50, 30);
   member.store(coh_line(1, slot, 0), held, '1, status);
   if (status != TB_ST_OK) fail($sformatf("host 1 store of line 0 got status %0d", status));

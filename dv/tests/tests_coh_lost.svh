@@ -4,10 +4,11 @@ localparam int LOST_BIT = 8;
 localparam int LOST_CLEARING_BIT = 9;
 localparam int LOST_FILTER_W = 288;
 localparam int LOST_WAIT = 20000;
-localparam int LOST_ANSWER_DELAY = 2000;
+localparam int LOST_ANSWER_DELAY = 500;
 localparam int LOST_SWEEP_LINES = 40;
 localparam int LOST_TRIGGER_OFFSET = 60;
 localparam int LOST_SWEEP_BIT = 16;
+localparam int LOST_TRAFFIC_GAP = 8;
 
 // The host agents sit in a generate loop, so each access names its instance
 `define JPM_LOST_DO(h, call) \
@@ -79,7 +80,7 @@ task automatic lost_wait_status(bit value, longint max_cycles, string what, outp
   fail($sformatf("%s: COH_STATUS.LOST still reads %0d after %0d cycles", what, !value, max_cycles));
 endtask
 
-// Link retrains of each host at the start, none of which the loss may add
+// Retrain counts of the hosts at the start, which the loss must leave unchanged
 int lost_retrains[HOSTS];
 
 function automatic int lost_retrain_count(int host);
@@ -88,6 +89,12 @@ endfunction
 
 // Hosts whose ports failed, whose queues hold their own records
 bit [HOSTS-1:0] lost_failed_hosts;
+
+// Code 20 of the set that lost coherence, and code 19 only for the listed lines, once each
+bit [39:0] lost_error_address;
+int lost_error_records;
+longint lost_poison_allowed[$];
+int lost_poison_records[longint];
 
 // Bring up four hosts with private extents and private traffic, and share a slot among hosts 0 to 2
 task automatic lost_start(output int slot);
@@ -101,6 +108,9 @@ task automatic lost_start(output int slot);
   lost_error_records = 0;
   lost_poison_allowed.delete();
   lost_poison_records.delete();
+
+  // Keep the private traffic light, so that the run stays short
+  issue_gap = LOST_TRAFFIC_GAP;
   link_start_traffic(4'b1111, 1000000, 50, 30);
 endtask
 
@@ -114,12 +124,7 @@ task automatic lost_trigger(int slot, output int slice, output int set);
   leave_expect_raw(2, id, TB_ST_ERROR, 0, '0, "host 2 read that finds the double-bit error");
 endtask
 
-// Global records: code 20 of the set that lost coherence, and code 19 only for the listed lines, once each
-bit [39:0] lost_error_address;
-int lost_error_records;
-longint lost_poison_allowed[$];
-int lost_poison_records[longint];
-
+// Pop the global queue and tally its records
 task automatic lost_take_global(string what);
   int codes[$];
   bit [39:0] addrs[$];
@@ -360,6 +365,7 @@ task automatic test_coh_lost_evict();
   int set;
   int load_id;
   int position = -1;
+  int answer;
   int victim = -1;
   bit [1:0] status;
   longint evictions[COH_COUNTERS];
@@ -402,8 +408,10 @@ task automatic test_coh_lost_evict();
   if (cache0.op_status(load_id) != TB_ST_ERROR)
     fail($sformatf("host 0 read that waited for the eviction got status %0d, expected ERROR",
                    cache0.op_status(load_id)));
-  if (coh_count_events(1, jpm_tb_cache_pkg::CE_ANSWER, coh_line(1, slot, victim)) != 0)
-    fail("host 0's read got its response only after the eviction snoop was answered");
+  answer = coh_find(1, jpm_tb_cache_pkg::CE_ANSWER, coh_line(1, slot, victim), coh_logged(1, position).serial);
+  if (answer >= 0)
+    fail($sformatf("host 0's read ended in cycle %0d, after host 1 answered the eviction snoop in cycle %0d", cycle,
+                   coh_logged(1, answer).cycle));
   cache0.forget(load_id);
 
   // The answer comes and its data must reach memory, which the checker sees
@@ -448,9 +456,8 @@ task automatic test_coh_lost_sweep();
   end
 
   // Host 1 leaves and answers slowly
-  progress($sformatf("host 1 leaves holding %0d lines E dirty, answering after 1,500 to 2,500 cycles",
-                     LOST_SWEEP_LINES));
-  cache1.set_answer_delay(1500, 2500);
+  progress($sformatf("host 1 leaves holding %0d lines E dirty, answering after 400 to 500 cycles", LOST_SWEEP_LINES));
+  cache1.set_answer_delay(400, 500);
   snoops_before = cache1.snoops;
   started = cycle;
   leave_unmap(1, slot, accepted);

@@ -96,8 +96,9 @@ int lost_error_records;
 longint lost_poison_allowed[$];
 int lost_poison_records[longint];
 
-// Bring up four hosts with private extents and private traffic, and share a slot among hosts 0 to 2
-task automatic lost_start(output int slot);
+// Bring up four hosts with private extents, share a slot among hosts 0 to 2, and start private traffic. A host
+// that the test fail-stops is left out of the traffic, because its requests would never drain.
+task automatic lost_start(output int slot, input bit [HOSTS-1:0] traffic = 4'b1111);
   lost_failed_hosts = '0;
   coh_bring_up(4'b1111);
   for (int h = 0; h < HOSTS; h++) lost_retrains[h] = lost_retrain_count(h);
@@ -111,7 +112,7 @@ task automatic lost_start(output int slot);
 
   // Keep the private traffic light, so that the run stays short
   issue_gap = LOST_TRAFFIC_GAP;
-  link_start_traffic(4'b1111, 1000000, 50, 30);
+  link_start_traffic(traffic, 1000000, 50, 30);
 endtask
 
 // Host 2 reads a line that nobody holds, with the error armed in its set, and must get ERROR
@@ -527,7 +528,7 @@ task automatic test_coh_lost_fail_stop();
   bit [1:0] status;
   jpm_tb_cache_pkg::jpm_tb_cache cache1 = coh_cache(1);
 
-  lost_start(slot);
+  lost_start(slot, 4'b1101);
   for (int k = 0; k < LEAVE_DIRTY; k++) begin
     cache1.store(coh_line(1, slot, k), coh_data(1), '1, status);
     if (status != TB_ST_OK) fail($sformatf("host 1 store of line %0d got status %0d", k, status));
@@ -560,7 +561,7 @@ task automatic test_coh_lost_fail_queue();
   bit [1:0] line_status;
   longint started;
 
-  lost_start(slot);
+  lost_start(slot, 4'b1001);
   for (int k = 0; k < 16; k++) begin
     coh_cache(1).store(coh_line(1, slot, k), coh_data(1), '1, line_status);
     if (line_status != TB_ST_OK) fail($sformatf("host 1 store of line %0d got status %0d", k, line_status));

@@ -1185,11 +1185,15 @@ task automatic test_coh_model_leave_last_writeback();
   coh_expect_quiet_queues(4'b0111, "last leave with write-backs");
 endtask
 
-// One WB of the flood line always in flight from a host, resent on each CPL, until told to stop. Once one gets
-// ERROR no later one may get OK.
+// WBs of one line from a host, each sent on the CPL of the last, until told to stop. Once one gets ERROR no
+// later one may get OK.
+localparam int LEAVE_FLOOD_LINES = 4;
+localparam int LEAVE_FLOOD_FIRST = 10;
+
 bit leave_flood_stop;
 int leave_flood_ok;
 int leave_flood_error;
+longint leave_flood_first_error;
 bit leave_flood_reordered;
 
 task automatic leave_wb_flood(int host, bit [39:0] line);
@@ -1206,6 +1210,7 @@ task automatic leave_wb_flood(int host, bit [39:0] line);
       end
       TB_ST_ERROR: begin
         leave_flood_error++;
+        if (leave_flood_first_error < 0) leave_flood_first_error = cycle;
         refused = 1;
       end
       default: fail($sformatf("host %0d WB of the flood got status %0d", host, cache.op_status(id)));
@@ -1214,9 +1219,10 @@ task automatic leave_wb_flood(int host, bit [39:0] line);
   end
 endtask
 
-// A LEAVING member keeps one WB of a line it never held in flight (review row S42). Its leave still ends, a
-// second UNMAP of it comes back REFUSED once it has, and the WBs after the sweep get ERROR with code 4, or code 2
-// once the leave has ended, and write nothing
+// A LEAVING member keeps four WBs of lines it never held in flight, so that one of its trackers is always on
+// the extent, and answers the sweep's snoops late (review row S42). No WB gets ERROR before the last of those
+// answers, the leave still ends, a second UNMAP of the host comes back REFUSED once it has, and the refused WBs
+// get code 4, or code 2 once the leave has ended, and write nothing
 task automatic test_coh_leave_wb_flood();
   /*verilator no_inline_task*/
   int slot;
@@ -1225,8 +1231,10 @@ task automatic test_coh_leave_wb_flood();
   bit [39:0] addrs[$];
   int refused_leaving = 0;
   int refused_after = 0;
+  int answer;
+  longint last_answer = -1;
+  longint unmap_serial;
   bit [511:0] written[LEAVE_DIRTY];
-  bit [39:0] flood_line;
   bit [31:0] value;
   bit [31:0] stale_before;
   bit [1:0] status;
@@ -1240,7 +1248,6 @@ task automatic test_coh_leave_wb_flood();
   coh_private_all();
   coh_share(4'b0011, 4'b0000, slot);
   index = coh_index(1, slot);
-  flood_line = coh_line(1, slot, 10);
   leave_snapshot();
   issue_gap = LEAVE_TRAFFIC_GAP;
   link_start_traffic(4'b1111, 1000000, 50, 30);
@@ -1254,18 +1261,28 @@ task automatic test_coh_leave_wb_flood();
   coh_clear_all_records();
   apb_read(coh_host_reg(1, COH_HOST_STALE_WBS), stale_before);
 
-  // Start the flood, then UNMAP
-  progress("host 1 keeps a WB of line 10 in flight and leaves");
+  // Start the flood, then UNMAP with the sweep's answers held
+  progress($sformatf("host 1 keeps WBs of lines %0d to %0d in flight, answers snoops after 400 to 500 cycles, and leaves",
+                     LEAVE_FLOOD_FIRST, LEAVE_FLOOD_FIRST + LEAVE_FLOOD_LINES - 1));
   leave_flood_stop = 0;
   leave_flood_ok = 0;
   leave_flood_error = 0;
+  leave_flood_first_error = -1;
   leave_flood_reordered = 0;
-  fork
-    leave_wb_flood(1, flood_line);
-  join_none
+  for (int k = 0; k < LEAVE_FLOOD_LINES; k++) begin
+    automatic bit [39:0] line = coh_line(1, slot, LEAVE_FLOOD_FIRST + k);
+    fork
+      leave_wb_flood(1, line);
+    join_none
+  end
   repeat (300) @(posedge clk);
+  leaver.set_answer_delay(400, 500);
+  unmap_serial = leaver.serial - 1;
   leave_unmap(1, slot, accepted);
-  if (!accepted) return;
+  if (!accepted) begin
+    leave_flood_stop = 1;
+    return;
+  end
   done = cycle;
 
   // A second UNMAP waits for the leave to end and is then refused
@@ -1294,16 +1311,30 @@ task automatic test_coh_leave_wb_flood();
   repeat (2000) @(posedge clk);
   leave_flood_stop = 1;
   coh_wait_idle(4'b0010, 40000, "host 1 after the flood");
+  leaver.set_answer_delay(0, 0);
   progress($sformatf("flood: %0d WBs OK, %0d ERROR", leave_flood_ok, leave_flood_error));
-  if (leave_flood_reordered) fail("a WB of host 1 got CPL OK after an earlier one got ERROR");
+  if (leave_flood_reordered) fail("a WB of host 1 got CPL OK after an earlier one of its line got ERROR");
   if (leave_flood_error == 0) fail("no WB of host 1 was refused after its leave");
+
+  // No WB is refused before host 1 has answered the sweep's snoops
+  for (int k = 0; k < LEAVE_DIRTY; k++) begin
+    answer = coh_find(1, jpm_tb_cache_pkg::CE_ANSWER, coh_line(1, slot, k), unmap_serial);
+    if (answer < 0) fail($sformatf("host 1 never answered a snoop of line %0d after its UNMAP", k));
+    else if (coh_logged(1, answer).cycle > last_answer) last_answer = coh_logged(1, answer).cycle;
+  end
+  progress($sformatf("last answer of host 1 to the sweep in cycle %0d, first refused WB done in cycle %0d",
+                     last_answer, leave_flood_first_error));
+  if (leave_flood_first_error >= 0 && leave_flood_first_error < last_answer)
+    fail("a WB of host 1 got ERROR before host 1 had answered every snoop of its leave");
 
   // One record for each refused WB: code 4 while LEAVING, then code 2
   apb_read(reg_errq_status(1), value);
   coh_pop_records(1, codes, addrs);
   foreach (codes[n]) begin
+    int offset = int'(addrs[n]) & (LINES_PER_EXTENT - 1);
     if (codes[n] == 12 || codes[n] == 13) continue;
-    if (addrs[n] != flood_line || !(codes[n] inside {ER_OWNER, ER_UNMAPPED})) begin
+    if (addrs[n] != coh_line(1, slot, offset) || offset < LEAVE_FLOOD_FIRST ||
+        offset >= LEAVE_FLOOD_FIRST + LEAVE_FLOOD_LINES || !(codes[n] inside {ER_OWNER, ER_UNMAPPED})) begin
       fail($sformatf("host 1 queue holds code %0d address %h", codes[n], addrs[n]));
       continue;
     end
@@ -1317,9 +1348,10 @@ task automatic test_coh_leave_wb_flood();
   if (refused_leaving + refused_after + int'(value[31:16]) != leave_flood_error)
     fail($sformatf("%0d records of refused WBs, %0d dropped, for %0d WBs with ERROR", refused_leaving + refused_after,
                    value[31:16], leave_flood_error));
+  if (refused_leaving == 0 && value[31:16] == 0) fail("no WB of host 1 was refused with code 4 while it was LEAVING");
   clear_records(1);
 
-  // COH_STALE_WBS counts only the WBs taken before the sweep was over
+  // COH_STALE_WBS counts only the WBs taken before the leave settled
   apb_read(coh_host_reg(1, COH_HOST_STALE_WBS), value);
   if (value - stale_before != 32'(leave_flood_ok))
     fail($sformatf("COH_STALE_WBS of host 1 rose by %0d for %0d WBs with CPL OK", value - stale_before,
@@ -1328,7 +1360,8 @@ task automatic test_coh_leave_wb_flood();
   // Memory holds the sweep's snoop data, and no WB of the flood reached it
   for (int k = 0; k < LEAVE_DIRTY; k++)
     coh_load_check(0, coh_line(0, slot, k), written[k], $sformatf("host 0 read of line %0d", k));
-  coh_load_check(0, coh_line(0, slot, 10), '0, "host 0 read of the flood line");
+  for (int k = 0; k < LEAVE_FLOOD_LINES; k++)
+    coh_load_check(0, coh_line(0, slot, LEAVE_FLOOD_FIRST + k), '0, $sformatf("host 0 read of flood line %0d", k));
 
   link_stop_traffic();
   drain_and_check();

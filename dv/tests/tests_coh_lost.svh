@@ -10,6 +10,9 @@ localparam int LOST_TRIGGER_OFFSET = 60;
 localparam int LOST_SWEEP_BIT = 16;
 localparam int LOST_TRAFFIC_GAP = 8;
 
+// Lines of the first failed host. Each poison it gets is a global record, and the queue of 16 must keep code 20
+localparam int LOST_FAILED_LINES = 8;
+
 // The host agents sit in a generate loop, so each access names its instance
 `define JPM_LOST_DO(h, call) \
   case (h) \
@@ -129,6 +132,10 @@ endtask
 task automatic lost_take_global(string what);
   int codes[$];
   bit [39:0] addrs[$];
+  bit [31:0] status;
+  apb_read(reg_errq_status(ERRQ_GLOBAL), status);
+  if (status[31:16] != 0) fail($sformatf("%s: %0d global records dropped, so they cannot be checked", what,
+                                         status[31:16]));
   coh_pop_records(ERRQ_GLOBAL, codes, addrs);
   foreach (codes[n]) begin
     longint line = longint'(addrs[n]);
@@ -543,6 +550,7 @@ task automatic test_coh_lost_fail_stop();
   lost_expect_no_sweep(1, 1500, "coh_lost_fail_stop");
   link_expect_failed(1, LINK_REASON_MALFORMED);
   leave_recover(1, stop, "coh_lost_fail_stop");
+  lost_retrains[1] = lost_retrain_count(1);
   lost_expect_no_sweep(1, 200, "coh_lost_fail_stop after the restart");
   lost_finish(slot, "coh_lost_fail_stop");
 endtask
@@ -562,12 +570,13 @@ task automatic test_coh_lost_fail_queue();
   longint started;
 
   lost_start(slot, 4'b1001);
-  for (int k = 0; k < 16; k++) begin
+  for (int k = 0; k < LOST_FAILED_LINES; k++) begin
     coh_cache(1).store(coh_line(1, slot, k), coh_data(1), '1, line_status);
     if (line_status != TB_ST_OK) fail($sformatf("host 1 store of line %0d got status %0d", k, line_status));
     lost_poison_allowed.push_back(coh_device_line(slot, k));
+    spec_allow_poison(coh_device_line(slot, k));
   end
-  for (int k = 16; k < 20; k++) begin
+  for (int k = LOST_FAILED_LINES; k < LOST_FAILED_LINES + 4; k++) begin
     coh_cache(2).store(coh_line(2, slot, k), coh_data(2), '1, line_status);
     if (line_status != TB_ST_OK) fail($sformatf("host 2 store of line %0d got status %0d", k, line_status));
   end
@@ -620,6 +629,7 @@ task automatic test_coh_lost_fail_queue();
     leave_restart_member(h, stops[h], "coh_lost_fail_queue", refused_cycles);
     if (refused_cycles < 0) return;
     link_wait_up(h, LINK_UP_CYCLES, waited);
+    lost_retrains[h] = lost_retrain_count(h);
   end
   lost_take_global("coh_lost_fail_queue");
   progress($sformatf("%0d lines of host 1 written poisoned before the loss", lost_poison_records.size()));

@@ -686,9 +686,9 @@ package jpm_tb_coh_pkg;
       end
     endfunction
 
-    // COH_STATUS.LOST read 1 in this cycle, so later requests of shared lines must neither be granted nor written
-    // A sweep or tracker whose lookup comes after the error writes no poison, and the test cannot tell which came
-    // first, so every poison still due becomes optional
+    // COH_STATUS.LOST read 1 in this cycle, so later requests of shared lines must neither be granted nor written.
+    // A sweep tracker whose lookup comes after the error writes no poison, and the test cannot tell which lookups
+    // came first, so every poison still due becomes optional.
     function void coherence_lost(longint cycle);
       lost = 1;
       lost_cycle = cycle;

@@ -1307,8 +1307,8 @@ task automatic test_coh_leave_wb_flood();
   coh.leave_ended(1, coh_slot_dev[slot]);
   leave_forget_member(1, slot);
 
-  // Let the flood meet the ended leave, then stop it
-  repeat (2000) @(posedge clk);
+  // Let the flood meet the ended leave, then stop it before host 1's queue of 16 fills
+  repeat (200) @(posedge clk);
   leave_flood_stop = 1;
   coh_wait_idle(4'b0010, 40000, "host 1 after the flood");
   leaver.set_answer_delay(0, 0);
@@ -1345,10 +1345,11 @@ task automatic test_coh_leave_wb_flood();
   end
   progress($sformatf("host 1 records: %0d of code 4, %0d of code 2, %0d dropped", refused_leaving, refused_after,
                      value[31:16]));
-  if (refused_leaving + refused_after + int'(value[31:16]) != leave_flood_error)
-    fail($sformatf("%0d records of refused WBs, %0d dropped, for %0d WBs with ERROR", refused_leaving + refused_after,
-                   value[31:16], leave_flood_error));
-  if (refused_leaving == 0 && value[31:16] == 0) fail("no WB of host 1 was refused with code 4 while it was LEAVING");
+  if (value[31:16] != 0) fail($sformatf("%0d records of host 1 dropped, so they cannot be checked", value[31:16]));
+  if (refused_leaving + refused_after != leave_flood_error)
+    fail($sformatf("%0d records of refused WBs for %0d WBs with ERROR", refused_leaving + refused_after,
+                   leave_flood_error));
+  if (refused_leaving == 0) fail("no WB of host 1 was refused with code 4 while it was LEAVING");
   clear_records(1);
 
   // COH_STALE_WBS counts only the WBs taken before the leave settled

@@ -1219,10 +1219,10 @@ task automatic leave_wb_flood(int host, bit [39:0] line);
   end
 endtask
 
-// A LEAVING member keeps four WBs of lines it never held in flight, so that one of its trackers is always on
-// the extent, and answers the sweep's snoops late (review row S42). No WB gets ERROR before the last of those
-// answers, the leave still ends, a second UNMAP of the host comes back REFUSED once it has, and the refused WBs
-// get code 4, or code 2 once the leave has ended, and write nothing
+// A LEAVING member keeps four WBs of lines it never held in flight and answers the sweep's snoops late (review
+// row S42). No WB gets ERROR before the last of those answers, the leave still ends, a second UNMAP of the host
+// comes back REFUSED once it has, and the refused WBs get code 4, or code 2 once the leave has ended, and write
+// nothing. The End step may come before the refusal starts, so code 4 is counted but not required.
 task automatic test_coh_leave_wb_flood();
   /*verilator no_inline_task*/
   int slot;
@@ -1349,7 +1349,6 @@ task automatic test_coh_leave_wb_flood();
   if (refused_leaving + refused_after != leave_flood_error)
     fail($sformatf("%0d records of refused WBs for %0d WBs with ERROR", refused_leaving + refused_after,
                    leave_flood_error));
-  if (refused_leaving == 0) fail("no WB of host 1 was refused with code 4 while it was LEAVING");
   clear_records(1);
 
   // COH_STALE_WBS counts only the WBs taken before the leave settled

@@ -412,14 +412,17 @@ task automatic test_coh_lost_evict();
   // Lose coherence in another slice while the eviction snoop is out
   lost_trigger(slot, slice, set);
   lost_confirm(slice, set, "coh_lost_evict");
-  coh_wait_op(0, load_id, LOST_ANSWER_DELAY, "host 0 read that waited for the eviction");
+  for (int waited = 0; waited < LOST_ANSWER_DELAY && !cache0.op_done(load_id); waited++) @(posedge clk);
+  answer = coh_find(1, jpm_tb_cache_pkg::CE_ANSWER, coh_line(1, slot, victim), coh_logged(1, position).serial);
+  if (!cache0.op_done(load_id) || answer >= 0)
+    fail($sformatf("host 0's read that waited for the eviction was not answered at once: %s in cycle %0d, %s",
+                   cache0.op_done(load_id) ? "done" : "still waiting", cycle,
+                   answer >= 0 ? $sformatf("host 1 answered the eviction snoop in cycle %0d",
+                                           coh_logged(1, answer).cycle) : "host 1 not yet answered"));
+  coh_wait_op(0, load_id, LOST_WAIT, "host 0 read that waited for the eviction");
   if (cache0.op_status(load_id) != TB_ST_ERROR)
     fail($sformatf("host 0 read that waited for the eviction got status %0d, expected ERROR",
                    cache0.op_status(load_id)));
-  answer = coh_find(1, jpm_tb_cache_pkg::CE_ANSWER, coh_line(1, slot, victim), coh_logged(1, position).serial);
-  if (answer >= 0)
-    fail($sformatf("host 0's read ended in cycle %0d, after host 1 answered the eviction snoop in cycle %0d", cycle,
-                   coh_logged(1, answer).cycle));
   cache0.forget(load_id);
 
   // The answer comes and its data must reach memory, which the checker sees

@@ -6,6 +6,8 @@ localparam bit [11:0] LEAVE_HOST_SWEEP = 12'h000;
 localparam int LEAVE_WAIT = 100000;
 localparam int LEAVE_RESTART_WAIT = 20000;
 localparam int LEAVE_DIRTY = 4;
+localparam int LEAVE_TRAFFIC_GAP = 8;
+localparam int LINK_STATE_DISABLED = 9;
 
 // The host agents sit in a generate loop, so each access names its instance
 `define JPM_LEAVE_DO(h, call) \
@@ -26,42 +28,6 @@ int leave_found_before[CK_KINDS];
 // Checker poison counts at the snapshot
 longint leave_required_before;
 longint leave_written_before;
-
-// The last member's zero-fill may start before a poll sees its leave end, while the checker still sees
-// the extent shared. Kept at each UNMAP: CK_WRITE count and the extent's lines that the checker holds zero.
-int leave_write_reports;
-bit leave_zero_lines[longint];
-
-function automatic bit leave_line_zero(longint line);
-  return coh.memory.exists(line) && coh.memory[line] == '0;
-endfunction
-
-function automatic void leave_note_unmap(int slot);
-  int shift = model.extent_log2 - 6;
-  leave_write_reports = coh.found[CK_WRITE];
-  leave_zero_lines.delete();
-  foreach (coh.memory[line])
-    if ((line >> shift) == coh_slot_dev[slot] && leave_line_zero(line)) leave_zero_lines[line] = 1;
-endfunction
-
-// At the end of the last member's leave, a CK_WRITE since its UNMAP must be a zero write of the extent
-function automatic void leave_take_zero_fill(int host, int slot);
-  int shift = model.extent_log2 - 6;
-  int reports = coh.found[CK_WRITE] - leave_write_reports;
-  int zeroed = 0;
-  foreach (coh.memory[line])
-    if ((line >> shift) == coh_slot_dev[slot] && leave_line_zero(line) && !leave_zero_lines.exists(line)) zeroed++;
-  if (reports == 0) return;
-  progress($sformatf("host %0d: %0d CK_WRITE reports during the last leave, %0d lines of the extent zero-filled",
-                     host, reports, zeroed));
-  if (reports > zeroed) begin
-    fail($sformatf("host %0d: %0d CK_WRITE reports during the last leave, only %0d zero-filled lines explain them",
-                   host, reports, zeroed));
-    return;
-  end
-  coh.found[CK_WRITE] -= reports;
-  coh.errors -= reports;
-endfunction
 
 // The test's own membership record of a slot
 function automatic void leave_forget_member(int host, int slot);
@@ -90,7 +56,6 @@ task automatic leave_unmap(int host, int slot, output bit accepted);
   bit leaving;
   longint start = cycle;
   model.begin_unmap(host, coh_index(host, slot));
-  leave_note_unmap(slot);
   apb_write(REG_EXT_HOST, 32'(host));
   apb_write(REG_EXT_INDEX, 32'(coh_index(host, slot)));
   apb_write(REG_EXT_DEV, 32'(coh_slot_dev[slot]));
@@ -136,8 +101,6 @@ task automatic leave_wait_end(int host, int slot, longint started, output longin
   end
   if (leaving) fail($sformatf("host %0d: EXT_MEMBER reads LEAVING without MEMBER", host));
   cycles = cycle - started;
-  if ($countones(model.share[coh_slot_dev[slot]].members) == 1 && model.share[coh_slot_dev[slot]].members[host])
-    leave_take_zero_fill(host, slot);
   model.end_leave(host, coh_index(host, slot));
   coh.leave_ended(host, coh_slot_dev[slot]);
   leave_forget_member(host, slot);
@@ -697,23 +660,6 @@ task automatic leave_answer_stop(int host, longint started, int reason, string w
   model.abandon_host(host);
 endtask
 
-// The block drops snoop data that a sharer sends, which the checker does not know, and its fail-stop
-// comes too late to make the data optional before the next read. Mark it optional once seen.
-task automatic leave_see_sharer_data(longint line, int host, int max_cycles);
-  for (int waited = 0; waited < max_cycles; waited++) begin
-    if (coh.pending.exists(line)) begin
-      for (int k = 0; k < coh.pending[line].size(); k++) begin
-        if (coh.pending[line][k].host == host && coh.pending[line][k].kind == HW_SNOOP) begin
-          coh.pending[line][k].optional = 1;
-          return;
-        end
-      end
-    end
-    @(posedge clk);
-  end
-  fail($sformatf("the checker never saw host %0d's snoop data of device line %h", host, line));
-endtask
-
 // Three members break the answer rules in turn while host 0 keeps working: a snoop id that is not outstanding,
 // snoop data for a line held S, and no answer at all
 task automatic test_coh_misbehave();
@@ -775,9 +721,6 @@ task automatic test_coh_misbehave();
       // Host 2 answers a snoop of an S line with data, which must be dropped
       progress("host 2 answers the snoop of line 1, which it holds S, with BI_RSP_DATA");
       coh_cache(2).shared_data_answers = 1;
-      fork
-        leave_see_sharer_data(coh_device_line(slot, 1), 2, 5000);
-      join_none
       started = cycle;
       good.own_load_pct = 100;
       id = good.post_load(coh_line(0, slot, 1));
@@ -836,6 +779,8 @@ task automatic test_coh_misbehave();
     foreach (expected[k]) expected[k] = 0;
     expected[CK_ANSWER] = 2;
     leave_accept_reports(expected, "misbehaving members");
+    if (coh.sharer_data[2] != 1)
+      fail($sformatf("host 2 sent %0d snoop answers with data for lines it held S, expected 1", coh.sharer_data[2]));
     leave_check_poisons(1, 1, "misbehaving members");
   end
 endtask
@@ -1240,6 +1185,312 @@ task automatic test_coh_model_leave_last_writeback();
   coh_expect_quiet_queues(4'b0111, "last leave with write-backs");
 endtask
 
+// WBs of one line from a host, each sent on the CPL of the last, until told to stop. Once one gets ERROR no
+// later one may get OK.
+localparam int LEAVE_FLOOD_LINES = 4;
+localparam int LEAVE_FLOOD_FIRST = 10;
+
+bit leave_flood_stop;
+int leave_flood_ok;
+int leave_flood_error;
+longint leave_flood_first_error;
+bit leave_flood_reordered;
+
+task automatic leave_wb_flood(int host, bit [39:0] line);
+  jpm_tb_cache_pkg::jpm_tb_cache cache = coh_cache(host);
+  bit refused = 0;
+  while (!leave_flood_stop) begin
+    int id = cache.post_raw(TB_OP_WB, line, coh_data(host), '1);
+    coh_wait_op(host, id, 20000, $sformatf("host %0d WB of the flood", host));
+    if (!cache.op_done(id)) return;
+    case (cache.op_status(id))
+      TB_ST_OK: begin
+        leave_flood_ok++;
+        if (refused) leave_flood_reordered = 1;
+      end
+      TB_ST_ERROR: begin
+        leave_flood_error++;
+        if (leave_flood_first_error < 0) leave_flood_first_error = cycle;
+        refused = 1;
+      end
+      default: fail($sformatf("host %0d WB of the flood got status %0d", host, cache.op_status(id)));
+    endcase
+    cache.forget(id);
+  end
+endtask
+
+// A LEAVING member keeps four WBs of lines it never held in flight and answers the sweep's snoops late (review
+// row S42). No WB gets ERROR before the last of those answers, the leave still ends, a second UNMAP of the host
+// comes back REFUSED once it has, and the refused WBs get code 4, or code 2 once the leave has ended, and write
+// nothing. The End step may come before the refusal starts, so code 4 is counted but not required.
+task automatic test_coh_leave_wb_flood();
+  /*verilator no_inline_task*/
+  int slot;
+  int index;
+  int codes[$];
+  bit [39:0] addrs[$];
+  int refused_leaving = 0;
+  int refused_after = 0;
+  int answer;
+  longint last_answer = -1;
+  longint unmap_serial;
+  bit [511:0] written[LEAVE_DIRTY];
+  bit [31:0] value;
+  bit [31:0] stale_before;
+  bit [1:0] status;
+  bit accepted;
+  bit member;
+  bit leaving;
+  longint done;
+  jpm_tb_cache_pkg::jpm_tb_cache leaver = coh_cache(1);
+
+  coh_bring_up(4'b1111);
+  coh_private_all();
+  coh_share(4'b0011, 4'b0000, slot);
+  index = coh_index(1, slot);
+  leave_snapshot();
+  issue_gap = LEAVE_TRAFFIC_GAP;
+  link_start_traffic(4'b1111, 1000000, 50, 30);
+
+  // Dirty lines of the leaver
+  for (int k = 0; k < LEAVE_DIRTY; k++) begin
+    written[k] = coh_data(1);
+    leaver.store(coh_line(1, slot, k), written[k], '1, status);
+    if (status != TB_ST_OK) fail($sformatf("host 1 store of line %0d got status %0d", k, status));
+  end
+  coh_clear_all_records();
+  apb_read(coh_host_reg(1, COH_HOST_STALE_WBS), stale_before);
+
+  // Start the flood, then UNMAP with the sweep's answers held
+  progress($sformatf("host 1 keeps WBs of lines %0d to %0d in flight, answers snoops after 400 to 500 cycles, and leaves",
+                     LEAVE_FLOOD_FIRST, LEAVE_FLOOD_FIRST + LEAVE_FLOOD_LINES - 1));
+  leave_flood_stop = 0;
+  leave_flood_ok = 0;
+  leave_flood_error = 0;
+  leave_flood_first_error = -1;
+  leave_flood_reordered = 0;
+  for (int k = 0; k < LEAVE_FLOOD_LINES; k++) begin
+    automatic bit [39:0] line = coh_line(1, slot, LEAVE_FLOOD_FIRST + k);
+    fork
+      leave_wb_flood(1, line);
+    join_none
+  end
+  repeat (300) @(posedge clk);
+  leaver.set_answer_delay(400, 500);
+  unmap_serial = leaver.serial - 1;
+  leave_unmap(1, slot, accepted);
+  if (!accepted) begin
+    leave_flood_stop = 1;
+    return;
+  end
+  done = cycle;
+
+  // A second UNMAP waits for the leave to end and is then refused
+  apb_write(REG_EXT_HOST, 32'd1);
+  apb_write(REG_EXT_INDEX, 32'(index));
+  apb_write(REG_EXT_DEV, 32'(coh_slot_dev[slot]));
+  apb_write(REG_EXT_CMD, 32'(CMD_UNMAP));
+  do apb_read(REG_EXT_STATUS, value); while ((value & EXT_STATUS_BUSY) && cycle - done <= LEAVE_RESTART_WAIT);
+  if (value & EXT_STATUS_BUSY) begin
+    fail($sformatf("second UNMAP of host 1 still busy %0d cycles after the first was done", LEAVE_RESTART_WAIT));
+    leave_flood_stop = 1;
+    return;
+  end
+  progress($sformatf("second UNMAP of host 1 done %0d cycles after the first, %0d WBs OK and %0d ERROR so far",
+                     cycle - done, leave_flood_ok, leave_flood_error));
+  measure("coh_leave_wb_flood_second_unmap", real'(cycle - done), "cycles", "printed");
+  if (value[2:1] != 2'(EXT_RESULT_REFUSED))
+    fail($sformatf("second UNMAP of host 1: RESULT %0d, expected REFUSED", value[2:1]));
+  leave_member_reg(1, slot, member, leaving);
+  if (member) fail("the second UNMAP of host 1 ended while host 1 is still a member");
+  model.end_leave(1, index);
+  coh.leave_ended(1, coh_slot_dev[slot]);
+  leave_forget_member(1, slot);
+
+  // Let the flood meet the ended leave, then stop it before host 1's queue of 16 fills
+  repeat (200) @(posedge clk);
+  leave_flood_stop = 1;
+  coh_wait_idle(4'b0010, 40000, "host 1 after the flood");
+  leaver.set_answer_delay(0, 0);
+  progress($sformatf("flood: %0d WBs OK, %0d ERROR", leave_flood_ok, leave_flood_error));
+  if (leave_flood_reordered) fail("a WB of host 1 got CPL OK after an earlier one of its line got ERROR");
+  if (leave_flood_error == 0) fail("no WB of host 1 was refused after its leave");
+
+  // No WB is refused before host 1 has answered the sweep's snoops
+  for (int k = 0; k < LEAVE_DIRTY; k++) begin
+    answer = coh_find(1, jpm_tb_cache_pkg::CE_ANSWER, coh_line(1, slot, k), unmap_serial);
+    if (answer < 0) fail($sformatf("host 1 never answered a snoop of line %0d after its UNMAP", k));
+    else if (coh_logged(1, answer).cycle > last_answer) last_answer = coh_logged(1, answer).cycle;
+  end
+  progress($sformatf("last answer of host 1 to the sweep in cycle %0d, first refused WB done in cycle %0d",
+                     last_answer, leave_flood_first_error));
+  if (leave_flood_first_error >= 0 && leave_flood_first_error < last_answer)
+    fail("a WB of host 1 got ERROR before host 1 had answered every snoop of its leave");
+
+  // One record for each refused WB: code 4 while LEAVING, then code 2
+  apb_read(reg_errq_status(1), value);
+  coh_pop_records(1, codes, addrs);
+  foreach (codes[n]) begin
+    int offset = int'(addrs[n]) & (LINES_PER_EXTENT - 1);
+    if (codes[n] == 12 || codes[n] == 13) continue;
+    if (addrs[n] != coh_line(1, slot, offset) || offset < LEAVE_FLOOD_FIRST ||
+        offset >= LEAVE_FLOOD_FIRST + LEAVE_FLOOD_LINES || !(codes[n] inside {ER_OWNER, ER_UNMAPPED})) begin
+      fail($sformatf("host 1 queue holds code %0d address %h", codes[n], addrs[n]));
+      continue;
+    end
+    if (codes[n] == ER_OWNER) begin
+      refused_leaving++;
+      if (refused_after != 0) fail("a record of code 4 follows one of code 2 in host 1's queue");
+    end else refused_after++;
+  end
+  progress($sformatf("host 1 records: %0d of code 4, %0d of code 2, %0d dropped", refused_leaving, refused_after,
+                     value[31:16]));
+  if (value[31:16] != 0) fail($sformatf("%0d records of host 1 dropped, so they cannot be checked", value[31:16]));
+  if (refused_leaving + refused_after != leave_flood_error)
+    fail($sformatf("%0d records of refused WBs for %0d WBs with ERROR", refused_leaving + refused_after,
+                   leave_flood_error));
+  clear_records(1);
+
+  // COH_STALE_WBS counts only the WBs taken before the leave settled
+  apb_read(coh_host_reg(1, COH_HOST_STALE_WBS), value);
+  if (value - stale_before != 32'(leave_flood_ok))
+    fail($sformatf("COH_STALE_WBS of host 1 rose by %0d for %0d WBs with CPL OK", value - stale_before,
+                   leave_flood_ok));
+
+  // Memory holds the sweep's snoop data, and no WB of the flood reached it
+  for (int k = 0; k < LEAVE_DIRTY; k++)
+    coh_load_check(0, coh_line(0, slot, k), written[k], $sformatf("host 0 read of line %0d", k));
+  for (int k = 0; k < LEAVE_FLOOD_LINES; k++)
+    coh_load_check(0, coh_line(0, slot, LEAVE_FLOOD_FIRST + k), '0, $sformatf("host 0 read of flood line %0d", k));
+
+  link_stop_traffic();
+  drain_and_check();
+  coh.final_check();
+  begin
+    int expected[CK_KINDS];
+    foreach (expected[k]) expected[k] = 0;
+    leave_accept_reports(expected, "WB flood of a LEAVING member");
+  end
+  coh_expect_quiet_queues(4'b1101, "WB flood of a LEAVING member");
+endtask
+
+// Wait for a port to read a state
+task automatic leave_wait_port(int host, int state, string what);
+  link_port_t port;
+  longint start = cycle;
+  do begin
+    link_read_port(host, port);
+    if (port.state == state) return;
+    repeat (16) @(posedge clk);
+  end while (cycle - start < LEAVE_RESTART_WAIT);
+  fail($sformatf("%s: port %0d reads state %0d, expected %0d", what, host, port.state, state));
+endtask
+
+// A member's port is never DISABLED while its host can hold a line (review row S41). Clearing ENABLE is ignored
+// while the host is a member, takes once it has left, MAP with SHARED is then refused, and a failed member's
+// restart request still clears ENABLE
+task automatic test_coh_leave_disable();
+  /*verilator no_inline_task*/
+  int slot;
+  int retrains;
+  bit [511:0] held = coh_data(1);
+  bit [31:0] value;
+  bit [31:0] result;
+  bit [1:0] status;
+  bit accepted;
+  longint started;
+  longint cycles;
+  longint stop;
+  link_port_t port;
+  jpm_tb_cache_pkg::jpm_tb_cache member = coh_cache(1);
+
+  coh_bring_up(4'b1111);
+  coh_private_all();
+  coh_share(4'b0011, 4'b0000, slot);
+  leave_snapshot();
+  issue_gap = LEAVE_TRAFFIC_GAP;
+  link_start_traffic(4'b1101, 1000000, 50, 30);
+  member.store(coh_line(1, slot, 0), held, '1, status);
+  if (status != TB_ST_OK) fail($sformatf("host 1 store of line 0 got status %0d", status));
+  coh_load_check(1, coh_line(1, slot, 1), '0, "host 1 read of line 1");
+
+  // ENABLE stays set while host 1 is a member
+  progress("PORT_CTRL of member host 1 written 0");
+  retrains = `JPM_LEAVE_GET(1, retrains);
+  apb_write(link_reg(1, LINK_PORT_CTRL), 32'd0);
+  apb_read(link_reg(1, LINK_PORT_CTRL), value);
+  if (!value[0]) fail("ENABLE of member host 1 reads 0 after a write of 0");
+  repeat (2000) @(posedge clk);
+  link_read_port(1, port);
+  if (port.state != LINK_STATE_ACTIVE || `JPM_LEAVE_GET(1, retrains) != retrains)
+    fail($sformatf("port 1 of a member reads state %0d after ENABLE was written 0", port.state));
+  coh_load_own_check(0, coh_line(0, slot, 0), held, "host 0 RD_OWN of host 1's dirty line");
+  coh_load_check(1, coh_line(1, slot, 2), '0, "host 1 read with ENABLE written 0");
+
+  // Once host 1 has left, ENABLE clears and MAP with SHARED is refused
+  started = cycle;
+  leave_unmap(1, slot, accepted);
+  if (!accepted) return;
+  leave_wait_end(1, slot, started, cycles);
+  if (cycles < 0) return;
+  progress("PORT_CTRL of host 1 written 0 after its leave");
+  apb_write(link_reg(1, LINK_PORT_CTRL), 32'd0);
+  apb_read(link_reg(1, LINK_PORT_CTRL), value);
+  if (value[0]) fail("ENABLE of host 1 reads 1 after a write of 0 with no membership");
+  leave_wait_port(1, LINK_STATE_DISABLED, "host 1 after its leave");
+  model.port_disabled[1] = 1;
+  coh_command(CMD_MAP, 1, 1, coh_index(1, slot), coh_slot_dev[slot], 1, 0, "MAP with SHARED of a DISABLED host");
+
+  // With ENABLE set again host 1 trains and joins
+  apb_write(link_reg(1, LINK_PORT_CTRL), LINK_CTRL_ENABLE);
+  model.port_disabled[1] = 0;
+  leave_wait_port(1, LINK_STATE_ACTIVE, "host 1 after ENABLE");
+  wait_links_up(4'b0010, 20000);
+  leave_rejoin(1, slot);
+  coh_load_check(1, coh_line(1, slot, 3), '0, "host 1 read after it joined again");
+
+  // A failed member's restart request clears ENABLE
+  leave_malformed(1, "coh_leave_disable", stop);
+  if (stop < 0) return;
+  repeat (100) @(posedge clk);
+  link_expect_failed(1, LINK_REASON_MALFORMED);
+  leave_host_failed(1, stop);
+  `JPM_LEAVE_DO(1, flush_requests())
+  model.abandon_host(1);
+  started = cycle;
+  forever begin
+    apb_write(link_reg(1, LINK_PORT_CTRL), LINK_CTRL_RESTART);
+    apb_read(link_reg(1, LINK_PORT_RESTART), result);
+    if (result[1:0] == 2'd1) break;
+    if (cycle - started > LEAVE_RESTART_WAIT) begin
+      fail($sformatf("restart of failed member host 1 with 0x2 refused for %0d cycles (%h)", LEAVE_RESTART_WAIT,
+                     result));
+      return;
+    end
+    repeat (64) @(posedge clk);
+  end
+  coh.host_restarted(1);
+  apb_read(link_reg(1, LINK_PORT_CTRL), value);
+  if (value[0]) fail("ENABLE of failed member host 1 reads 1 after its restart request");
+  leave_wait_port(1, LINK_STATE_DISABLED, "host 1 after its restart");
+
+  // The other members' accesses complete without a snoop of host 1
+  coh_mark_counters();
+  coh_load_own_check(0, coh_line(0, slot, 3), '0, "host 0 RD_OWN of a line host 1 read");
+  coh_load_own_check(0, coh_line(0, slot, 2), '0, "host 0 RD_OWN of another line host 1 read");
+  coh_expect_snoops('{-1, 0, -1, -1}, "accesses after host 1's restart");
+
+  link_stop_traffic();
+  drain_and_check();
+  coh.final_check();
+  begin
+    int expected[CK_KINDS];
+    foreach (expected[k]) expected[k] = 0;
+    leave_accept_reports(expected, "disabled member");
+  end
+  coh_expect_quiet_queues(4'b1101, "disabled member");
+endtask
+
 task automatic run_coh_leave_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -1251,7 +1502,9 @@ task automatic run_coh_leave_test(string name, output bit handled);
     "coh_model_crash_writeback": test_coh_model_crash_writeback();
     "coh_model_leave_snoop": test_coh_model_leave_snoop();
     "coh_model_leave_last_writeback": test_coh_model_leave_last_writeback();
-    default: handled = 0;
+    "coh_leave_wb_flood": test_coh_leave_wb_flood();
+    "coh_leave_disable": test_coh_leave_disable();
+    default: run_coh_lost_test(name, handled);
   endcase
 endtask
 

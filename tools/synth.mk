@@ -196,7 +196,7 @@ $(foreach block,$(LAYOUT_BLOCKS),$(eval $(call layout_block,$(block))))
 # them declared, unused, in its header.
 
 NETSIM_BUILD   ?= $(abspath $(or $(BUILD),build))/netsim
-NETSIM_PARAMS   = EXTENT_LOG2=12 DEVICE_LOG2=23
+NETSIM_PARAMS   = EXTENT_LOG2=12 DEVICE_LOG2=23 FILTER_SETS=512 FILTER_WAYS=8
 NETSIM_TEST    ?= mem_smoke
 NETSIM_SEED    ?= 1
 NETSIM_THREADS ?= 4
@@ -224,7 +224,8 @@ $(NETSIM_BUILD)/jpm_top/jpm_top.v: $(RTL_FILES) syn/jpm_top.sdc tools/synth.tcl
 	  > $(NETSIM_BUILD)/synth.log 2>&1; status=$$?; grep '^synth:\|FLOW-04' $(NETSIM_BUILD)/synth.log; exit $$status
 
 $(NETSIM_BUILD)/jpm_top_sim.v: $(NETSIM_BUILD)/jpm_top/jpm_top.v
-	sed 's/^module jpm_top(/module jpm_top #(parameter int $(word 1,$(NETSIM_PARAMS)), parameter int $(word 2,$(NETSIM_PARAMS))) (/' $< > $@
+	header=$$(printf 'parameter int %s, ' $(NETSIM_PARAMS) | sed 's/, $$//'); \
+	  sed "s/^module jpm_top(/module jpm_top #($$header) (/" $< > $@
 	grep -q '^module jpm_top #(' $@
 
 sim-netlist: $(NETSIM_BUILD)/jpm_top_sim.v $(NETSIM_TB_LIST)

@@ -62,7 +62,7 @@ block_design = $(if $($(1)_CUT),$(call block_module,$(1))_part,$(call block_modu
 block_netlist = $(LAYOUT_BUILD)/$(1)/net/$(call block_design,$(1)).v
 block_results = $(LAYOUT_BUILD)/$(1)/flow/results/asap7/jpm/base
 
-.PHONY: pnr pnr-check eq-blocks
+.PHONY: pnr pnr-check eq-blocks FORCE
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -92,8 +92,15 @@ synth-$(1): $(call block_netlist,$(1))
 pnr-$(1): $(call block_results,$(1))/6_final.v
 eq-$(1): $(LAYOUT_BUILD)/$(1)/eq/verdict
 
+# Record the block's module, parameters and cut, and touch the record only
+# when they change, so that an edit of syn/blocks.mk redoes just that block
+$(LAYOUT_BUILD)/$(1)/settings: FORCE
+	@mkdir -p $(LAYOUT_BUILD)/$(1)
+	@echo "module $(call block_module,$(1)) params $($(1)_PARAMS) cut $($(1)_CUT)" > $$@.new
+	@cmp -s $$@.new $$@ && rm $$@.new || mv $$@.new $$@
+
 # Synthesize the block with its children boxed
-$(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v: $(RTL_FILES) syn/jpm_top.sdc tools/synth.tcl
+$(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v: $(RTL_FILES) syn/jpm_top.sdc tools/synth.tcl $(LAYOUT_BUILD)/$(1)/settings
 	@mkdir -p $(LAYOUT_BUILD)/$(1)/synth
 	@echo "pnr: synthesizing $(1), log in $(LAYOUT_BUILD)/$(1)/synth.log"
 	gatesyn tools/synth.tcl $(call block_module,$(1)) $(LAYOUT_BUILD)/$(1)/synth $(LAYOUT_THREADS) \

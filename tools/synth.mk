@@ -110,6 +110,8 @@ $(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v: $(RTL_FILES) syn/jpm_top
 	    -e '/FLOW-040/s/.* missed by \([0-9]*\) ps.*/synth: setup slack, estimate, -\1 ps/p' \
 	    $(LAYOUT_BUILD)/$(1)/synth.log > $(LAYOUT_BUILD)/$(1)/synth.rpt; \
 	  grep '^synth: cells \|^synth: worst setup slack, ideal clock' $(LAYOUT_BUILD)/$(1)/synth.log >> $(LAYOUT_BUILD)/$(1)/synth.rpt; \
+	  { echo "rtl $$$$(git log -1 --format=%h -- rtl)"; git diff --quiet HEAD -- rtl || echo "rtl modified"; } \
+	    > $(LAYOUT_BUILD)/$(1)/rtl_commit; \
 	  exit $$$$status
 
 # Cut the boxed children out of the netlist

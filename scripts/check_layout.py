@@ -61,6 +61,18 @@ def read_synthesis(folder):
     return figures
 
 
+def read_commit(folder):
+    """Return the last commit of the RTL that the block was synthesized from."""
+    lines = read_lines(os.path.join(folder, "rtl_commit"), (
+        ("commit", r"rtl ([0-9a-f]{7,40})"),
+        ("modified", r"rtl modified"),
+    ))
+    found = {name: match for name, match in lines}
+    if "commit" not in found:
+        raise Missing(f"no RTL commit in {folder}/rtl_commit")
+    return found["commit"].group(1), "modified" in found
+
+
 def read_cut(folder):
     """Return the cells of the part and the modules of the boxes cut out."""
     lines = read_lines(os.path.join(folder, "net", "cut.rpt"), (
@@ -107,6 +119,18 @@ def read_layout(folder):
     if "nets" not in figures:
         raise Missing(f"no net count in {folder}/{REPORTS}/6_layout.rpt")
     return figures
+
+
+def read_area(folder):
+    """Return the placed area of the block, macros included, in square microns."""
+    report_log = os.path.join(folder, LOGS, "6_report.log")
+    if not os.path.isfile(report_log):
+        raise Missing(f"no final report log {report_log}")
+    with open(report_log) as handle:
+        areas = re.findall(r"^Design area ([0-9.]+) um\^2 ", handle.read(), re.MULTILINE)
+    if not areas:
+        raise Missing(f"no design area in {report_log}")
+    return float(areas[-1])
 
 
 def read_violations(folder):
@@ -161,6 +185,9 @@ def check_block(block, folder, laid_out):
         synthesis = read_synthesis(folder)
         row["estimate"] = synthesis["estimate"]
         row["cells"] = synthesis["cells"]
+        row["commit"], modified = read_commit(folder)
+        if modified:
+            misses.append(f"synthesized from RTL changed since {row['commit']}")
         if os.path.isfile(os.path.join(folder, "net", "cut.rpt")):
             row["cells"], boxes = read_cut(folder)
             for module in sorted(set(boxes)):
@@ -170,6 +197,7 @@ def check_block(block, folder, laid_out):
             misses.append(f"{row['cells']} cells, over the {MAX_CELLS} of one layout, so not laid out")
             return row, misses
         row.update(read_layout(folder))
+        row["area"] = read_area(folder)
         row["drc"] = read_violations(folder)
         row["eq"], proved = read_verdict(folder)
     except Missing as problem:
@@ -192,28 +220,29 @@ def format_row(row):
     """Lay out one row of the table, with a dash for a missing figure."""
     def figure(key, width, form="{}"):
         return f"{form.format(row[key]) if key in row else '-':>{width}}"
-    text = f"{row['block']:<18}" + figure("cells", 7) + figure("estimate", 10)
+    text = f"{row['block']:<18}" + figure("cells", 7) + figure("area", 9, "{:.0f}") + figure("estimate", 10)
     for corner in CORNERS:
         for check in CHECKS:
             text += figure((corner, check), 10, "{:.1f}")
     text += figure("drc", 6)
     routed = f"{row['routed']} of {row['nets']}" if "nets" in row else "-"
-    return text + f"{routed:>16}  {row.get('eq', '-')}"
+    return text + f"{routed:>16}  {row.get('commit', '-'):<9}{row.get('eq', '-')}"
 
 
 def write_table(path, rows):
     """Write the rows as a reStructuredText list table."""
-    columns = ("Block", "Cells", "Synthesis (ps)", "WC setup (ps)", "WC hold (ps)",
-               "BC setup (ps)", "BC hold (ps)", "DRC", "Routed nets", "Equivalence")
+    columns = ("Block", "Cells", "Area (um\\ :sup:`2`)", "Synthesis (ps)", "WC setup (ps)", "WC hold (ps)",
+               "BC setup (ps)", "BC hold (ps)", "DRC", "Routed nets", "RTL", "Equivalence")
     with open(path, "w") as out:
         out.write(".. list-table::\n   :header-rows: 1\n\n")
         out.write("".join(f"   {'*' if i == 0 else ' '} - {name}\n" for i, name in enumerate(columns)))
         for row in rows:
             cells = [f"``{row['block']}``", f"{row['cells']:,}" if "cells" in row else "-",
-                     str(row.get("estimate", "-"))]
+                     f"{row['area']:,.0f}" if "area" in row else "-", str(row.get("estimate", "-"))]
             cells += [f"{row[(c, k)]:.1f}" if (c, k) in row else "-" for c in CORNERS for k in CHECKS]
             cells.append(str(row.get("drc", "-")))
             cells.append(f"{row['routed']:,} of {row['nets']:,}" if "nets" in row else "-")
+            cells.append(f"``{row['commit']}``" if "commit" in row else "-")
             cells.append(row.get("eq", "-"))
             out.write("".join(f"   {'*' if i == 0 else ' '} - {text}\n" for i, text in enumerate(cells)))
 
@@ -230,9 +259,9 @@ def main():
     modules = dict(item.split("=", 1) for item in args.module)
     laid_out = {modules.get(block, block) for block in args.blocks}
 
-    print(f"{'block':<18}{'cells':>7}{'synthesis':>10}"
+    print(f"{'block':<18}{'cells':>7}{'area':>9}{'synthesis':>10}"
           + "".join(f"{corner + ' ' + check:>10}" for corner in CORNERS for check in CHECKS)
-          + f"{'DRC':>6}{'routed':>16}  equivalence")
+          + f"{'DRC':>6}{'routed':>16}  {'RTL':<9}equivalence")
     rows = []
     failures = 0
     for block in args.blocks:

@@ -151,7 +151,7 @@ $(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk s
 	  keep="-o $(call block_results,$(1))/1_2_yosys.v -o $(call block_results,$(1))/1_2_yosys.sdc"; \
 	done; \
 	grep '^corners:\|^layout:\|^reset:\|^hold:\|^guard:' $(LAYOUT_BUILD)/$(1)/flow.log; \
-	test $$$$status -eq 0 || { tail -n 20 $(LAYOUT_BUILD)/$(1)/flow.log; exit $$$$status; }
+	test $$$$status -eq 0 || { tail -n 20 $(LAYOUT_BUILD)/$(1)/flow.log; rm -f $$@; exit $$$$status; }
 
 # Prove the routed block equal to its RTL
 $(LAYOUT_BUILD)/$(1)/eq/verdict: $(call block_results,$(1))/6_final.v

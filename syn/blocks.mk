@@ -187,3 +187,16 @@ jpm_lane_EQ_BUDGET     = 3600
 # the pin column of its one register file.
 jpm_mem_port_POST_PDN = syn/macro_pin_guard.tcl
 jpm_mem_wrsp_POST_PDN = syn/macro_pin_guard.tcl
+
+# Guard the register file pins of the filter RAMs and the snoop queues too
+#
+# Without the guard, the router left 2,959 violations on jpm_coh_slice0, 2,460
+# of them on M4 at the pin columns of its 20 register files.
+jpm_coh_slice0_POST_PDN = syn/macro_pin_guard.tcl
+jpm_coh_slice1_POST_PDN = syn/macro_pin_guard.tcl
+jpm_coh_slice2_POST_PDN = syn/macro_pin_guard.tcl
+jpm_coh_slice3_POST_PDN = syn/macro_pin_guard.tcl
+jpm_coh_snoop0_POST_PDN = syn/macro_pin_guard.tcl
+jpm_coh_snoop1_POST_PDN = syn/macro_pin_guard.tcl
+jpm_coh_snoop2_POST_PDN = syn/macro_pin_guard.tcl
+jpm_coh_snoop3_POST_PDN = syn/macro_pin_guard.tcl

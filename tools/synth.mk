@@ -72,7 +72,7 @@ pnr:
 
 pnr-check: $(PYTHON_READY)
 	$(PYTHON) scripts/check_layout.py --build $(LAYOUT_BUILD) --table $(LAYOUT_BUILD)/table.rst \
-	  $(foreach block,$(LAYOUT_BLOCKS),$(if $($(block)_MODULE),--module $(block)=$($(block)_MODULE))) \
+	  $(addprefix --stand-in ,$(LAYOUT_STAND_INS)) \
 	  $(LAYOUT_BLOCKS)
 
 # Copy the cell libraries in the form the checker reads
@@ -152,6 +152,36 @@ $(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk s
 	done; \
 	grep '^corners:\|^layout:\|^reset:\|^hold:\|^guard:' $(LAYOUT_BUILD)/$(1)/flow.log; \
 	test $$$$status -eq 0 || { tail -n 20 $(LAYOUT_BUILD)/$(1)/flow.log; rm -f $$@; exit $$$$status; }
+
+# Keep a layout whose netlist synthesis gives again, byte for byte
+#
+# The block is synthesized again from the tree as it is now. Where the netlist
+# is the same and no layout setting is newer than the layout, the netlist and
+# the routed result are marked current, so that make keeps the layout and
+# proves it again against the RTL of the tree. Otherwise nothing is touched,
+# and make lays the block out again.
+.PHONY: recheck-$(1)
+recheck-$(1): $(LAYOUT_BUILD)/$(1)/settings $(LAYOUT_BUILD)/lib/.done
+	@test -f $(call block_results,$(1))/6_final.v || { echo "recheck: $(1) has no routed layout"; exit 1; }
+	@rm -rf $(LAYOUT_BUILD)/$(1)/recheck && mkdir -p $(LAYOUT_BUILD)/$(1)/recheck
+	@gatesyn tools/synth.tcl $(call block_module,$(1)) $(LAYOUT_BUILD)/$(1)/recheck $(LAYOUT_THREADS) \
+	  $($(1)_PARAMS) $(addprefix box:,$($(1)_CUT)) > $(LAYOUT_BUILD)/$(1)/recheck.log 2>&1 || \
+	  { echo "recheck: synthesis of $(1) failed, log in $(LAYOUT_BUILD)/$(1)/recheck.log"; exit 1; }
+	@final=$(call block_results,$(1))/6_final.v; \
+	newer=$$$$(find syn/config.mk syn/jpm_top.sdc syn/corner_modes.tcl syn/time_reset.tcl syn/report_layout.tcl \
+	  syn/report_corners.tcl tools/align_ports.tcl $($(1)_POST_PDN) -newer $$$$final); \
+	if ! cmp -s $(LAYOUT_BUILD)/$(1)/recheck/$(call block_module,$(1)).v \
+	    $(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v; then \
+	  echo "recheck: $(1) synthesizes to another netlist, so it is laid out again"; \
+	elif [ -n "$$$$newer" ]; then \
+	  echo "recheck: $(1) has the same netlist, but $$$$newer changed, so it is laid out again"; \
+	else \
+	  echo "same netlist at rtl $$$$(git log -1 --format=%h -- rtl)" >> $(LAYOUT_BUILD)/$(1)/rtl_commit; \
+	  git diff --quiet HEAD -- rtl || echo "rtl modified" >> $(LAYOUT_BUILD)/$(1)/rtl_commit; \
+	  touch $(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v; sleep 1; \
+	  touch $(LAYOUT_BUILD)/$(1)/net/*; sleep 1; touch $$$$final; \
+	  echo "recheck: $(1) has the same netlist, so its layout is kept and proved again"; \
+	fi
 
 # Prove the routed block equal to its RTL
 $(LAYOUT_BUILD)/$(1)/eq/verdict: $(call block_results,$(1))/6_final.v

@@ -62,15 +62,39 @@ def read_synthesis(folder):
 
 
 def read_commit(folder):
-    """Return the last commit of the RTL that the block was synthesized from."""
+    """Return the RTL commit of the layout, and the latest that gives its netlist again."""
     lines = read_lines(os.path.join(folder, "rtl_commit"), (
         ("commit", r"rtl ([0-9a-f]{7,40})"),
+        ("same", r"same netlist at rtl ([0-9a-f]{7,40})"),
         ("modified", r"rtl modified"),
     ))
-    found = {name: match for name, match in lines}
-    if "commit" not in found:
-        raise Missing(f"no RTL commit in {folder}/rtl_commit")
-    return found["commit"].group(1), "modified" in found
+    commits = [match.group(1) for name, match in lines if name == "commit"]
+    if len(commits) != 1:
+        raise Missing(f"{folder}/rtl_commit names {len(commits)} commits, not one")
+    same = [match.group(1) for name, match in lines if name == "same"]
+    modified = any(name == "modified" for name, match in lines)
+    return commits[0], (same[-1] if same else commits[0]), modified
+
+
+def read_box_parameters(folder):
+    """Return the parameters of each boxed child, by its name in the netlist."""
+    path = os.path.join(folder, "synth.log")
+    if not os.path.isfile(path):
+        raise Missing(f"no synthesis log {path}")
+    boxes = {}
+    with open(path) as handle:
+        for line in handle:
+            match = re.search(r"\[SV-071\] \S+ (\S+) stands for (\w+) #\((.*)\)\s*$", line)
+            if not match:
+                continue
+            parameters = {}
+            for name, value in re.findall(r"\.(\w+)\(([^()]*)\)", match.group(3)):
+                number = re.fullmatch(r"(?:\d+)?'s?h([0-9a-fA-F]+)|(-?\d+)", value)
+                if not number:
+                    raise Missing(f"unparsed parameter {name}={value} in {path}")
+                parameters[name] = int(number.group(1), 16) if number.group(1) else int(number.group(2))
+            boxes[match.group(1)] = parameters
+    return boxes
 
 
 def read_cut(folder):
@@ -91,7 +115,7 @@ def read_cut(folder):
         elif name == "boxes":
             count = int(match.group(1))
         elif name == "box":
-            boxes.append(re.sub(r"__[0-9a-f]+$", "", match.group(2)))
+            boxes.append(match.group(2))
     if cells is None or count != len(boxes):
         raise Missing(f"the cut report of {folder} lacks its cell count or boxes")
     return cells, boxes
@@ -177,7 +201,49 @@ def read_verdict(folder):
     return f"{names.get(word, word.lower())} (exit {code})", False
 
 
-def check_block(block, folder, laid_out):
+def read_settings(folder):
+    """Return the module and parameters that the block was synthesized at."""
+    lines = read_lines(os.path.join(folder, "settings"), (
+        ("settings", r"module (\S+) params ?(.*?) cut ?(.*)"),
+    ))
+    if len(lines) != 1:
+        raise Missing(f"{folder}/settings holds {len(lines)} lines, not one")
+    match = lines[0][1]
+    return match.group(1), parse_parameters(match.group(2))
+
+
+def parse_parameters(text):
+    """Turn NAME=VALUE words into a dictionary of integers."""
+    parameters = {}
+    for word in text.split():
+        name, _, value = word.partition("=")
+        parameters[name] = int(value, 0)
+    return parameters
+
+
+def box_misses(folder, boxes, children):
+    """Name each boxed child whose parameters no block lays it out at."""
+    misses = []
+    parameters = read_box_parameters(folder)
+    for box in sorted(set(boxes)):
+        module = re.sub(r"__[0-9a-f]+$", "", box)
+        if module not in children:
+            misses.append(f"child {module} is cut out but no block lays it out")
+            continue
+        if box != module and box not in parameters:
+            misses.append(f"the synthesis log of {folder} does not give the parameters of {box}")
+            continue
+        wanted = parameters.get(box, {})
+        blocks = children[module]
+        if any(given == wanted for given, stand_in in blocks if not stand_in):
+            continue
+        if any(stand_in for given, stand_in in blocks):
+            continue
+        misses.append(f"child {module} at {wanted} is laid out at other parameters")
+    return misses
+
+
+def check_block(block, folder, children):
     """Return the row of one block and the misses found in it."""
     row = {"block": block}
     misses = []
@@ -185,14 +251,12 @@ def check_block(block, folder, laid_out):
         synthesis = read_synthesis(folder)
         row["estimate"] = synthesis["estimate"]
         row["cells"] = synthesis["cells"]
-        row["commit"], modified = read_commit(folder)
+        row["laid_out_at"], row["commit"], modified = read_commit(folder)
         if modified:
             misses.append(f"synthesized from RTL changed since {row['commit']}")
         if os.path.isfile(os.path.join(folder, "net", "cut.rpt")):
             row["cells"], boxes = read_cut(folder)
-            for module in sorted(set(boxes)):
-                if module not in laid_out:
-                    misses.append(f"child {module} is cut out but no block lays it out")
+            misses += box_misses(folder, boxes, children)
         if row["cells"] > MAX_CELLS:
             misses.append(f"{row['cells']} cells, over the {MAX_CELLS} of one layout, so not laid out")
             return row, misses
@@ -242,7 +306,12 @@ def write_table(path, rows):
             cells += [f"{row[(c, k)]:.1f}" if (c, k) in row else "-" for c in CORNERS for k in CHECKS]
             cells.append(str(row.get("drc", "-")))
             cells.append(f"{row['routed']:,} of {row['nets']:,}" if "nets" in row else "-")
-            cells.append(f"``{row['commit']}``" if "commit" in row else "-")
+            if "commit" not in row:
+                cells.append("-")
+            elif row["commit"] == row["laid_out_at"]:
+                cells.append(f"``{row['commit']}``")
+            else:
+                cells.append(f"``{row['commit']}`` (laid out at ``{row['laid_out_at']}``)")
             cells.append(row.get("eq", "-"))
             out.write("".join(f"   {'*' if i == 0 else ' '} - {text}\n" for i, text in enumerate(cells)))
 
@@ -250,14 +319,21 @@ def write_table(path, rows):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
-    parser.add_argument("--module", action="append", default=[], metavar="BLOCK=MODULE",
-                        help="the module of a block named otherwise")
+    parser.add_argument("--stand-in", action="append", default=[], metavar="BLOCK",
+                        help="a block that stands in for its parent's boxes at other parameters")
     parser.add_argument("--table", help="also write the figures as a reStructuredText table")
     parser.add_argument("blocks", nargs="+")
     args = parser.parse_args()
 
-    modules = dict(item.split("=", 1) for item in args.module)
-    laid_out = {modules.get(block, block) for block in args.blocks}
+    children = {}
+    unread = {}
+    for block in args.blocks:
+        try:
+            module, parameters = read_settings(os.path.join(args.build, block))
+        except Missing as problem:
+            unread[block] = str(problem)
+            continue
+        children.setdefault(module, []).append((parameters, block in args.stand_in))
 
     print(f"{'block':<18}{'cells':>7}{'area':>9}{'synthesis':>10}"
           + "".join(f"{corner + ' ' + check:>10}" for corner in CORNERS for check in CHECKS)
@@ -265,7 +341,9 @@ def main():
     rows = []
     failures = 0
     for block in args.blocks:
-        row, misses = check_block(block, os.path.join(args.build, block), laid_out)
+        row, misses = check_block(block, os.path.join(args.build, block), children)
+        if block in unread:
+            misses.insert(0, unread[block])
         rows.append(row)
         print(format_row(row))
         if misses:

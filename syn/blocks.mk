@@ -68,7 +68,11 @@ jpm_csr_errq_glob_PARAMS = SOURCES=11 DEPTH=16
 
 # Build the units that take sizes at full size
 jpm_top_PARAMS   = EXTENT_LOG2=28 DEVICE_LOG2=39
-jpm_scrub_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=39
+jpm_scrub_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=39 INT_TRACKERS=32
+jpm_coh_PARAMS   = EXTENT_LOG2=28 DEVICE_LOG2=39 FILTER_SETS=512 FILTER_WAYS=8
+jpm_mem_idlist_PARAMS = ENTRIES=128 ID_W=6
+jpm_trk_errq_PARAMS   = NUM_IN=4
+jpm_mem_wrsp_PARAMS   = PORT=0
 
 # Give the glue of the top and of a host port, a handful of gates each, a
 # die of its own size
@@ -129,6 +133,15 @@ jpm_trk_check_PARAMS = TRACKERS=24
 jpm_trk_ready_PARAMS = TRACKERS=24
 jpm_trk_look_PARAMS  = TRACKERS=24
 jpm_trk_evq_PARAMS   = DEPTH=16 ID_W=5
+jpm_trk_list_PARAMS  = WIDTH=7 DEPTH=8
+
+# Name the blocks that stand in for their parent's boxes at other parameters
+#
+# The layout check accepts these for every box of their module. They are the
+# blocks at a reduced size, the blocks at full size cut from the reduced
+# tracker, and the one memory port layout, which stands for all four. PORT
+# fixes only the port number in the address of the port's error records.
+LAYOUT_STAND_INS = jpm_dec jpm_trk jpm_trk_pick_ret jpm_trk_rsp jpm_mem_port
 
 # Lay out the tracker's return pick at its size in the full tracker
 jpm_trk_pick_ret_MODULE = jpm_trk_pick
@@ -143,18 +156,18 @@ jpm_coh_slice0_MODULE = jpm_coh_slice
 jpm_coh_slice1_MODULE = jpm_coh_slice
 jpm_coh_slice2_MODULE = jpm_coh_slice
 jpm_coh_slice3_MODULE = jpm_coh_slice
-jpm_coh_slice0_PARAMS = SLICE=0
-jpm_coh_slice1_PARAMS = SLICE=1
-jpm_coh_slice2_PARAMS = SLICE=2
-jpm_coh_slice3_PARAMS = SLICE=3
+jpm_coh_slice0_PARAMS = SLICE=0 EXTENT_LOG2=28 FILTER_SETS=512 FILTER_WAYS=8
+jpm_coh_slice1_PARAMS = SLICE=1 EXTENT_LOG2=28 FILTER_SETS=512 FILTER_WAYS=8
+jpm_coh_slice2_PARAMS = SLICE=2 EXTENT_LOG2=28 FILTER_SETS=512 FILTER_WAYS=8
+jpm_coh_slice3_PARAMS = SLICE=3 EXTENT_LOG2=28 FILTER_SETS=512 FILTER_WAYS=8
 jpm_coh_snoop0_MODULE = jpm_coh_snoop
 jpm_coh_snoop1_MODULE = jpm_coh_snoop
 jpm_coh_snoop2_MODULE = jpm_coh_snoop
 jpm_coh_snoop3_MODULE = jpm_coh_snoop
-jpm_coh_snoop0_PARAMS = HOST=0
-jpm_coh_snoop1_PARAMS = HOST=1
-jpm_coh_snoop2_PARAMS = HOST=2
-jpm_coh_snoop3_PARAMS = HOST=3
+jpm_coh_snoop0_PARAMS = HOST=0 EXTENT_LOG2=28 TRACKERS=416
+jpm_coh_snoop1_PARAMS = HOST=1 EXTENT_LOG2=28 TRACKERS=416
+jpm_coh_snoop2_PARAMS = HOST=2 EXTENT_LOG2=28 TRACKERS=416
+jpm_coh_snoop3_PARAMS = HOST=3 EXTENT_LOG2=28 TRACKERS=416
 
 # Reach the register file pins of jpm_msg along M4
 #

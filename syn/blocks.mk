@@ -90,9 +90,15 @@ jpm_ecc_UTILIZATION       = 35
 jpm_mem_UTILIZATION       = 6
 jpm_mem_wrsp_UTILIZATION  = 30
 jpm_mem_port_UTILIZATION  = 12
-jpm_trk_UTILIZATION       = 10
-jpm_trk_table_UTILIZATION = 25
+jpm_trk_UTILIZATION       = 7
+jpm_trk_table_UTILIZATION = 20
 jpm_trk_sweep_UTILIZATION = 6
+jpm_csr_UTILIZATION       = 7
+jpm_coh_UTILIZATION       = 40
+jpm_coh_snoop0_UTILIZATION = 15
+jpm_coh_snoop1_UTILIZATION = 15
+jpm_coh_snoop2_UTILIZATION = 15
+jpm_coh_snoop3_UTILIZATION = 15
 
 # Lay out the decoder at a reduced size
 #
@@ -104,7 +110,7 @@ jpm_trk_sweep_UTILIZATION = 6
 # decoders, 2,176 pins in all, so the block gets a low utilization for the
 # room they need at the die edge.
 jpm_dec_PARAMS      = EXTENT_LOG2=28 DEVICE_LOG2=35 EXTENTS=128
-jpm_dec_UTILIZATION = 20
+jpm_dec_UTILIZATION = 14
 
 # Lay out the tracker, its table and its line check at a reduced size
 #

@@ -450,12 +450,13 @@ ASAP7 and one configuration (``syn/config.mk``) and constraint file
 (``syn/jpm_top.sdc``). A layout block is a module at its parameters with some
 of its children cut out, and each child that is cut out is a block of its
 own. ``syn/blocks.mk`` lists the blocks. Most blocks are laid out at full
-size. The decoder and the tracker table hold more than 40,000 cells in their
-own logic, so they are laid out at reduced sizes through their parameters:
-the decoder and its host decoders with 256 extents (``EXTENTS``), and the
-tracker, its table, timeout sweep, allocator, line check and ready lists with
-24 host and 4 internal trackers, 2 reserved and at most 12 per host
-(``HOST_TRACKERS``, ``INT_TRACKERS``, ``HOST_RESERVED``, ``HOST_CAP``).
+size. The decoder, the tracker and the tracker table hold more than 40,000
+cells in their own logic, so they are laid out at reduced sizes through their
+parameters: the decoder and its host decoders with 128 extents (``EXTENTS``),
+and the tracker with the blocks cut from it with 16 host and 8 internal
+trackers (4 scrub, 2 eviction and 2 sweep trackers), 2 reserved and at most
+8 per host (``HOST_TRACKERS``, ``INT_TRACKERS``, ``EVICT_TRACKERS``,
+``SWEEP_TRACKERS``, ``HOST_RESERVED``, ``HOST_CAP``).
 
 .. list-table::
    :header-rows: 1
@@ -466,8 +467,15 @@ tracker, its table, timeout sweep, allocator, line check and ready lists with
    * - ``jpm_top``
      - ``jpm_top``, the top-level glue
      - every unit
-   * - ``jpm_csr``, ``jpm_scrub``
+   * - ``jpm_scrub``
      - the unit
+     - none
+   * - ``jpm_csr``
+     - ``jpm_csr``
+     - the error queues (``jpm_csr_errq``)
+   * - ``jpm_csr_errq_host``, ``jpm_csr_errq_glob``
+     - ``jpm_csr_errq`` with 4 sources, one layout for the four host queues,
+       and with 11 sources, the global queue
      - none
    * - ``jpm_port``
      - ``jpm_port``, the glue of a host port
@@ -475,7 +483,11 @@ tracker, its table, timeout sweep, allocator, line check and ready lists with
    * - ``jpm_lane``
      - ``jpm_lane``
      - ``jpm_lane_tx``
-   * - ``jpm_ltsm``, ``jpm_frx``, ``jpm_lane_tx``, ``jpm_ftx``, ``jpm_msg``
+   * - ``jpm_msg``
+     - ``jpm_msg``, with its unpacker, write data buffer and ingress queue
+     - the flit packer (``jpm_msg_tx``)
+   * - ``jpm_ltsm``, ``jpm_frx``, ``jpm_lane_tx``, ``jpm_ftx``,
+       ``jpm_msg_tx``
      - the module, with its own children inside
      - none
    * - ``jpm_mem``
@@ -488,26 +500,42 @@ tracker, its table, timeout sweep, allocator, line check and ready lists with
    * - ``jpm_ecc``, ``jpm_mem_wrsp``, ``jpm_mem_idlist``
      - the module
      - none
+   * - ``jpm_coh``
+     - ``jpm_coh``, the sweep walk and the glue of the snoop filter
+     - ``jpm_coh_slice``, ``jpm_coh_snoop``
+   * - ``jpm_coh_slice0`` to ``jpm_coh_slice3``
+     - ``jpm_coh_slice`` with ``SLICE`` = 0 to 3, each with its filter RAM
+       of 20 register files
+     - none
+   * - ``jpm_coh_snoop0`` to ``jpm_coh_snoop3``
+     - ``jpm_coh_snoop`` with ``HOST`` = 0 to 3, each with its snoop queue
+       of 4 register files
+     - none
    * - ``jpm_dec``
-     - ``jpm_dec`` with 256 extents
+     - ``jpm_dec`` with 128 extents
      - ``jpm_dec_host``
    * - ``jpm_dec_host0`` to ``jpm_dec_host3``
-     - ``jpm_dec_host`` with ``HOST`` = 0 to 3 and 256 extents
+     - ``jpm_dec_host`` with ``HOST`` = 0 to 3 and 128 extents
      - none
    * - ``jpm_trk``
-     - ``jpm_trk`` with 24 host and 4 internal trackers
+     - ``jpm_trk`` with 16 host and 8 internal trackers
      - ``jpm_trk_table``, ``jpm_trk_sweep``, ``jpm_trk_alloc``,
-       ``jpm_trk_check``, ``jpm_trk_ready``, ``jpm_trk_rsp``, ``jpm_trk_pick``
+       ``jpm_trk_check``, ``jpm_trk_ready``, ``jpm_trk_rsp``,
+       ``jpm_trk_pick``, ``jpm_trk_look``, ``jpm_trk_evq``,
+       ``jpm_trk_errq``, ``jpm_trk_list``
    * - ``jpm_trk_table``, ``jpm_trk_sweep``, ``jpm_trk_alloc``,
-       ``jpm_trk_check``, ``jpm_trk_ready``
+       ``jpm_trk_check``, ``jpm_trk_ready``, ``jpm_trk_look``,
+       ``jpm_trk_evq``
      - the module at the tracker's reduced size, one layout for each of the
-       repeated ones (the allocator with its share counter inside)
+       repeated ones (the allocator with its share counter inside, the lookup
+       queue with its pick)
      - none
-   * - ``jpm_trk_rsp``
-     - the module at full size
+   * - ``jpm_trk_rsp``, ``jpm_trk_errq``, ``jpm_trk_list``
+     - the module at full size, where its size does not depend on the
+       tracker count, one layout for the repeated ones
      - none
    * - ``jpm_trk_pick_ret``
-     - ``jpm_trk_pick`` with ``N`` = 400, the return pick
+     - ``jpm_trk_pick`` with ``N`` = 416, the return pick
      - none
 
 At full size the own logic of ``jpm_dec`` (the 2,048-entry owner table) is
@@ -516,18 +544,35 @@ about 174,000 cells, the tracker state of 400 trackers, now in
 is why these are reduced. The host decoders are about 18,400 cells each at
 full size, but there each takes the whole owner table as 34,816 input ports,
 and a full-size layout of one of them missed setup by 2,420 ps across its die
-and was stopped, so they are laid out with 256 extents too.
+and was stopped, so they are laid out at the decoder's reduced size too.
+With the leave and the shared-extent table, ``jpm_dec`` came to 41,926 cells
+at 256 extents, so it is now laid out with 128. With the coherence step and
+the eviction and sweep trackers, the own logic of ``jpm_trk`` came to 54,450
+cells with 24 host and 8 internal trackers even with every child cut out,
+because its views of the table are read at 32 entries from 25 trackers on.
+With 16 host trackers it is 27,705 cells. The message unit came to 56,379
+cells with the snoop messages and the four-buffer flit packer, and
+``jpm_csr`` to 41,286, so the packer and the error queues are cut out of
+them.
 
-``jpm_msg`` and ``jpm_mem_port`` obstruct M5 over the pin columns of their
-register file macros (``syn/macro_pin_guard.tcl``), because vias dropped onto
-those pins left M4 spacing violations against the macros' supply rails.
+Every block with register file macros obstructs M5 over their pin columns
+(``syn/macro_pin_guard.tcl``): ``jpm_msg``, ``jpm_mem_port``,
+``jpm_mem_wrsp``, the filter slices and the snoop queues. Vias dropped onto
+those pins left M4 spacing violations against the macros' supply rails
+(2,959 router violations on ``jpm_coh_slice0`` without the guard, 2,460 of
+them on M4).
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 
 You need ``FLOW_HOME`` set as for synthesis. Each block is built in
 ``build/layout/BLOCK``. Start ``make pnr`` from an empty build folder, so that
-no report of an earlier run is read.
+no report of an earlier run is read. A block is synthesized again when the
+RTL, the constraints, the synthesis script or its module, parameters or cut
+in ``syn/blocks.mk`` change. Every RTL file is a prerequisite of every block,
+so after a change of the RTL use ``make recheck-BLOCK`` to keep the blocks
+whose netlist did not change. The synthesis of a block records the last
+commit of ``rtl/`` (``rtl_commit``), and the table gives it for each row.
 
 .. list-table::
    :header-rows: 1
@@ -544,6 +589,12 @@ no report of an earlier run is read.
      - Places, routes and fills the block at both corners, to GDS
    * - ``make eq-BLOCK``
      - Proves the routed block equal to its RTL
+   * - ``make recheck-BLOCK``
+     - Synthesizes a laid-out block again from the tree as it is. Where the
+       netlist is the same byte for byte and no layout setting has changed,
+       it marks the layout current, so that the next ``make eq-BLOCK`` keeps
+       the layout and only proves it again against the RTL. Otherwise the
+       block is laid out again.
    * - ``make pnr-check``
      - Reads the reports of every block, prints the table of figures, writes
        it as ``build/layout/table.rst`` and fails if any figure misses or is
@@ -560,7 +611,12 @@ when:
   figures, the router's DRC report or log, or the equivalence verdict), or a
   line of one of them is not understood;
 * the block holds more than 40,000 cells, and so was not laid out;
-* a child that it cuts out is not laid out by any block of the list;
+* the block was synthesized from RTL with changes that are not committed;
+* a child that it cuts out is not laid out by any block of the list, or only
+  at other parameters than the box it leaves, unless that block is named in
+  ``LAYOUT_STAND_INS`` of ``syn/blocks.mk`` (the reduced blocks, the blocks
+  at full size cut from the reduced tracker, and the one memory port layout
+  that stands for all four);
 * a slack is negative, or is not a number that a timed path gives;
 * the router left a DRC violation or a net without wires;
 * the equivalence checker did not end with exit 0 and an ``EQUIVALENT``

@@ -54,10 +54,10 @@ jpm_dec_host0_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=35 EXTENTS=128 HOST=0
 jpm_dec_host1_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=35 EXTENTS=128 HOST=1
 jpm_dec_host2_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=35 EXTENTS=128 HOST=2
 jpm_dec_host3_PARAMS = EXTENT_LOG2=28 DEVICE_LOG2=35 EXTENTS=128 HOST=3
-jpm_dec_host0_UTILIZATION = 20
-jpm_dec_host1_UTILIZATION = 20
-jpm_dec_host2_UTILIZATION = 20
-jpm_dec_host3_UTILIZATION = 20
+jpm_dec_host0_UTILIZATION = 7
+jpm_dec_host1_UTILIZATION = 7
+jpm_dec_host2_UTILIZATION = 7
+jpm_dec_host3_UTILIZATION = 7
 
 # Lay out the error queues of the register block, one layout for the four
 # host queues and one for the global queue, whose sources differ

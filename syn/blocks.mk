@@ -44,8 +44,8 @@ jpm_trk_CUT      = jpm_trk_table jpm_trk_sweep jpm_trk_alloc jpm_trk_check jpm_t
 # The decoders take the whole owner table as ports, 34,816 of them at full size,
 # which would need a die of about 880 um a side for the pins alone. They are
 # laid out at the reduced size of jpm_dec instead, which gives 2,176 owner
-# ports, so the four layouts are the boxes cut from the jpm_dec layout. Those
-# ports take a low utilization, as in jpm_dec.
+# ports, so the four layouts are the boxes cut from the jpm_dec layout. With
+# the shared-extent table each has 6,767 pins, which take a low utilization.
 jpm_dec_host0_MODULE = jpm_dec_host
 jpm_dec_host1_MODULE = jpm_dec_host
 jpm_dec_host2_MODULE = jpm_dec_host

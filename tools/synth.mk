@@ -62,7 +62,7 @@ block_design = $(if $($(1)_CUT),$(call block_module,$(1))_part,$(call block_modu
 block_netlist = $(LAYOUT_BUILD)/$(1)/net/$(call block_design,$(1)).v
 block_results = $(LAYOUT_BUILD)/$(1)/flow/results/asap7/jpm/base
 
-.PHONY: pnr pnr-check eq-blocks
+.PHONY: pnr pnr-check eq-blocks FORCE
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -72,7 +72,7 @@ pnr:
 
 pnr-check: $(PYTHON_READY)
 	$(PYTHON) scripts/check_layout.py --build $(LAYOUT_BUILD) --table $(LAYOUT_BUILD)/table.rst \
-	  $(foreach block,$(LAYOUT_BLOCKS),$(if $($(block)_MODULE),--module $(block)=$($(block)_MODULE))) \
+	  $(addprefix --stand-in ,$(LAYOUT_STAND_INS)) \
 	  $(LAYOUT_BLOCKS)
 
 # Copy the cell libraries in the form the checker reads
@@ -92,8 +92,15 @@ synth-$(1): $(call block_netlist,$(1))
 pnr-$(1): $(call block_results,$(1))/6_final.v
 eq-$(1): $(LAYOUT_BUILD)/$(1)/eq/verdict
 
+# Record the block's module, parameters and cut, and touch the record only
+# when they change, so that an edit of syn/blocks.mk redoes just that block
+$(LAYOUT_BUILD)/$(1)/settings: FORCE
+	@mkdir -p $(LAYOUT_BUILD)/$(1)
+	@echo "module $(call block_module,$(1)) params $($(1)_PARAMS) cut $($(1)_CUT)" > $$@.new
+	@cmp -s $$@.new $$@ && rm $$@.new || mv $$@.new $$@
+
 # Synthesize the block with its children boxed
-$(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v: $(RTL_FILES) syn/jpm_top.sdc tools/synth.tcl
+$(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v: $(RTL_FILES) syn/jpm_top.sdc tools/synth.tcl $(LAYOUT_BUILD)/$(1)/settings
 	@mkdir -p $(LAYOUT_BUILD)/$(1)/synth
 	@echo "pnr: synthesizing $(1), log in $(LAYOUT_BUILD)/$(1)/synth.log"
 	gatesyn tools/synth.tcl $(call block_module,$(1)) $(LAYOUT_BUILD)/$(1)/synth $(LAYOUT_THREADS) \
@@ -103,6 +110,8 @@ $(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v: $(RTL_FILES) syn/jpm_top
 	    -e '/FLOW-040/s/.* missed by \([0-9]*\) ps.*/synth: setup slack, estimate, -\1 ps/p' \
 	    $(LAYOUT_BUILD)/$(1)/synth.log > $(LAYOUT_BUILD)/$(1)/synth.rpt; \
 	  grep '^synth: cells \|^synth: worst setup slack, ideal clock' $(LAYOUT_BUILD)/$(1)/synth.log >> $(LAYOUT_BUILD)/$(1)/synth.rpt; \
+	  { echo "rtl $$$$(git log -1 --format=%h -- rtl)"; git diff --quiet HEAD -- rtl || echo "rtl modified"; } \
+	    > $(LAYOUT_BUILD)/$(1)/rtl_commit; \
 	  exit $$$$status
 
 # Cut the boxed children out of the netlist
@@ -142,7 +151,37 @@ $(call block_results,$(1))/6_final.v: $(call block_netlist,$(1)) syn/config.mk s
 	  keep="-o $(call block_results,$(1))/1_2_yosys.v -o $(call block_results,$(1))/1_2_yosys.sdc"; \
 	done; \
 	grep '^corners:\|^layout:\|^reset:\|^hold:\|^guard:' $(LAYOUT_BUILD)/$(1)/flow.log; \
-	test $$$$status -eq 0 || { tail -n 20 $(LAYOUT_BUILD)/$(1)/flow.log; exit $$$$status; }
+	test $$$$status -eq 0 || { tail -n 20 $(LAYOUT_BUILD)/$(1)/flow.log; rm -f $$@; exit $$$$status; }
+
+# Keep a layout whose netlist synthesis gives again, byte for byte
+#
+# The block is synthesized again from the tree as it is now. Where the netlist
+# is the same and no layout setting is newer than the layout, the netlist and
+# the routed result are marked current, so that make keeps the layout and
+# proves it again against the RTL of the tree. Otherwise nothing is touched,
+# and make lays the block out again.
+.PHONY: recheck-$(1)
+recheck-$(1): $(LAYOUT_BUILD)/$(1)/settings $(LAYOUT_BUILD)/lib/.done
+	@test -f $(call block_results,$(1))/6_final.v || { echo "recheck: $(1) has no routed layout"; exit 1; }
+	@rm -rf $(LAYOUT_BUILD)/$(1)/recheck && mkdir -p $(LAYOUT_BUILD)/$(1)/recheck
+	@gatesyn tools/synth.tcl $(call block_module,$(1)) $(LAYOUT_BUILD)/$(1)/recheck $(LAYOUT_THREADS) \
+	  $($(1)_PARAMS) $(addprefix box:,$($(1)_CUT)) > $(LAYOUT_BUILD)/$(1)/recheck.log 2>&1 || \
+	  { echo "recheck: synthesis of $(1) failed, log in $(LAYOUT_BUILD)/$(1)/recheck.log"; exit 1; }
+	@final=$(call block_results,$(1))/6_final.v; \
+	newer=$$$$(find syn/config.mk syn/jpm_top.sdc syn/corner_modes.tcl syn/time_reset.tcl syn/report_layout.tcl \
+	  syn/report_corners.tcl tools/align_ports.tcl $($(1)_POST_PDN) -newer $$$$final); \
+	if ! cmp -s $(LAYOUT_BUILD)/$(1)/recheck/$(call block_module,$(1)).v \
+	    $(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v; then \
+	  echo "recheck: $(1) synthesizes to another netlist, so it is laid out again"; \
+	elif [ -n "$$$$newer" ]; then \
+	  echo "recheck: $(1) has the same netlist, but $$$$newer changed, so it is laid out again"; \
+	else \
+	  echo "same netlist at rtl $$$$(git log -1 --format=%h -- rtl)" >> $(LAYOUT_BUILD)/$(1)/rtl_commit; \
+	  git diff --quiet HEAD -- rtl || echo "rtl modified" >> $(LAYOUT_BUILD)/$(1)/rtl_commit; \
+	  touch $(LAYOUT_BUILD)/$(1)/synth/$(call block_module,$(1)).v; sleep 1; \
+	  touch $(LAYOUT_BUILD)/$(1)/net/*; sleep 1; touch $$$$final; \
+	  echo "recheck: $(1) has the same netlist, so its layout is kept and proved again"; \
+	fi
 
 # Prove the routed block equal to its RTL
 $(LAYOUT_BUILD)/$(1)/eq/verdict: $(call block_results,$(1))/6_final.v
@@ -196,7 +235,7 @@ $(foreach block,$(LAYOUT_BLOCKS),$(eval $(call layout_block,$(block))))
 # them declared, unused, in its header.
 
 NETSIM_BUILD   ?= $(abspath $(or $(BUILD),build))/netsim
-NETSIM_PARAMS   = EXTENT_LOG2=12 DEVICE_LOG2=23
+NETSIM_PARAMS   = EXTENT_LOG2=12 DEVICE_LOG2=23 FILTER_SETS=512 FILTER_WAYS=8
 NETSIM_TEST    ?= mem_smoke
 NETSIM_SEED    ?= 1
 NETSIM_THREADS ?= 4
@@ -224,7 +263,8 @@ $(NETSIM_BUILD)/jpm_top/jpm_top.v: $(RTL_FILES) syn/jpm_top.sdc tools/synth.tcl
 	  > $(NETSIM_BUILD)/synth.log 2>&1; status=$$?; grep '^synth:\|FLOW-04' $(NETSIM_BUILD)/synth.log; exit $$status
 
 $(NETSIM_BUILD)/jpm_top_sim.v: $(NETSIM_BUILD)/jpm_top/jpm_top.v
-	sed 's/^module jpm_top(/module jpm_top #(parameter int $(word 1,$(NETSIM_PARAMS)), parameter int $(word 2,$(NETSIM_PARAMS))) (/' $< > $@
+	header=$$(printf 'parameter int %s, ' $(NETSIM_PARAMS) | sed 's/, $$//'); \
+	  sed "s/^module jpm_top(/module jpm_top #($$header) (/" $< > $@
 	grep -q '^module jpm_top #(' $@
 
 sim-netlist: $(NETSIM_BUILD)/jpm_top_sim.v $(NETSIM_TB_LIST)

@@ -40,6 +40,22 @@ def span_lines(text, first):
     return lines
 
 
+def load_required(path):
+    """Cover points that must be in the data, as (file glob, point name pattern) pairs."""
+    required = []
+    if not os.path.exists(path):
+        sys.exit(f"{path}: missing, the report needs its list of required cover points")
+    for number, line in enumerate(open(path), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) != 2:
+            sys.exit(f"{path}:{number}: expected 'file-glob point-pattern'")
+        required.append((fields[0], fields[1]))
+    return required
+
+
 def load_exclusions(path):
     rules = []
     if not os.path.exists(path):
@@ -185,11 +201,17 @@ def is_package(path):
 
 
 def rtl_file_list(root):
+    """Every file of rtl/jpm.f, and any RTL source the list has missed."""
     files = []
     for line in open(os.path.join(root, "rtl", "jpm.f")):
         line = line.split("//")[0].strip()
         if line.endswith(SOURCE_SUFFIXES):
             files.append(os.path.normpath(line))
+    for folder, _, names in os.walk(os.path.join(root, "rtl")):
+        for name in names:
+            path = os.path.relpath(os.path.join(folder, name), root)
+            if name.endswith((".sv", ".v")) and path not in files:
+                files.append(path)
     return files
 
 
@@ -209,9 +231,14 @@ def file_figures(row):
             f"{percent(row['branches_hit'], row['branches']):6.1f}")
 
 
-def write_report(out, rows, cover, rules, details):
-    """Print the figures and write them to out; True when both meet the target and no
-    excluded cover point was hit."""
+def below_target(row):
+    return percent(row["lines_hit"], row["lines"]) < TARGET or \
+        percent(row["branches_hit"], row["branches"]) < TARGET
+
+
+def write_report(out, rows, cover, rules, details, required=()):
+    """Print the figures and write them to out; True when every file meets the target, every
+    required cover point is present, no cover point is a hole and no excluded one was hit."""
     def say(text=""):
         print(text, flush=True)
         out.write(text + "\n")
@@ -228,7 +255,8 @@ def write_report(out, rows, cover, rules, details):
                 state = "NOT MEASURED"
             say(f"{row['file']:38s} {state:>20s}")
             continue
-        say(f"{row['file']:38s} {file_figures(row)}")
+        flag = "  BELOW TARGET" if below_target(row) else ""
+        say(f"{row['file']:38s} {file_figures(row)}{flag}")
         unit = units.setdefault(row["unit"], [0, 0, 0, 0])
         for index, field in enumerate(("lines_hit", "lines", "branches_hit", "branches")):
             unit[index] += row[field]
@@ -290,6 +318,17 @@ def write_report(out, rows, cover, rules, details):
     for path, line, name in holes:
         say(f"  HOLE {path}:{line} {name}")
 
+    # Check that every required point is in the data, so a lost group or build shows
+    missing = []
+    for pattern, point in required:
+        if not any(fnmatch.fnmatch(path, pattern) and fnmatch.fnmatch(name, point)
+                   for path, _, name in cover):
+            missing.append((pattern, point))
+    say()
+    say(f"required cover points: {len(required)} patterns, {len(missing)} missing")
+    for pattern, point in missing:
+        say(f"  MISSING {pattern} {point}")
+
     missed = [row for row in rows if row["missed_lines"] or row["missed_branches"]]
     if missed and details:
         say()
@@ -303,24 +342,36 @@ def write_report(out, rows, cover, rules, details):
 
     unmeasured = [row["file"] for row in rows
                   if not row["measured"] and not row["package"] and not row["structural"]]
+    low = [row["file"] for row in measured if below_target(row)]
     met = (percent(line_hit, line_total) >= TARGET and percent(branch_hit, branch_total) >= TARGET
-           and line_total > 0 and not unmeasured)
+           and line_total > 0 and not unmeasured and not low)
     say()
+    for path in low:
+        say(f"BELOW TARGET {path}, under {TARGET:.0f}% of its lines or branches")
+    for path in unmeasured:
+        say(f"NOT MEASURED {path}")
     say(f"line coverage {percent(line_hit, line_total):.1f}%, "
         f"branch coverage {percent(branch_hit, branch_total):.1f}%, "
-        f"{'target met' if met else 'TARGET NOT MET'}")
+        f"{'target met in every file' if met else 'TARGET NOT MET'}")
+    if holes:
+        say(f"COVER HOLES, {len(holes)} point{'' if len(holes) == 1 else 's'} not hit")
+    if missing or not cover:
+        say(f"COVER POINTS MISSING, {len(missing)} required pattern{'' if len(missing) == 1 else 's'} "
+            f"not in the data")
     if disproved:
         say(f"EXCLUSION WRONG, {len(disproved)} excluded cover "
             f"point{' was' if len(disproved) == 1 else 's were'} hit")
-    return met and not disproved
+    return met and not disproved and not holes and not missing and bool(cover)
 
 
-def report(merged, out_path, built=(), exclusions="dv/coverage/exclusions.txt", details=True):
+def report(merged, out_path, built=(), exclusions="dv/coverage/exclusions.txt", details=True,
+           required="dv/coverage/required.txt"):
     """Write the report of a merged data file; built lists the sources of passing builds."""
     rules = load_exclusions(os.path.join(ROOT, exclusions))
+    needed = load_required(os.path.join(ROOT, required))
     rows, cover = summarize(read_points(merged), rtl_file_list(ROOT), rules, ROOT, set(built))
     with open(out_path, "w") as out:
-        return write_report(out, rows, cover, rules, details)
+        return write_report(out, rows, cover, rules, details, needed)
 
 
 def main():
@@ -329,10 +380,12 @@ def main():
     parser.add_argument("--out", default="build/coverage/report.txt")
     parser.add_argument("--built", default="", help="file of the sources of passing builds, one a line")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--required", default="dv/coverage/required.txt")
     parser.add_argument("--details", action="store_true", help="list every missed line and branch")
     options = parser.parse_args()
     built = open(options.built).read().split() if options.built else []
-    return 0 if report(options.merged, options.out, built, options.exclusions, options.details) else 1
+    return 0 if report(options.merged, options.out, built, options.exclusions, options.details,
+                       options.required) else 1
 
 
 if __name__ == "__main__":

@@ -397,6 +397,8 @@ module jpm_tb_cover
   import jpm_tb_pkg::*;
   import jpm_tb_regs_pkg::*;
   import jpm_tb_model_pkg::*;
+  import jpm_tb_coh_pkg::*;
+  import jpm_tb_cache_pkg::*;
 #(
     parameter int HOSTS = 4
 ) (
@@ -432,6 +434,42 @@ module jpm_tb_cover
   int hosts_busy;
   int unmap_traffic;
   int reset_traffic;
+  int coh_error_row;
+  int coh_race;
+
+  typedef enum int {
+    CE_ROW_MALFORMED,
+    CE_ROW_CREDITS,
+    CE_ROW_SNOOP_ID,
+    CE_ROW_SNOOP_DATA,
+    CE_ROW_SNOOP_TIMEOUT,
+    CE_ROW_STARVED,
+    CE_ROW_POISON,
+    CE_ROW_MEMBER_FAILED,
+    CE_ROW_REQUESTER_FAILED,
+    CE_ROW_STALE_WB,
+    CE_ROW_READ_ONLY,
+    CE_ROW_LEAVING,
+    CE_ROW_FILTER_DBE
+  } coh_error_row_e;
+
+  typedef enum int {
+    RACE_HOSTS_ONE_LINE,
+    RACE_RESPONSE_THEN_SNOOP,
+    RACE_SNOOP_MEETS_READ,
+    RACE_WB_MEETS_SNOOP,
+    RACE_WRITE_BY_HOLDER,
+    RACE_ANSWERS_REORDERED,
+    RACE_SEVERAL_SHARERS,
+    RACE_LEAVING_SNOOPED
+  } coh_race_e;
+
+  // Malformed kinds of the host link partner that break the shared-extent message rules
+  localparam int BAD_FIRST_COH_KIND = 9;
+  localparam int BAD_LAST_COH_KIND = 13;
+
+  // A snoop answered this soon after the host's own response on that line counts as following it
+  localparam longint RESPONSE_SNOOP_WINDOW = 16;
 
   covergroup cg_extent_command;
     cp_op: coverpoint command_op {bins zero = {1}; bins map = {2}; bins unmap = {3};}
@@ -468,6 +506,9 @@ module jpm_tb_cover
       bins retrain = {13};
       bins scrub_drop = {14};
       bins sram_single_bit = {15};
+      bins leaving_member = {18};
+      bins holder_poison = {19};
+      bins filter_double_bit = {20};
     }
     cp_queue: coverpoint record_queue {bins host_queue = {[0 : 3]}; bins global_queue = {4};}
   endgroup
@@ -484,6 +525,9 @@ module jpm_tb_cover
       bins replay_ecc = {8};
       bins sequence_number = {9};
       bins session = {10};
+      bins snoop_id = {12};
+      bins snoop_data = {13};
+      bins snoop_timeout = {14};
     }
   endgroup
 
@@ -525,6 +569,39 @@ module jpm_tb_cover
     cp_in_flight: coverpoint reset_traffic {bins idle = {0}; bins mid_traffic = {1};}
   endgroup
 
+  // Rows of the coherence error table, each with its cause
+  covergroup cg_coh_error;
+    cp_row: coverpoint coh_error_row {
+      bins malformed_message = {CE_ROW_MALFORMED};
+      bins class_c_credits = {CE_ROW_CREDITS};
+      bins snoop_id = {CE_ROW_SNOOP_ID};
+      bins snoop_data_from_sharer = {CE_ROW_SNOOP_DATA};
+      bins snoop_timeout = {CE_ROW_SNOOP_TIMEOUT};
+      bins snoop_starved = {CE_ROW_STARVED};
+      bins poison_of_failed_holder = {CE_ROW_POISON};
+      bins member_fail_stop = {CE_ROW_MEMBER_FAILED};
+      bins requester_fail_stop = {CE_ROW_REQUESTER_FAILED};
+      bins stale_wb = {CE_ROW_STALE_WB};
+      bins read_only_member = {CE_ROW_READ_ONLY};
+      bins leaving_member = {CE_ROW_LEAVING};
+      bins filter_double_bit = {CE_ROW_FILTER_DBE};
+    }
+  endgroup
+
+  // Races of the order rules, as the hosts see them
+  covergroup cg_coh_order;
+    cp_race: coverpoint coh_race {
+      bins hosts_on_one_line = {RACE_HOSTS_ONE_LINE};
+      bins response_then_snoop = {RACE_RESPONSE_THEN_SNOOP};
+      bins snoop_meets_own_read = {RACE_SNOOP_MEETS_READ};
+      bins wb_meets_snoop = {RACE_WB_MEETS_SNOOP};
+      bins uncached_write_by_holder = {RACE_WRITE_BY_HOLDER};
+      bins answers_out_of_order = {RACE_ANSWERS_REORDERED};
+      bins several_sharers = {RACE_SEVERAL_SHARERS};
+      bins leaving_member_snooped = {RACE_LEAVING_SNOOPED};
+    }
+  endgroup
+
   cg_extent_command cov_extent_command = new;
   cg_extent_state   cov_extent_state = new;
   cg_error_record   cov_error_record = new;
@@ -534,6 +611,8 @@ module jpm_tb_cover
   cg_traffic        cov_traffic = new;
   cg_unmap          cov_unmap = new;
   cg_reset          cov_reset = new;
+  cg_coh_error      cov_coh_error = new;
+  cg_coh_order      cov_coh_order = new;
 
   // Register shadows
   int     ext_host;
@@ -552,6 +631,8 @@ module jpm_tb_cover
   tb_req_t request;
   int busy;
   int     busy_q;
+  bit     [31:0] record_low[ERRQ_GLOBAL+1];
+  bit     [31:0] stale_wbs_read[HOSTS];
 
   initial begin
     pending_op = 0;
@@ -559,6 +640,8 @@ module jpm_tb_cover
     foreach (received_q[h]) received_q[h] = 0;
     busy_q = 0;
     foreach (port_state[h]) port_state[h] = -1;
+    foreach (record_low[q]) record_low[q] = '0;
+    foreach (stale_wbs_read[h]) stale_wbs_read[h] = '0;
   end
 
   function automatic void extent_seen(int extent, int state);
@@ -588,6 +671,82 @@ module jpm_tb_cover
       end
     end
     return load;
+  endfunction
+
+  // Per-host objects of the testbench
+  function automatic jpm_tb_cache cache_of(int host);
+    case (host)
+      0: return tb_top.g_host[0].u_host.cache;
+      1: return tb_top.g_host[1].u_host.cache;
+      2: return tb_top.g_host[2].u_host.cache;
+      default: return tb_top.g_host[3].u_host.cache;
+    endcase
+  endfunction
+
+  function automatic bit snoop_credits_held(int host);
+    case (host)
+      0: return tb_top.g_host[0].u_host.hold_c;
+      1: return tb_top.g_host[1].u_host.hold_c;
+      2: return tb_top.g_host[2].u_host.hold_c;
+      default: return tb_top.g_host[3].u_host.hold_c;
+    endcase
+  endfunction
+
+  function automatic int malformed_kind_of(int host);
+    case (host)
+      0: return tb_top.g_host[0].u_host.malformed_kind;
+      1: return tb_top.g_host[1].u_host.malformed_kind;
+      2: return tb_top.g_host[2].u_host.malformed_kind;
+      default: return tb_top.g_host[3].u_host.malformed_kind;
+    endcase
+  endfunction
+
+  function automatic void take_coh_error(coh_error_row_e row);
+    coh_error_row = row;
+    cov_coh_error.sample();
+  endfunction
+
+  function automatic void take_race(coh_race_e race);
+    coh_race = race;
+    cov_coh_order.sample();
+  endfunction
+
+  // Host is a member of some shared extent, or a LEAVING one
+  function automatic bit is_member(int host, bit leaving_only = 0);
+    if (model == null) return 0;
+    foreach (model.share[x]) begin
+      if (model.owner[x].state != XS_SHARED || !model.share[x].members[host]) continue;
+      if (!leaving_only || model.share[x].leaving[host]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Fail-stop of a port, by its reason and what the host was doing
+  function automatic void coh_fail_stop(int host, int reason);
+    jpm_tb_cache cache = cache_of(host);
+    bit member = is_member(host);
+    case (reason)
+      4: if (malformed_kind_of(host) inside {[BAD_FIRST_COH_KIND : BAD_LAST_COH_KIND]}) take_coh_error(CE_ROW_MALFORMED);
+      5: if (member) take_coh_error(CE_ROW_CREDITS);
+      7: if (member && snoop_credits_held(host)) take_coh_error(CE_ROW_STARVED);
+      12: take_coh_error(CE_ROW_SNOOP_ID);
+      13: take_coh_error(CE_ROW_SNOOP_DATA);
+      14: take_coh_error(CE_ROW_SNOOP_TIMEOUT);
+      default: ;
+    endcase
+    if (member) take_coh_error(CE_ROW_MEMBER_FAILED);
+    if (member && cache.outstanding() > 0) take_coh_error(CE_ROW_REQUESTER_FAILED);
+  endfunction
+
+  // Records of the shared-extent rows, with the address of the record
+  function automatic void coh_record(int queue, int code, bit [39:0] addr);
+    case (code)
+      3: if (queue < HOSTS && model != null && model.shared_line(queue, addr) >= 0) take_coh_error(CE_ROW_READ_ONLY);
+      18: take_coh_error(CE_ROW_LEAVING);
+      19: take_coh_error(CE_ROW_POISON);
+      20: take_coh_error(CE_ROW_FILTER_DBE);
+      default: ;
+    endcase
   endfunction
 
   // Watch the APB transfers as they complete
@@ -625,6 +784,11 @@ module jpm_tb_cover
       pending_op = 0;
     end
     if (addr == REG_EXT_STATE) extent_seen(ext_query, int'(data[2:0]));
+    for (int h = 0; h < HOSTS; h++) begin
+      if (addr != reg_coh_stale_wbs(h)) continue;
+      if (data > stale_wbs_read[h]) take_coh_error(CE_ROW_STALE_WB);
+      stale_wbs_read[h] = data;
+    end
     if (addr >= PORT_REGS && addr < PORT_REGS + HOSTS * PORT_STRIDE && (addr - PORT_REGS) % PORT_STRIDE == 0) begin
       int host = (addr - PORT_REGS) / PORT_STRIDE;
       int state = int'(data[3:0]);
@@ -633,6 +797,7 @@ module jpm_tb_cover
         fail_reason = int'(data[7:4]);
         port_reason[host] = fail_reason;
         cov_port.sample();
+        coh_fail_stop(host, fail_reason);
       end
       if (state == PORT_STATE_ACTIVE && (port_state[host] != PORT_STATE_ACTIVE || port_x4[host] != data[8])) begin
         take_port_event(data[8] ? 1 : 0);
@@ -644,10 +809,12 @@ module jpm_tb_cover
     if (addr >= ERRQ_REGS && addr <= ERRQ_REGS + ERRQ_GLOBAL * ERRQ_STRIDE + 12'h0C) begin
       int queue = (addr - ERRQ_REGS) / ERRQ_STRIDE;
       int offset = (addr - ERRQ_REGS) % ERRQ_STRIDE;
+      if (offset == 12'h08) record_low[queue] = data;
       if (offset == 12'h0C && data[REC1_VALID_BIT]) begin
         record_code = int'(data[REC1_CODE_SHIFT+:5]);
         record_queue = queue;
         cov_error_record.sample();
+        coh_record(queue, record_code, {data[7:0], record_low[queue]});
       end
       if (offset == 0 && data[ERRQ_OVERFLOW_BIT]) take_port_event(3);
     end
@@ -693,9 +860,156 @@ module jpm_tb_cover
       extent_known.delete();
       pending_op = 0;
       foreach (port_state[h]) port_state[h] = -1;
+      foreach (stale_wbs_read[h]) stale_wbs_read[h] = '0;
     end
     rst_q = i_rst_n;
   end
+
+  // Requests of each host's cache at the last falling edge, by tag
+  bit        tag_out_q  [HOSTS][256];
+  longint    tag_line_q [HOSTS][256];
+  bit [3:0]  tag_op_q   [HOSTS][256];
+  longint    tag_order_q[HOSTS][256];
+  longint    done_line  [HOSTS][$];
+  longint    done_cycle [HOSTS][$];
+  longint    answer_mark[HOSTS];
+  int        answer_id  [HOSTS];
+  bit        cache_used;
+
+  initial begin
+    foreach (tag_out_q[h, t]) tag_out_q[h][t] = 0;
+    foreach (answer_mark[h]) answer_mark[h] = -1;
+    cache_used = 0;
+  end
+
+  // Tag of a host's request on a line that was at the pins before a cycle, or -1
+  function automatic int request_before(int host, longint line, bit reads, longint limit);
+    for (int t = 0; t < 256; t++) begin
+      if (!tag_out_q[host][t] || tag_line_q[host][t] != line) continue;
+      if (reads != (tag_op_q[host][t] inside {TB_OP_RD_REQ, TB_OP_RD_OWN})) continue;
+      if (reads && tb_top.coh_read_cycle[host][t] >= limit) continue;
+      if (!reads && !sent_before(host, line, t, limit)) continue;
+      return t;
+    end
+    return -1;
+  endfunction
+
+  // An uncached write is pending in the coh_checker from the cycle it was sent
+  function automatic bit sent_before(int host, longint line, int tag, longint limit);
+    jpm_tb_coh_check coh_checker = tb_top.coh;
+    if (!coh_checker.pending.exists(line)) return 0;
+    foreach (coh_checker.pending[line][k]) begin
+      if (coh_checker.pending[line][k].host == host && coh_checker.pending[line][k].tag == tag &&
+          coh_checker.pending[line][k].kind inside {HW_FULL, HW_PART} && coh_checker.pending[line][k].cycle < limit)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // One snoop answer of a host, classified by what the host had outstanding then
+  function automatic void take_answer(int host, answer_t answer);
+    jpm_tb_coh_check coh_checker = tb_top.coh;
+    if (answer.line < 0) return;
+    if (answer.with_data && answer.prior == HOLD_I) take_race(RACE_WB_MEETS_SNOOP);
+    if (coh_checker.view.exists(answer.line) && coh_checker.view[answer.line].read_out[host] &&
+        request_before(host, answer.line, 1, answer.cycle) >= 0)
+      take_race(RACE_SNOOP_MEETS_READ);
+    if (request_before(host, answer.line, 0, answer.cycle) >= 0) take_race(RACE_WRITE_BY_HOLDER);
+    foreach (done_line[host][k]) begin
+      if (done_line[host][k] == answer.line && answer.cycle - done_cycle[host][k] <= RESPONSE_SNOOP_WINDOW)
+        take_race(RACE_RESPONSE_THEN_SNOOP);
+    end
+    if (model.share[answer.line >> (model.extent_log2 - 6)].leaving[host]) take_race(RACE_LEAVING_SNOOPED);
+  endfunction
+
+  // Follow the caches and the coh_checker, once a cycle
+  function automatic void follow_caches();
+    jpm_tb_coh_check coh_checker = tb_top.coh;
+    int line_hosts[longint];
+    if (!i_rst_n) begin
+      foreach (tag_out_q[h, t]) tag_out_q[h][t] = 0;
+      foreach (done_line[h]) begin
+        done_line[h].delete();
+        done_cycle[h].delete();
+      end
+      return;
+    end
+    if (model != null && coh_checker != null && !cache_used) begin
+      for (int h = 0; h < HOSTS; h++) begin
+        jpm_tb_cache cache = cache_of(h);
+        cache_used |= cache.grants + cache.wbs + cache.writes + cache.snoops != 0;
+      end
+    end
+    if (cache_used) begin
+      for (int h = 0; h < HOSTS; h++) begin
+        jpm_tb_cache cache = cache_of(h);
+        bit queued[256];
+        int fresh;
+        longint now = cache.now;
+
+        // Requests still queued in the cache have not reached the pins
+        foreach (cache.out_q[n]) queued[cache.out_q[n].tag] = 1;
+
+        // Responses taken since the last edge, and requests at the pins now
+        for (int t = 0; t < 256; t++) begin
+          bit out = cache.tag_busy[t] && !queued[t];
+          bit reused = out && tag_out_q[h][t] && cache.tag_use[t].order != tag_order_q[h][t];
+          if (tag_out_q[h][t] && (!cache.tag_busy[t] || reused)) begin
+            done_line[h].push_back(tag_line_q[h][t]);
+            done_cycle[h].push_back(now);
+          end
+          if (out && (!tag_out_q[h][t] || reused)) begin
+            tag_line_q[h][t] = model.shared_line(h, cache.tag_use[t].addr);
+            tag_op_q[h][t] = cache.tag_use[t].opcode;
+            tag_order_q[h][t] = cache.tag_use[t].order;
+          end
+          tag_out_q[h][t] = out;
+          if (out && tag_line_q[h][t] >= 0) begin
+            if (line_hosts.exists(tag_line_q[h][t]) && line_hosts[tag_line_q[h][t]] != h)
+              take_race(RACE_HOSTS_ONE_LINE);
+            line_hosts[tag_line_q[h][t]] = h;
+          end
+        end
+        while (done_cycle[h].size() > 0 && now - done_cycle[h][0] > RESPONSE_SNOOP_WINDOW) begin
+          void'(done_cycle[h].pop_front());
+          void'(done_line[h].pop_front());
+        end
+
+        // Answers the coh_checker took since the last edge, oldest first
+        fresh = 0;
+        for (int k = coh_checker.answers[h].size() - 1; k >= 0; k--) begin
+          if (coh_checker.answers[h][k].cycle == answer_mark[h] && coh_checker.answers[h][k].id == answer_id[h]) break;
+          fresh++;
+        end
+        for (int k = coh_checker.answers[h].size() - fresh; k < coh_checker.answers[h].size(); k++)
+          take_answer(h, coh_checker.answers[h][k]);
+        if (coh_checker.answers[h].size() > 0) begin
+          answer_mark[h] = coh_checker.answers[h][$].cycle;
+          answer_id[h] = coh_checker.answers[h][$].id;
+        end
+
+        // An answer behind another that becomes ready first leaves before it
+        for (int i = 0; i + 1 < cache.ans_q.size(); i++) begin
+          if (cache.ans_q[i + 1].ready < cache.ans_q[i].ready) take_race(RACE_ANSWERS_REORDERED);
+        end
+      end
+
+      // Several sharers of one line, as the coh_checker sees the hosts
+      for (int h = 0; h < HOSTS; h++) begin
+        foreach (done_line[h][k]) begin
+          if (done_cycle[h][k] == cache_of(h).now && coh_checker.view.exists(done_line[h][k])) begin
+            view_t view = coh_checker.view[done_line[h][k]];
+            int sharers = 0;
+            foreach (view.state[g]) sharers += view.state[g] == HOLD_S;
+            if (sharers > 1) take_race(RACE_SEVERAL_SHARERS);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Sample after the agents have moved
+  always @(negedge i_clk) follow_caches();
 
 endmodule
 

@@ -905,6 +905,7 @@ module tb_top #(
   // Directed shared-extent tests and figures
   `include "tests_coh.svh"
   `include "tests_coh_leave.svh"
+  `include "tests_cov.svh"
 
   initial begin
     string name;
@@ -928,6 +929,7 @@ module tb_top #(
     if (!handled) run_coh_use_test(name, handled);
     if (!handled) run_coh_test(name, handled);
     if (!handled) run_coh_leave_test(name, handled);
+    if (!handled) run_cov_test(name, handled);
     if (!handled) fail($sformatf("no test named %s", name));
     finish_test();
   end

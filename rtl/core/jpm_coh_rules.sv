@@ -231,4 +231,113 @@ module jpm_coh_rules
   // Report snoops where the row goes on to memory
   assign o_res        = row_res == CR_GO && (o_snoop | o_poison) != '0 ? CR_SNOOP : row_res;
 
+  // Rule table rows
+`ifndef SYNTHESIS
+  typedef enum int {
+    ROW_RD_REQ_NO_ENTRY,
+    ROW_RD_REQ_SHARERS,
+    ROW_RD_REQ_OTHER_E,
+    ROW_RD_OWN_NO_OTHER,
+    ROW_RD_OWN_OTHERS,
+    ROW_WRITE_NO_ENTRY,
+    ROW_WRITE_HOLDERS,
+    ROW_WB_OWNER,
+    ROW_WB_STALE,
+    ROW_EVICT_FIRST_HOLDERS,
+    ROW_EVICT_FIRST_EMPTY,
+    ROW_EVICT_SECOND_INSTALL,
+    ROW_EVICT_SECOND_CANCELLED,
+    ROW_SWEEP_HOLDER,
+    ROW_SWEEP_NOT_HOLDER,
+    ROW_UNGRANT,
+    ROWS
+  } rule_row_e;
+
+  logic       [ROWS-1:0] rule_row;
+  host_mask_t            row_requester;
+  host_mask_t            row_holders;
+  logic                  row_entry;
+  logic                  row_excl;
+  logic                  row_owner;
+  host_mask_t            row_reserved;
+
+  // Classify each applied lookup by its row, from the ways as read
+  always_comb begin
+    row_requester = host_mask_t'(1) << i_req.host;
+    row_entry     = 1'b0;
+    row_holders   = '0;
+    row_excl      = 1'b0;
+    row_owner     = 1'b0;
+    for (int w = 0; w < FILTER_WAYS; w++) begin
+      if (i_ways[w].valid && i_ways[w].tag == i_tag && !(i_ways[w].evict && i_ways[w].holders == '0)) begin
+        row_entry   = 1'b1;
+        row_holders = i_ways[w].holders;
+        row_excl    = i_ways[w].excl;
+        row_owner   = i_ways[w].excl && i_ways[w].holders == row_requester;
+      end
+    end
+    row_reserved = i_ways[i_req.way].holders;
+
+    rule_row = '0;
+    if (i_apply && !i_lost) begin
+      case (i_req.kind)
+        CK_RD_REQ: begin
+          rule_row[ROW_RD_REQ_NO_ENTRY] = !row_entry;
+          rule_row[ROW_RD_REQ_SHARERS]  = row_entry && (!row_excl || row_owner);
+          rule_row[ROW_RD_REQ_OTHER_E]  = row_entry && row_excl && !row_owner;
+        end
+        CK_RD_OWN: begin
+          rule_row[ROW_RD_OWN_NO_OTHER] = (row_holders & ~row_requester) == '0;
+          rule_row[ROW_RD_OWN_OTHERS]   = (row_holders & ~row_requester) != '0;
+        end
+        CK_WRITE: begin
+          rule_row[ROW_WRITE_NO_ENTRY] = row_holders == '0;
+          rule_row[ROW_WRITE_HOLDERS]  = row_holders != '0;
+        end
+        CK_WB: begin
+          rule_row[ROW_WB_OWNER] = row_owner;
+          rule_row[ROW_WB_STALE] = !row_owner;
+        end
+        CK_EVICT1: begin
+          rule_row[ROW_EVICT_FIRST_HOLDERS] = row_reserved != '0;
+          rule_row[ROW_EVICT_FIRST_EMPTY]   = row_reserved == '0;
+        end
+        CK_EVICT2: begin
+          rule_row[ROW_EVICT_SECOND_INSTALL]   = !i_req.wait_cancel;
+          rule_row[ROW_EVICT_SECOND_CANCELLED] = i_req.wait_cancel;
+        end
+        CK_SWEEP: begin
+          rule_row[ROW_SWEEP_HOLDER]     = (row_holders & row_requester) != '0;
+          rule_row[ROW_SWEEP_NOT_HOLDER] = (row_holders & row_requester) == '0;
+        end
+        default: rule_row[ROW_UNGRANT] = 1'b1;
+      endcase
+    end
+  end
+
+  // Cover points
+  c_rd_req_no_entry : cover property (@(posedge i_clk) rule_row[ROW_RD_REQ_NO_ENTRY]);
+  c_rd_req_sharers : cover property (@(posedge i_clk) rule_row[ROW_RD_REQ_SHARERS]);
+  c_rd_req_other_e : cover property (@(posedge i_clk) rule_row[ROW_RD_REQ_OTHER_E]);
+  c_rd_own_no_other : cover property (@(posedge i_clk) rule_row[ROW_RD_OWN_NO_OTHER]);
+  c_rd_own_others : cover property (@(posedge i_clk) rule_row[ROW_RD_OWN_OTHERS]);
+  c_write_no_entry : cover property (@(posedge i_clk) rule_row[ROW_WRITE_NO_ENTRY]);
+  c_write_holders : cover property (@(posedge i_clk) rule_row[ROW_WRITE_HOLDERS]);
+  c_wb_owner : cover property (@(posedge i_clk) rule_row[ROW_WB_OWNER]);
+  c_wb_stale : cover property (@(posedge i_clk) rule_row[ROW_WB_STALE]);
+  c_evict_first_holders : cover property (@(posedge i_clk) rule_row[ROW_EVICT_FIRST_HOLDERS]);
+  c_evict_first_empty : cover property (@(posedge i_clk) rule_row[ROW_EVICT_FIRST_EMPTY]);
+  c_evict_second_install : cover property (@(posedge i_clk) rule_row[ROW_EVICT_SECOND_INSTALL]);
+  c_evict_second_cancelled : cover property (@(posedge i_clk) rule_row[ROW_EVICT_SECOND_CANCELLED]);
+  c_sweep_holder : cover property (@(posedge i_clk) rule_row[ROW_SWEEP_HOLDER]);
+  c_sweep_not_holder : cover property (@(posedge i_clk) rule_row[ROW_SWEEP_NOT_HOLDER]);
+  c_ungrant : cover property (@(posedge i_clk) rule_row[ROW_UNGRANT]);
+
+  // Results beside the rows: a victim way, a full set, lost coherence and a failed E holder
+  c_victim : cover property (@(posedge i_clk) i_apply && o_res == CR_VICTIM);
+  c_set_full : cover property (@(posedge i_clk) i_apply && o_res == CR_FULL);
+  c_lost : cover property (@(posedge i_clk) i_apply && i_lost);
+  c_poison : cover property (@(posedge i_clk) i_apply && o_poison != '0);
+`endif
+
 endmodule

@@ -436,6 +436,8 @@ module jpm_tb_cover
   int reset_traffic;
   int coh_error_row;
   int coh_race;
+  longint error_rows_seen[16];
+  longint races_seen[8];
 
   typedef enum int {
     CE_ROW_MALFORMED,
@@ -704,12 +706,32 @@ module jpm_tb_cover
   function automatic void take_coh_error(coh_error_row_e row);
     coh_error_row = row;
     cov_coh_error.sample();
+    error_rows_seen[row]++;
   endfunction
 
   function automatic void take_race(coh_race_e race);
     coh_race = race;
     cov_coh_order.sample();
+    races_seen[race]++;
   endfunction
+
+  // Print the shared-extent rows and races this test reached
+  function automatic string reached();
+    string text = "";
+    for (int n = 0; n <= CE_ROW_FILTER_DBE; n++) begin
+      coh_error_row_e row = coh_error_row_e'(n);
+      if (error_rows_seen[n] != 0) text = {text, $sformatf(" %s %0d", row.name(), error_rows_seen[n])};
+    end
+    for (int n = 0; n <= RACE_LEAVING_SNOOPED; n++) begin
+      coh_race_e race = coh_race_e'(n);
+      if (races_seen[n] != 0) text = {text, $sformatf(" %s %0d", race.name(), races_seen[n])};
+    end
+    return text;
+  endfunction
+
+  final begin
+    if (reached() != "") $display("cover: shared-extent rows and races reached:%s", reached());
+  end
 
   // Host is a member of some shared extent, or a LEAVING one
   function automatic bit is_member(int host, bit leaving_only = 0);

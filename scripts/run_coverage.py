@@ -142,7 +142,7 @@ def main():
 
     # Build the largest testbenches first and queue each test as its build ends, the
     # longest first, so that free jobs run tests while the builds go on
-    results, built_sources, durations = {}, set(), {}
+    results, built_sources, durations, build_cpu = {}, set(), {}, []
     pending_builds, queued, running = list(groups), [], {}
     with futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         while pending_builds or queued or running:
@@ -162,6 +162,7 @@ def main():
                 elapsed = time.monotonic() - started
                 if kind == "build":
                     ok, seconds, cpu = job.result()
+                    build_cpu.append(cpu)
                     say(f"coverage: {'built' if ok else 'BUILD FAILED'} {group['name']} in "
                         f"{seconds:.0f} s, {cpu:.0f} s of processor ({elapsed:.0f} s in)")
                     for name, run_words, words in group["tests"]:
@@ -208,7 +209,7 @@ def main():
         say(f"coverage: FAILED {name}: {results[name][0]}, log in {options.build}/run/{name}")
     cpu = sum(entry[3] for entry in results.values())
     say(f"coverage: {len(results)} tests in {time.monotonic() - started:.0f} s, "
-        f"{cpu:.0f} s of processor in the tests")
+        f"{cpu:.0f} s of processor in the tests and {sum(build_cpu):.0f} s in {len(build_cpu)} builds")
     return 0 if met and not bad else 1
 
 

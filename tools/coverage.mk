@@ -5,13 +5,15 @@ COVERAGE_JOBS      ?= $(shell nproc)
 COVERAGE_OPTS      ?=
 
 # Optimization of the evaluation code, and of the code that runs once
-COVERAGE_OPT_FAST  ?= -O1
+COVERAGE_OPT_FAST  ?= -Og
 COVERAGE_OPT_SLOW  ?= -O0
 
 # Build each testbench top once with line, branch and user coverage, on every core
-# The evaluation code is compiled at -O1, which inlines Verilator's small
-# helpers that take half the run time at -O0. Construction and initial code
-# runs once and stays at -O0, because optimizing it only lengthens the build.
+# The evaluation code is compiled at -Og, which still inlines Verilator's small
+# helpers that take half the run time at -O0, and compiles about a third faster
+# than -O1 because it skips passes that cost most on the large test coroutines.
+# Construction and initial code runs once and stays at -O0, because optimizing
+# it only lengthens the build.
 # The entry task of each top-level test is kept out of line with no_inline_task,
 # so that its code lands in a function and file of its own and compiles on a
 # core of its own. Verilator flags such a task as IMPURE, because it touches the

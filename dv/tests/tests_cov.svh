@@ -243,6 +243,46 @@ task automatic test_cov_filter_clear();
   drain_and_check();
 endtask
 
+// A read and an uncached write of a LEAVING member, held open by its slow snoop answer: ERROR and code 18
+task automatic test_cov_leaving_request();
+  /*verilator no_inline_task*/
+  int slot;
+  int ids[2];
+  bit accepted;
+  bit [1:0] status;
+  bit [511:0] data = coh_data(0);
+  bit [39:0] refused[$];
+  longint started;
+  longint cycles;
+  jpm_tb_cache_pkg::jpm_tb_cache leaver;
+  coh_bring_up(4'b0011);
+  coh_private_all();
+  coh_share(4'b0011, 4'b0000, slot);
+  leaver = coh_cache(0);
+  leaver.store(coh_line(0, slot, 0), data, '1, status);
+  if (status != TB_ST_OK) fail($sformatf("host 0 store of line 0 got status %0d", status));
+  coh_clear_all_records();
+
+  // The sweep's snoop of line 0 waits 200 cycles for its answer, so host 0 stays LEAVING meanwhile
+  leaver.set_answer_delay(200, 200);
+  started = cycle;
+  leave_unmap(0, slot, accepted);
+  if (!accepted) return;
+  refused = {coh_line(0, slot, 1), coh_line(0, slot, 2)};
+  ids[0] = leaver.post_raw(TB_OP_RD_REQ, refused[0]);
+  ids[1] = leaver.post_raw(TB_OP_WR_FULL, refused[1], coh_data(0), '1);
+  progress("host 0 is LEAVING and sends RD_REQ and WR_FULL");
+  leave_wait_end(0, slot, started, cycles);
+  progress($sformatf("leave of host 0 ended after %0d cycles", cycles));
+  foreach (ids[n]) leave_expect_raw(0, ids[n], TB_ST_ERROR, 0, '0, $sformatf("request %0d while LEAVING", n));
+  leave_expect_leaving_records(0, refused, "requests while LEAVING");
+  leaver.set_answer_delay(0, 0);
+
+  // The sweep wrote host 0's dirty line, which host 1 now reads
+  coh_load_check(1, coh_line(1, slot, 0), data, "host 1 read after the leave");
+  drain_and_check();
+endtask
+
 task automatic run_cov_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -250,6 +290,7 @@ task automatic run_cov_test(string name, output bit handled);
     "cov_snoop_starved": test_cov_snoop_starved();
     "cov_filter_double_bit": test_cov_filter_double_bit();
     "cov_filter_clear": test_cov_filter_clear();
+    "cov_leaving_request": test_cov_leaving_request();
     default: handled = 0;
   endcase
 endtask

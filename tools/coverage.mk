@@ -79,6 +79,21 @@ COVERAGE_SKIP += --skip-test coh_use_leave_small_filter
 # through coh_use_leave and the coh_model_leave_* and coh_model_crash_* tests.
 COVERAGE_SKIP += --skip-test coh_leave_rejoin --skip-test coh_crash_dirty
 
+# Builds at other parameters that reach no line, branch or cover point beyond
+# the builds kept. A coverage run of every unit build showed this for six of the
+# ten filter sizes (the default, 8x4, 16x4 and 1x4 reach all that the ten
+# reach), for the tracker unit at 24 host trackers and for four of the seven RAM
+# builds. Their tests still run in the simulator under make test.
+COVERAGE_SKIP += --skip-test filter_default_size --skip-test filter_reset_default_size \
+	--skip-test filter_rate --skip-test filter_sec_default_size --skip-test filter_sweep_prio \
+	--skip-test filter_random_4x3 --skip-test filter_sweep_traffic_4x3 \
+	--skip-test filter_one_set --skip-test filter_patrol_one_set --skip-test filter_one_way \
+	--skip-test filter_fail_stop_one_set --skip-test filter_snoop_backlog \
+	--skip-test trk_chain_small --skip-test trk_limits_small --skip-test trk_failstop_small \
+	--skip-test trk_timeout_small --skip-test trk_random_small --skip-test trk_sweep_small \
+	--skip-test common_ram --skip-test common_ram_macro_deep --skip-test common_ram_macro_table \
+	--skip-test common_ram_macro_narrow
+
 coverage: cases
 	@command -v $(VERILATOR_COVERAGE) >/dev/null || { echo "coverage: $(VERILATOR_COVERAGE) not found"; exit 1; }
 	$(PYTHON) scripts/run_coverage.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \

@@ -5,13 +5,15 @@ COVERAGE_JOBS      ?= $(shell nproc)
 COVERAGE_OPTS      ?=
 
 # Optimization of the evaluation code, and of the code that runs once
-COVERAGE_OPT_FAST  ?= -O1
+COVERAGE_OPT_FAST  ?= -Og
 COVERAGE_OPT_SLOW  ?= -O0
 
 # Build each testbench top once with line, branch and user coverage, on every core
-# The evaluation code is compiled at -O1, which inlines Verilator's small
-# helpers that take half the run time at -O0. Construction and initial code
-# runs once and stays at -O0, because optimizing it only lengthens the build.
+# The evaluation code is compiled at -Og, which still inlines Verilator's small
+# helpers that take half the run time at -O0, and compiles about a third faster
+# than -O1 because it skips passes that cost most on the large test coroutines.
+# Construction and initial code runs once and stays at -O0, because optimizing
+# it only lengthens the build.
 # The entry task of each top-level test is kept out of line with no_inline_task,
 # so that its code lands in a function and file of its own and compiles on a
 # core of its own. Verilator flags such a task as IMPURE, because it touches the
@@ -76,6 +78,21 @@ COVERAGE_SKIP += --skip-test coh_use_leave_small_filter
 # 500 to 800 s of processor each. The leave and crash paths run in this run
 # through coh_use_leave and the coh_model_leave_* and coh_model_crash_* tests.
 COVERAGE_SKIP += --skip-test coh_leave_rejoin --skip-test coh_crash_dirty
+
+# Builds at other parameters that reach no line, branch or cover point beyond
+# the builds kept. A coverage run of every unit build showed this for six of the
+# ten filter sizes (the default, 8x4, 16x4 and 1x4 reach all that the ten
+# reach), for the tracker unit at 24 host trackers and for four of the seven RAM
+# builds. Their tests still run in the simulator under make test.
+COVERAGE_SKIP += --skip-test filter_default_size --skip-test filter_reset_default_size \
+	--skip-test filter_rate --skip-test filter_sec_default_size --skip-test filter_sweep_prio \
+	--skip-test filter_random_4x3 --skip-test filter_sweep_traffic_4x3 \
+	--skip-test filter_one_set --skip-test filter_patrol_one_set --skip-test filter_one_way \
+	--skip-test filter_fail_stop_one_set --skip-test filter_snoop_backlog \
+	--skip-test trk_chain_small --skip-test trk_limits_small --skip-test trk_failstop_small \
+	--skip-test trk_timeout_small --skip-test trk_random_small --skip-test trk_sweep_small \
+	--skip-test common_ram --skip-test common_ram_macro_deep --skip-test common_ram_macro_table \
+	--skip-test common_ram_macro_narrow
 
 coverage: cases
 	@command -v $(VERILATOR_COVERAGE) >/dev/null || { echo "coverage: $(VERILATOR_COVERAGE) not found"; exit 1; }

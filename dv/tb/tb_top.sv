@@ -921,6 +921,7 @@ module tb_top #(
   `include "tests_coh.svh"
   `include "tests_coh_leave.svh"
   `include "tests_coh_lost.svh"
+  `include "tests_cov.svh"
 
   initial begin
     string name;
@@ -944,6 +945,7 @@ module tb_top #(
     if (!handled) run_coh_use_test(name, handled);
     if (!handled) run_coh_test(name, handled);
     if (!handled) run_coh_leave_test(name, handled);
+    if (!handled) run_cov_test(name, handled);
     if (!handled) fail($sformatf("no test named %s", name));
     finish_test();
   end

@@ -2,8 +2,9 @@ Formal proofs
 =============
 
 The proofs cover the queues, lists and the replay buffer, where simulation
-finds loss, duplication and reordering least easily, and the extent
-ownership of the translation unit. Each proof binds a reference checker to
+finds loss, duplication and reordering least easily, the extent
+ownership of the translation unit, and the invariants of a snoop filter
+slice. Each proof binds a reference checker to
 the unit, so the RTL is read as it is, and compares the unit with a model
 that keeps its contents in the plainest form: a shift register, a table of
 live entries, or one watched flit with the pointers kept by the rules of the
@@ -87,10 +88,27 @@ after reset. A complete proof covers every input of a combinational block.
      - Cover to 16 cycles
      - A refusal that blocks the next cycle, a held-back host at or above its
        share that offers, and a host passed over by three grants.
-   * - ``equiv`` (``M14``, ``M18``, ``M20``, ``M21``, ``M29``)
+   * - ``coh_filter`` (``sets2_ways2``)
+     - ``jpm_coh_slice`` at 2 sets of 2 ways with four hosts, the filter RAM
+       replaced by a register model with the wrapper's one cycle of read
+       latency
+     - k-induction, depth 3
+     - An exclusive entry has exactly one holder, no tag is held twice in a
+       set, and a reserved way changes only in the second pass of its own
+       eviction, which installs the waiting line with its grant or frees the
+       way. The proof starts at reset and the clear of every set. The
+       tracker rules are assumptions: an eviction pass names its reserved way
+       and victim line, the second pass carries the waiting tracker's line,
+       and no other lookup of a waiting line runs.
+   * - ``coh_filter`` (``cover``)
+     - The same, with lines of few tags, no sweep and no loss of coherence
+     - Cover to 20 cycles
+     - A victim is chosen and its waiting line installed, and RD_REQ and
+       RD_OWN snoop an exclusive holder.
+   * - ``equiv`` (``M14``, ``M18``, ``M20``, ``M21``, ``M29``, ``M40``)
      - ``jpm_trk_share`` (M14) at its built size, ``jpm_lane_rx`` (M18),
        ``jpm_mem_arb`` (M20), ``jpm_scrub_wbq`` (M21) and ``jpm_lane`` (M29)
-       as built, each against its mutant
+       as built, and ``jpm_dec`` (M40) at 4 extents, each against its mutant
      - Induction over two cycles (equivalence)
      - The mutant has the same outputs and the same other registers as the
        unit from reset, for every input sequence.

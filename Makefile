@@ -27,7 +27,7 @@ RTL_F    = rtl/jpm.f
 TOP      = jpm_top
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS ?= lane,ltsm,frx,ftx,msg,dec,csr,scrub,trk,mem,ecc
+MUTANT_UNITS ?= lane,ltsm,frx,ftx,msg,dec,csr,scrub,trk,mem,ecc,coh
 
 .PHONY: all venv lint lint-verilator lint-slang test elab model mutants clean
 

@@ -635,6 +635,9 @@ module jpm_tb_cover
   int     busy_q;
   bit     [31:0] record_low[ERRQ_GLOBAL+1];
   bit     [31:0] stale_wbs_read[HOSTS];
+  int     last_malformed[HOSTS];
+  longint stop_taken[HOSTS];
+  bit     requests_at_down[HOSTS];
 
   initial begin
     pending_op = 0;
@@ -644,6 +647,7 @@ module jpm_tb_cover
     foreach (port_state[h]) port_state[h] = -1;
     foreach (record_low[q]) record_low[q] = '0;
     foreach (stale_wbs_read[h]) stale_wbs_read[h] = '0;
+    foreach (stop_taken[h]) stop_taken[h] = -1;
   end
 
   function automatic void extent_seen(int extent, int state);
@@ -691,6 +695,24 @@ module jpm_tb_cover
       1: return tb_top.g_host[1].u_host.hold_c;
       2: return tb_top.g_host[2].u_host.hold_c;
       default: return tb_top.g_host[3].u_host.hold_c;
+    endcase
+  endfunction
+
+  function automatic longint stop_cycle_of(int host);
+    case (host)
+      0: return tb_top.g_host[0].u_host.dut_tx_stop_cycle;
+      1: return tb_top.g_host[1].u_host.dut_tx_stop_cycle;
+      2: return tb_top.g_host[2].u_host.dut_tx_stop_cycle;
+      default: return tb_top.g_host[3].u_host.dut_tx_stop_cycle;
+    endcase
+  endfunction
+
+  function automatic longint malformed_sent_of(int host);
+    case (host)
+      0: return tb_top.g_host[0].u_host.malformed_sent;
+      1: return tb_top.g_host[1].u_host.malformed_sent;
+      2: return tb_top.g_host[2].u_host.malformed_sent;
+      default: return tb_top.g_host[3].u_host.malformed_sent;
     endcase
   endfunction
 
@@ -748,7 +770,7 @@ module jpm_tb_cover
     jpm_tb_cache cache = cache_of(host);
     bit member = is_member(host);
     case (reason)
-      4: if (malformed_kind_of(host) inside {[BAD_FIRST_COH_KIND : BAD_LAST_COH_KIND]}) take_coh_error(CE_ROW_MALFORMED);
+      4: if (last_malformed[host] inside {[BAD_FIRST_COH_KIND : BAD_LAST_COH_KIND]}) take_coh_error(CE_ROW_MALFORMED);
       5: if (member) take_coh_error(CE_ROW_CREDITS);
       7: if (member && snoop_credits_held(host)) take_coh_error(CE_ROW_STARVED);
       12: take_coh_error(CE_ROW_SNOOP_ID);
@@ -757,7 +779,7 @@ module jpm_tb_cover
       default: ;
     endcase
     if (member) take_coh_error(CE_ROW_MEMBER_FAILED);
-    if (member && cache.outstanding() > 0) take_coh_error(CE_ROW_REQUESTER_FAILED);
+    if (member && (cache.outstanding() > 0 || requests_at_down[host])) take_coh_error(CE_ROW_REQUESTER_FAILED);
   endfunction
 
   // Records of the shared-extent rows, with the address of the record
@@ -819,7 +841,11 @@ module jpm_tb_cover
         fail_reason = int'(data[7:4]);
         port_reason[host] = fail_reason;
         cov_port.sample();
-        coh_fail_stop(host, fail_reason);
+      end
+      // Each fail-stop once, even when a restarted port fails again with the same reason
+      if (state == PORT_STATE_FAILED && stop_cycle_of(host) != stop_taken[host]) begin
+        stop_taken[host] = stop_cycle_of(host);
+        coh_fail_stop(host, int'(data[7:4]));
       end
       if (state == PORT_STATE_ACTIVE && (port_state[host] != PORT_STATE_ACTIVE || port_x4[host] != data[8])) begin
         take_port_event(data[8] ? 1 : 0);
@@ -895,12 +921,18 @@ module jpm_tb_cover
   longint    done_line  [HOSTS][$];
   longint    done_cycle [HOSTS][$];
   longint    answer_mark[HOSTS];
+  longint    malformed_count_q[HOSTS];
+  bit        link_up_q[HOSTS];
   int        answer_id  [HOSTS];
   bit        cache_used;
 
   initial begin
     foreach (tag_out_q[h, t]) tag_out_q[h][t] = 0;
     foreach (answer_mark[h]) answer_mark[h] = -1;
+    foreach (last_malformed[h]) last_malformed[h] = -1;
+    foreach (malformed_count_q[h]) malformed_count_q[h] = 0;
+    foreach (requests_at_down[h]) requests_at_down[h] = 0;
+    foreach (link_up_q[h]) link_up_q[h] = 0;
     cache_used = 0;
   end
 
@@ -962,6 +994,19 @@ module jpm_tb_cover
         cache_used |= cache.grants + cache.wbs + cache.writes + cache.snoops != 0;
       end
     end
+    // Remember the kind of each host's last malformed flit, and whether it had shared-line requests
+    // at the pins when its link went down, because the agent forgets both once its link is down
+    for (int h = 0; h < HOSTS; h++) begin
+      longint sent = malformed_sent_of(h);
+      bit waiting = 0;
+      if (sent > malformed_count_q[h]) last_malformed[h] = malformed_kind_of(h);
+      malformed_count_q[h] = sent;
+      for (int t = 0; t < 256; t++) waiting |= tag_out_q[h][t] && tag_line_q[h][t] >= 0;
+      if (link_up_q[h] && !tb_top.link_up[h]) requests_at_down[h] = waiting;
+      if (tb_top.link_up[h] && !link_up_q[h]) requests_at_down[h] = 0;
+      link_up_q[h] = tb_top.link_up[h];
+    end
+
     if (cache_used) begin
       for (int h = 0; h < HOSTS; h++) begin
         jpm_tb_cache cache = cache_of(h);

@@ -44,8 +44,10 @@ task automatic test_cov_snoop_credits();
   if (status != TB_ST_OK) fail($sformatf("write of line 0 got status %0d", status));
   coh_load_check(1, coh_line(1, slot, 0), data, "host 1 read of line 0");
 
+  // Host 1 reads eight more shared lines as its port fail-stops, so some of its trackers are cancelled
   progress("host 1 returns one class-C credit more than the BI_SNPs it received");
   started = cycle;
+  for (int offset = 1; offset <= 8; offset++) void'(coh_cache(1).post_load(coh_line(1, slot, offset)));
   `JPM_COV_DO(1, overrun_credits(3))
   link_reads(1, 8);
   cov_expect_stop(1, started, LINK_REASON_CREDITS, "class-C credit return");

@@ -7,12 +7,12 @@ once with coverage on every core of the machine, every test of that top runs
 from that one binary with its own plusargs and seed, and the data of the
 passing tests is merged with ``verilator_coverage``. Only files under
 ``rtl/`` count towards the figures. The target is 90% of the lines and 90% of
-the branches over all of ``rtl/jpm.f``, from the unit and top-level tests
-together.
+the branches of every RTL file, from the unit and top-level tests together.
 
-The same runs sample the test plan's cover points, which are covergroups in
-the top-level testbench. They are reported with the figures but do not count
-towards them.
+The same runs sample the cover points: the test plan's covergroups in the
+top-level testbench, the rows of the filter's rule table in
+``rtl/core/jpm_coh_rules.sv``, and the cover properties of the checkers that
+the unit testbenches bind. Every cover point must be hit by a passing test.
 
 
 Running it
@@ -92,14 +92,21 @@ changed.
 The time limits are on wall time and are set for a run that shares two cores
 with the other CI targets. A test past its limit fails.
 
-The command exits with 1 when a build or a test fails, when a file of
-``rtl/jpm.f`` is in no build that has a passing test, when either figure
-is under the target, or when an excluded cover point is hit. A test that
-fails and is listed in ``dv/known_issues.list`` or in
+The command exits with 1 when a build or a test fails, when an RTL file is
+in no build that has a passing test, when a file is under the target in its
+lines or its branches, when a cover point is not hit, when a cover point
+named in ``dv/coverage/required.txt`` is missing from the data, or when an
+excluded cover point is hit. The report flags each of these on a line of its
+own. The required list names every group of ``jpm_tb_cover.sv`` and every
+shared-extent point, so a build, an instance or a group that drops out of
+the run fails it rather than shrinking the table. Every ``.sv`` file under
+``rtl/`` is reported, whether or not ``rtl/jpm.f`` lists it.
+
+A test that fails and is listed in ``dv/known_issues.list`` or in
 ``dv/coverage/known_issues.list`` is left out of the merge and named in the
-report, and does not fail the command. The
-second list holds the tests that fail only under Verilator, each with its
-reason. Cover point holes are listed and fail nothing.
+report, and does not fail the command. The second list holds the tests that
+fail only under Verilator, each with its reason. A cover point that only
+such a test reaches is then a hole, and fails the run.
 
 Two top-level tests are left out of the run: ``mem_reassign`` and
 ``mem_smoke_extent_1k``. They run the testbench at smaller extents, and each
@@ -131,6 +138,35 @@ slice are. ``coh_leave_rejoin`` and ``coh_crash_dirty`` are left out because
 each takes 500 to 800 s of processor in the simulator. The leave and crash
 paths run in the coverage run through ``coh_use_leave`` and the
 ``coh_model_leave_*`` and ``coh_model_crash_*`` tests.
+
+Eleven unit builds are left out because they reach nothing that the builds
+kept do not reach. A run of every unit build was merged with and without
+them, and the report gave the same lines, branches and cover points for every
+file (2,299 of 2,305 lines and 1,410 of 1,427 branches over the unit
+testbenches alone, 31 of 31 cover points). They are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench and parameters
+     - Tests left out
+   * - ``tb_coh`` at 512x8, 4x3, 1x2, 1x1, 1x3 and 64x8 (sets x ways)
+     - ``filter_default_size``, ``filter_reset_default_size``,
+       ``filter_rate``, ``filter_sec_default_size``, ``filter_sweep_prio``,
+       ``filter_random_4x3``, ``filter_sweep_traffic_4x3``,
+       ``filter_one_set``, ``filter_patrol_one_set``, ``filter_one_way``,
+       ``filter_fail_stop_one_set``, ``filter_snoop_backlog``
+   * - ``tb_trk`` at 24 host trackers
+     - The six ``trk_*_small`` tests
+   * - ``tb_common_ram`` at its defaults, 256x100, 2048x19 and 64x300
+     - ``common_ram``, ``common_ram_macro_deep``,
+       ``common_ram_macro_table``, ``common_ram_macro_narrow``
+
+The filter sizes kept are the default, 8x4, 16x4 and 1x4. Eight sets of four
+sizes reach everything the ten reach, and the one kept has the shortest tests.
+Each of the filter builds took 76 to 87 s of processor at ``-Og``, and the
+``tb_trk`` build at 24 trackers 146 s. The tests left out still run in the
+simulator under ``make test``.
 
 Builds and scheduling
 ---------------------
@@ -262,6 +298,50 @@ plus run time, about 2,700 s of processor against about 11,400 s at
 A profile of an earlier ``-O0`` binary put about half of the run time in
 Verilator's small helper functions (wide-word indexing, sign extension,
 compares), which ``-O1`` inlines. ``-O2`` was not measured.
+
+The evaluation code is now compiled at ``-Og``, which keeps that inlining
+and leaves out the ``-O1`` passes that cost most on the large coroutines of
+the top-level tests. The ``tb_top`` build of this tree at ``-O1`` took
+1,215 s of processor (1,708 s of wall time at ``-j 4``, load 25 to 45), and
+one of its evaluation groups compiled for most of that time while the other
+three were done, because it holds the largest test coroutines
+(``spec_mem_ram_test`` alone is a C++ function of about 25,000 lines). These
+figures compare the levels on the filter's testbench and on the largest
+C++ file of ``tb_top``, each measured alone with ``ccache`` off while the
+machine was shared (load 25 to 48):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - ``tb_coh`` build, processor time
+     - ``filter_random``, processor time
+     - ``filter_sweep_traffic``, processor time
+     - ``Vtb_top_tb_top__68.cpp`` (7.9 MB), processor time
+   * - ``-O0``
+     - 68 s
+     - 3.20 s
+     - 1.80 s
+     - not measured
+   * - ``-Og``
+     - 86 s
+     - 1.18 s
+     - 0.55 s
+     - 23 s
+   * - ``-O1``
+     - 129 s
+     - 0.98 s
+     - 0.58 s
+     - 37 s
+
+``-Og`` builds ``tb_coh`` in two thirds of the processor time of ``-O1``
+and compiles the large ``tb_top`` file in 63% of it, while the two tests
+run as fast as at ``-O1`` within the noise of a shared machine (1.18 s and
+0.98 s, 0.55 s and 0.58 s). ``tb_trk`` built in 175 s of processor at
+``-Og``, against about 225 s at ``-O1`` in the previous run. The run time
+of the top-level tests at ``-Og`` has not been measured against ``-O1`` in
+this tree; the first ``make coverage`` at ``-Og`` gives it, test by test,
+against the times of the ``-O1`` run below.
 
 What is measured
 ----------------
@@ -400,6 +480,195 @@ partner, which sees only its own side of each link:
 ``cg_unmap`` sees only whether a masked write of the host to that index is
 in flight at the UNMAP. Whether the memory path holds its line lock at that
 moment is inside the block, and no cover point samples it.
+
+Shared-extent cover points
+--------------------------
+
+The shared-extent cover points come in three sets, one for each table of
+the specification (Interface specification, Shared extents). Each point is
+named after its row, and every one of them must be hit by a passing test of
+the run.
+
+The rows of the rule table are ``cover property`` statements at the end of
+``rtl/core/jpm_coh_rules.sv``. They read only the ports of the rule logic:
+the request at the head, the ways of its set as read, the fail-stopped hosts,
+``i_lost`` and the results. ``i_apply`` is high in the cycle in which a
+lookup applies the rules and its slice writes the set back with the result,
+and low for patrol lookups, so a lookup counts once and an idle cycle never
+counts. A row is taken by the request kind and by what the
+filter shows, as the table defines it: the entry of the line is the valid
+way whose tag matches, unless that way is evicting with no holder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Request at the head
+     - Filter shows
+   * - ``c_rd_req_no_entry``
+     - RD_REQ
+     - No entry
+   * - ``c_rd_req_sharers``
+     - RD_REQ
+     - Sharers only, or the requester E
+   * - ``c_rd_req_other_e``
+     - RD_REQ
+     - Another host E
+   * - ``c_rd_own_no_other``
+     - RD_OWN
+     - No entry, or the requester the only holder
+   * - ``c_rd_own_others``
+     - RD_OWN
+     - Other holders
+   * - ``c_write_no_entry``
+     - WR_FULL, WR_PART
+     - No entry
+   * - ``c_write_holders``
+     - WR_FULL, WR_PART
+     - Any holder
+   * - ``c_wb_owner``
+     - WB
+     - The requester E
+   * - ``c_wb_stale``
+     - WB
+     - Anything else
+   * - ``c_evict_first_holders``
+     - Eviction, first pass
+     - Holders in the reserved way
+   * - ``c_evict_first_empty``
+     - Eviction, first pass
+     - No holder in the reserved way
+   * - ``c_evict_second_install``
+     - Eviction, second pass
+     - The reserved way, waiting host live
+   * - ``c_evict_second_cancelled``
+     - Eviction, second pass
+     - The reserved way, waiting host fail-stopped
+   * - ``c_sweep_holder``
+     - Sweep
+     - The swept host among the holders
+   * - ``c_sweep_not_holder``
+     - Sweep
+     - The swept host not a holder
+   * - ``c_ungrant``
+     - A cancelled requester removing its grant
+     - Any
+   * - ``c_victim``
+     - Any, with a victim way taken
+     - Every way valid
+   * - ``c_set_full``
+     - Any, waiting outside the queue
+     - Every way evicting
+   * - ``c_lost``
+     - Any, with coherence lost
+     - Any
+   * - ``c_poison``
+     - Any, snooping a fail-stopped E holder
+     - That host E
+
+The rows of the error table are the group ``cg_coh_error`` of
+``jpm_tb_cover``. Each is sampled from what the testbench reads on the APB
+bus: the error records it pops, ``REASON`` of ``PORT_STATUS`` when a read
+first shows FAILED, and ``COH_STALE_WBS``. Where a code or a reason also
+has a cause outside shared extents, the point also needs the cause, which
+the testbench knows from its host link partner or its reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Row of the error table
+     - Sampled when
+   * - ``malformed_message``
+     - New message malformed, header bits 47:44
+     - ``REASON`` malformed, the last malformed flit of the host being one
+       of the shared-extent kinds (9 to 13)
+   * - ``class_c_credits``
+     - Class-C credit overrun or return
+     - ``REASON`` credits on a member's port
+   * - ``snoop_id``
+     - Answer with a snoop id not outstanding
+     - ``REASON`` snoop id
+   * - ``snoop_data_from_sharer``
+     - BI_RSP_DATA from a sharer
+     - ``REASON`` snoop data
+   * - ``snoop_timeout``
+     - Snoop unanswered past ``SNOOP_TIMEOUT``
+     - ``REASON`` snoop timeout
+   * - ``snoop_starved``
+     - BI_SNP waiting past ``STARVE_LIMIT``
+     - ``REASON`` starved on a member's port while its host holds its
+       class-C credits
+   * - ``poison_of_failed_holder``
+     - A lookup would snoop a fail-stopped E holder
+     - Record code 19 popped
+   * - ``member_fail_stop``
+     - A member's port fail-stops
+     - Any ``REASON`` on a member's port
+   * - ``requester_fail_stop``
+     - A requester's port fail-stops before its response is packed
+     - Any ``REASON`` on a member's port while its cache has requests
+       outstanding
+   * - ``stale_wb``
+     - WB from a host that the filter does not show E
+     - A read of ``COH_STALE_WBS`` above the last read of it
+   * - ``read_only_member``
+     - RD_OWN, WR_FULL, WR_PART or WB from a read-only member
+     - Record code 3 whose host line address lies in a shared extent of
+       that host
+   * - ``leaving_member``
+     - A request other than WB from a LEAVING member
+     - Record code 18 popped
+   * - ``filter_double_bit``
+     - Double-bit error in a filter way
+     - Record code 20 popped
+
+``cg_error_record`` and ``cg_port`` also have bins for the new codes (18, 19
+and 20) and reasons (12 snoop id, 13 snoop data, 14 snoop timeout).
+
+The races of the order rules are the group ``cg_coh_order``. They are taken
+at the falling clock edge from each host's cache model and from the
+coherence checker, which see the messages as they crossed the top's ports.
+A race is taken at the snoop answer that ends it, where the checker records
+the line, the host's state when the BI_SNP arrived and whether the answer
+carried data, and a request counts only when it crossed the pins before
+that answer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Case of the order rules
+     - Sampled when
+   * - ``hosts_on_one_line``
+     - Requests of several hosts to one line
+     - Two hosts have requests to one line at the pins with no response yet
+   * - ``response_then_snoop``
+     - RD_DATA or CPL, and a BI_SNP of the same line decided after it
+     - A host answers a snoop of a line within 16 cycles of taking the
+       response of its own request on that line
+   * - ``snoop_meets_own_read``
+     - A BI_SNP reaches a host while its own read of the line is
+       outstanding
+     - A host answers a snoop of a line while its read of that line, sent
+       before the answer, waits for RD_DATA
+   * - ``wb_meets_snoop``
+     - A WB crosses a BI_SNP of its line
+     - A host answers with data for a line it had given up with a WB
+   * - ``uncached_write_by_holder``
+     - An uncached write by a host that holds the line
+     - A host answers a snoop of a line while its uncached write of that
+       line, sent before the answer, waits for its CPL
+   * - ``answers_out_of_order``
+     - Snoops of one host, answered in any order
+     - A host's answer queue holds an answer that becomes ready before one
+       queued ahead of it
+   * - ``several_sharers``
+     - Holders of a line
+     - A read leaves two or more hosts holding one line S
+   * - ``leaving_member_snooped``
+     - Which hosts are snooped, LEAVING members included
+     - A host answers a snoop of a line of an extent it is leaving
 
 Exclusions
 ----------
@@ -547,7 +816,114 @@ Reset clears the counts, the stages and the queues together.
 Results
 -------
 
-The latest run was the ``make coverage`` of the 2-core CI run of commit
+No complete ``make coverage`` of this tree has run. The 8-core machine was
+shared at a load of 25 to 50 and at times had no memory to spare, so the
+measurement was taken in parts, each named here with what it covers:
+
+* A ``make coverage COVERAGE_JOBS=4`` at ``-O1`` with every build and
+  test of the previous tree, stopped after 45 minutes. It built ``tb_top``
+  (1,215 s of processor), ``tb_mem`` (379 s) and ``tb_common_fifo``, and 12
+  shared-extent top-level tests passed in it. Its times are the ``-O1``
+  reference for the figures below.
+* A ``make coverage COVERAGE_JOBS=4`` at ``-Og`` of the unit testbenches
+  alone (every top-level test left out with ``COVERAGE_OPTS``), with the
+  rule-table cover section. See Run time for its figures.
+* The new shared-extent tests and the tests that reach the error rows and
+  races, run in the simulator, which counts no covergroup bins. The cover
+  monitor therefore prints the rows and races it sampled at the end of each
+  test (``cover: shared-extent rows and races reached:``), and the table of
+  the shared-extent cover points below is taken from those lines.
+
+The line, branch and cover figures of the top-level testbench with the
+shared-extent cover points therefore remain to be measured by the first
+complete run.
+
+The unit run measured 2,836 of 2,839 lines (99.9%) and 1,762 of 1,779
+branches (99.0%) over the RTL files that the unit testbenches build, and hit
+all 34 of their cover points (the 20 of the rule table and 14 of the
+checkers). Every such file met the target of 90% on its own. These files
+were under 95% of their branches, each with one branch missed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+     - Missed
+   * - ``jpm_ltsm_monitor.sv``
+     - 9/9
+     - 13/14 (92.9%)
+     - line 82, ``else``
+   * - ``jpm_fifo.sv``
+     - 8/8
+     - 15/16 (93.8%)
+     - line 67, ``?:`` false arm
+   * - ``jpm_csr_errq.sv``
+     - 17/17
+     - 15/16 (93.8%)
+     - line 110, ``?:`` true arm
+
+The report lists ``jpm_top.sv``, ``jpm_port.sv`` and ``jpm_ltsm.sv`` as
+built into passing tests with no points in the data, and the package files
+as packages. ``jpm_ltsm.sv`` had 130 points in the previous run, so its
+listing should be checked in the first complete run. The report failed the run only because the 37 required points of
+``jpm_tb_cover.sv`` were missing, as they must be when ``tb_top`` is left
+out.
+
+The 20 points of the rule table were all hit in the unit run, where
+``filter_random`` alone reaches the 16 rows and the victim and full-set
+points, ``filter_dbe`` and ``filter_sweep_sec`` reach ``c_lost``, and
+``filter_fail_stop_victims`` and ``filter_sweep_traffic`` reach
+``c_poison``. The top-level testbench builds the same section into its four
+slices, which the unit run does not show. The classification logic of the
+section is counted with the lines and branches of ``jpm_coh_rules.sv``, and
+all of it was hit.
+
+The error rows and races were reached in the simulator by these tests, each
+of which passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Rows and races reached
+   * - ``cov_snoop_credits``
+     - ``class_c_credits``, ``member_fail_stop``
+   * - ``cov_snoop_starved``
+     - ``snoop_starved``, ``member_fail_stop``
+   * - ``cov_filter_double_bit``
+     - ``filter_double_bit``
+   * - ``cov_leaving_request``
+     - ``leaving_member``, ``leaving_member_snooped``
+   * - ``coh_misbehave``
+     - ``snoop_id``, ``snoop_data_from_sharer``, ``snoop_timeout``,
+       ``poison_of_failed_holder``, ``member_fail_stop``,
+       ``uncached_write_by_holder``
+   * - ``coh_readonly``
+     - ``read_only_member``
+   * - ``coh_wb_cross``
+     - ``stale_wb``, ``hosts_on_one_line``, ``wb_meets_snoop``
+   * - ``coh_snoop_read_wait``
+     - ``hosts_on_one_line``, ``response_then_snoop``,
+       ``snoop_meets_own_read``
+   * - ``coh_read_pair``
+     - ``hosts_on_one_line``, ``several_sharers``
+   * - ``coh_read_then_full``
+     - ``response_then_snoop``, ``uncached_write_by_holder``
+   * - ``coh_model_leave_snoop``
+     - ``leaving_member_snooped``
+   * - ``coh_malformed``
+     - ``malformed_message`` (kinds 9 to 13)
+   * - ``coh_snoop_timeout``
+     - ``snoop_timeout``, ``poison_of_failed_holder``, ``member_fail_stop``
+   * - ``coh_model_crash_queued``
+     - ``poison_of_failed_holder``, ``hosts_on_one_line``,
+       ``response_then_snoop``
+   * - ``coh_use_corrupt_data``
+     - ``stale_wb`` and every race, ``answers_out_of_order`` among them
+
+The run before this tree's changes was the ``make coverage`` of the 2-core CI run of commit
 ``62f0279``, in a clean clone. It ran 282 tests in 23 builds, and
 ``link_starve_one_s73`` failed as listed and was left out. It measured 1,908
 of 1,908 lines (100.0%) and 1,206 of 1,213 branches (99.4%), with the top at
@@ -824,6 +1200,50 @@ checker points of ``tb_mem`` hit and the three FIFO points excluded.
 Run time
 --------
 
+The unit testbenches at ``-Og`` were measured in one ``make coverage
+COVERAGE_JOBS=3`` with every top-level test left out (``--build-slots 2``,
+``ccache`` empty at the start, load 25 to 35 on the 8-core machine). It ran
+299 tests from 32 builds in 1,867 s of wall time, with 2,045 s of processor in
+the builds and 343 s in the tests, and all 299 passed. The same builds at
+``-O1`` took about 2,860 s in the previous run, and ``tb_mem`` alone went from
+379 s at ``-O1`` (measured in this tree) to 175 s. Leaving out the eleven
+builds that add no coverage saves a further 660 s of builds and 18 s of
+tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Previous run, processor time
+     - This tree, processor time
+   * - ``tb_top`` build
+     - 1,137 s at ``-O1``
+     - 1,215 s at ``-O1``, not measured at ``-Og``
+   * - Unit builds
+     - about 2,860 s in 32 builds at ``-O1``
+     - 2,045 s in 32 builds at ``-Og``, 1,385 s in the 21 kept
+   * - Unit tests
+     - about 130 s
+     - 343 s in 299 tests, 325 s in the 277 kept
+   * - Top-level tests
+     - about 4,970 s
+     - not measured in this tree
+   * - Whole run
+     - about 9,100 s, 2,269 s of wall time on 8 cores shared with
+       ``make test``
+     - not measured as a whole
+
+The top-level tests are now the bulk of the run. With them at the time of the
+previous run, and ``tb_top`` at ``-Og`` taking the 60% of its ``-O1`` time
+that the other testbenches show, the whole run needs about 7,400 s of
+processor, which is about 15 minutes on 8 idle cores. That is above the
+12 minutes the run should take. Which top-level tests reach no line, branch
+or cover point that the others reach has not been measured, because no
+complete run of ``tb_top`` under Verilator finished on the shared machine in
+this tree; the first complete run gives the data, test by test, to decide it.
+
+The figures below are those of the previous tree.
+
 The figures below come from one ``make coverage COVERAGE_JOBS=3`` run from
 clean, with one build at a time, while the 8-core machine was shared (load
 average 40 to 70):
@@ -873,3 +1293,10 @@ What was not run
 * ``mem_reassign``, ``mem_smoke_extent_1k`` and the shared-extent tests at
   reduced filter sizes, see Running it.
 * Toggle and expression coverage.
+* A complete ``make coverage`` of this tree, and so the top-level testbench
+  under Verilator with the shared-extent cover points, the new tests and
+  ``-Og``, see Results.
+* A measurement of which top-level tests add no line, branch or cover point,
+  see Run time.
+* A measurement of ``make coverage`` on 8 idle cores. The machine was shared
+  throughout.

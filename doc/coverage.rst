@@ -823,9 +823,9 @@ measurement was taken in parts, each named here with what it covers:
 * A ``make coverage COVERAGE_JOBS=4`` at ``-O1`` with every build and
   test of the previous tree, stopped after 45 minutes. It built ``tb_top``
   (1,215 s of processor), ``tb_mem`` (379 s) and ``tb_common_fifo``, and 12
-  shared-extent top-level tests passed in it. Its times are the ``-O1``
-  reference for the figures below.
-* A ``make coverage COVERAGE_JOBS=4`` at ``-Og`` of the unit testbenches
+  shared-extent top-level tests passed in it. Its build times are the
+  ``-O1`` reference in Run time.
+* A ``make coverage COVERAGE_JOBS=3`` at ``-Og`` of the unit testbenches
   alone (every top-level test left out with ``COVERAGE_OPTS``), with the
   rule-table cover section. See Run time for its figures.
 * The new shared-extent tests and the tests that reach the error rows and
@@ -880,6 +880,11 @@ slices, which the unit run does not show. The classification logic of the
 section is counted with the lines and branches of ``jpm_coh_rules.sv``, and
 all of it was hit.
 
+``cov_filter_clear`` goes on from ``cov_filter_double_bit`` until every
+member has left and the filter is cleared, and fails: the clear takes
+``INIT_DONE`` low and every link retrains, which the specification does not
+allow. It reaches no point that ``cov_filter_double_bit`` does not.
+
 The error rows and races were reached in the simulator by these tests, each
 of which passed:
 
@@ -889,7 +894,7 @@ of which passed:
    * - Test
      - Rows and races reached
    * - ``cov_snoop_credits``
-     - ``class_c_credits``, ``member_fail_stop``
+     - ``class_c_credits``, ``member_fail_stop``, ``requester_fail_stop``
    * - ``cov_snoop_starved``
      - ``snoop_starved``, ``member_fail_stop``
    * - ``cov_filter_double_bit``

@@ -754,6 +754,17 @@ valid entry, and what it decodes to depends on the layout of the SECDED
 code, which the specification does not give, so no test can take the
 expected response from the specification.
 
+Code 4 has one more cause in this version: a WB of a LEAVING read-write
+member once its leave has settled (Interface specification, Membership). The
+refusal starts within 200 cycles after the leave settles, and the End step
+follows as soon as the host holds no tracker on the extent. A stale WB's
+tracker lives for a few tens of cycles, so the window between the two closes
+unless WBs of the host keep a tracker on the extent at every cycle. The
+flood tests (``coh_leave_wb_flood`` and its seeds) keep four WBs in flight
+and saw no code 4, and a variant with slow memory writes saw it on one seed
+of three, so the bin stays excluded and the unit test ``dec_shared_leave_wb``
+checks the refusal at the decoder.
+
 The ``cover property`` statements of the checkers have no ``ignore_bins``,
 so such a point is excluded in ``dv/coverage/exclusions.txt`` with the kind
 ``cover``. Its line names the checker's source, the instance path and the

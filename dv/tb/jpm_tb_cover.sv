@@ -495,7 +495,9 @@ module jpm_tb_cover
       bins unmapped = {2};
       bins read_only = {3};
       // Left out, because the extent commands never leave a valid entry whose
-      // extent is not owned at that index (doc/coverage.rst, Exclusions)
+      // extent is not owned at that index, and the refused WB of a settled leave
+      // falls in a window that no test can open at will (doc/coverage.rst,
+      // Exclusions)
       ignore_bins not_owner = {4};
       bins table_double_bit = {5};
       bins memory_timeout = {6};

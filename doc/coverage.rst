@@ -102,6 +102,15 @@ shared-extent point, so a build, an instance or a group that drops out of
 the run fails it rather than shrinking the table. Every ``.sv`` file under
 ``rtl/`` is reported, whether or not ``rtl/jpm.f`` lists it.
 
+A cover point counts in each instance on its own, so every instance must hit
+it, except the points that ``dv/coverage/any_instance.txt`` lists with their
+reason. Such a point is reported once, as ``(any instance)``, and is a hole
+only when no instance hits it. The rows of the filter's rule table are listed
+there: the rules are the same logic in every slice, and the rows of
+evictions, victims and full sets need a set to fill, which the filter unit
+tests at two sets a slice reach, while the top-level tests at reduced filter
+sizes are left out of the run.
+
 A test that fails and is listed in ``dv/known_issues.list`` or in
 ``dv/coverage/known_issues.list`` is left out of the merge and named in the
 report, and does not fail the command. The second list holds the tests that

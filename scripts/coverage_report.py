@@ -56,6 +56,33 @@ def load_required(path):
     return required
 
 
+def load_any_instance(path):
+    """Cover points counted once over every instance, as (file glob, point pattern) pairs."""
+    merged = []
+    if not os.path.exists(path):
+        return merged
+    for number, line in enumerate(open(path), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split(" | ")]
+        if len(fields) != 3 or not fields[2]:
+            sys.exit(f"{path}:{number}: expected 'file-glob | point-pattern | reason'")
+        merged.append((fields[0], fields[1]))
+    return merged
+
+
+def merge_instances(cover, merged):
+    """Count each listed point once, hit when any instance of its module hits it."""
+    result = collections.OrderedDict()
+    for (path, line, name), count in cover.items():
+        instance, _, point = name.rpartition(".")
+        if any(fnmatch.fnmatch(path, files) and fnmatch.fnmatch(point, pattern) for files, pattern in merged):
+            name = "(any instance)." + point
+        result[(path, line, name)] = result.get((path, line, name), 0) + count
+    return result
+
+
 def load_exclusions(path):
     rules = []
     if not os.path.exists(path):
@@ -365,11 +392,12 @@ def write_report(out, rows, cover, rules, details, required=()):
 
 
 def report(merged, out_path, built=(), exclusions="dv/coverage/exclusions.txt", details=True,
-           required="dv/coverage/required.txt"):
+           required="dv/coverage/required.txt", any_instance="dv/coverage/any_instance.txt"):
     """Write the report of a merged data file; built lists the sources of passing builds."""
     rules = load_exclusions(os.path.join(ROOT, exclusions))
     needed = load_required(os.path.join(ROOT, required))
     rows, cover = summarize(read_points(merged), rtl_file_list(ROOT), rules, ROOT, set(built))
+    cover = merge_instances(cover, load_any_instance(os.path.join(ROOT, any_instance)))
     with open(out_path, "w") as out:
         return write_report(out, rows, cover, rules, details, needed)
 

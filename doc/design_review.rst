@@ -1061,8 +1061,9 @@ column names each test with its state.
      - A tracker whose snoops were decided before the error waits for their
        answers and writes their data as usual. Eviction and sweep trackers
        retire at their next lookup, which gets the ERROR.
-     - None. No test makes a double-bit error while an eviction's snoop is
-       out (README, Known issues)
+     - ``coh_lost_evict`` and its seeds: the eviction's snoop is answered
+       and its data written. The read that waits for the eviction gets its
+       ERROR late, so the test fails and is listed (README, Known issues)
    * - S40
      - A lookup decides a snoop of an exclusive holder, and the snoop waits
        for a class-C credit when a double-bit error is found. The text said
@@ -1071,8 +1072,8 @@ column names each test with its state.
      - High
      - Snoops that lookups decided before the error are sent, answered and
        their data written as usual. Only lookups after the error decide none.
-     - None. No test covers a snoop queued at the error (README, Known
-       issues)
+     - ``coh_lost_credit`` (snoop waiting for a class-C credit) and
+       ``coh_lost_snoop`` (snoop out), three seeds each
    * - S41
      - Host H fail-stops while its sweep tracker waits at the head of line
        L behind a read that snoops member D, whose port software has
@@ -1108,9 +1109,9 @@ column names each test with its state.
        always in flight, the leave and a second UNMAP end within 2,000
        cycles of the sweep, each WB's outcome checked against a model, and
        no refusal while a snoop of the host is held). ``coh_leave_wb_flood``
-       (four WBs always in flight) passed only on a tree without the snoop
-       answer of the leave query, where no WB is refused, and is still to be
-       run with it
+       (top level, four WBs always in flight, three seeds): the leave ends
+       and no WB is refused before the last snoop answer, but the End step
+       came before any WB was refused, so code 4 is not reached at the top
    * - S43
      - The last member H is LEAVING when a MAP with SHARED of host G is
        accepted. If G became a member only at the command's point in its
@@ -1145,10 +1146,8 @@ column names each test with its state.
        the usual rule.
      - ``dec_shared_lost_sweeps`` and ``dec_shared_lost_sweeps_s2`` (unit,
        one sweep running and two waiting when coherence is lost, and a
-       fail-stop while it is lost). In one run each, ``coh_lost_fail_stop``
-       did not finish within its time limit, and ``coh_lost_fail_queue``
-       failed because the first host's sweep poisoned its lines before the
-       testbench had noted its fail-stop and the second host never failed
+       fail-stop while it is lost), ``coh_lost_fail_stop`` and
+       ``coh_lost_fail_queue`` (top level, three seeds each)
    * - S46
      - A host that fail-stops during its own leave has two sweeps, and the
        restart text named one, so a restart between the two was undefined.
@@ -1195,7 +1194,7 @@ column names each test with its state.
      - The sentence now covers only the sweep. Snoops decided before the
        error still complete as the fail-stop row says, with poison. The RTL
        already did so.
-     - None at the unit level. The top-level test is not written yet
+     - None. No test was written for this case
    * - S50
      - A leave whose sweep is dropped when coherence is lost, or whose sweep
        runs on, had no stated outcome for its WBs, and a WB that reaches a

@@ -209,6 +209,7 @@ $(LAYOUT_BUILD)/$(1)/eq/verdict: $(call block_results,$(1))/6_final.v
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
 	  echo "hints: ['in/stages']"; \
+	  echo "threads: $(LAYOUT_THREADS)"; \
 	  echo "budget_wall_s: $(or $($(1)_EQ_BUDGET),1800)"; } > $(LAYOUT_BUILD)/$(1)/eq/job.yaml
 	cd $(LAYOUT_BUILD)/$(1)/eq && job="every state"; if [ -n "$($(1)_EQ_FROM_RESET)" ]; then \
 	    echo "pnr: $(1) is proved from reset only" > eq.log; status=2; \

@@ -674,11 +674,14 @@ where nothing is timed.
 
 The pin placer needs about 0.1 um of die edge for each pin, so the blocks
 with many pins for their area are placed at a lower core utilization than the
-50% of the others (``jpm_mem`` and ``jpm_trk_sweep`` 6%, ``jpm_trk`` 10%,
-``jpm_mem_port`` 12%, ``jpm_dec`` and the host decoders 20%,
-``jpm_trk_table`` 25%, ``jpm_msg`` and ``jpm_mem_wrsp`` 30%, ``jpm_ecc``
-35%). The top-level glue and the glue of a host port have a
-fixed die of 40 um by 40 um.
+50% of the others (``jpm_mem`` and ``jpm_trk_sweep`` 6%, ``jpm_trk``,
+``jpm_csr`` and the host decoders 7%, ``jpm_mem_port`` 12%, ``jpm_dec``
+14%, the snoop queues 15%, ``jpm_trk_table`` 20%, ``jpm_msg`` and
+``jpm_mem_wrsp`` 30%, ``jpm_ecc`` 35%, ``jpm_coh`` 40%). Where a block's
+pins do not fit, the pin placer stops with the die perimeter it needs
+(PPL-0024), and the utilization is lowered by the square of the ratio of the
+two perimeters, with some margin. The top-level glue and the glue of a host
+port have a fixed die of 40 um by 40 um.
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -27,7 +27,7 @@ RTL_F    = rtl/jpm.f
 TOP      = jpm_top
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS ?= lane,ltsm,frx,ftx,msg,dec,csr,scrub,trk,mem,ecc
+MUTANT_UNITS ?= lane,ltsm,frx,ftx,msg,dec,csr,scrub,trk,mem,ecc,coh
 
 .PHONY: all venv lint lint-verilator lint-slang test elab model mutants clean
 
@@ -54,7 +54,7 @@ $(PYTHON_READY): scripts/requirements.txt
 	touch $@
 
 test: cases
-	$(PYTHON) scripts/run_tests.py --sim "$(SIM)" --random-fmt "$(SIM_RANDOM_FMT)" --build $(BUILD)/test --jobs $(JOBS) \
+	$(PYTHON) scripts/run_tests.py --sim "$(SIM) $(SIM_TEST_OPTS)" --random-fmt "$(SIM_RANDOM_FMT)" --build $(BUILD)/test --jobs $(JOBS) \
 		--timeout $(TEST_TIMEOUT)
 
 elab:

@@ -97,6 +97,7 @@ module jpm_top
   logic [NUM_HOSTS-1:0] dec_sram_sec;
   logic dec_init_done;
   logic init_done;
+  logic init_held_r;
 
   // Extent commands
   logic cmd_valid;
@@ -221,6 +222,7 @@ module jpm_top
   logic [HOST_W-1:0] leave_query_host;
   shx_idx_t leave_query_shx;
   logic leave_busy;
+  logic leave_snooped;
   logic [NUM_HOSTS-1:0][5:0] snoops_out;
   logic [NUM_HOSTS-1:0] snoop_sent;
   logic [NUM_HOSTS-1:0] snoop_data;
@@ -344,6 +346,7 @@ module jpm_top
       .o_coh_clear      (coh_clear),
       .o_shx            (shx),
       .o_shx_used       (shx_used),
+      .i_port_enable    (cfg.port_enable),
       .i_fail_stop      (fail_stop),
       .o_sweep_valid    (sweep_valid),
       .o_sweep_host     (sweep_host),
@@ -355,12 +358,23 @@ module jpm_top
       .o_leave_query_valid(leave_query_valid),
       .o_leave_query_host(leave_query_host),
       .o_leave_query_shx(leave_query_shx),
-      .i_leave_busy     (leave_busy)
+      .i_leave_busy     (leave_busy),
+      .i_leave_snooped  (leave_snooped)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Enable the ports once the extent tables and the filter are both written
-  assign init_done = dec_init_done && !coh_clearing;
+  // Enable the ports once the extent tables and the filter are both written after reset.
+  // The clear that follows lost coherence writes the filter again and must not take the
+  // ports down, so the first completion is held.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_held_r <= 1'b0;
+    end else if (dec_init_done && !coh_clearing) begin
+      init_held_r <= 1'b1;
+    end
+  end
+
+  assign init_done = init_held_r || (dec_init_done && !coh_clearing);
 
   // Sweep entries, jpm_coh to the sweep trackers
   logic                      swe_valid;
@@ -423,6 +437,7 @@ module jpm_top
       .i_leave_query_host (leave_query_host),
       .i_leave_query_shx  (leave_query_shx),
       .o_leave_busy       (leave_busy),
+      .o_leave_snooped    (leave_snooped),
       .o_stale_wb         (stale_wb),
       .o_evict_taken      (evict_taken),
       .o_err_valid_glob   (trk_glob_err_valid),

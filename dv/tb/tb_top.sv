@@ -100,6 +100,17 @@ module tb_top #(
 
   always #1 clk = !clk;
 
+`ifdef VERILATOR
+  // Hand the reset to the DUT at the falling edge. Tests drive rst_n from
+  // their tasks, and Verilator evaluates every comb block that reads a signal
+  // written by a task once more at each clock edge. Every rising edge still
+  // sees the reset that the test set after the edge before. The other
+  // simulator keeps the direct connection, because a further process there
+  // moves the random seeds of all the others.
+  logic dut_rst_n = 0;
+  always @(negedge clk) dut_rst_n <= rst_n;
+`endif
+
   jpm_top #(
       .EXTENT_LOG2(EXTENT_LOG2),
       .DEVICE_LOG2(DEVICE_LOG2),
@@ -107,7 +118,11 @@ module tb_top #(
       .FILTER_WAYS(FILTER_WAYS)
   ) u_dut (
       .i_clk         (clk),
+`ifdef VERILATOR
+      .i_rst_n       (dut_rst_n),
+`else
       .i_rst_n       (rst_n),
+`endif
       .i_rx_data     (rx_data),
       .i_rx_valid    (rx_valid),
       .i_rx_phy_ready(rx_phy_ready),
@@ -905,6 +920,8 @@ module tb_top #(
   // Directed shared-extent tests and figures
   `include "tests_coh.svh"
   `include "tests_coh_leave.svh"
+  `include "tests_coh_lost.svh"
+  `include "tests_cov.svh"
 
   initial begin
     string name;
@@ -928,6 +945,7 @@ module tb_top #(
     if (!handled) run_coh_use_test(name, handled);
     if (!handled) run_coh_test(name, handled);
     if (!handled) run_coh_leave_test(name, handled);
+    if (!handled) run_cov_test(name, handled);
     if (!handled) fail($sformatf("no test named %s", name));
     finish_test();
   end

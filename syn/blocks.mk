@@ -189,6 +189,13 @@ jpm_msg_POST_PDN = syn/macro_pin_guard.tcl
 # ingress register file was left 0.1 ps short of hold at the fast corner.
 jpm_msg_HOLD_MARGIN = 10
 
+# Keep the same margin at the repairs of jpm_mem_port
+#
+# Without it, four flops of the read return buffer's free-slot register
+# (u_rrb.free_slot_r) were left up to 1.5 ps short of hold after routing at
+# the slow corner, and 2.3 ps at the fast corner.
+jpm_mem_port_HOLD_MARGIN = 10
+
 # Prove jpm_lane from reset, with its unreset registers chosen after the reset
 #
 # From every start state the checker finds no relation between the registers,

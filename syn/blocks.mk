@@ -206,6 +206,12 @@ jpm_lane_EQ_FROM_RESET = 1
 jpm_lane_EQ_UNSET      = chosen_after_reset
 jpm_lane_EQ_BUDGET     = 3600
 
+# Prove jpm_dec from reset
+#
+# From every start state the checker left four points undecided after its 30
+# minutes (o_coh_clear among them, 1,751 gates over 68 inputs and registers).
+jpm_dec_EQ_FROM_RESET = 1
+
 # Reach the register file pins of jpm_mem_port and jpm_mem_wrsp along M4, as
 # in jpm_msg, whose macros they are
 #

@@ -1223,6 +1223,17 @@ its own synthesis as hints.
        inside. Cut out as a block of its own, that path was proved alone,
        but the checker found no relation between the registers of the rest
        from every start state and ran out of its 30 minutes from reset.
+   * - ``jpm_dec``
+     - From reset only. With the leave and the shared-extent table, the
+       checker left four points undecided from every start state after its
+       30 minutes (``o_coh_clear`` among them, 1,751 gates over 68 inputs and
+       registers).
+   * - ``jpm_trk``
+     - With the coherence step, the lookup queues, the eviction queue, the
+       error queue and the release lists are cut out as well
+       (``jpm_trk_look``, ``jpm_trk_evq``, ``jpm_trk_errq``,
+       ``jpm_trk_list``), to bring the block under 40,000 cells. Each is
+       proved from every start state.
 
 On ``jpm_top`` the check was seen to fail when one AND gate of the routed
 part was changed into an OR gate.

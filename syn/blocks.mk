@@ -196,6 +196,12 @@ jpm_msg_HOLD_MARGIN = 10
 # the slow corner, and 2.3 ps at the fast corner.
 jpm_mem_port_HOLD_MARGIN = 10
 
+# Keep the same margin at the repairs of jpm_trk
+#
+# Without it, routing left the tracker 5.0 ps short of hold at the slow corner
+# on the RTL with the leave's snoop output.
+jpm_trk_HOLD_MARGIN = 10
+
 # Prove jpm_lane from reset, with its unreset registers chosen after the reset
 #
 # From every start state the checker finds no relation between the registers,

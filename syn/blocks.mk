@@ -212,6 +212,14 @@ jpm_lane_EQ_FROM_RESET = 1
 jpm_lane_EQ_UNSET      = chosen_after_reset
 jpm_lane_EQ_BUDGET     = 3600
 
+# Prove jpm_msg from reset, with its unreset registers chosen after the reset
+#
+# With the packer cut out, the checker found no answer from every start state,
+# and from reset it guessed a pairing of the registers under which the write
+# enable of the write data buffer differed.
+jpm_msg_EQ_FROM_RESET = 1
+jpm_msg_EQ_UNSET      = chosen_after_reset
+
 # Prove jpm_dec from reset
 #
 # From every start state the checker left four points undecided after its 30

@@ -212,13 +212,13 @@ jpm_lane_EQ_FROM_RESET = 1
 jpm_lane_EQ_UNSET      = chosen_after_reset
 jpm_lane_EQ_BUDGET     = 3600
 
-# Prove jpm_msg from reset, with its unreset registers chosen after the reset
+# Prove jpm_msg on one flat module rebuilt from the routed part and the packer
 #
-# With the packer cut out, the checker found no answer from every start state,
-# and from reset it guessed a pairing of the registers under which the write
-# enable of the write data buffer differed.
-jpm_msg_EQ_FROM_RESET = 1
-jpm_msg_EQ_UNSET      = chosen_after_reset
+# With the part as an instance of its own, the checker paired none of the 14
+# register file macros by name and found no answer, from every start state nor
+# from reset, while the synthesized netlist before the cut was proved equal.
+# Flat, the macros keep the names they have in the RTL.
+jpm_msg_EQ_FLAT = 1
 
 # Prove jpm_dec from reset
 #

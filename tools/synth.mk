@@ -184,7 +184,7 @@ recheck-$(1): $(LAYOUT_BUILD)/$(1)/settings $(LAYOUT_BUILD)/lib/.done
 	fi
 
 # Prove the routed block equal to its RTL
-$(LAYOUT_BUILD)/$(1)/eq/verdict: $(call block_results,$(1))/6_final.v
+$(LAYOUT_BUILD)/$(1)/eq/verdict: $(call block_results,$(1))/6_final.v $(if $($(1)_EQ_FLAT),syn/flatten_part.py) | $(PYTHON_READY)
 	@echo "pnr: proving the routed $(1) equal to its RTL, log in $(LAYOUT_BUILD)/$(1)/eq/eq.log"
 	rm -rf $(LAYOUT_BUILD)/$(1)/eq && mkdir -p $(LAYOUT_BUILD)/$(1)/eq/in/lib
 	cp $(foreach lib,$(CELL_LIBS) $(MACRO_LIBS),$(LAYOUT_BUILD)/lib/$(lib).lib) $(LAYOUT_BUILD)/$(1)/eq/in/lib/
@@ -195,10 +195,12 @@ $(LAYOUT_BUILD)/$(1)/eq/verdict: $(call block_results,$(1))/6_final.v
 	  -o $(LAYOUT_BUILD)/$(1)/eq/in/ref.v --findings $(LAYOUT_BUILD)/$(1)/eq/in/ref.found -f rtl/jpm.f
 	cp $$< $(LAYOUT_BUILD)/$(1)/eq/in/net.v
 	$(if $($(1)_CUT),cp $(LAYOUT_BUILD)/$(1)/net/whole.v $(LAYOUT_BUILD)/$(1)/eq/in/whole.v)
+	$(if $($(1)_EQ_FLAT),$(PYTHON) syn/flatten_part.py --whole $(LAYOUT_BUILD)/$(1)/net/whole.v --part $$< \
+	  --top $(call block_module,$(1)) -o $(LAYOUT_BUILD)/$(1)/eq/in/flat.v)
 	cp -r $(LAYOUT_BUILD)/$(1)/synth/stages $(LAYOUT_BUILD)/$(1)/eq/in/stages
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - [$(if $($(1)_CUT),'in/whole.v'$(comma) )'in/net.v', 'in/ref.v.boxes']"; \
+	  echo "  - [$(if $($(1)_EQ_FLAT),'in/flat.v',$(if $($(1)_CUT),'in/whole.v'$(comma) )'in/net.v'), 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(call block_module,$(1))'"; \
 	  echo "verilog_design2_top: '$(call block_module,$(1))'"; \
 	  printf "liberty_files: ["; sep=""; \

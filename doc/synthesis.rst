@@ -1223,6 +1223,15 @@ its own synthesis as hints.
        inside. Cut out as a block of its own, that path was proved alone,
        but the checker found no relation between the registers of the rest
        from every start state and ran out of its 30 minutes from reset.
+   * - ``jpm_msg``
+     - On a flat rebuild (``BLOCK_EQ_FLAT``, ``syn/flatten_part.py``), from
+       every start state. With the packer cut out and the routed part read
+       as an instance of its own, the checker paired none of the 14 register
+       file macros by name and found no answer, from every start state nor
+       from reset, while the synthesized netlist before the cut was proved
+       equal. The flat rebuild writes the cells of the routed part into the
+       block itself, in place of its instance, so the macros keep the names
+       they have in the RTL.
    * - ``jpm_dec``
      - From reset only. With the leave and the shared-extent table, the
        checker left four points undecided from every start state after its
@@ -1242,8 +1251,10 @@ Netlist simulation
 ------------------
 
 The synthesized ``jpm_top`` is simulated at the testbench's reduced size
-(``EXTENT_LOG2 = 12``, ``DEVICE_LOG2 = 23``), because the top-level
-testbench and its model are built for that size. The netlist runs with the
+(``EXTENT_LOG2 = 12``, ``DEVICE_LOG2 = 23``, with the filter at its full 512
+sets and 8 ways), because the top-level testbench and its model are built
+for that size. The testbench sets all four sizes by parameter, so the
+netlist declares them, unused, in its header. The netlist runs with the
 ASAP7 cell models without timing and the behavioral RAM macro models of the
 unit tests, and every register starts unknown.
 
@@ -1270,8 +1281,9 @@ test, because the flips reach into the RAM models of the RTL. The other tasks
 and functions of the specification tests, which the gap and link tests share,
 are compiled as they are.
 
-The results below were measured on commit ``ce6141a``, the final RTL and
-that of the latest whole-block run above. The netlist simulated has 1,740,041
+The results below were measured on commit ``ce6141a``, the RTL of version
+1.0. Neither target was run on the RTL of version 1.1 (see `What was not
+run`_). The netlist simulated has 1,740,041
 cells and 268,451 flops, and its synthesis took 7 minutes on four threads
 with the build cache, peaking at 8.5 GB.
 
@@ -1294,8 +1306,13 @@ with the build cache, peaking at 8.5 GB.
 What was not run
 ----------------
 
-* ``make sim-netlist`` ran ``mem_smoke`` only. The other top-level tests,
-  the specification tests among them, were not run on the netlist.
+* ``make sim-netlist`` and ``make sim-netlist-reset`` were not run on the
+  RTL of version 1.1. The synthesis of the netlist at the testbench's size
+  needs about 9 GB. On the shared machine it was killed once by the kernel
+  (out of memory) and then not run again, so as not to take the memory of
+  the test runs of the same tree. The header that declares the filter sizes
+  was checked on a one-line stand-in of the netlist only. On the RTL of
+  version 1.0, ``make sim-netlist`` ran ``mem_smoke`` only.
 * ``make synth-units`` was not run again after the tracker changes of
   ``jpm_trk_ready``, ``jpm_trk_pick`` and ``jpm_trk_rsp``, nor after the
   change of the flit unpacker. The layout blocks that hold them were laid
@@ -1304,5 +1321,12 @@ What was not run
   are the router's own.
 * The top-level assembly of the blocks was not laid out, so the wires between
   blocks and the nets that only pass through a level are not in any layout.
-* The decoder, the tracker and its table were laid out at reduced sizes only,
-  and the full-size ready lists (400-way) were not laid out.
+* The decoder, the tracker and its table were laid out at reduced sizes only
+  (128 extents, and 16 host and 8 internal trackers), and the full-size
+  ready lists (416-way) were not laid out.
+* One memory port layout (``PORT`` = 0) stands for all four, as in version
+  1.0. ``PORT`` sets only the port number in the address of the port's
+  error records.
+* The layout of each block times its ports against budgets, so paths between
+  blocks are not checked by any layout. The whole block misses the clock by
+  the synthesis estimate on such a path (see `Layout results`_).

@@ -220,11 +220,13 @@ jpm_lane_EQ_BUDGET     = 3600
 # Flat, the macros keep the names they have in the RTL.
 jpm_msg_EQ_FLAT = 1
 
-# Prove jpm_dec from reset
+# Prove jpm_dec on a flat rebuild, as jpm_msg
 #
-# From every start state the checker left four points undecided after its 30
-# minutes (o_coh_clear among them, 1,751 gates over 68 inputs and registers).
-jpm_dec_EQ_FROM_RESET = 1
+# With the part as an instance of its own, the checker left four points
+# undecided from every start state after its 30 minutes (o_coh_clear among
+# them, 1,751 gates over 68 inputs and registers), and found no relation
+# between the registers from reset.
+jpm_dec_EQ_FLAT = 1
 
 # Reach the register file pins of jpm_mem_port and jpm_mem_wrsp along M4, as
 # in jpm_msg, whose macros they are

@@ -1233,10 +1233,12 @@ its own synthesis as hints.
        block itself, in place of its instance, so the macros keep the names
        they have in the RTL.
    * - ``jpm_dec``
-     - From reset only. With the leave and the shared-extent table, the
-       checker left four points undecided from every start state after its
-       30 minutes (``o_coh_clear`` among them, 1,751 gates over 68 inputs and
-       registers).
+     - On a flat rebuild, from every start state. With the routed part read
+       as an instance of its own, the checker left four points undecided from
+       every start state after its 30 minutes (``o_coh_clear`` among them,
+       1,751 gates over 68 inputs and registers), and found no relation
+       between the registers from reset in another 30 minutes. Flat, the
+       proof took under a minute.
    * - ``jpm_trk``
      - With the coherence step, the lookup queues, the eviction queue, the
        error queue and the release lists are cut out as well

@@ -202,15 +202,13 @@ jpm_mem_port_HOLD_MARGIN = 10
 # on the RTL with the leave's snoop output.
 jpm_trk_HOLD_MARGIN = 10
 
-# Prove jpm_lane from reset, with its unreset registers chosen after the reset
+# Prove jpm_lane on a flat rebuild, as jpm_msg
 #
-# From every start state the checker finds no relation between the registers,
-# and from reset it needs the data registers of the lane receivers (which have
-# no reset) to be picked after the reset is seen, and more time than the
-# default budget on a loaded machine.
-jpm_lane_EQ_FROM_RESET = 1
-jpm_lane_EQ_UNSET      = chosen_after_reset
-jpm_lane_EQ_BUDGET     = 3600
+# With the routed part as an instance of its own, the checker found no
+# relation between the registers from every start state, and needed its
+# was proved from reset only, with its unreset receiver windows chosen after
+# the reset.
+jpm_lane_EQ_FLAT = 1
 
 # Prove jpm_msg on one flat module rebuilt from the routed part and the packer
 #

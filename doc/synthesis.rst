@@ -1192,6 +1192,12 @@ fails the block.
 
 A cut block is proved with its children as boxes, and each child is proved in
 its own block, so together the proofs cover every module that was laid out.
+The netlist side of a cut block is read as the block rebuilt around an
+instance of its routed part (``whole.v``), or, for the blocks with
+``BLOCK_EQ_FLAT``, as one flat module in which ``syn/flatten_part.py`` has
+written the cells of the routed part in place of that instance. The flat
+form keeps the names of the RTL for the part's registers and macros, which
+the checker pairs by name.
 Where the checker found no answer on a block, the block was made smaller by
 cutting more children out, or the proof was taken from reset, as listed
 below. Every other block is proved from every start state, with the stages of
@@ -1214,10 +1220,10 @@ its own synthesis as hints.
        answer in two attempts. Each of the three is now proved from every
        start state.
    * - ``jpm_lane``
-     - From reset only, with its unreset data registers (the windows of the
-       lane receivers) chosen after the reset is seen, and a budget of one
-       hour. From every start state the checker finds no relation between
-       the registers.
+     - On a flat rebuild, from every start state. With the routed part read
+       as an instance of its own, the checker found no relation between the
+       registers from every start state, and the block was proved from reset
+       only, with its unreset receiver windows chosen after the reset.
    * - ``jpm_mem_port``
      - From every start state, with the write data path (``jpm_mem_wdata``)
        inside. Cut out as a block of its own, that path was proved alone,

@@ -205,9 +205,9 @@ jpm_trk_HOLD_MARGIN = 10
 # Prove jpm_lane on a flat rebuild, as jpm_msg
 #
 # With the routed part as an instance of its own, the checker found no
-# relation between the registers from every start state, and needed its
-# was proved from reset only, with its unreset receiver windows chosen after
-# the reset.
+# relation between the registers from every start state, and the block was
+# proved from reset only, with its unreset receiver windows chosen after the
+# reset.
 jpm_lane_EQ_FLAT = 1
 
 # Prove jpm_msg on one flat module rebuilt from the routed part and the packer

@@ -1253,7 +1253,9 @@ its own synthesis as hints.
        proved from every start state.
 
 On ``jpm_top`` the check was seen to fail when one AND gate of the routed
-part was changed into an OR gate.
+part was changed into an OR gate. The same change in one gate made the
+checker report a difference (exit 1) on ``jpm_trk_look``, read in the cut
+form, and on ``jpm_dec``, read as a flat rebuild.
 
 Netlist simulation
 ------------------

@@ -196,6 +196,13 @@ jpm_msg_HOLD_MARGIN = 10
 # the slow corner, and 2.3 ps at the fast corner.
 jpm_mem_port_HOLD_MARGIN = 10
 
+# Prove jpm_mem_port on a flat rebuild, as jpm_msg
+#
+# With the routed part as an instance of its own, the checker found no
+# relation between the registers from every start state on the RTL of this
+# round.
+jpm_mem_port_EQ_FLAT = 1
+
 # Keep the same margin at the repairs of jpm_trk
 #
 # Without it, routing left the tracker 5.0 ps short of hold at the slow corner

@@ -844,23 +844,41 @@ port have a fixed die of 40 um by 40 um.
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below come from one ``make pnr`` in an empty build folder on
-commit ``ce6141a``, which holds the final RTL, three blocks at a time with
-two threads each (``LAYOUT_JOBS=3 LAYOUT_THREADS=2``), read back by its own
-``make pnr-check``. Every block met every figure at its first attempt, and
-the run took 42 minutes on 8 cores that it shared with test runs. The
-synthesis column is the estimate of synthesis for the block with its
-children boxed. The layout columns are the worst slack of each check at each
-corner after detailed routing and fill, with parasitics extracted from the
-routed wires. The DRC column is the router's count of violations, and a net
-counts as routed when it has wires. The cells are those of the part that is
-laid out, without the cut children.
+The blocks were laid out in two passes and read back by one ``make
+pnr-check``. A first pass ran on commit ``7e40068``, whose RTL was last
+changed in ``4f5e824``, and cleared the flow for the new blocks. The final pass ran on the RTL of commit ``8cd00ed``, the
+final RTL of version 1.1. Between the two, ``git diff 4f5e824 8cd00ed --
+rtl`` changes ``jpm_coh_rules.sv``, ``jpm_coh_slice.sv``, ``jpm_csr.sv``,
+``jpm_csr_regs.sv``, ``jpm_dec.sv``, ``jpm_dec_host.sv``, ``jpm_msg_rx.sv``,
+``jpm_msg_tx.sv``, ``jpm_trk.sv``, ``jpm_trk_ready.sv``,
+``jpm_trk_sweep.sv``, ``jpm_trk_table.sv`` and ``jpm_top.sv``, and no
+package. In the final pass every laid-out block that holds one of these
+files, or boxes a block that does, was synthesized again with ``make
+recheck-BLOCK``. ``jpm_coh``, ``jpm_coh_slice0`` and ``jpm_trk_table`` gave
+the same netlist byte for byte, so their layouts were kept and proved again
+against the final RTL. The others were laid out again from the final RTL, as
+were the blocks not laid out in the first pass. ``jpm_lane`` kept its
+first-pass layout in the same way and was proved on the final RTL.
+
+The RTL column gives the RTL commit of each row. A row at ``4f5e824`` is of
+a block none of whose files changed, so its layout and its proof hold for
+the final RTL as they are. A row at ``8cd00ed`` was laid out, or kept and
+proved again, on the final RTL. The passes ran at most three blocks at a
+time with one or two threads each, on a machine shared with test and
+synthesis runs. The synthesis column is the estimate of synthesis for the
+block with its children boxed. The layout columns are the worst slack of
+each check at each corner after detailed routing and fill, with parasitics
+extracted from the routed wires. The area is the placed area of cells and
+macros. The DRC column is the router's count of violations, and a net counts
+as routed when it has wires. The cells are those of the part that is laid
+out, without the cut children. A dash marks a figure that was not measured.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
      - Cells
+     - Area (um\ :sup:`2`)
      - Synthesis (ps)
      - WC setup (ps)
      - WC hold (ps)
@@ -868,9 +886,11 @@ laid out, without the cut children.
      - BC hold (ps)
      - DRC
      - Routed nets
+     - RTL
      - Equivalence
    * - ``jpm_lane``
      - 35,627
+     - 4,980
      - 6
      - 317.2
      - 38.8
@@ -878,89 +898,167 @@ laid out, without the cut children.
      - 23.1
      - 0
      - 40,036 of 40,036
-     - equal from reset
+     - ``8cd00ed`` (laid out at ``4f5e824``)
+     - equal
    * - ``jpm_msg``
-     - 35,127
-     - 35
-     - 175.8
-     - 26.7
-     - 486.9
-     - 8.6
+     - 26,481
+     - 8,244
+     - 10
+     - 261.5
+     - 35.5
+     - 670.5
+     - 10.3
      - 0
-     - 46,644 of 46,644
+     - 35,540 of 35,540
+     - ``8cd00ed``
+     - equal
+   * - ``jpm_msg_tx``
+     - 28,743
+     - 4,586
+     - 16
+     - 110.6
+     - 53.6
+     - 454.3
+     - 20.8
+     - 0
+     - 33,698 of 33,698
+     - ``8cd00ed``
      - equal
    * - ``jpm_csr``
-     - 31,690
-     - 2
-     - 538.4
-     - 13.7
-     - 842.4
-     - 16.6
+     - 14,415
+     - 2,579
+     - 68
+     - 320.2
+     - 8.6
+     - 447.5
+     - 11.8
      - 0
-     - 37,801 of 37,801
+     - 27,716 of 27,716
+     - ``8cd00ed``
      - equal
    * - ``jpm_ftx``
-     - 26,666
-     - 10
-     - 300.8
-     - 37.6
-     - 629.2
-     - 10.2
+     - 26,886
+     - 13,131
+     - 41
+     - 306.6
+     - 36.0
+     - 635.3
+     - 10.4
      - 0
-     - 37,094 of 37,094
+     - 36,672 of 36,672
+     - ``4f5e824``
      - equal
    * - ``jpm_dec``
-     - 21,178
-     - 193
-     - 570.2
-     - 59.2
-     - 685.7
-     - 31.6
+     - 30,624
+     - 5,238
+     - 3
+     - 234.6
+     - 55.7
+     - 551.2
+     - 17.6
      - 0
-     - 27,926 of 27,926
+     - 41,055 of 41,055
+     - ``8cd00ed``
      - equal
    * - ``jpm_mem_port``
-     - 36,207
-     - 42
-     - 82.2
-     - 15.4
-     - 429.5
-     - 12.2
+     - 36,017
+     - 9,207
+     - 50
+     - 72.6
+     - 1.1
+     - 427.0
+     - 1.2
      - 0
-     - 54,280 of 54,280
+     - 54,087 of 54,087
+     - ``8cd00ed``
      - equal
    * - ``jpm_frx``
-     - 19,433
-     - 26
-     - 324.2
-     - 51.2
-     - 884.4
-     - 26.3
+     - 19,487
+     - 3,329
+     - 9
+     - 308.0
+     - 52.0
+     - 877.2
+     - 27.4
      - 0
-     - 24,244 of 24,244
+     - 24,191 of 24,191
+     - ``8cd00ed``
+     - equal
+   * - ``jpm_coh_slice0``
+     - 9,747
+     - 7,257
+     - 3
+     - 498.9
+     - 52.7
+     - 640.8
+     - 24.2
+     - 0
+     - 13,487 of 13,487
+     - ``8cd00ed`` (laid out at ``4f5e824``)
+     - equal
+   * - ``jpm_coh_slice1``
+     - 9,747
+     - 7,269
+     - 3
+     - 514.3
+     - 53.6
+     - 643.5
+     - 22.4
+     - 0
+     - 13,674 of 13,674
+     - ``8cd00ed``
+     - equal
+   * - ``jpm_coh_slice2``
+     - 9,747
+     - 7,286
+     - 3
+     - 510.9
+     - 57.0
+     - 644.7
+     - 17.6
+     - 0
+     - 13,823 of 13,823
+     - ``8cd00ed``
+     - equal
+   * - ``jpm_coh_slice3``
+     - 9,747
+     - 7,266
+     - 3
+     - 421.6
+     - 52.4
+     - 644.0
+     - 24.3
+     - 0
+     - 13,609 of 13,609
+     - ``8cd00ed``
      - equal
    * - ``jpm_trk_table``
-     - 14,581
-     - 8
-     - 705.1
-     - 10.1
-     - 1063.4
-     - 12.6
+     - 19,472
+     - 3,122
+     - 7
+     - 379.5
+     - 13.9
+     - 911.2
+     - 14.4
      - 0
-     - 20,421 of 20,421
+     - 27,239 of 27,239
+     - ``8cd00ed`` (laid out at ``4f5e824``)
      - equal
    * - ``jpm_trk``
-     - 13,886
-     - -29
-     - 179.0
-     - 15.0
-     - 487.8
-     - 16.6
+     - 27,602
+     - 5,333
+     - -49
+     - 38.8
+     - 2.7
+     - 388.1
+     - 8.7
      - 0
-     - 25,203 of 25,203
+     - 50,193 of 50,193
+     - ``8cd00ed``
      - equal
    * - ``jpm_ecc``
      - 13,368
+     - 2,436
      - 38
      - 652.5
      - 18.3
@@ -968,9 +1066,11 @@ laid out, without the cut children.
      - 12.9
      - 0
      - 18,667 of 18,667
+     - ``8cd00ed``
      - equal
    * - ``jpm_mem_wrsp``
      - 16,685
+     - 2,790
      - 35
      - 612.7
      - 43.4
@@ -978,49 +1078,119 @@ laid out, without the cut children.
      - 17.2
      - 0
      - 17,690 of 17,690
+     - ``8cd00ed``
      - equal
    * - ``jpm_trk_ready``
-     - 11,111
-     - 3
-     - 86.3
-     - 50.3
-     - 440.7
-     - 16.3
+     - 11,091
+     - 1,835
      - 0
-     - 13,732 of 13,732
+     - 91.0
+     - 47.6
+     - 447.1
+     - 15.2
+     - 0
+     - 13,771 of 13,771
+     - ``8cd00ed``
      - equal
    * - ``jpm_scrub``
-     - 10,825
+     - 11,033
+     - 1,656
      - 19
-     - 237.6
-     - 16.7
-     - 858.3
+     - 268.8
+     - 14.9
+     - 862.3
      - 16.3
      - 0
-     - 12,980 of 12,980
+     - 13,564 of 13,564
+     - ``8cd00ed``
      - equal
    * - ``jpm_trk_check``
-     - 9,547
-     - 272
-     - 416.3
-     - 34.2
-     - 611.0
-     - 26.2
+     - 8,525
+     - 1,167
+     - 254
+     - 440.6
+     - 31.7
+     - 621.8
+     - 24.4
      - 0
-     - 13,084 of 13,084
+     - 11,644 of 11,644
+     - ``4f5e824``
+     - equal
+   * - ``jpm_coh``
+     - 1,856
+     - 330
+     - 5
+     - 258.1
+     - 51.1
+     - 533.2
+     - 27.8
+     - 0
+     - 3,861 of 3,861
+     - ``8cd00ed`` (laid out at ``4f5e824``)
+     - equal
+   * - ``jpm_coh_snoop0``
+     - 8,549
+     - 2,500
+     - 16
+     - 80.2
+     - 67.7
+     - 437.7
+     - 21.0
+     - 0
+     - 13,389 of 13,389
+     - ``4f5e824``
+     - equal
+   * - ``jpm_coh_snoop1``
+     - 8,549
+     - 2,500
+     - 16
+     - 88.3
+     - 68.1
+     - 434.4
+     - 12.9
+     - 0
+     - 13,328 of 13,328
+     - ``8cd00ed``
+     - equal
+   * - ``jpm_coh_snoop2``
+     - 8,549
+     - 2,494
+     - 16
+     - 81.8
+     - 69.3
+     - 439.1
+     - 13.7
+     - 0
+     - 13,338 of 13,338
+     - ``8cd00ed``
+     - equal
+   * - ``jpm_coh_snoop3``
+     - 8,549
+     - 2,493
+     - 16
+     - 88.1
+     - 68.1
+     - 441.6
+     - 19.6
+     - 0
+     - 13,318 of 13,318
+     - ``8cd00ed``
      - equal
    * - ``jpm_mem``
-     - 8,953
-     - 15
-     - 187.2
-     - 43.4
-     - 494.5
-     - 20.9
+     - 8,957
+     - 1,742
+     - 16
+     - 186.6
+     - 18.0
+     - 490.4
+     - 19.9
      - 0
-     - 16,149 of 16,149
+     - 16,099 of 16,099
+     - ``8cd00ed``
      - equal
    * - ``jpm_mem_idlist``
      - 7,710
+     - 1,178
      - 18
      - 257.9
      - 64.4
@@ -1028,9 +1198,11 @@ laid out, without the cut children.
      - 23.7
      - 0
      - 7,965 of 7,965
+     - ``8cd00ed``
      - equal
    * - ``jpm_trk_rsp``
      - 7,258
+     - 916
      - 5
      - 87.6
      - 49.8
@@ -1038,99 +1210,191 @@ laid out, without the cut children.
      - 17.3
      - 0
      - 8,664 of 8,664
+     - ``4f5e824``
      - equal
    * - ``jpm_trk_pick_ret``
-     - 6,439
-     - 1
-     - 71.0
-     - 37.8
-     - 431.0
-     - 16.2
+     - 6,583
+     - 844
+     - 3
+     - 71.8
+     - 48.8
+     - 436.8
+     - 15.7
      - 0
-     - 7,766 of 7,766
+     - 7,963 of 7,963
+     - ``4f5e824``
      - equal
    * - ``jpm_lane_tx``
-     - 6,051
-     - 62
-     - 547.1
-     - 46.1
-     - 666.2
-     - 31.6
+     - 5,876
+     - 957
+     - 1
+     - 579.0
+     - 44.3
+     - 683.5
+     - 31.7
      - 0
-     - 8,007 of 8,007
+     - 7,887 of 7,887
+     - ``8cd00ed``
      - equal
    * - ``jpm_dec_host0``
-     - 4,153
-     - 1
-     - 349.5
-     - 41.9
-     - 619.7
-     - 20.5
+     - 14,667
+     - 2,650
+     - 3
+     - 71.4
+     - 51.4
+     - 427.5
+     - 17.6
      - 0
-     - 14,028 of 14,028
+     - 23,773 of 23,773
+     - ``8cd00ed``
      - equal
    * - ``jpm_dec_host1``
-     - 4,152
-     - 1
-     - 353.4
-     - 51.1
-     - 629.1
-     - 22.2
-     - 0
-     - 13,963 of 13,963
-     - equal
-   * - ``jpm_dec_host2``
-     - 4,463
-     - 7
-     - 344.9
-     - 37.8
-     - 631.4
+     - 14,788
+     - 2,651
+     - 33
+     - 64.5
+     - 55.3
+     - 413.7
      - 20.4
      - 0
-     - 14,250 of 14,250
+     - 24,060 of 24,060
+     - ``8cd00ed``
+     - equal
+   * - ``jpm_dec_host2``
+     - 15,011
+     - 2,624
+     - 23
+     - 70.1
+     - 50.2
+     - 433.2
+     - 15.9
+     - 0
+     - 23,736 of 23,736
+     - ``8cd00ed``
      - equal
    * - ``jpm_dec_host3``
-     - 4,137
+     - 15,890
+     - 2,761
+     - 26
+     - 79.4
+     - 53.4
+     - 433.4
+     - 18.0
      - 0
-     - 343.1
-     - 52.4
-     - 638.5
-     - 18.5
+     - 25,075 of 25,075
+     - ``8cd00ed``
+     - equal
+   * - ``jpm_csr_errq_host``
+     - 4,204
+     - 705
+     - 64
+     - 312.8
+     - 44.7
+     - 554.7
+     - 32.5
      - 0
-     - 14,002 of 14,002
+     - 5,026 of 5,026
+     - ``4f5e824``
+     - equal
+   * - ``jpm_csr_errq_glob``
+     - 7,817
+     - 1,259
+     - 0
+     - 56.5
+     - 57.6
+     - 432.3
+     - 34.0
+     - 0
+     - 9,768 of 9,768
+     - ``4f5e824``
+     - equal
+   * - ``jpm_trk_look``
+     - 1,815
+     - 287
+     - 7
+     - 123.5
+     - 50.0
+     - 463.3
+     - 18.4
+     - 0
+     - 2,258 of 2,258
+     - ``4f5e824``
+     - equal
+   * - ``jpm_trk_evq``
+     - 3,152
+     - 486
+     - 134
+     - 722.4
+     - 58.0
+     - 1075.9
+     - 25.4
+     - 0
+     - 3,704 of 3,704
+     - ``4f5e824``
+     - equal
+   * - ``jpm_trk_errq``
+     - 2,192
+     - 378
+     - 34
+     - 674.7
+     - 58.8
+     - 1051.4
+     - 21.4
+     - 0
+     - 2,815 of 2,815
+     - ``4f5e824``
+     - equal
+   * - ``jpm_trk_list``
+     - 282
+     - 47
+     - 818
+     - 952.0
+     - 58.0
+     - 1188.2
+     - 33.8
+     - 0
+     - 345 of 345
+     - ``4f5e824``
      - equal
    * - ``jpm_trk_alloc``
-     - 2,840
-     - 1
-     - 82.9
-     - 48.0
-     - 443.0
-     - 25.5
+     - 2,079
+     - 274
+     - 2
+     - 110.9
+     - 44.3
+     - 460.9
+     - 24.3
      - 0
-     - 3,317 of 3,317
+     - 2,455 of 2,455
+     - ``4f5e824``
      - equal
    * - ``jpm_trk_sweep``
-     - 1,625
-     - 58
-     - 208.7
-     - 50.3
-     - 641.5
-     - 17.2
+     - 1,267
+     - 277
+     - 107
+     - 232.1
+     - 48.2
+     - 564.7
+     - 15.5
      - 0
-     - 5,779 of 5,779
+     - 3,712 of 3,712
+     - ``8cd00ed``
      - equal
    * - ``jpm_ltsm``
-     - 1,324
-     - 67
-     - 234.6
-     - 41.3
-     - 723.4
-     - 26.5
+     - 1,359
+     - 186
+     - 186
+     - 321.1
+     - 40.7
+     - 712.5
+     - 29.1
      - 0
-     - 1,771 of 1,771
+     - 1,830 of 1,830
+     - ``8cd00ed``
      - equal
    * - ``jpm_port``
      - 9
+     - 12
      - 222
      - 668.7
      - 74.6
@@ -1138,32 +1402,50 @@ laid out, without the cut children.
      - 46.1
      - 0
      - 45 of 45
+     - ``8cd00ed``
      - equal
    * - ``jpm_top``
-     - 8
-     - 122
-     - 665.0
-     - 111.4
-     - 726.2
-     - 61.6
+     - 16
+     - 12
+     - -18
+     - 616.9
+     - 91.9
+     - 704.2
+     - 42.6
      - 0
-     - 36 of 36
+     - 44 of 44
+     - ``8cd00ed``
      - equal
 
-An earlier run of the same command on commit ``9f08eb1``, the RTL before the
-last change of the flit unpacker, also passed on all 28 blocks at their first
-attempt, and gave the same figures for every block but ``jpm_msg`` (WC setup
-209.2 ps, hold 34.8 ps, BC setup 498.5 ps, hold 14.0 ps there). The flow
-gives the same layout for the same netlist and settings.
+The flow settings below were changed to clear the new blocks, and none of
+them touches the clock or a constraint. The filter slices and the snoop queues
+hold register file macros, and their first layout (``jpm_coh_slice0``) left
+2,959 router violations, 2,460 of them on M4 at the pin columns of its 20
+register files, so they take the pin guard. The tracker, its table, the
+decoder, the host decoders, ``jpm_csr``, ``jpm_coh`` and the snoop queues
+stopped in pin placement with more pins than die edge (PPL-0024, 8,763 pins
+on ``jpm_trk`` and 6,767 on each host decoder), and are placed at the lower
+utilizations given in `Constraints of a block`_. Routing left
+``jpm_mem_port`` 1.5 ps short of hold at the slow corner and 2.3 ps at the
+fast one, in four flops of the read return buffer's free-slot register, and
+left ``jpm_trk`` 5.0 ps short of hold at the slow corner on the final RTL
+(``sdone_r``, ``s1_dline_r``). Both now keep 10 ps of hold slack in hand at
+their repairs, as ``jpm_msg`` does, and meet hold with 1.1 ps
+(``jpm_mem_port``) and 2.7 ps (``jpm_trk``) to spare at the slow corner.
+``jpm_msg``, ``jpm_dec``, ``jpm_lane``
+and ``jpm_mem_port`` are proved on a flat rebuild of their routed parts (see
+`Equivalence`_), where the checker found no answer on the cut form.
 
-``jpm_lane`` is proved from reset only, as described in `Equivalence`_. Every
-other block is proved from every start state. The synthesis estimate of
-``jpm_trk`` misses by 29 ps with its children boxed. Its latest path runs
-from an output of the boxed tracker table (``o_host``) through the wake
-logic back into an input of the table (``i_wake``), and both ends are timed
-with the budget of a unit port. The routed block, timed the same way, meets
-setup with 179 ps to spare at the slow corner, and the whole-block estimate
-above finds no path of ``jpm_trk`` late.
+Every block is timed alone against the port budgets of the constraints.
+The latest path of the whole block by the synthesis estimate (``make synth``
+on commit ``7e40068``, -707 ps) runs from the packer's response ready in
+``jpm_msg_tx`` through ``jpm_trk`` into the pick of every memory ready list.
+No block layout sees it, because each side of it ends at a unit port with
+its own budget. The block layouts therefore do not show that the whole
+block meets the clock. The synthesis estimates of ``jpm_trk`` (-49 ps) and
+``jpm_top`` (-18 ps) miss on paths between the ports of boxed children, each
+end timed with a unit budget, and the routed blocks, timed the same way,
+meet setup with 38.8 ps and 616.9 ps to spare at the slow corner.
 
 Before each corner had a mode of its own, ``jpm_msg``, ``jpm_mem``,
 ``jpm_mem_port`` and ``jpm_dec`` gave hold repair a budget of as many buffers
@@ -1171,9 +1453,7 @@ as the block has cells, where the flow stops at 20%. ``jpm_dec`` then took
 about 19,900 hold buffers, and ``jpm_mem_port`` missed hold at the fast corner
 by 1.4 ps in three attempts (the first two also stopped in detailed routing
 with 1,748 and 3,324 violations at the register file pins, which the pin guard
-cleared). With the corner modes no block needs more than the default cap, and
-the layouts have fewer nets (``jpm_mem_port`` 54,280 where it had 81,812,
-``jpm_dec`` 27,926 where it had 47,786).
+cleared). With the corner modes no block needs more than the default cap.
 
 Equivalence
 -----------
@@ -1225,10 +1505,13 @@ its own synthesis as hints.
        registers from every start state, and the block was proved from reset
        only, with its unreset receiver windows chosen after the reset.
    * - ``jpm_mem_port``
-     - From every start state, with the write data path (``jpm_mem_wdata``)
-       inside. Cut out as a block of its own, that path was proved alone,
-       but the checker found no relation between the registers of the rest
-       from every start state and ran out of its 30 minutes from reset.
+     - On a flat rebuild, from every start state, with the write data path
+       (``jpm_mem_wdata``) inside. Cut out as a block of its own, that path
+       was proved alone, but the checker found no relation between the
+       registers of the rest from every start state and ran out of its 30
+       minutes from reset. With the path inside and the routed part read as
+       an instance of its own, the checker again found no relation between
+       the registers from every start state on the RTL of this round.
    * - ``jpm_msg``
      - On a flat rebuild (``BLOCK_EQ_FLAT``, ``syn/flatten_part.py``), from
        every start state. With the packer cut out and the routed part read

@@ -189,15 +189,49 @@ jpm_msg_POST_PDN = syn/macro_pin_guard.tcl
 # ingress register file was left 0.1 ps short of hold at the fast corner.
 jpm_msg_HOLD_MARGIN = 10
 
-# Prove jpm_lane from reset, with its unreset registers chosen after the reset
+# Keep the same margin at the repairs of jpm_mem_port
 #
-# From every start state the checker finds no relation between the registers,
-# and from reset it needs the data registers of the lane receivers (which have
-# no reset) to be picked after the reset is seen, and more time than the
-# default budget on a loaded machine.
-jpm_lane_EQ_FROM_RESET = 1
-jpm_lane_EQ_UNSET      = chosen_after_reset
-jpm_lane_EQ_BUDGET     = 3600
+# Without it, four flops of the read return buffer's free-slot register
+# (u_rrb.free_slot_r) were left up to 1.5 ps short of hold after routing at
+# the slow corner, and 2.3 ps at the fast corner.
+jpm_mem_port_HOLD_MARGIN = 10
+
+# Prove jpm_mem_port on a flat rebuild, as jpm_msg
+#
+# With the routed part as an instance of its own, the checker found no
+# relation between the registers from every start state on the RTL of this
+# round.
+jpm_mem_port_EQ_FLAT = 1
+
+# Keep the same margin at the repairs of jpm_trk
+#
+# Without it, routing left the tracker 5.0 ps short of hold at the slow corner
+# on the RTL with the leave's snoop output.
+jpm_trk_HOLD_MARGIN = 10
+
+# Prove jpm_lane on a flat rebuild, as jpm_msg
+#
+# With the routed part as an instance of its own, the checker found no
+# relation between the registers from every start state, and the block was
+# proved from reset only, with its unreset receiver windows chosen after the
+# reset.
+jpm_lane_EQ_FLAT = 1
+
+# Prove jpm_msg on one flat module rebuilt from the routed part and the packer
+#
+# With the part as an instance of its own, the checker paired none of the 14
+# register file macros by name and found no answer, from every start state nor
+# from reset, while the synthesized netlist before the cut was proved equal.
+# Flat, the macros keep the names they have in the RTL.
+jpm_msg_EQ_FLAT = 1
+
+# Prove jpm_dec on a flat rebuild, as jpm_msg
+#
+# With the part as an instance of its own, the checker left four points
+# undecided from every start state after its 30 minutes (o_coh_clear among
+# them, 1,751 gates over 68 inputs and registers), and found no relation
+# between the registers from reset.
+jpm_dec_EQ_FLAT = 1
 
 # Reach the register file pins of jpm_mem_port and jpm_mem_wrsp along M4, as
 # in jpm_msg, whose macros they are

@@ -335,7 +335,8 @@ arrive while it waits are merged into it, and an event in the cycle in which
 it is sent asks for one more ERROR. A duplicate whose CRC2 fails is treated
 as an error outside discard mode. The IDLE payload comes from a 64-bit LFSR
 (``x^64 + x^4 + x^3 + x + 1``) stepped once per beat, and logical lane ``i``
-carries it rotated left by ``8i`` bits.
+carries it rotated left by ``8i`` bits. The form and seed of the LFSR are
+free, because a receiver checks an IDLE flit only by its CRCs.
 
 Lanes and training
 ------------------
@@ -496,13 +497,17 @@ takes its session with the first DATA flit it accepts. A side sends
   the credit counts at 0.
 * Both sides send ``resume = 1``. Nothing is reset. Each transmitter sets
   ``T`` to the partner's ``next_seq`` and takes every flit before it as
-  acknowledged. A ``next_seq`` outside ``A`` to ``tail`` fail-stops the port.
+  acknowledged. A ``next_seq`` outside ``A`` to ``tail`` fail-stops the port
+  with ``REASON`` sequence number.
 * The chip holds a session and the host sends ``resume = 0``. The port
   fail-stops, because its trackers may still answer tags from the old
   session. Software drains and restarts it.
 * The chip sends ``resume = 0`` and the host sends ``resume = 1``. The host
   must drop its session, treat every outstanding request as lost, and start
   afresh. The chip only does this after a reset of the port.
+
+The first flit after a GO block is an IDLE flit, and a replay starts with
+the next.
 
 Retraining
 ^^^^^^^^^^
@@ -532,21 +537,20 @@ The error bucket adds one for every flit that fails CRC1 or CRC2 while
 ACTIVE, leaks one every ``bucket_leak`` cycles, and starts a retrain when its
 count is greater than ``bucket_thresh``. It is cleared when a retrain starts.
 
-The retrain bucket counts events of a port that holds a session. An event is
-a retrain started from ACTIVE or a training attempt that times out. A port
-can reach ACTIVE without a session when only IDLE flits have passed. Its
-retrains from ACTIVE are neither counted nor recorded, like its timed-out
-attempts. The
-bucket adds one for every event and leaks one every ``retrain_leak`` cycles,
-with the leak period counted from the port's reset. An event that arrives
-while the count is already ``retrain_thresh`` or more fail-stops the port
-instead, with ``REASON`` training timeout for a timed-out attempt and retrain
-bucket for a retrain. With the defaults the fifth event within the leak time
-fail-stops. Starting from an empty bucket, a port whose partner goes silent
-while ACTIVE therefore retrains once, times out three attempts, and
-fail-stops when the fourth attempt times out, unless the retrain bucket
-leaks in between. Every event that does not fail-stop raises a retrain
-record.
+The retrain bucket counts events of a port that holds a session. An event is a
+retrain started from ACTIVE or a training attempt that times out. A port can
+reach ACTIVE without a session when only IDLE flits have passed. Its retrains
+from ACTIVE do not enter the retrain bucket and raise no record, but
+``RETRAINS`` counts them. The bucket adds one for every event and leaks one
+every ``retrain_leak`` cycles, with the leak period counted from the port's
+reset. An event that arrives while the count is already ``retrain_thresh`` or
+more fail-stops the port instead, with ``REASON`` training timeout for a
+timed-out attempt and retrain bucket for a retrain. With the defaults the
+fifth event within the leak time fail-stops. Starting from an empty bucket, a
+port whose partner goes silent while ACTIVE therefore retrains once, times out
+three attempts, and fail-stops when the fourth attempt times out, unless the
+retrain bucket leaks in between. Every event that does not fail-stop raises a
+retrain record.
 
 A port that holds no session does not count its timed-out attempts and never
 fail-stops because of them. It trains again and again, without limit, until
@@ -567,15 +571,16 @@ lanes make it start again about every 1,150 cycles therefore raises one
 lane record, not one per attempt. A port with a session raises a lane
 record every time MAP finds a bad lane.
 
-Clearing ``ENABLE`` stops, in the next cycle, a port that has not
-fail-stopped. It sends nothing, its state reads DISABLED, and it keeps its
-session, if any. The messages of every flit that was accepted before the
-port stopped are still delivered, because the expected sequence number has
-already moved past that flit and the host will not replay it. Their
-responses wait until the port is ACTIVE again. A fail-stop cause that is already in the pipeline, from a
-flit that arrived before ``ENABLE`` was cleared, still fail-stops the port
-within the usual bound, and FAILED takes precedence over DISABLED. Setting
-``ENABLE`` again starts a new attempt, which does not count as an event.
+Clearing ``ENABLE`` stops a port that has not fail-stopped, which sends
+nothing from the second cycle after the write's transfer completes. Its state
+reads DISABLED, and it keeps its session, if any. The messages of every flit
+that was accepted before the port stopped are still delivered, because the
+expected sequence number has already moved past that flit and the host will
+not replay it. Their responses wait until the port is ACTIVE again. A
+fail-stop cause that is already in the pipeline, from a flit that arrived
+before ``ENABLE`` was cleared, still fail-stops the port within the usual
+bound, and FAILED takes precedence over DISABLED. Setting ``ENABLE`` again
+starts a new attempt, which does not count as an event.
 
 A retraining side finishes the flit in progress (four beats, or eight lane
 words at x4) before its first training block. A leak period or timeout of
@@ -703,15 +708,17 @@ read is uncorrectable, the line is written poisoned and the write completes
 with ERROR. A corrected read returns corrected data with OK, adds a record,
 and the line is written back by the scrub engine.
 
-The scrub engine walks the lines of OWNED and CLEAN extents, one patrol read
-every ``SCRUB_INTERVAL`` cycles while ``SCRUB_CTRL`` enables it. A corrected
-patrol read or host read asks for a write-back of its line. The requests wait
-in a queue of 16 lines, where a request for a line already queued merges with
-it, and a request that finds the queue full is dropped and counted in
-``SCRUB_DROPS``, so the queue never holds up a read. Each write-back takes one
-of the 16 internal trackers and runs as a partial write with no byte enabled,
-which writes the corrected line under the line lock. Its own read raises no
-further write-back.
+The scrub engine walks the lines of OWNED and CLEAN extents, at most one
+patrol read every ``SCRUB_INTERVAL`` cycles while ``SCRUB_CTRL`` enables it. A
+read waits until the previous one has returned and the walk has reached its
+line, which skips each ineligible extent in at least two cycles, and an
+interval that passes meanwhile is not made up. A corrected patrol read or host
+read asks for a write-back of its line. The requests wait in a queue of 16
+lines, where a request for a line already queued merges with it, and a request
+that finds the queue full is dropped and counted in ``SCRUB_DROPS``, so the
+queue never holds up a read. Each write-back takes one of the 16 internal
+trackers and runs as a partial write with no byte enabled, which writes the
+corrected line under the line lock. Its own read raises no further write-back.
 
 A write-back is checked against the owner table in the cycle it takes its
 tracker, and it is dropped and counted in ``SCRUB_DROPS`` unless its extent
@@ -805,6 +812,10 @@ markers are taken as usual and never dropped.
      - 16
    * - Hold-back wait
      - 32 cycles
+
+Each host holds at most 32 of the 128 read return buffer slots of an AXI
+port, so at most 128 of its reads are at the memory at once and its other
+reads wait in their trackers.
 
 The tracker unit takes at most one request per host per cycle. You see a
 request offered when ``i_req_valid`` of its host is high, and taken in that
@@ -994,6 +1005,15 @@ flit layer runs, which is from GO through ACTIVE and RETRAIN until the next
 attempt enters TRAIN. In every other state it restarts from zero. With the
 defaults a silent partner is retrained long before the starve limit, so it
 reaches the retrain limit without a starve fail-stop.
+
+Each memory operation of a host tracker is timed from its issue, the cycle in
+which its AXI port takes it from the ready list, so a request that waits
+behind another of its line is not timed. The operation times out between
+(``TRK_TIMEOUT`` - 1) x 256 + 2 and ``TRK_TIMEOUT`` x 256 + 384 cycles after
+its issue, where the 384 cycles cover the sweep of the 384 host trackers,
+which checks one tracker a cycle. A write that times out may still be written
+when the memory takes it, so the line holds the old or the new data until it
+is written again.
 
 A port fail-stops within 64 cycles of the last beat of the offending flit at
 its pins, whether or not ``ENABLE`` has been cleared in the meantime. It
@@ -1795,9 +1815,10 @@ trackers. The tracker table therefore has 416 entries, 384 host trackers and
 32 internal ones, and the line compare covers all 416. An eviction tracker
 never waits for another eviction, so evictions always progress, and a sweep
 tracker waits only on chains whose heads can take eviction trackers. A sweep
-that needs a sweep tracker while all 8 are taken waits for one. The memory
-timeout of a tracker covers its memory operations as in the released block,
-and not its wait for snoop answers, which the snoop timeout bounds.
+that needs a sweep tracker while all 8 are taken waits for one. Internal
+trackers have no memory timeout and wait for their responses. The memory
+timeout of a host tracker does not cover its wait for snoop answers, which
+the snoop timeout bounds.
 
 The scrub engine patrols SHARED extents as it patrols OWNED and CLEAN ones,
 and keeps a write-back whose extent is SHARED. Its patrol reads and

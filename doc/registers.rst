@@ -52,7 +52,8 @@ Identification and status
 
 ``INIT_DONE`` rises 2,048 cycles after reset. Until then the ports do
 not train and an extent command stays busy, but every register can be read
-and written.
+and written. Every port reads DISABLED meanwhile, from the cycle after the
+one in which ``i_rst_n`` rises.
 
 Extent commands
 ---------------
@@ -137,7 +138,9 @@ behind it.
 A MAP or UNMAP stops the host's translation for a few cycles, waits until
 every request already in translation has left it, and then applies. Every
 request of that host that arrived earlier is translated with the old
-mapping, and every later one with the new mapping.
+mapping, and every later one with the new mapping. A request arrives when it
+leaves the port's ingress queue for translation, so requests still queued
+when the command applies take the new mapping.
 
 To give device extent ``x`` to entry ``i`` of host ``h``:
 
@@ -209,6 +212,10 @@ Memory and tracker settings
      - 64
      - 15:0 limit on a response waiting to be packed, for host credits or
        for room in the flit layer, in ticks of 256 cycles. 0 turns it off
+
+Each AXI port serves the sources in rounds, a source up to its weight a round
+and a weight of 0 counting as 1, so sources with requests waiting share the
+port in proportion to their weights.
 
 Link settings
 -------------
@@ -470,7 +477,9 @@ offsets below are within that block.
      - ingress queue ECC
 
 ``SKIP_LANE`` is the physical lane left out of the steering and
-``BAD_LANES`` has one bit per physical lane. ``SESSION`` is high while the
+``BAD_LANES`` has one bit per physical lane. After a reset of the port,
+``SKIP_VALID`` is low until a MAP chooses a width, and ``SKIP_LANE`` reads 8
+after a MAP that found no bad lane. ``SESSION`` is high while the
 port holds link-layer state.
 
 ``ENABLE`` is set after reset, so every port trains as soon as
@@ -543,11 +552,12 @@ queue in the order port, translation, trackers, then code 15 for a host
 queue, and memory managers 0 to 3, scrub, then code 15 for the global
 queue. A record that finds the queue full is dropped and counted.
 
-A memory manager passes on one record a cycle and holds up to 8 more. The
-records it raises in one cycle leave it in the order read response, write
-response, read return buffer, write data buffer. A record that finds the
-manager's 8 places taken is dropped and counted in the global queue's
-``DROPS`` and ``OVERFLOW``, as if it had found the global queue full.
+A memory manager holds up to 8 records, the one it passes on in a cycle
+included, and passes on one a cycle. The records it raises in one cycle leave
+it in the order read response, write response, read return buffer, write data
+buffer. A record that finds the manager's 8 places taken is dropped and
+counted in the global queue's ``DROPS`` and ``OVERFLOW``, as if it had found
+the global queue full.
 
 The interrupt of a queue (``o_irq_host[q]`` or ``o_irq_global``) is high
 while ``IRQ_EN`` is set and the queue holds a record. It follows a change
@@ -613,21 +623,23 @@ of either with a latency of one cycle.
      - Read return buffer double-bit error
      - Slot in bits 6:0, AXI port in bits 9:8
 
-``TAG`` holds the host tag where the record belongs to a request, and zero
-otherwise. Codes 10, 16 and 17 go to the global queue with tag zero,
-because the memory managers raise them and hold no host tag. Code 13 names one cause. When causes
-meet in one cycle the error bucket comes first, then the CRC1 run, then
-silence. Every retrain and every timed-out attempt of a port that holds a
-session raises code 13, except the event that fail-stops the port, which
-raises code 11 instead. A port without a session raises code 13 only for
-the first timed-out attempt after its reset that locked a lane, and never
-for a timeout that ends its wait for the MAP block after three bad lanes.
-A port with a session raises code 12 whenever MAP finds a bad lane, before
-any code 11 that the bad lanes cause. A port without a session raises code
-12 only when the set of bad lanes differs from the one in its last code 12,
-and a reset of the port or the start of a session clears that memory. A double-bit error that the background sweep of
-an extent table finds raises code 5 with tag zero and the first host line
-address of that entry.
+``TAG`` holds the host tag where a record of a host queue belongs to a
+request, and zero otherwise. Code 6 goes to the host's queue with the host
+tag. Codes 7 to 10, 16 and 17 go to the global queue, because the memory
+managers raise them and hold no host tag. Their ``TAG`` is zero, except for
+code 8, whose ``TAG`` holds the corrected device (0 to 9). Code 13 names one
+cause. When causes meet in one cycle the error bucket comes first, then the
+CRC1 run, then silence. Every retrain and every timed-out attempt of a port
+that holds a session raises code 13, except the event that fail-stops the
+port, which raises code 11 instead. A port without a session raises code 13
+only for the first timed-out attempt after its reset that locked a lane, and
+never for a timeout that ends its wait for the MAP block after three bad
+lanes. A port with a session raises code 12 whenever MAP finds a bad lane,
+before any code 11 that the bad lanes cause. A port without a session raises
+code 12 only when the set of bad lanes differs from the one in its last code
+12, and a reset of the port or the start of a session clears that memory. A
+double-bit error that the background sweep of an extent table finds raises
+code 5 with tag zero and the first host line address of that entry.
 
 A queue takes one code 15 in each cycle in which one or more of its
 memories correct a word. Host queue ``h`` takes it for the replay buffer,

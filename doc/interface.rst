@@ -450,23 +450,23 @@ IDLE flits.
    * - 3 or more
      - Fail-stop
 
-Every training attempt has a timer that runs from its entry into TRAIN
-through MAP, CONFIG, READY and GO. The timer starts again from zero once per
-attempt, in the cycle after the first lane locks, so a partner that starts
-late gets a whole attempt to finish the bring-up. An attempt that has not
-reached ACTIVE when the timer reaches ``train_timeout`` times out, and the
-next attempt enters TRAIN in the following cycle. With a nonzero
-``train_timeout``, an attempt in which no lane locks therefore lasts
-``train_timeout + 1`` cycles. When the timeout and the
-first lock fall in the same cycle, the timeout wins and the new attempt
-starts with no lane locked. Whether a timed-out attempt counts toward
-fail-stop depends on the session, as described under Retraining.
-``train_timeout`` must be zero or at least 4,096 cycles. It must cover a
-partner that runs up to one TRAIN period (64 blocks, 1,024 cycles) behind,
-plus that TRAIN period itself and the three round trips of the control
-words that follow. With 2,048 cycles, two sides that fell out of step by a
-lost MAP block can time out in turn, each just before the other's MAP word
-arrives, and the port never comes up.
+Every training attempt has a timer that runs from its entry into TRAIN through
+MAP, CONFIG, READY and GO. The timer starts again from zero once per attempt,
+in the cycle after the first lane locks, so a partner that starts late gets a
+whole attempt to finish the bring-up. An attempt that has not reached ACTIVE
+when the timer reaches ``train_timeout`` times out, and the next attempt
+enters TRAIN in the following cycle. With a nonzero ``train_timeout``, an
+attempt in which no lane locks therefore lasts ``train_timeout + 1`` cycles.
+When the timeout and the first lock fall in the same cycle, the timeout wins
+and the new attempt starts with no lane locked. A side whose attempt times out
+in GO finishes the flit in progress, as a retraining side does, before its
+first training block. Whether a timed-out attempt counts toward fail-stop
+depends on the session, as described under Retraining. ``train_timeout`` must
+be zero or at least 4,096 cycles. It must cover a partner that runs up to one
+TRAIN period (64 blocks, 1,024 cycles) behind, plus that TRAIN period itself
+and the three round trips of the control words that follow. With 2,048 cycles,
+two sides that fell out of step by a lost MAP block can time out in turn, each
+just before the other's MAP word arrives, and the port never comes up.
 
 A side that meets three or more bad lanes in MAP ends the attempt. With a
 session it raises a lane record and fail-stops. Without one it stays in MAP
@@ -1207,16 +1207,16 @@ grow the write data buffer to 112 words (see `Memories`_).
 Reset
 -----
 
-``i_rst_n`` resets the whole block. While it is low and in the cycle it
-rises, no port accepts a transfer: ``o_tx_valid``, every AXI valid and
-ready, and ``o_pready`` are low. ``i_rst_n`` must be asserted together with
-the reset of the AXI interfaces of all four memory controllers, because the
-write channel carries no ID and a write split by a reset cannot be matched
+``i_rst_n`` resets the whole block. While it is low and in the cycle it rises,
+no port accepts a transfer: ``o_tx_valid``, every AXI valid and ready, and
+``o_pready`` are low. They are low from the first cycle of a reset, before any
+clock edge has seen ``i_rst_n`` low. ``i_rst_n`` must be asserted together
+with the reset of the AXI interfaces of all four memory controllers, because
+the write channel carries no ID and a write split by a reset cannot be matched
 again. After reset the block writes every extent-table entry invalid, which
-takes 2048 cycles, before any port trains. Registers can be read and
-written during that time, and extent commands wait for it. A block with
-shared extents also clears its snoop filter in that time (see `The snoop
-filter`_).
+takes 2048 cycles, before any port trains. Registers can be read and written
+during that time, and extent commands wait for it. A block with shared extents
+also clears its snoop filter in that time (see `The snoop filter`_).
 
 A port restart resets only that port's lanes, training, flit layer and
 message logic. The extent tables, the owner table and other hosts are

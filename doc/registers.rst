@@ -428,10 +428,12 @@ offsets below are within that block.
      - ``PRBS_ERRORS0`` to ``PRBS_ERRORS4``
      - RO
      - 0
-     - PRBS errors seen in training per physical lane, 16 bits each and
-       holding at 0xFFFF. Register ``k`` holds lane ``2k`` in bits 15:0 and
-       lane ``2k + 1`` in bits 31:16, so lane 8 is in bits 15:0 of
-       ``PRBS_ERRORS4``. A port restart clears them
+     - PRBS errors per physical lane, 16 bits each and holding at 0xFFFF.
+       While the port trains, each counts the PRBS words of its lane that
+       differ from the expected word once the lanes are deskewed, and every
+       PRBS word of a lane that has not locked. Register ``k`` holds lane
+       ``2k`` in bits 15:0 and lane ``2k + 1`` in bits 31:16, so lane 8 is in
+       bits 15:0 of ``PRBS_ERRORS4``. A port restart clears them
 
 .. list-table:: ``PORT_STATUS`` codes
    :header-rows: 1

@@ -2048,16 +2048,17 @@ ends as the trackers above do, so the sweep ends. A restart is accepted by
 the usual rule, so while coherence is lost it waits at most for a sweep of
 the host that was running when ``LOST`` rose.
 
-A snoop data write that times out or gets an AXI error response raises
-record code 6 or 7, and the tracker then writes the line poisoned in its
-place, because the snooped host no longer holds the data and memory may
+A snoop data write that gets an AXI error response raises record code 7,
+or code 6 where a host tracker's write times out, and the tracker then
+writes the line poisoned in its place, because the snooped host no longer holds the data and memory may
 still hold an older value. The poison write is issued only once the B
 response of the failed write has arrived, which after a timeout can be much
 later, so that it cannot be overtaken by the failed write. A double-bit
 error in a snoop data slot writes the line poisoned in the same way, with
 record code 10. Either way the tracker's own operation follows. A poison
-write that times out or gets an AXI error response raises code 6 or 7 and
-ends the tracker as an error of its own operation would.
+write that gets an AXI error response, or that times out in a host
+tracker, raises code 7 or 6 and ends the tracker as an error of its own
+operation would.
 
 Figures
 ^^^^^^^

@@ -892,12 +892,13 @@ the double-bit errors that lost coherence and no later one.
      - ``12 + p``, 0 to 3
      - Snoop filter slice ``p``
 
-Translation raises code 18 with the host tag. The filter slices raise code
-20. The tracker unit raises code 19, and codes 6 and 7 for eviction and
-sweep trackers, which have no host. All of these go to the global queue
-with tag zero. They enter it after the records of the scrub engine and
-before code 15, those of the slices first, slice 0 first, and those of the
-tracker unit last. The tracker unit passes on one of them a cycle and holds
+Translation raises code 18 in the host's queue with the host tag. The
+filter slices raise code 20 and the tracker unit raises code 19, both in the
+global queue with tag zero. An AXI error of an eviction or sweep tracker
+raises code 7 in its memory manager, as for any tracker. The records of the
+slices and of the tracker unit enter the global queue after those of the
+scrub engine and before code 15, those of the slices first, slice 0 first,
+and those of the tracker unit last. The tracker unit passes on one of them a cycle and holds
 up to 8 more, and a record that finds those 8 places taken is dropped and
 counted as for a memory manager. The interrupts follow the queues as
 before, so shared extents add no interrupt output.

@@ -204,7 +204,7 @@ Memory and tracker settings
      - ``TRK_TIMEOUT``
      - RW
      - 64
-     - 15:0 memory timeout of a tracker, in ticks of 256 cycles. 0 turns
+     - 15:0 memory timeout of a host tracker, in ticks of 256 cycles. 0 turns
        it off
    * - 0x048
      - ``STARVE_LIMIT``

@@ -66,7 +66,14 @@ module jpm_lane
   logic [NUM_LANES-1:0] candidate;
   block_pos_t ref_r;
   logic [DESKEW_SEL_W-1:0] delay_r[NUM_LANES];
+  block_pos_t pos_nxt;
   block_pos_t pos_r;
+  logic pos_jump_r;
+
+  // PRBS error counting
+  logic rx_training;
+  logic [NUM_LANES-1:0] deskewed;
+  logic placed;
 
   // Deskewed words and control words
   logic [NUM_LANES-1:0][LANE_W-1:0] desk;
@@ -99,6 +106,11 @@ module jpm_lane
     end
   end
 
+  // Count PRBS errors only while the receiver takes training blocks, and on a lane without
+  // lock only once some lane holds the block position
+  assign rx_training = i_mode == LM_TRAIN && !rx_flit_r;
+  assign placed = |deskewed;
+
   // Receive each lane
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_rx
     jpm_lane_rx #(
@@ -117,7 +129,11 @@ module jpm_lane
         .o_locked    (locked[l]),
         .o_marker    (marker[l]),
         .i_pos       (pos_r),
+        .i_pos_jump  (pos_jump_r),
         .i_check     (!rx_flit_r),
+        .i_count     (rx_training),
+        .i_placed    (placed),
+        .o_deskewed  (deskewed[l]),
         .o_desk      (desk[l]),
         .o_ctl_ok    (ctl_ok[l]),
         .o_lane_ok   (o_rx_lane_ok[l]),
@@ -194,12 +210,16 @@ module jpm_lane
     end
   end
 
-  // Track the block position of deskewed words
+  // Track the block position of deskewed words, and note where it does not follow on
+  assign pos_nxt = index_r - ref_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pos_r <= '0;
+      pos_jump_r <= 1'b1;
     end else if (load_desk_r && !rx_flit_r) begin
-      pos_r <= index_r - ref_r;
+      pos_r <= pos_nxt;
+      pos_jump_r <= pos_nxt != pos_r + 1'b1;
     end
   end
 
@@ -346,5 +366,12 @@ module jpm_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_beat_valid |-> rx_flit_r);
   a_no_ctl_in_flit_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_flit_r |=> !o_rx_ctl_valid);
+  a_prbs_error_in_training :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_prbs_error |-> $past(rx_training));
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_count_assert
+    a_count_from_error :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_prbs_count[l] != $past(o_prbs_count[l]) |-> $past(o_prbs_error[l]));
+  end
 
 endmodule

@@ -25,7 +25,11 @@ module jpm_lane_rx
 
     // Deskewed word and its checks
     input  block_pos_t              i_pos,
+    input  logic                    i_pos_jump,
     input  logic                    i_check,
+    input  logic                    i_count,
+    input  logic                    i_placed,
+    output logic                    o_deskewed,
     output logic       [LANE_W-1:0] o_desk,
     output logic                    o_ctl_ok,
     output logic                    o_lane_ok,
@@ -68,6 +72,11 @@ module jpm_lane_rx
   logic block_error_nxt;
   logic [CLEAN_W-1:0] clean_r;
   logic [CLEAN_W-1:0] clean_nxt;
+  logic deskewed_r;
+  logic deskewed_nxt;
+  logic count_mismatch;
+  logic count_any;
+  logic prbs_error_nxt;
   logic prbs_error_r;
   logic [1:0] filled_r;
 
@@ -236,21 +245,44 @@ module jpm_lane_rx
     end
   end
 
+  // Take the lane as deskewed from a marker in place at block position 0 until the lock
+  // drops or the block position jumps. Every delay follows a jump one cycle late, and the
+  // word that shows the jump is not trusted either.
+  always_comb begin
+    deskewed_nxt = deskewed_r;
+    if (i_clear || !locked_r || (i_desk_fresh && i_pos_jump)) begin
+      deskewed_nxt = 1'b0;
+    end else if (i_desk_fresh && i_pos == '0) begin
+      deskewed_nxt = desk_r == TRAIN_MARKER;
+    end
+  end
+
+  // Flag a PRBS error while training. A locked lane counts words that differ once it is
+  // deskewed, and a lane without lock counts every PRBS position once another lane gives
+  // the block position.
+  assign count_mismatch = i_desk_fresh && i_count && i_pos > block_pos_t'(1) && !i_pos_jump
+      && locked_r && deskewed_r;
+  assign count_any = i_desk_fresh && i_count && i_pos > block_pos_t'(1) && !locked_r && i_placed;
+  assign prbs_error_nxt = (count_mismatch && prbs_mismatch) || count_any;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prbs_r        <= '0;
       block_error_r <= 1'b0;
       clean_r       <= '0;
+      deskewed_r    <= 1'b0;
       prbs_error_r  <= 1'b0;
     end else begin
       prbs_r        <= prbs_nxt;
       block_error_r <= block_error_nxt;
       clean_r       <= clean_nxt;
-      prbs_error_r  <= i_desk_fresh && i_check && i_pos > block_pos_t'(1) && prbs_mismatch;
+      deskewed_r    <= deskewed_nxt;
+      prbs_error_r  <= prbs_error_nxt;
     end
   end
 
   assign o_lane_ok = clean_r == CLEAN_W'(GOOD_BLOCKS);
+  assign o_deskewed = deskewed_r;
   assign o_prbs_error = prbs_error_r;
 
   // Assertions
@@ -259,5 +291,12 @@ module jpm_lane_rx
   a_lock_needs_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !locked_r && locked_nxt |-> match_fresh_r && |match_r);
+  a_deskewed_needs_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deskewed_r |-> $past(locked_r));
+  a_error_in_training :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prbs_error_r |-> $past(i_count));
+  a_error_at_prbs_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      prbs_error_r |-> $past(i_desk_fresh && i_pos > block_pos_t'(1)));
 
 endmodule

@@ -114,6 +114,7 @@ module tb_lane;
   bit lost_out = 0;
   bit gaps;
   bit pause_partner = 0;
+  bit hold_enable = 0;
   logic rx_phy_ready = 1'b1;
 
   jpm_lane u_lane (
@@ -630,6 +631,34 @@ module tb_lane;
     check(status.state == LS_FAILED && fail_stop, "the port stays fail-stopped");
   endtask
 
+  // Check that a dead lane counts its PRBS words through the TRAIN blocks after the first
+  // and that a clean lane counts nothing
+  task automatic check_prbs(input logic [8:0] dead, input string when);
+    $display("%t %s: PRBS error counts %0d %0d %0d %0d %0d %0d %0d %0d %0d", $time, when,
+             prbs_count[0], prbs_count[1], prbs_count[2], prbs_count[3], prbs_count[4],
+             prbs_count[5], prbs_count[6], prbs_count[7], prbs_count[8]);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (dead[lane]) begin
+        check(int'(prbs_count[lane]) >= 14 * 60, $sformatf(
+              "%s: dead lane %0d counts its PRBS words, %0d", when, lane, prbs_count[lane]));
+      end else begin
+        check(prbs_count[lane] == '0, $sformatf("%s: clean lane %0d counts no PRBS error, %0d",
+                                                when, lane, prbs_count[lane]));
+      end
+    end
+  endtask
+
+  // Check that no PRBS error count moves over some cycles
+  task automatic check_prbs_still(input int n, input string when);
+    logic [NUM_LANES-1:0][PRBS_COUNT_W-1:0] held;
+    held = prbs_count;
+    wait_cycles(n);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      check(prbs_count[lane] == held[lane], $sformatf("%s: lane %0d count holds at %0d, now %0d",
+                                                        when, lane, held[lane], prbs_count[lane]));
+    end
+  endtask
+
   function automatic logic [8:0] dead_mask(input int a, input int b, input int c);
     logic [8:0] m;
     m = '0;
@@ -693,7 +722,8 @@ module tb_lane;
     end
 
     case (test)
-      "dead": stuck = dead_mask(dead, dead2, -1);
+      "dead", "prbs_dead": stuck = dead_mask(dead, dead2, -1);
+      "prbs_quiet": hold_enable = 1;
       "x4_upper": stuck = dead_mask(1, 5, -1);
       "x4_lower": stuck = dead_mask(5, 7, -1);
       "three_dead": stuck = dead_mask(2, 4, 6);
@@ -742,7 +772,7 @@ module tb_lane;
     rst_n = 1;
     check(tx_valid == '0, "no transmit in the first cycle after reset");
     wait_cycles(5);
-    enable = 1;
+    enable = !hold_enable;
 
     if (test == "timeout") begin
       // Withhold the partner: the port without a session trains again and again
@@ -916,6 +946,39 @@ module tb_lane;
             "the chip resumes at the partner's next_seq");
       check(records.size() == 1, "no further record");
       traffic(2000, 1);
+    end else if (test == "prbs_quiet") begin
+      // The partner trains while the port waits to be enabled
+      wait_cycles(3000);
+      $display("%t partner trained for 3000 cycles with the port not enabled", $time);
+      check_prbs('0, "before ENABLE");
+      @(negedge clk);
+      enable = 1;
+      wait_active(BRINGUP_LIMIT, took);
+      check_prbs('0, "first bring-up");
+      traffic(1000, 1);
+
+      // Clear ENABLE while the partner goes on sending flits
+      @(negedge clk);
+      enable = 0;
+      $display("%t ENABLE cleared", $time);
+      check_prbs_still(300, "DISABLED");
+      check(status.state == LS_DISABLED && u_partner.active, "the partner still sends flits");
+
+      // Enable again, come up a second time, then fail-stop under the partner's flits
+      @(negedge clk);
+      enable = 1;
+      wait_active(2 * BRINGUP_LIMIT, took);
+      check_prbs('0, "second bring-up");
+      traffic(1000, 0);
+      @(negedge clk);
+      msg_fail = 1;
+      msg_fail_reason = 4'(FS_LIVE_TAG);
+      @(negedge clk);
+      msg_fail = 0;
+      $display("%t fail-stop", $time);
+      check_prbs_still(300, "FAILED");
+      check(status.state == LS_FAILED && u_partner.active, "the partner still sends flits");
+      check_prbs('0, "after the fail-stop");
     end else begin
       check(status.snoop_limit == 8'd0, "no snoop limit before the first bring-up");
       wait_active(BRINGUP_LIMIT, took);
@@ -1204,6 +1267,10 @@ module tb_lane;
                 "fresh partner fail-stops with FS_SESSION");
           wait_cycles(2);
           check_quiet(3000);
+        end
+        "prbs_dead": begin
+          check_prbs(stuck, "bring-up");
+          check_prbs_still(2000, "ACTIVE");
         end
         "reset": begin
           traffic(1000, 1);

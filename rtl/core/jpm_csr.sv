@@ -399,10 +399,13 @@ module jpm_csr
     end
   end
 
-  assign o_irq_host   = irq_r[NUM_HOSTS-1:0];
-  assign o_irq_global = irq_r[NUM_HOSTS];
+  // Drop the interrupts from the first cycle of a reset, before any edge has seen it
+  assign o_irq_host   = irq_r[NUM_HOSTS-1:0] & {NUM_HOSTS{i_rst_n}};
+  assign o_irq_global = irq_r[NUM_HOSTS] && i_rst_n;
 
   // Assertions
+  a_no_irq_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> o_irq_host == '0 && !o_irq_global);
   for (genvar p = 0; p < NUM_HOSTS; p++) begin : g_restart_assert
     a_restart_only_failed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(

@@ -390,6 +390,8 @@ module jpm_csr_regs
   assign o_cfg = cfg_r;
 
   // Assertions
+  a_no_pready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
   a_pready_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
   a_paddr_held :

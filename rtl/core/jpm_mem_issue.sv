@@ -275,14 +275,17 @@ module jpm_mem_issue
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign o_arvalid = !ar_empty;
+  // Offer no address from the first cycle of a reset, before any edge has seen it
+  assign o_arvalid = !ar_empty && i_rst_n;
   assign o_arid    = ar_head.id;
   assign o_araddr  = ar_head.addr;
-  assign o_awvalid = !aw_empty;
+  assign o_awvalid = !aw_empty && i_rst_n;
   assign o_awid    = aw_head.id;
   assign o_awaddr  = aw_head.addr;
 
   // Assertions
+  a_no_address_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_arvalid && !o_awvalid);
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_arvalid && !i_arready |=> o_arvalid && $stable(

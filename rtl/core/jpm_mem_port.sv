@@ -98,8 +98,9 @@ module jpm_mem_port
     end
   end
 
-  assign o_rready = run_r;
-  assign o_bready = run_r;
+  // Take no response from the first cycle of a reset, before any edge has seen it
+  assign o_rready = run_r && i_rst_n;
+  assign o_bready = run_r && i_rst_n;
 
   // Issue
   logic                   issue_read;
@@ -454,5 +455,10 @@ module jpm_mem_port
   always_ff @(posedge i_clk) begin
     o_err <= rec_head;
   end
+
+  // Assertions
+  a_no_transfer_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !o_arvalid && !o_awvalid && !o_wvalid && !o_rready && !o_bready);
 
 endmodule

@@ -218,7 +218,8 @@ module jpm_mem_wdata
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign o_wvalid = !w_empty;
+  // Offer no beat from the first cycle of a reset, before any edge has seen it
+  assign o_wvalid = !w_empty && i_rst_n;
   assign o_wdata  = w_head.data;
   assign o_wuser  = w_head.check;
 
@@ -233,6 +234,8 @@ module jpm_mem_wdata
   assign o_beat_room = w_count_r < W_CNT_W'(W_DEPTH);
 
   // Assertions
+  a_no_beat_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_wvalid);
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_wvalid && !i_wready |=> o_wvalid && $stable(

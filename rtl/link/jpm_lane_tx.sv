@@ -225,8 +225,9 @@ module jpm_lane_tx
     data_r <= data_nxt;
   end
 
+  // Hold the lanes quiet from the first cycle of a reset, before any edge has seen it
   assign o_tx_data = data_r;
-  assign o_tx_valid = valid_r;
+  assign o_tx_valid = valid_r & {NUM_LANES{i_rst_n}};
   assign o_tx_block_end = block_end_r;
   assign o_tx_flit_start = flit_start_r;
 
@@ -240,5 +241,7 @@ module jpm_lane_tx
   a_off_is_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mode == LM_OFF && advance |=> valid_r == '0);
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> o_tx_valid == '0);
 
 endmodule

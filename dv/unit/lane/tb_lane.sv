@@ -1272,6 +1272,25 @@ module tb_lane;
           check_prbs(stuck, "bring-up");
           check_prbs_still(2000, "ACTIVE");
         end
+        "reset_gate": begin
+          // Drop reset just after an edge, while the lanes send
+          traffic(1000, 1);
+          @(posedge clk);
+          #0.1;
+          check(tx_valid != '0, "the lanes send before reset");
+          rst_n = 0;
+          #0.1;
+          check(tx_valid == '0, "no lane sends in the first cycle of reset");
+          repeat (4) begin
+            @(posedge clk);
+            #0.1;
+            check(tx_valid == '0, "no lane sends in reset");
+          end
+          rst_n = 1;
+          wait_active(BRINGUP_LIMIT, took);
+          check(fresh_count == 2, "fresh start after reset");
+          traffic(1000, 1);
+        end
         "reset": begin
           traffic(1000, 1);
           rst_n = 0;

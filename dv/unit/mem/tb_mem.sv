@@ -947,6 +947,14 @@ module tb_mem;
     rst_seen_r <= i_rst_n;
   end
 
+  // The AXI handshakes stay low in every cycle in which reset is low, the first included
+  always @(posedge i_clk) begin
+    if (!i_rst_n && (axi_arvalid != '0 || axi_awvalid != '0 || axi_wvalid != '0 ||
+                     axi_rready != '0 || axi_bready != '0)) begin
+      fail("an AXI valid or ready is high while reset is low");
+    end
+  end
+
   // Forget everything in flight at a reset. Lines with a write in flight are set to zeros
   // behind the memory's back, because the write may or may not have landed.
   function automatic void clear_state();
@@ -1346,6 +1354,31 @@ module tb_mem;
         i_rst_n   = 1'b1;
         random_on = 1'b1;
         $display("reset: released");
+      end
+      "reset_gate": begin
+        $display("reset_gate: reset just after an edge with an address or beat offered");
+        set_random(400, 1'b1);
+        repeat (1500) @(negedge i_clk);
+        do begin
+          @(posedge i_clk);
+          #1;
+        end while (axi_arvalid == '0 && axi_awvalid == '0 && axi_wvalid == '0);
+        $display("reset_gate: AR %h AW %h W %h R %h B %h before reset", axi_arvalid, axi_awvalid,
+                 axi_wvalid, axi_rready, axi_bready);
+        random_on = 1'b0;
+        i_rst_n   = 1'b0;
+        #1;
+        $display("reset_gate: AR %h AW %h W %h R %h B %h in the first cycle of reset", axi_arvalid,
+                 axi_awvalid, axi_wvalid, axi_rready, axi_bready);
+        if (axi_arvalid != '0 || axi_awvalid != '0 || axi_wvalid != '0 || axi_rready != '0 ||
+            axi_bready != '0) begin
+          fail("an AXI valid or ready is high in the first cycle of reset");
+        end
+        repeat (4) @(negedge i_clk);
+        clear_state();
+        i_rst_n   = 1'b1;
+        random_on = 1'b1;
+        $display("reset_gate: released");
       end
       "weights": begin
         $display("weights: hosts 0 and 1 share port 0 with weights 6 and 2");

@@ -1209,8 +1209,8 @@ Reset
 
 ``i_rst_n`` resets the whole block. While it is low and in the cycle it rises,
 no port accepts a transfer: ``o_tx_valid``, every AXI valid and ready, and
-``o_pready`` are low. They are low from the first cycle of a reset, before any
-clock edge has seen ``i_rst_n`` low. ``i_rst_n`` must be asserted together
+``o_pready`` are low. They and the interrupt outputs are low from the first
+cycle of a reset, before any clock edge has seen ``i_rst_n`` low. ``i_rst_n`` must be asserted together
 with the reset of the AXI interfaces of all four memory controllers, because
 the write channel carries no ID and a write split by a reset cannot be matched
 again. After reset the block writes every extent-table entry invalid, which

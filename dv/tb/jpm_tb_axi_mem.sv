@@ -49,6 +49,7 @@ module jpm_tb_axi_mem
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_EXOKAY = 2'b01;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
 
   typedef struct {
     bit [5:0] id;
@@ -75,6 +76,12 @@ module jpm_tb_axi_mem
   int          device_fault_dev2 = -1;
   fault_kind_e device_fault_kind = FAULT_RANDOM;
   bit          hold_responses = 0;
+
+  // Response of a read that a line fault marks as an AXI error, SLVERR or DECERR
+  logic [1:0]  line_error_resp = RESP_SLVERR;
+
+  // Device lines whose reads stay unanswered while listed
+  bit          hold_read_line[longint];
 
   // Statistics
   longint      cycle = 0;
@@ -236,7 +243,7 @@ module jpm_tb_axi_mem
     if ($urandom_range(99) < error_pct) resp = RESP_SLVERR;
     if (line_faults.exists(dline)) begin
       line_fault_t fault = line_faults[dline];
-      if (fault.axi_error) resp = RESP_SLVERR;
+      if (fault.axi_error) resp = line_error_resp;
       if (fault.devices > 0) begin
         apply_line_fault(data, user, fault);
         faulted = 1;
@@ -260,7 +267,7 @@ module jpm_tb_axi_mem
         default: ;
       endcase
     end
-    if (resp == RESP_SLVERR) error_responses++;
+    if (resp == RESP_SLVERR || resp == RESP_DECERR) error_responses++;
   endfunction
 
   // Pick a ready response in any ID, the oldest first within an ID
@@ -268,6 +275,18 @@ module jpm_tb_axi_mem
     int candidates[$];
     for (int id = 0; id < NUM_IDS; id++) begin
       if (queues[id].size() != 0 && queues[id][0].ready_cycle <= cycle) candidates.push_back(id);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size() - 1)];
+  endfunction
+
+  // The same for reads, passing over an ID whose oldest read is of a held line
+  function automatic int pick_ready_read();
+    int candidates[$];
+    for (int id = 0; id < NUM_IDS; id++) begin
+      if (read_q[id].size() != 0 && read_q[id][0].ready_cycle <= cycle &&
+          !hold_read_line.exists(device_line(read_q[id][0].line)))
+        candidates.push_back(id);
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size() - 1)];
@@ -364,7 +383,7 @@ module jpm_tb_axi_mem
 
       // Present the next read response
       if (r_free) begin
-        id = hold_responses ? -1 : pick_ready(read_q);
+        id = hold_responses ? -1 : pick_ready_read();
         if (id >= 0 && $urandom_range(99) >= resp_gap_pct) begin
           line_data_t data;
           line_user_t user;

@@ -934,6 +934,7 @@ module tb_top #(
     void'($value$plusargs("max_cycles=%d", watchdog_limit));
     if (!$value$plusargs("test=%s", name)) name = "mem_smoke";
     progress($sformatf("test %s", name));
+    reset_watch_start(name);
     reset_dut(16);
     run_mem_test(name, handled);
     if (!handled) run_link_test(name, handled);

@@ -972,6 +972,364 @@ task automatic test_link_skew_pause();
   progress("every pause length from 40 to 63 cycles passed in both directions of every host");
 endtask
 
+// ---------------------------------------------------------------------------
+// PRBS error counts
+
+localparam bit [11:0] LINK_PORT_PRBS = 12'h02C;
+localparam int LINK_PRBS_IDLE_CYCLES = 400;
+localparam int LINK_PRBS_SAMPLE = 25;
+localparam int LINK_PRBS_MALFORMED = 0;
+localparam int LINK_PRBS_DISABLED = 9;
+
+// Lane B gets one flipped bit in the control word and in three PRBS words of each of three blocks, once every
+// lane of the port has had time to lock and deskew. Only the PRBS words count.
+localparam int LINK_FLIP_BLOCKS = 3;
+localparam int LINK_FLIP_PRBS_PER_BLOCK = 3;
+localparam int LINK_FLIP_START = 160;
+
+// A lane that never locks counts the 14 PRBS words of every block the port trains on after deskew. The port
+// stays in TRAIN for 64 blocks with a lane that is never good, and the bounds leave room on both sides.
+localparam int LINK_STUCK_MIN = TB_PRBS_WORDS * 48;
+localparam int LINK_STUCK_MAX = TB_PRBS_WORDS * 96;
+
+longint link_first_tx[4] = '{-1, -1, -1, -1};
+int     link_flip_host = -1;
+int     link_flip_lane = 0;
+int     link_flip_word = 0;
+int     link_flip_blocks = 0;
+int     link_flip_prbs = 0;
+int     link_flip_other = 0;
+bit     link_flip_armed = 0;
+
+// First lane word of each port after the start of the test. The watchers run as processes of the tests that
+// use them, because a process of the module would move the random seeds of every other test.
+task automatic link_watch_first_tx();
+  forever begin
+    @(posedge clk);
+    for (int h = 0; h < 4; h++) if (link_first_tx[h] < 0 && tx_valid[h] != '0) link_first_tx[h] = cycle;
+  end
+endtask
+
+// Flip bit 5 of chosen words of one lane toward the block. At the falling edge the agent's lane word is the one
+// that the PHY model takes at the next rising edge, so the flip lands on exactly that word.
+function automatic bit link_agent_word(int host, int lane, output bit [63:0] word);
+  case (host)
+    0: begin word = g_host[0].u_host.tx_lane_data[lane]; return g_host[0].u_host.tx_lane_valid[lane]; end
+    1: begin word = g_host[1].u_host.tx_lane_data[lane]; return g_host[1].u_host.tx_lane_valid[lane]; end
+    2: begin word = g_host[2].u_host.tx_lane_data[lane]; return g_host[2].u_host.tx_lane_valid[lane]; end
+    default: begin word = g_host[3].u_host.tx_lane_data[lane]; return g_host[3].u_host.tx_lane_valid[lane]; end
+  endcase
+endfunction
+
+task automatic link_flip_words();
+  forever begin
+    bit [63:0] word;
+    @(negedge clk);
+    if (link_flip_host >= 0 && link_agent_word(link_flip_host, link_flip_lane, word)) begin
+      link_flip_word = word == TB_MARKER ? 0 : link_flip_word + 1;
+      if (link_flip_armed && link_flip_word == 0 && link_flip_blocks < LINK_FLIP_BLOCKS &&
+          link_first_tx[link_flip_host] >= 0 && cycle >= link_first_tx[link_flip_host] + LINK_FLIP_START)
+        link_flip_blocks++;
+      if (link_flip_armed && link_flip_blocks > 0 && link_flip_word inside {1, 2, 9, 15}) begin
+        if (link_flip_word == 1) link_flip_other++;
+        else link_flip_prbs++;
+        `JPM_LINK_DO(link_flip_host, u_phy_to_dut.flip_next(link_flip_lane))
+      end
+      if (link_flip_blocks == LINK_FLIP_BLOCKS && link_flip_word == TB_BLOCK_WORDS - 1) link_flip_armed = 0;
+    end
+  end
+endtask
+
+task automatic link_read_prbs(int host, output int counts[9]);
+  for (int k = 0; k < 5; k++) begin
+    bit [31:0] value;
+    apb_read(link_reg(host, LINK_PORT_PRBS + 12'(4 * k)), value);
+    counts[2*k] = int'(value[15:0]);
+    if (k < 4) counts[2*k+1] = int'(value[31:16]);
+  end
+endtask
+
+function automatic string link_prbs_text(int counts[9]);
+  string text = "";
+  for (int lane = 0; lane < 9; lane++) text = {text, $sformatf(" %0d", counts[lane])};
+  return text;
+endfunction
+
+// Every lane of a port at the counts expected, lanes in the mask at any value from low to high
+task automatic link_expect_prbs(int host, int expected[9], string label, bit [8:0] ranged = '0, int low = 0,
+                                int high = 0);
+  int counts[9];
+  bit wrong = 0;
+  link_read_prbs(host, counts);
+  for (int lane = 0; lane < 9; lane++) begin
+    if (ranged[lane]) wrong |= counts[lane] < low || counts[lane] > high;
+    else wrong |= counts[lane] != expected[lane];
+  end
+  progress($sformatf("%s: port %0d PRBS_ERRORS%s", label, host, link_prbs_text(counts)));
+  if (wrong)
+    fail($sformatf("%s: port %0d PRBS_ERRORS%s, expected%s%s", label, host, link_prbs_text(counts),
+                   link_prbs_text(expected), ranged != 0 ? $sformatf(" with lanes %b from %0d to %0d", ranged, low,
+                                                                     high) : ""));
+endtask
+
+task automatic link_expect_prbs_zero(bit [3:0] mask, string label);
+  int zero[9] = '{default: 0};
+  for (int h = 0; h < 4; h++) if (mask[h]) link_expect_prbs(h, zero, label);
+endtask
+
+// Counts of a port sampled over a window, each sample against the first
+task automatic link_prbs_steady(int host, int cycles, string label, output int first[9]);
+  longint start = cycle;
+  link_read_prbs(host, first);
+  while (cycle - start < cycles) begin
+    int counts[9];
+    repeat (LINK_PRBS_SAMPLE) @(posedge clk);
+    link_read_prbs(host, counts);
+    if (counts != first) begin
+      fail($sformatf("%s: port %0d PRBS_ERRORS moved from%s to%s in %0d cycles", label, host,
+                     link_prbs_text(first), link_prbs_text(counts), cycle - start));
+      return;
+    end
+  end
+endtask
+
+// Bring the links down by clearing ENABLE, and up again
+task automatic link_enable_cycle(bit [3:0] mask, int cycles);
+  for (int h = 0; h < 4; h++) if (mask[h]) apb_write(link_reg(h, LINK_PORT_CTRL), 32'h0);
+  repeat (cycles) @(posedge clk);
+  for (int h = 0; h < 4; h++) if (mask[h]) apb_write(link_reg(h, LINK_PORT_CTRL), LINK_CTRL_ENABLE);
+  for (int h = 0; h < 4; h++) if (mask[h]) link_wait_down(h, 2000);
+  wait_links_up(mask, LINK_UP_CYCLES);
+endtask
+
+// Clean training: partners running before the ports train, partners that start with a whole block after it,
+// then a bring-up after ENABLE is cleared and one after the hosts retrain
+task automatic link_prbs_clean_run(bit skew);
+  bit [31:0] status;
+  int zero[9] = '{default: 0};
+  fork
+    link_watch_first_tx();
+  join_none
+  if (skew) begin
+    progress("random skew up to 96 UI on every lane in both directions");
+    link_skew_all();
+  end
+
+  // Hosts 0 and 1 start when their ports send the first lane word
+  g_host[0].u_host.power_off();
+  g_host[1].u_host.power_off();
+
+  progress("PRBS_ERRORS before INIT_DONE, hosts 2 and 3 already training");
+  begin
+    bit counted[4] = '{default: 0};
+    int reads = 0;
+    do begin
+      apb_read(REG_STATUS, status);
+      for (int h = 0; h < 4 && !(status & STATUS_INIT_DONE); h++) begin
+        int counts[9];
+        link_read_prbs(h, counts);
+        if (counts != zero && !counted[h])
+          fail($sformatf("before INIT_DONE: port %0d PRBS_ERRORS%s", h, link_prbs_text(counts)));
+        if (counts != zero) counted[h] = 1;
+      end
+      reads++;
+      repeat (100) @(posedge clk);
+    end while (!(status & STATUS_INIT_DONE) && cycle < 10000);
+    progress($sformatf("PRBS_ERRORS of every port read %0d times before INIT_DONE", reads));
+    link_expect_prbs_zero(4'hF, "at INIT_DONE");
+  end
+
+  fork
+    begin
+      while (link_first_tx[0] < 0) @(posedge clk);
+      g_host[0].u_host.power_on();
+    end
+    begin
+      while (link_first_tx[1] < 0) @(posedge clk);
+      g_host[1].u_host.power_on();
+    end
+  join
+  link_bring_up(4'hF);
+  for (int h = 0; h < 4; h++) link_check_port(h, 8, TB_SPARE_LANE);
+  link_expect_prbs_zero(4'hF, "first bring-up");
+
+  link_map_all(4'hF);
+  run_traffic(4'hF, 200, 50, 30);
+  drain_and_check();
+  link_expect_prbs_zero(4'hF, "after traffic");
+
+  progress("ENABLE cleared for 300 cycles on every port, then set");
+  link_enable_cycle(4'hF, 300);
+  link_expect_prbs_zero(4'hF, "bring-up after ENABLE");
+
+  progress("every host retrains");
+  for (int h = 0; h < 4; h++) `JPM_LINK_DO(h, retrain("PRBS count test"))
+  for (int h = 0; h < 4; h++) link_wait_down(h, 2000);
+  wait_links_up(4'hF, LINK_UP_CYCLES);
+  link_expect_prbs_zero(4'hF, "bring-up after a host retrain");
+
+  run_traffic(4'hF, 200, 50, 30);
+  drain_and_check();
+  link_expect_prbs_zero(4'hF, "at the end");
+endtask
+
+task automatic test_link_prbs_clean();
+  /*verilator no_inline_task*/
+  link_prbs_clean_run(0);
+endtask
+
+task automatic test_link_prbs_skew();
+  /*verilator no_inline_task*/
+  link_prbs_clean_run(1);
+endtask
+
+// Fail-stop a port with a malformed flit and wait for FAILED
+task automatic link_prbs_fail_stop(int host, output longint failed);
+  link_port_t port;
+  longint start = cycle;
+  reset_reserve_tags(host);
+  `JPM_LINK_DO(host, inject_malformed(LINK_PRBS_MALFORMED))
+  for (int n = 0; n < 4; n++) send_one(host, TB_RD, model.host_line(0, n));
+  failed = -1;
+  do begin
+    link_read_port(host, port);
+    if (port.state == LINK_STATE_FAILED) failed = cycle;
+  end while (failed < 0 && cycle - start < 2000);
+  if (failed < 0) fail($sformatf("port %0d not FAILED after a malformed flit", host));
+  `JPM_LINK_DO(host, flush_requests())
+  model.abandon_host(host);
+endtask
+
+task automatic test_link_prbs_idle();
+  /*verilator no_inline_task*/
+  int first[9];
+  int before_stop[9];
+  int zero[9] = '{default: 0};
+  longint failed;
+  longint stop;
+  longint accepted;
+  link_port_t port;
+  bit [31:0] result;
+  link_bring_up(4'hF);
+  link_map_all(4'hF);
+  run_traffic(4'hF, 100, 50, 30);
+  drain_and_check();
+  link_expect_prbs_zero(4'hF, "first bring-up");
+
+  // Port 0 disabled while its partner sends flits, then training blocks once it has seen the silence
+  progress("port 0: ENABLE cleared with traffic running");
+  link_start_traffic(4'b0001, 1000000, 50, 30);
+  repeat (200) @(posedge clk);
+  link_read_prbs(0, before_stop);
+  apb_write(link_reg(0, LINK_PORT_CTRL), 32'h0);
+  repeat (4) @(posedge clk);
+  link_read_port(0, port);
+  if (port.state != LINK_PRBS_DISABLED)
+    fail($sformatf("port 0 in state %0d after ENABLE was cleared", port.state));
+  link_prbs_steady(0, LINK_PRBS_IDLE_CYCLES, "DISABLED", first);
+  if (first != before_stop)
+    fail($sformatf("port 0: PRBS_ERRORS went from%s to%s as ENABLE was cleared", link_prbs_text(before_stop),
+                   link_prbs_text(first)));
+  link_stop_traffic();
+  link_wait_down(0, 2000);
+  apb_write(link_reg(0, LINK_PORT_CTRL), LINK_CTRL_ENABLE);
+  wait_links_up(4'b0001, LINK_UP_CYCLES);
+  drain_and_check();
+  link_expect_prbs_zero(4'b0001, "port 0 back from DISABLED");
+
+  // Port 1 fail-stopped while its partner sends flits, then training blocks
+  progress("port 1: fail-stop, then 400 cycles in FAILED");
+  link_read_prbs(1, before_stop);
+  link_prbs_fail_stop(1, failed);
+  link_prbs_steady(1, LINK_PRBS_IDLE_CYCLES, "FAILED", first);
+  if (first != before_stop)
+    fail($sformatf("port 1: PRBS_ERRORS went from%s to%s as the port fail-stopped", link_prbs_text(before_stop),
+                   link_prbs_text(first)));
+  link_restart(1, 100000);
+  link_expect_prbs_zero(4'b0010, "port 1 after the restart");
+
+  // Port 2 restarted as soon as it reads FAILED, while the partner's flits still arrive
+  progress("port 2: fail-stop and a restart while flits still arrive");
+  link_prbs_fail_stop(2, failed);
+  do begin
+    apb_write(link_reg(2, LINK_PORT_CTRL), LINK_CTRL_ENABLE | LINK_CTRL_RESTART);
+    apb_read(link_reg(2, LINK_PORT_RESTART), result);
+  end while (result[1:0] != 2'd1 && cycle - failed < 200);
+  accepted = cycle;
+  if (result[1:0] != 2'd1) fail($sformatf("port 2: restart refused for 200 cycles, PORT_RESTART %h", result));
+  if (!`JPM_LINK_GET(2, link_up))
+    fail("port 2: the host had stopped sending flits before the restart, so the case was not reached");
+  progress($sformatf("port 2: FAILED seen in cycle %0d, restart accepted in cycle %0d", failed, accepted));
+  link_prbs_steady(2, 300, "after a restart with flits arriving", first);
+  if (first != zero) fail($sformatf("port 2: PRBS_ERRORS%s just after the restart", link_prbs_text(first)));
+  link_wait_down(2, 2000);
+  wait_links_up(4'b0100, LINK_UP_CYCLES);
+  link_expect_prbs_zero(4'b0100, "port 2 up after the restart");
+
+  link_expect_prbs_zero(4'b1000, "port 3 at the end");
+  for (int h = 0; h < 4; h++) targets[h] = '{0};
+  run_traffic(4'hF, 100, 50, 30);
+  drain_and_check();
+endtask
+
+// A lane toward the block that never locks, and a lane with flipped words once the port has deskewed
+task automatic test_link_prbs_lane();
+  /*verilator no_inline_task*/
+  int stuck_lane[2] = '{3, 8};
+  int flip_lane[2] = '{6, 0};
+  int expected[9];
+  fork
+    link_watch_first_tx();
+    link_flip_words();
+  join_none
+  for (int h = 0; h < 2; h++) begin
+    `JPM_LINK_DO(h, u_phy_to_dut.set_stuck(stuck_lane[h], h == 0 ? 2 : 1))
+    progress($sformatf("host %0d: lane %0d stuck toward the block, flips on lane %0d", h, stuck_lane[h], flip_lane[h]));
+  end
+
+  // Flip words of host 0 first, then of host 1, each early in its port's training
+  for (int h = 0; h < 2; h++) begin
+    longint start = cycle;
+    link_flip_host = h;
+    link_flip_lane = flip_lane[h];
+    link_flip_blocks = 0;
+    link_flip_prbs = 0;
+    link_flip_other = 0;
+    link_flip_armed = 1;
+    while (link_flip_armed && cycle - start < 20000) @(posedge clk);
+    if (link_flip_armed || link_flip_prbs != LINK_FLIP_BLOCKS * LINK_FLIP_PRBS_PER_BLOCK)
+      fail($sformatf("host %0d: %0d PRBS words flipped, expected %0d", h, link_flip_prbs,
+                     LINK_FLIP_BLOCKS * LINK_FLIP_PRBS_PER_BLOCK));
+    progress($sformatf("host %0d: flipped %0d PRBS words and %0d control words of lane %0d from cycle %0d", h,
+                       link_flip_prbs, link_flip_other, flip_lane[h], link_first_tx[h] + LINK_FLIP_START));
+    link_flip_host = -1;
+  end
+
+  link_bring_up(4'hF);
+  for (int h = 0; h < 4; h++) begin
+    link_port_t port;
+    link_read_port(h, port);
+    if (h < 2 && port.state == LINK_STATE_ACTIVE && port.bad != 9'(1 << stuck_lane[h]))
+      fail($sformatf("port %0d: bad lanes %b, expected lane %0d", h, port.bad, stuck_lane[h]));
+  end
+  for (int h = 0; h < 4; h++) begin
+    expected = '{default: 0};
+    if (h < 2) begin
+      expected[flip_lane[h]] = LINK_FLIP_BLOCKS * LINK_FLIP_PRBS_PER_BLOCK;
+      link_expect_prbs(h, expected, "stuck and flipped lanes", 9'(1 << stuck_lane[h]), LINK_STUCK_MIN,
+                       LINK_STUCK_MAX);
+    end else begin
+      link_expect_prbs(h, expected, "clean ports");
+    end
+  end
+
+  // The counts hold while the links run
+  link_map_all(4'hF);
+  run_traffic(4'hF, 200, 50, 30);
+  drain_and_check();
+  for (int h = 2; h < 4; h++) link_expect_prbs(h, expected, "clean ports after traffic");
+endtask
+
 task automatic run_link_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -985,6 +1343,10 @@ task automatic run_link_test(string name, output bit handled);
     "link_nak": test_link_nak();
     "link_skew_silence": test_link_skew_silence();
     "link_skew_pause": test_link_skew_pause();
+    "link_prbs_clean": test_link_prbs_clean();
+    "link_prbs_skew": test_link_prbs_skew();
+    "link_prbs_idle": test_link_prbs_idle();
+    "link_prbs_lane": test_link_prbs_lane();
     default: handled = 0;
   endcase
 endtask

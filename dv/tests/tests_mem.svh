@@ -556,6 +556,298 @@ task automatic test_reset();
   drain_and_check();
 endtask
 
+// ---------------------------------------------------------------------------
+// Write-request credits of error writes
+
+localparam int MEM_CODE_TIMEOUT = 6;
+localparam int MEM_CREDIT_ROUNDS = 10;
+localparam int MEM_CREDIT_FLOOD = 100;
+localparam int MEM_TIMEOUT_TICKS = 4;
+localparam int MEM_TICK = 256;
+localparam int MEM_DEFAULT_TRK_TIMEOUT = 64;
+localparam logic [1:0] MEM_RESP_SLVERR = 2'b10;
+localparam logic [1:0] MEM_RESP_DECERR = 2'b11;
+
+// The chip finds an error write before it packs its CPL, and credits ride in every flit header in the same
+// direction, so the credit must reach the host with the CPL. The bound allows 16 more flits.
+localparam int MEM_CREDIT_BOUND = 64;
+
+// Class-B credits the host holds: its limit less the write requests not yet credited back
+function automatic int mem_write_credits(int host);
+  case (host)
+    0: return g_host[0].u_host.peer_limit_b - int'(g_host[0].u_host.sent_b - g_host[0].u_host.peer_ret_b);
+    1: return g_host[1].u_host.peer_limit_b - int'(g_host[1].u_host.sent_b - g_host[1].u_host.peer_ret_b);
+    2: return g_host[2].u_host.peer_limit_b - int'(g_host[2].u_host.sent_b - g_host[2].u_host.peer_ret_b);
+    default: return g_host[3].u_host.peer_limit_b - int'(g_host[3].u_host.sent_b - g_host[3].u_host.peer_ret_b);
+  endcase
+endfunction
+
+function automatic int mem_write_limit(int host);
+  case (host)
+    0: return g_host[0].u_host.peer_limit_b;
+    1: return g_host[1].u_host.peer_limit_b;
+    2: return g_host[2].u_host.peer_limit_b;
+    default: return g_host[3].u_host.peer_limit_b;
+  endcase
+endfunction
+
+task automatic mem_set_error_resp(logic [1:0] resp);
+  g_mem[0].u_mem.line_error_resp = resp;
+  g_mem[1].u_mem.line_error_resp = resp;
+  g_mem[2].u_mem.line_error_resp = resp;
+  g_mem[3].u_mem.line_error_resp = resp;
+endtask
+
+task automatic mem_hold_line(int port, longint device_line, bit on);
+  case (port)
+    0: if (on) g_mem[0].u_mem.hold_read_line[device_line] = 1; else g_mem[0].u_mem.hold_read_line.delete(device_line);
+    1: if (on) g_mem[1].u_mem.hold_read_line[device_line] = 1; else g_mem[1].u_mem.hold_read_line.delete(device_line);
+    2: if (on) g_mem[2].u_mem.hold_read_line[device_line] = 1; else g_mem[2].u_mem.hold_read_line.delete(device_line);
+    default:
+    if (on) g_mem[3].u_mem.hold_read_line[device_line] = 1;
+    else g_mem[3].u_mem.hold_read_line.delete(device_line);
+  endcase
+endtask
+
+function automatic longint mem_port_reads(int port, bit open);
+  case (port)
+    0: return open ? g_mem[0].u_mem.reads_open : g_mem[0].u_mem.reads;
+    1: return open ? g_mem[1].u_mem.reads_open : g_mem[1].u_mem.reads;
+    2: return open ? g_mem[2].u_mem.reads_open : g_mem[2].u_mem.reads;
+    default: return open ? g_mem[3].u_mem.reads_open : g_mem[3].u_mem.reads;
+  endcase
+endfunction
+
+// Send one request and return its tag
+task automatic mem_send(int host, tb_req_op_e op, bit [39:0] line, output int tag);
+  tb_req_t request;
+  while (model.tags_free(host) == 0) @(posedge clk);
+  tag = model.take_tag(host);
+  request = make_request(host, op, line, tag);
+  model.expect_request(host, request, cycle);
+  host_send(host, request);
+endtask
+
+// Wait until the host holds a number of class-B credits again, at most bound cycles after a cycle
+task automatic mem_expect_credits(int host, int expected, longint after, int bound, string label);
+  while (mem_write_credits(host) != expected && cycle <= after + bound) @(posedge clk);
+  if (mem_write_credits(host) != expected)
+    fail($sformatf("%s: host %0d holds %0d class-B credits %0d cycles after cycle %0d, expected %0d of %0d", label,
+                   host, mem_write_credits(host), cycle - after, after, expected, mem_write_limit(host)));
+endtask
+
+// The response to one tag, which must be the host's last
+task automatic mem_expect_last(int host, int tag, bit [1:0] status, string label);
+  if (model.last_response[host].tag != 8'(tag) || model.last_response[host].status != status)
+    fail($sformatf("%s: last response of host %0d has tag %0d status %0d, expected tag %0d status %0d", label, host,
+                   model.last_response[host].tag, model.last_response[host].status, tag, status));
+endtask
+
+// Nothing in a queue
+task automatic mem_expect_empty(int which, string label);
+  bit [31:0] status;
+  int matched;
+  int total;
+  apb_read(reg_errq_status(which), status);
+  if (status[4:0] != 0) begin
+    count_records(which, 0, matched, total);
+    fail($sformatf("%s: %0d unexpected records in queue %0d", label, total, which));
+  end
+endtask
+
+// One code 7 record for a request. The memory managers feed the global queue and the trackers the host's, and
+// the register map does not say which of them raises code 7, so either queue is accepted, the global one with the
+// host's tag or with zero.
+task automatic mem_expect_axi_record(int host, int tag, longint device_line, string label);
+  int queues[2] = '{host, ERRQ_GLOBAL};
+  int found = 0;
+  int total = 0;
+  foreach (queues[k]) begin
+    bit [31:0] status;
+    bit [31:0] rec0;
+    bit [31:0] rec1;
+    apb_read(reg_errq_status(queues[k]), status);
+    for (int n = 0; n < int'(status[4:0]); n++) begin
+      apb_read(reg_errq_rec0(queues[k]), rec0);
+      apb_read(reg_errq_rec1(queues[k]), rec1);
+      total++;
+      if (rec1[REC1_VALID_BIT] && int'(rec1[20:16]) == ER_AXI && {rec1[7:0], rec0} == 40'(device_line) &&
+          (int'(rec1[15:8]) == tag || queues[k] == ERRQ_GLOBAL && rec1[15:8] == 0))
+        found++;
+      else
+        fail($sformatf("%s: queue %0d record code %0d tag %0d address %h", label, queues[k], rec1[20:16],
+                       rec1[15:8], {rec1[7:0], rec0}));
+    end
+  end
+  if (found != 1 || total != 1)
+    fail($sformatf("%s: %0d records in host %0d's and the global queue, expected one code %0d for device line %h",
+                   label, total, host, ER_AXI, device_line));
+endtask
+
+// Partial writes whose read ends in SLVERR or DECERR, one at a time, then a full write of the same line
+task automatic mem_error_round(int host, bit [39:0] line, longint device_line, logic [1:0] resp);
+  string name = resp == MEM_RESP_SLVERR ? "SLVERR" : "DECERR";
+  int tag;
+  progress($sformatf("%0d partial writes to device line %h, every read answered %s", MEM_CREDIT_ROUNDS,
+                     device_line, name));
+  mem_set_error_resp(resp);
+  set_line_fault(device_line, 0, FAULT_RANDOM, 0, 0, 1);
+  mem_expect_credits(host, mem_write_limit(host), cycle, 0, $sformatf("before the %s writes", name));
+  for (int n = 0; n < MEM_CREDIT_ROUNDS; n++) begin
+    string label = $sformatf("%s partial write %0d", name, n);
+    int credits_before = mem_write_credits(host);
+    mem_send(host, TB_WR_PART, line, tag);
+    wait_host_idle(host, 5000);
+    mem_expect_last(host, tag, TB_ST_ERROR, label);
+    mem_expect_credits(host, credits_before, model.last_response_cycle[host], MEM_CREDIT_BOUND, label);
+    mem_expect_axi_record(host, tag, device_line, label);
+  end
+
+  // A full write reads nothing, so it completes and returns its credit
+  begin
+    int credits_before = mem_write_credits(host);
+    mem_send(host, TB_WR_FULL, line, tag);
+    wait_host_idle(host, 5000);
+    mem_expect_last(host, tag, TB_ST_OK, $sformatf("%s full write", name));
+    mem_expect_credits(host, credits_before, model.last_response_cycle[host], MEM_CREDIT_BOUND,
+                       $sformatf("%s full write", name));
+  end
+  mem_expect_empty(host, $sformatf("%s full write", name));
+  mem_expect_empty(ERRQ_GLOBAL, $sformatf("%s full write", name));
+  clear_line_fault(device_line);
+  progress($sformatf("%s: host %0d holds %0d class-B credits", name, host, mem_write_credits(host)));
+endtask
+
+task automatic test_part_write_error_credit();
+  /*verilator no_inline_task*/
+  bit [39:0] line;
+  bit [39:0] good_line;
+  longint device_line;
+  longint start;
+  int tag;
+  int matched;
+  int total;
+  bring_up(4'b0001);
+  map_extent(0, 0, 12, 1);
+  line = model.host_line(0, 5);
+  good_line = model.host_line(0, 22);
+  device_line = device_line_of(0, 0, 5);
+  send_one(0, TB_WR_FULL, line);
+  send_one(0, TB_WR_FULL, good_line);
+  wait_host_idle(0, 5000);
+  clear_records(0);
+  clear_records(ERRQ_GLOBAL);
+  if (mem_write_limit(0) != TB_CHIP_CREDIT_B)
+    fail($sformatf("host 0 was granted %0d class-B credits, expected %0d", mem_write_limit(0), TB_CHIP_CREDIT_B));
+  mem_expect_credits(0, TB_CHIP_CREDIT_B, cycle, MEM_CREDIT_BOUND, "after bring-up");
+
+  mem_error_round(0, line, device_line, MEM_RESP_SLVERR);
+  mem_error_round(0, line, device_line, MEM_RESP_DECERR);
+
+  // More error writes than the host has credits, then a write to a good line
+  progress($sformatf("%0d partial writes to the SLVERR line, then a full write to a good line", MEM_CREDIT_FLOOD));
+  mem_set_error_resp(MEM_RESP_SLVERR);
+  set_line_fault(device_line, 0, FAULT_RANDOM, 0, 0, 1);
+  for (int n = 0; n < MEM_CREDIT_FLOOD; n++) send_one(0, TB_WR_PART, line);
+  mem_send(0, TB_WR_FULL, good_line, tag);
+  start = cycle;
+  wait_host_idle(0, 40000);
+  progress($sformatf("flood answered after %0d cycles, host 0 holds %0d class-B credits, %0d requests waiting",
+                     cycle - start, mem_write_credits(0), model.outstanding[0]));
+  if (model.live[0][tag]) fail("the write to a good line never completed after the error writes");
+  clear_line_fault(device_line);
+  begin
+    int global_matched;
+    int global_total;
+    count_records(0, ER_AXI, matched, total);
+    count_records(ERRQ_GLOBAL, ER_AXI, global_matched, global_total);
+    if (matched != total || global_matched != global_total || total + global_total != 16)
+      fail($sformatf("after the flood: %0d records of code %0d in host 0's queue and %0d in the global queue, %0d in all",
+                     matched, ER_AXI, global_matched, total + global_total));
+  end
+  clear_records(0);
+  clear_records(ERRQ_GLOBAL);
+  if (model.outstanding[0] == 0)
+    mem_expect_credits(0, TB_CHIP_CREDIT_B, cycle, MEM_CREDIT_BOUND, "after the flood");
+
+  // The line works again once written whole
+  send_one(0, TB_WR_FULL, line);
+  send_one(0, TB_RD, line);
+  send_one(0, TB_WR_PART, line);
+  send_one(0, TB_RD, line);
+  drain_and_check(20000);
+endtask
+
+// Partial writes whose read is held past the memory timeout, its late response taken afterwards
+task automatic test_part_write_timeout_credit();
+  /*verilator no_inline_task*/
+  bit [39:0] line;
+  longint device_line;
+  int port;
+  int count;
+  int matched;
+  bring_up(4'b0001);
+  map_extent(0, 0, 12, 1);
+  line = model.host_line(0, 9);
+  device_line = device_line_of(0, 0, 9);
+  port = int'((device_line >> 2) & 3);
+  send_one(0, TB_WR_FULL, line);
+  wait_host_idle(0, 5000);
+  clear_records(0);
+  clear_records(ERRQ_GLOBAL);
+  apb_write(REG_TRK_TIMEOUT, 32'(MEM_TIMEOUT_TICKS));
+  mem_expect_credits(0, TB_CHIP_CREDIT_B, cycle, MEM_CREDIT_BOUND, "after bring-up");
+
+  for (int n = 0; n < MEM_CREDIT_ROUNDS; n++) begin
+    string label = $sformatf("timed-out partial write %0d", n);
+    longint reads_before = mem_port_reads(port, 0);
+    longint sent;
+    longint taken;
+    int tag;
+    int credits_before = mem_write_credits(0);
+    bit existed = model.memory.exists(device_line);
+    line_data_t kept = existed ? model.memory[device_line] : '0;
+
+    // The read of the line stays in memory past the timeout, and the write ends with ERROR
+    mem_hold_line(port, device_line, 1);
+    mem_send(0, TB_WR_PART, line, tag);
+    model.inflight[0][tag].status = TB_ST_ERROR;
+    if (existed) model.memory[device_line] = kept;
+    sent = cycle;
+    while (mem_port_reads(port, 0) == reads_before && cycle - sent < 5000) @(posedge clk);
+    if (mem_port_reads(port, 0) == reads_before) fail($sformatf("%s: no AR on AXI port %0d", label, port));
+    wait_host_idle(0, (MEM_TIMEOUT_TICKS + 4) * MEM_TICK);
+    mem_expect_last(0, tag, TB_ST_ERROR, label);
+    if (model.last_response_cycle[0] - sent < (MEM_TIMEOUT_TICKS - 1) * MEM_TICK)
+      fail($sformatf("%s: ERROR after %0d cycles, before the timeout", label, model.last_response_cycle[0] - sent));
+    expect_record(0, MEM_CODE_TIMEOUT, tag, 40'(device_line), 1);
+    progress($sformatf("%s: ERROR after %0d cycles, host 0 holds %0d class-B credits", label,
+                       model.last_response_cycle[0] - sent, mem_write_credits(0)));
+
+    // Let the late response in, after which the credit must be back
+    mem_hold_line(port, device_line, 0);
+    while (mem_port_reads(port, 1) != 0 && cycle - sent < 10 * MEM_TIMEOUT_TICKS * MEM_TICK) @(posedge clk);
+    if (mem_port_reads(port, 1) != 0) fail($sformatf("%s: the late response was not taken", label));
+    taken = cycle;
+    mem_expect_credits(0, credits_before, taken, MEM_CREDIT_BOUND + 2 * TB_PHY_LATENCY, label);
+    repeat (100) @(posedge clk);
+    mem_expect_empty(0, label);
+
+    // The specification names no record for a late response, so the global queue is only counted
+    count_records(ERRQ_GLOBAL, MEM_CODE_TIMEOUT, matched, count);
+    if (count != 0) progress($sformatf("%s: %0d records in the global queue after the late response", label, count));
+  end
+  apb_write(REG_TRK_TIMEOUT, 32'(MEM_DEFAULT_TRK_TIMEOUT));
+
+  // The line is written whole before it is read, because the late merge is not specified
+  send_one(0, TB_WR_FULL, line);
+  send_one(0, TB_RD, line);
+  send_one(0, TB_WR_PART, line);
+  send_one(0, TB_RD, line);
+  drain_and_check(20000);
+  mem_expect_credits(0, TB_CHIP_CREDIT_B, cycle, MEM_CREDIT_BOUND, "at the end");
+endtask
+
 task automatic run_mem_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -568,6 +860,8 @@ task automatic run_mem_test(string name, output bit handled);
     "mem_reassign": test_reassign();
     "mem_device": test_device();
     "mem_global_reset": test_reset();
+    "mem_part_write_error_credit": test_part_write_error_credit();
+    "mem_part_write_timeout_credit": test_part_write_timeout_credit();
     default: handled = 0;
   endcase
 endtask

@@ -454,11 +454,165 @@ task automatic test_reset_port();
   drain_and_check();
 endtask
 
+// ---------------------------------------------------------------------------
+// Outputs in reset
+
+int     reset_low_samples = 0;
+int     reset_low_faults = 0;
+bit     reset_rx_at_rise[HOSTS];
+
+// The block's own i_rst_n, which the Verilator build hands over at the falling edge
+function automatic bit reset_pin();
+`ifdef VERILATOR
+  return dut_rst_n;
+`else
+  return rst_n;
+`endif
+endfunction
+
+// Outputs that accept a transfer, named where they are not low
+function automatic string reset_outputs_high();
+  string text = "";
+  for (int h = 0; h < HOSTS; h++)
+    if (tx_valid[h] !== '0) text = {text, $sformatf(" o_tx_valid[%0d] %b", h, tx_valid[h])};
+  if (awvalid !== '0) text = {text, $sformatf(" AWVALID %b", awvalid)};
+  if (wvalid !== '0) text = {text, $sformatf(" WVALID %b", wvalid)};
+  if (arvalid !== '0) text = {text, $sformatf(" ARVALID %b", arvalid)};
+  if (rready !== '0) text = {text, $sformatf(" RREADY %b", rready)};
+  if (bready !== '0) text = {text, $sformatf(" BREADY %b", bready)};
+  if (pready !== 1'b0) text = {text, $sformatf(" o_pready %b", pready)};
+  return text;
+endfunction
+
+function automatic void reset_sample(string where);
+  string high = reset_outputs_high();
+  reset_low_samples++;
+  if (high == "") return;
+  reset_low_faults++;
+  if (reset_low_faults <= 12) $display("[%0d] time %0t, %s:%s", cycle, $time, where, high);
+endfunction
+
+// Sample the outputs at every falling edge and just before every rising edge while i_rst_n is low, and in the
+// cycle it rises. A process of a rising edge reads every signal as it stood before the edge, so the first sample
+// of a reset dropped at a rising edge is taken half a cycle after the drop, and the first of power-up just before
+// the first edge.
+task automatic reset_watch_outputs();
+  bit low_at_edge = 0;
+  fork
+    forever begin
+      bit pin;
+      @(posedge clk);
+      pin = reset_pin();
+      if (!pin) begin
+        reset_sample("before a rising edge with i_rst_n low");
+      end else if (low_at_edge) begin
+        reset_sample("before the rising edge that ends the cycle i_rst_n rose");
+        for (int h = 0; h < HOSTS; h++) reset_rx_at_rise[h] = rx_valid[h] != '0;
+      end
+      low_at_edge = !pin;
+    end
+    forever begin
+      @(negedge clk);
+      if (!reset_pin()) reset_sample("between edges with i_rst_n low");
+      else if (low_at_edge) reset_sample("between edges in the cycle i_rst_n rose");
+    end
+  join_none
+endtask
+
+// The test starts the watch at time zero, before the first edge
+function automatic void reset_watch_start(string name);
+  if (name == "reset_outputs_low") begin
+    fork
+      reset_watch_outputs();
+    join_none
+  end
+endfunction
+
+task automatic reset_expect_outputs_low(string label, bit in_reset = 1);
+  progress($sformatf("%s: %0d samples with i_rst_n low or rising, %0d with an output high", label, reset_low_samples,
+                     reset_low_faults));
+  if (in_reset && reset_low_samples == 0) fail($sformatf("%s: the outputs were never sampled in reset", label));
+  if (reset_low_faults != 0)
+    fail($sformatf("%s: %0d samples with an output high while i_rst_n was low or rising", label,
+                   reset_low_faults));
+  reset_low_faults = 0;
+  reset_low_samples = 0;
+endtask
+
+function automatic bit reset_port_open(int port);
+  case (port)
+    0: return g_mem[0].u_mem.reads_open + g_mem[0].u_mem.writes_open != 0;
+    1: return g_mem[1].u_mem.reads_open + g_mem[1].u_mem.writes_open != 0;
+    2: return g_mem[2].u_mem.reads_open + g_mem[2].u_mem.writes_open != 0;
+    default: return g_mem[3].u_mem.reads_open + g_mem[3].u_mem.writes_open != 0;
+  endcase
+endfunction
+
+// Reset dropped just after a rising edge with every host and every AXI port busy
+task automatic test_reset_outputs_low();
+  /*verilator no_inline_task*/
+  bit [31:0] value;
+  longint start;
+  reset_expect_outputs_low("power-up");
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 2);
+  set_memory(80, 10);
+  stop_traffic = 0;
+  link_traffic_done = 0;
+  fork
+    begin
+      run_traffic(4'b1111, 1000000, 50, 30);
+      link_traffic_done = 1;
+    end
+  join_none
+  repeat (3000) @(posedge clk);
+
+  // Drop the reset at an edge that leaves a write and a read valid, with transactions open on every port
+  start = cycle;
+  do @(posedge clk);
+  while (!((awvalid | wvalid) != '0 && arvalid != '0 && reset_port_open(0) && reset_port_open(1) &&
+           reset_port_open(2) && reset_port_open(3)) && cycle - start < 5000);
+  progress($sformatf("reset dropped with AWVALID %b WVALID %b ARVALID %b, %0d requests at the hosts", awvalid,
+                     wvalid, arvalid, model.total_outstanding()));
+  if (cycle - start >= 5000) fail("no edge with a write and a read valid and transactions open on every AXI port");
+  stop_traffic = 1;
+  rst_n <= 0;
+  repeat (2) @(posedge clk);
+  wait (link_traffic_done);
+  stop_traffic = 0;
+  model.reset();
+  for (int h = 0; h < HOSTS; h++) targets[h].delete();
+  repeat (RESET_HOLD_CYCLES - 2) @(posedge clk);
+
+  // Release with a register access whose setup phase is the cycle i_rst_n rises
+  rst_n <= 1;
+  reset_watch_tx = 1;
+  reset_rise_seen = 0;
+  reset_access(0, REG_ID, 0, value);
+  if (value != ID_VALUE) fail($sformatf("ID reads %h in the first access after reset", value));
+  if (!reset_psel_at_rise) fail("the first access did not start in the cycle that the reset rose");
+  repeat (2) @(posedge clk);
+  reset_expect_outputs_low("reset in mid-traffic");
+
+  // Flits sent before the reset still reach the receive pins as it ends
+  for (int h = 0; h < HOSTS; h++)
+    if (!reset_rx_at_rise[h]) fail($sformatf("host %0d: no lane word at the receive pins in the cycle reset rose", h));
+
+  // The block starts afresh and runs clean traffic
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 2);
+  run_traffic(4'b1111, 800, 50, 30);
+  drain_and_check();
+  for (int h = 0; h < HOSTS; h++) check_port_active(h);
+  reset_expect_outputs_low("the rest of the run", 0);
+endtask
+
 task automatic run_reset_test(string name, output bit handled);
   handled = 1;
   case (name)
     "reset_block": test_reset_block();
     "reset_port": test_reset_port();
+    "reset_outputs_low": test_reset_outputs_low();
     default: handled = 0;
   endcase
 endtask

@@ -157,6 +157,7 @@ module tb_trk
   int drains_done = 0;
   int wb_accepted = 0;
   int releases_seen = 0;
+  int wdb_releases[NUM_HOSTS];
   int bypass_hits = 0;
   int take_hits = 0;
   int write_hits = 0;
@@ -348,6 +349,10 @@ module tb_trk
         ref_mem[line] = old_value;
       end
     end
+    // Such a partial write never reads its data, so its slot comes back on the release port
+    if (item.op == REQ_WR_PART && (err_line.exists(line) || exp_held[h][t])) begin
+      wdb_release_pend[h][item.wdb] = 1'b1;
+    end
   endfunction
 
   // Check one response against the reference model
@@ -454,6 +459,10 @@ module tb_trk
           if ((s < NUM_HOSTS && x.wdb_host != HOST_W'(s)) || !wdb_busy[x.wdb_host][x.wdb_slot]) begin
             fail("full write names a free WDB slot or another host's buffer");
           end
+          if (wdb_release_pend[x.wdb_host][x.wdb_slot]) begin
+            fail($sformatf("tracker %0d reads WDB slot %0d, which is owed to the release port", x.trk,
+                           x.wdb_slot));
+          end
           op.value = wdb_data[x.wdb_host][x.wdb_slot];
         end
         wr_pend[p].push_back(op);
@@ -461,6 +470,10 @@ module tb_trk
       default: begin
         if (!rrb_busy[p][x.rrb_slot]) fail("merge names a free RRB slot");
         if (x.poison != rrb_pois[p][x.rrb_slot]) fail("merge poison flag differs from its read");
+        if (!x.writeback && wdb_release_pend[x.wdb_host][x.wdb_slot]) begin
+          fail($sformatf("tracker %0d merges WDB slot %0d, which is owed to the release port", x.trk,
+                         x.wdb_slot));
+        end
         if (x.writeback) op.value = rrb_data[p][x.rrb_slot];
         else op.value = merge(rrb_data[p][x.rrb_slot], wdb_data[x.wdb_host][x.wdb_slot]);
         op.poison = rrb_pois[p][x.rrb_slot];
@@ -545,6 +558,7 @@ module tb_trk
         if (rsp_valid[h] && fail_stop[h])
           fail($sformatf("host %0d response valid in fail-stop", h));
         if (wdb_release_valid[h]) begin
+          wdb_releases[h]++;
           if (!wdb_release_pend[h][wdb_release_slot[h]]) fail("unexpected WDB release");
           wdb_release_pend[h][wdb_release_slot[h]] = 1'b0;
           wdb_busy[h][wdb_release_slot[h]] = 1'b0;
@@ -2086,6 +2100,94 @@ module tb_trk
     drain_all("partial write readback");
   endtask
 
+  // Wait until host h has answered everything it was sent
+  task automatic wait_host_quiet(input int h);
+    while (host_q[h].size() > 0 || live_count(h) > 0) @(posedge clk);
+  endtask
+
+  // Wait a bounded time for a free WDB slot of host h
+  task automatic wait_wdb_slot(input int h, input int limit, output bit found);
+    found = 1'b0;
+    for (int n = 0; n < limit && !found; n++) begin
+      for (int i = 0; i < WDB_SLOTS; i++) if (!wdb_busy[h][i]) found = 1'b1;
+      if (!found) @(posedge clk);
+    end
+  endtask
+
+  // Partial writes whose read fails or times out give their WDB slots back
+  task automatic test_pwrite_error();
+    dline_t bad;
+    dline_t slow;
+    int earlier;
+    int missing;
+    bit found;
+    bad = host_line(1, 800, 2);
+    err_line[bad] = 1'b1;
+
+    // Ten partial writes to a failing line, each after the last has completed
+    missing = 0;
+    for (int i = 0; i < 10; i++) begin
+      earlier = wdb_releases[1];
+      send(1, REQ_WR_PART, bad);
+      wait_host_quiet(1);
+      wait_cycles(20);
+      if (wdb_releases[1] != earlier + 1) missing++;
+    end
+    $display("[%0d] pwrite error: %0d of 10 failed partial writes kept their slot", cycle, missing);
+    $display("MEASURE pwrite_error_kept %0d slots target 0", missing);
+    if (missing != 0) fail($sformatf("%0d failed partial writes never released their slot", missing));
+
+    // Full writes to the same line read their data and release nothing
+    earlier = wdb_releases[1];
+    for (int i = 0; i < 3; i++) send(1, REQ_WR_FULL, bad);
+    wait_host_quiet(1);
+    wait_cycles(20);
+    if (wdb_releases[1] != earlier) fail("a full write to a failing line released its slot");
+
+    // Twice the buffer of failed partial writes, then a write to a good line
+    $display("[%0d] pwrite error: %0d partial writes to failing lines", cycle, 2 * WDB_SLOTS);
+    for (int i = 0; i < 4; i++) err_line[host_line(1, 820 + i, i)] = 1'b1;
+    for (int i = 0; i < 2 * WDB_SLOTS; i++) begin
+      wait_wdb_slot(1, 4000, found);
+      if (!found) begin
+        fail($sformatf("host 1 has no WDB slot after %0d failed partial writes", i));
+        return;
+      end
+      send(1, REQ_WR_PART, host_line(1, 820 + i % 4, i % 4));
+    end
+    wait_wdb_slot(1, 4000, found);
+    if (!found) begin
+      fail("host 1 has no WDB slot for a write to a good line");
+      return;
+    end
+    send(1, REQ_WR_FULL, host_line(1, 830, 1));
+    wait_host_quiet(1);
+    wait_cycles(20);
+
+    // A partial write times out in its read, answers ERROR and releases once
+    // its slot; the late read completion releases nothing more
+    cfg.trk_timeout = 16'd2;
+    slow = host_line(1, 840, 3);
+    hold_line[slow] = 1'b1;
+    earlier = wdb_releases[1];
+    send(1, REQ_WR_PART, slow);
+    wait_host_quiet(1);
+    wait_cycles(20);
+    if (wdb_releases[1] != earlier + 1) begin
+      fail($sformatf("a timed-out partial write made %0d releases by its response",
+                     wdb_releases[1] - earlier));
+    end
+    wait_cycles(500);
+    if (!host_busy[1]) fail("the timed-out partial write ended before its read completed");
+    hold_line.delete(slow);
+    while (host_busy[1]) @(posedge clk);
+    wait_cycles(40);
+    $display("MEASURE pwrite_timeout_releases %0d releases target 1", wdb_releases[1] - earlier);
+    if (wdb_releases[1] != earlier + 1) fail("the timed-out partial write released its slot twice");
+    cfg.trk_timeout = '0;
+    drain_all("pwrite error");
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after it
   task automatic test_reset();
     for (int round = 0; round < 3; round++) begin
@@ -2917,6 +3019,7 @@ module tb_trk
       "drain":      test_drain();
       "failstop":   test_failstop();
       "pwrite":     test_pwrite_port();
+      "pwrite_error": test_pwrite_error();
       "random":     test_random();
       "reset":      test_reset();
       "fair_rotate": test_fair_rotate();

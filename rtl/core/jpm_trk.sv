@@ -1169,8 +1169,11 @@ module jpm_trk
       .o_stale         (stale_r)
   );
 
-  // Release the WDB slots of error writes at allocation and of stale or
-  // refused writes as their response leaves, one per host and cycle
+  // Release the WDB slots of error writes at allocation, and those of writes
+  // that end without reading their data as their response leaves, one per
+  // host and cycle. A cancelled tracker releases nothing, because the restart
+  // of its port resets the buffer, and a release queued across that restart
+  // would free a slot twice.
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_release
     /* verilator lint_off UNUSEDSIGNAL */
     logic [3:0] rel_count;
@@ -1699,5 +1702,49 @@ module jpm_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_sweep_valid == '0);
   a_sweep_lane_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sweep_take && lane_take[SRC_INTERNAL]));
+
+  // Follow the WDB slot of each host write until its data is read or the
+  // slot is released
+  trk_vec_t slot_live_r;
+  trk_vec_t slot_read;
+  trk_vec_t slot_released;
+  trk_vec_t bad_slot_kept;
+  trk_vec_t bad_slot_twice;
+  trk_vec_t bad_slot_answer;
+
+  always_comb begin
+    slot_released = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (rel_push[h]) slot_released[rsp_sent_id[h]] = 1'b1;
+    end
+    bad_slot_answer = rsp_sent_hit & slot_live_r & ~slot_released;
+    for (int i = 0; i < TRACKERS; i++) begin
+      slot_read[i] = is_host[i] && pop_hit[i] && !data_write[i] &&
+          (eff_kind[i] == IK_WRITE || eff_kind[i] == IK_PWRITE);
+      bad_slot_kept[i] = free_now[i] && slot_live_r[i] && !cancel[i];
+      bad_slot_twice[i] = (slot_read[i] || slot_released[i]) &&
+          !(slot_live_r[i] && !(slot_read[i] && slot_released[i]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_live_r <= '0;
+    end else begin
+      slot_live_r <= slot_live_r & ~slot_read & ~slot_released & ~free_now;
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (s1_take_r[h] && !s1_err_r[h] && !s1_read_r[h]) slot_live_r[s1_id_r[h]] <= 1'b1;
+      end
+    end
+  end
+
+  // A write of a running port frees its slot before it retires, at the
+  // latest with its response, and never twice
+  a_slot_freed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_slot_kept == '0);
+  a_slot_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_slot_answer == '0);
+  a_slot_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_slot_twice == '0);
 
 endmodule

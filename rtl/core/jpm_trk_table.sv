@@ -401,7 +401,10 @@ module jpm_trk_table
           rstate_nxt[i]   = R_PEND;
           status_nxt[i]   = i_rd_status[port_of[i]];
           has_line_nxt[i] = kind_r[i] == IK_READ && i_rd_status[port_of[i]] != 2'(RSP_ERROR);
-          if (kind_r[i] != IK_READ) status_nxt[i] = 2'(RSP_ERROR);
+          if (kind_r[i] != IK_READ) begin
+            status_nxt[i]  = 2'(RSP_ERROR);
+            release_nxt[i] = 1'b1;
+          end
         end
       end
 
@@ -562,7 +565,9 @@ module jpm_trk_table
       end
 
       // Answer a timeout at once, unless it is the snoop data or poison
-      // write's, which only marks that write failed
+      // write's, which only marks that write failed. A partial write that
+      // times out in its read never writes. Its ERROR response releases the
+      // slot, because the late read completion comes after that response.
       if (i_timeout[i] && cstate_r[i] == C_DATA) begin
         sd_timeout_nxt[i] = 1'b1;
       end else if (i_timeout[i]) begin
@@ -570,6 +575,7 @@ module jpm_trk_table
         rstate_nxt[i] = R_PEND;
         status_nxt[i] = 2'(RSP_ERROR);
         has_line_nxt[i] = 1'b0;
+        if (kind_r[i] == IK_PREAD) release_nxt[i] = 1'b1;
       end
 
       // Send responses, or drop them on a fail-stop

@@ -24,6 +24,9 @@ module jpm_ltsm
 
     // Flit layer
     output logic  o_link_active,
+    output logic  o_tx_active,
+    output logic  o_rx_active,
+    output logic  o_tx_mute,
     output logic  o_link_fresh,
     output logic  o_resume_valid,
     output seq_t  o_resume_seq,
@@ -96,6 +99,9 @@ module jpm_ltsm
       .i_rx_flit_start   (i_rx_flit_start),
       .i_tx_flit_start   (i_tx_flit_start),
       .o_link_active     (o_link_active),
+      .o_tx_active       (o_tx_active),
+      .o_rx_active       (o_rx_active),
+      .o_tx_mute         (o_tx_mute),
       .o_link_fresh      (o_link_fresh),
       .o_resume_valid    (o_resume_valid),
       .o_resume_seq      (o_resume_seq),

@@ -26,6 +26,9 @@ module jpm_ltsm_train
 
     // Flit layer
     output logic  o_link_active,
+    output logic  o_tx_active,
+    output logic  o_rx_active,
+    output logic  o_tx_mute,
     output logic  o_link_fresh,
     output logic  o_resume_valid,
     output seq_t  o_resume_seq,
@@ -67,6 +70,11 @@ module jpm_ltsm_train
   localparam int LANE_CNT_W = $clog2(NUM_LANES + 1);
   localparam logic [NUM_LANES-1:0] ALL_LANES = '1;
 
+  // A word reaches the flit layer three cycles after the pins, and a lane that the deskew
+  // delays holds it up to three more
+  localparam int DRAIN_CYCLES = 3 + DESKEW_DEPTH - 1;
+  localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+
   link_state_e state_r;
   link_state_e state_nxt;
   logic [ATTEMPT_W-1:0] attempt_r;
@@ -89,6 +97,15 @@ module jpm_ltsm_train
   logic rx_started_r;
   logic tx_started_r;
   logic link_active_r;
+  logic link_active_nxt;
+  logic tx_active_r;
+  logic tx_active_nxt;
+  logic rx_active_r;
+  logic [DRAIN_W-1:0] drain_r;
+  logic [DRAIN_W-1:0] drain_nxt;
+  logic disable_drain_r;
+  logic disable_drain;
+  logic tx_mute_r;
   logic fresh_r;
   logic resume_valid_r;
   logic realign_r;
@@ -118,6 +135,8 @@ module jpm_ltsm_train
   logic flit_accepted;
   logic start_attempt;
   logic enter_go;
+  logic flits_left;
+  logic retrain_realign;
   logic own_fail;
   fail_reason_e own_reason;
   logic any_fail;
@@ -222,7 +241,7 @@ module jpm_ltsm_train
     enter_go = 1'b0;
     if (fail_r || any_fail) begin
       state_nxt = LS_FAILED;
-    end else if (!i_enable) begin
+    end else if (!i_enable || disable_drain_r) begin
       state_nxt = LS_DISABLED;
     end else if (timeout) begin
       start_attempt = 1'b1;
@@ -275,6 +294,45 @@ module jpm_ltsm_train
     end
   end
 
+  // Run the flit layer from GO until the next attempt enters TRAIN
+  always_comb begin
+    link_active_nxt = link_active_r;
+    if (enter_go) begin
+      link_active_nxt = 1'b1;
+    end else if (state_nxt inside {LS_FAILED, LS_DISABLED, LS_TRAIN}) begin
+      link_active_nxt = 1'b0;
+    end
+  end
+
+  // Feed the lane beats until it has left its flit, which a block end in training mode
+  // shows. A timeout in GO or RETRAIN enters TRAIN at once, and the lane waits for the
+  // rest of its flit before it sends a block.
+  assign flits_left = o_lane_mode == LM_TRAIN && i_tx_block_end;
+
+  always_comb begin
+    tx_active_nxt = tx_active_r;
+    if (enter_go) begin
+      tx_active_nxt = 1'b1;
+    end else if (state_nxt inside {LS_FAILED, LS_DISABLED} || flits_left) begin
+      tx_active_nxt = 1'b0;
+    end
+  end
+
+  // Let the receive pipeline empty after a retrain or the clear of ENABLE, so that the
+  // beats of a flit that reached the pins first still reach the flit layer. The count
+  // leaves out the state decision to keep it off that path.
+  always_comb begin
+    drain_nxt = '0;
+    if (retrain_go || (!i_enable && link_active_r)) begin
+      drain_nxt = DRAIN_W'(DRAIN_CYCLES);
+    end else if (drain_r != '0 && state_r inside {LS_DISABLED, LS_RETRAIN}) begin
+      drain_nxt = drain_r - 1'b1;
+    end
+  end
+
+  assign disable_drain = state_nxt == LS_DISABLED && drain_nxt != '0;
+  assign retrain_realign = state_r == LS_RETRAIN && drain_r == DRAIN_W'(1);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= LS_RESET;
@@ -298,6 +356,11 @@ module jpm_ltsm_train
       rx_started_r <= 1'b0;
       tx_started_r <= 1'b0;
       link_active_r <= 1'b0;
+      tx_active_r <= 1'b0;
+      rx_active_r <= 1'b0;
+      drain_r <= '0;
+      disable_drain_r <= 1'b0;
+      tx_mute_r <= 1'b0;
       fresh_r <= 1'b0;
       resume_valid_r <= 1'b0;
       realign_r <= 1'b0;
@@ -306,7 +369,7 @@ module jpm_ltsm_train
       state_r <= state_nxt;
       fresh_r <= enter_go && !session_r;
       resume_valid_r <= enter_go && session_r;
-      realign_r <= start_attempt || retrain_go;
+      realign_r <= start_attempt || retrain_realign;
       retrain_r <= retrain_go && !attempt_fail;
       train_attempt_r <= start_attempt;
       if (stall_note) begin
@@ -386,12 +449,15 @@ module jpm_ltsm_train
         session_r <= 1'b1;
       end
 
-      // Run the flit layer from GO until the transmit side leaves its last flit
-      if (enter_go) begin
-        link_active_r <= 1'b1;
-      end else if (state_nxt inside {LS_FAILED, LS_DISABLED, LS_TRAIN}) begin
-        link_active_r <= 1'b0;
-      end
+      // Register the flit layer controls
+      link_active_r <= link_active_nxt;
+      tx_active_r <= tx_active_nxt;
+      rx_active_r <= link_active_nxt || disable_drain;
+      drain_r <= drain_nxt;
+      disable_drain_r <= disable_drain;
+
+      // Mute the lane words sent in flit mode during the drain
+      tx_mute_r <= disable_drain_r;
     end
   end
 
@@ -438,6 +504,8 @@ module jpm_ltsm_train
     case (state_r)
       LS_TRAIN, LS_MAP, LS_CONFIG, LS_READY, LS_RETRAIN: o_lane_mode = LM_TRAIN;
       LS_GO, LS_ACTIVE: o_lane_mode = LM_FLITS;
+      // Keep the receive lanes in flit mode while the pipeline drains
+      LS_DISABLED: o_lane_mode = disable_drain_r ? LM_FLITS : LM_OFF;
       default: o_lane_mode = LM_OFF;
     endcase
   end
@@ -447,6 +515,9 @@ module jpm_ltsm_train
 
   // Drive the flit layer
   assign o_link_active = link_active_r;
+  assign o_tx_active = tx_active_r;
+  assign o_rx_active = rx_active_r;
+  assign o_tx_mute = tx_mute_r;
   assign o_link_fresh = fresh_r;
   assign o_resume_valid = resume_valid_r;
   assign o_resume_seq = partner_seq_r;
@@ -528,6 +599,27 @@ module jpm_ltsm_train
   assert property (@(posedge i_clk) disable iff (!i_rst_n) map_retry_r |-> !session_r);
   a_one_stall_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stall_noted_r |-> !stall_note);
+  a_tx_stops_after_flit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tx_active_r && !tx_active_nxt |-> state_nxt inside {LS_FAILED, LS_DISABLED} || flits_left);
+  a_tx_covers_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_active_r |-> tx_active_r);
+  a_disable_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != LS_DISABLED && state_nxt == LS_DISABLED && link_active_r
+      |=> (fail_r || (o_rx_active && o_lane_mode == LM_FLITS)) [* DRAIN_CYCLES]);
+  a_drain_muted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == LS_DISABLED && o_lane_mode != LM_OFF |=> o_tx_mute);
+  a_off_before_attempt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == LS_DISABLED && start_attempt |-> o_lane_mode == LM_OFF);
+  a_disabled_still_fails :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == LS_DISABLED && (i_frx_fail || i_msg_fail) |=> state_r == LS_FAILED);
+  a_retrain_realigns_after_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retrain_go |=> !o_rx_realign [* DRAIN_CYCLES]);
   a_width_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == LS_CONFIG |-> lane_cfg_r.x4 == ($countones(

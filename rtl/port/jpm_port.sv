@@ -92,9 +92,13 @@ module jpm_port
   logic tx_beat_valid;
   logic tx_beat_sof;
   logic tx_beat_ready;
+  logic [NUM_LANES-1:0] lane_tx_valid;
 
   // Link state
   logic link_active;
+  logic tx_active;
+  logic rx_active;
+  logic tx_mute;
   logic link_fresh;
   logic resume_valid;
   seq_t resume_seq;
@@ -145,7 +149,7 @@ module jpm_port
       .i_rx_valid     (i_rx_valid),
       .i_rx_phy_ready (i_rx_phy_ready),
       .o_tx_data      (o_tx_data),
-      .o_tx_valid     (o_tx_valid),
+      .o_tx_valid     (lane_tx_valid),
       .i_tx_phy_ready (i_tx_phy_ready),
       .i_mode         (lane_mode),
       .i_tx_ctl       (tx_ctl),
@@ -186,6 +190,9 @@ module jpm_port
       .i_rx_flit_start   (rx_flit_start),
       .i_tx_flit_start   (tx_flit_start),
       .o_link_active     (link_active),
+      .o_tx_active       (tx_active),
+      .o_rx_active       (rx_active),
+      .o_tx_mute         (tx_mute),
       .o_link_fresh      (link_fresh),
       .o_resume_valid    (resume_valid),
       .o_resume_seq      (resume_seq),
@@ -212,7 +219,7 @@ module jpm_port
   jpm_frx u_frx (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_link_active    (link_active),
+      .i_link_active    (rx_active),
       .i_link_fresh     (link_fresh),
       .i_rx_beat        (rx_beat),
       .i_rx_beat_valid  (rx_beat_valid),
@@ -241,7 +248,7 @@ module jpm_port
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_cfg            (i_cfg),
-      .i_link_active    (link_active),
+      .i_link_active    (tx_active),
       .i_link_fresh     (link_fresh),
       .i_resume_valid   (resume_valid),
       .i_resume_seq     (resume_seq),
@@ -349,5 +356,31 @@ module jpm_port
   end
 
   assign o_fail_stop = fail_stop;
+
+  // Send nothing while the receive lanes drain after the clear of ENABLE
+  assign o_tx_valid = lane_tx_valid & ~{NUM_LANES{tx_mute}};
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [1:0] tx_beats_r;
+
+  // Count the beats the lane has taken of the flit in progress
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || lane_mode == jpm_lane_pkg::LM_OFF) begin
+      tx_beats_r <= '0;
+    end else if (tx_beat_valid && tx_beat_ready) begin
+      tx_beats_r <= tx_beats_r + 1'b1;
+    end
+  end
+
+  a_flit_whole_before_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $fell(tx_active) |-> tx_beats_r == '0 || o_status.state inside {LS_DISABLED, LS_FAILED});
+  a_flits_start_on_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(tx_active) |-> tx_beats_r == '0);
+  a_rx_runs_with_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rx_active && !link_active |-> lane_mode == jpm_lane_pkg::LM_FLITS);
+`endif
 
 endmodule

@@ -581,7 +581,7 @@ fail-stop cause that is already in the pipeline, from a flit that arrived
 before ``ENABLE`` was cleared, still fail-stops the port within the usual
 bound, and FAILED takes precedence over DISABLED. The receiver goes on for six
 cycles after the clear takes effect, so a flit whose last beat reached the
-pins before then is handled as usual: a good DATA flit is accepted and its
+pins by the cycle after that is handled as usual: a good DATA flit is accepted and its
 messages delivered, and a malformed one fail-stops the port. A new attempt
 starts only after those six cycles. Setting ``ENABLE`` again
 starts a new attempt, which does not count as an event.

@@ -579,12 +579,12 @@ expected sequence number has already moved past that flit and the host will
 not replay it. Their responses wait until the port is ACTIVE again. A
 fail-stop cause that is already in the pipeline, from a flit that arrived
 before ``ENABLE`` was cleared, still fail-stops the port within the usual
-bound, and FAILED takes precedence over DISABLED. The receiver goes on for six
-cycles after the clear takes effect, so a flit whose last beat reached the
-pins by the cycle after that is handled as usual: a good DATA flit is accepted and its
-messages delivered, and a malformed one fail-stops the port. A new attempt
-starts only after those six cycles. Setting ``ENABLE`` again
-starts a new attempt, which does not count as an event.
+bound, and FAILED takes precedence over DISABLED. The receiver goes on for
+six cycles after the clear takes effect, so a flit whose last beat reached
+the pins by the cycle after the clear is handled as usual: a good DATA flit
+is accepted and its messages delivered, and a malformed one fail-stops the
+port. Setting ``ENABLE`` again starts a new attempt, which does not count as
+an event, once those six cycles have passed.
 
 A retraining side finishes the flit in progress (four beats, or eight lane
 words at x4) before its first training block. A leak period or timeout of

@@ -210,6 +210,10 @@ module jpm_tb_host
   tb_ctrl_t peer_ctrl;
   bit peer_ctrl_valid;
   longint attempt_start;
+  bit go_break_pending;
+  bit block_go_broken;
+  longint go_break_pin;
+  bit ready_held;
 
   // Receive lanes
   bit [HISTORY_W-1:0] lane_history[TB_LANES];
@@ -382,6 +386,20 @@ module jpm_tb_host
   function automatic void send(input tb_req_t request);
     request.t_issue = cycle;
     req_q.push_back(request);
+  endfunction
+
+  // Break the control-word CRC of the next GO block on every lane
+  function automatic void corrupt_next_go();
+    go_break_pending = 1'b1;
+  endfunction
+
+  // Stay in READY and send no GO block while on
+  function automatic void hold_ready(input bit on);
+    ready_held = on;
+  endfunction
+
+  function automatic bit sending_blocks();
+    return tx_mode == MODE_TRAIN;
   endfunction
 
   // Flip one payload bit of the next new DATA flit after its CRCs are built
@@ -664,6 +682,10 @@ module jpm_tb_host
     late_answers = 0;
     fill_left = 0;
     fill_done = 1'b0;
+    go_break_pending = 1'b0;
+    block_go_broken = 1'b0;
+    go_break_pin = -1;
+    ready_held = 1'b0;
     reset_fault_knobs();
     fresh_link_state();
     start_training();
@@ -1712,7 +1734,8 @@ module jpm_tb_host
     end else if (train_state == TB_TS_CONFIG && peer_ctrl.state >= TB_TS_CONFIG && peer_ctrl.state <= TB_TS_GO) begin
       take_config(peer_ctrl);
       train_state = TB_TS_READY;
-    end else if (train_state == TB_TS_READY && peer_ctrl.state >= TB_TS_READY && peer_ctrl.state <= TB_TS_GO) begin
+    end else if (train_state == TB_TS_READY && !ready_held && peer_ctrl.state >= TB_TS_READY &&
+                 peer_ctrl.state <= TB_TS_GO) begin
       go_pending = 1'b1;
     end
   endfunction
@@ -1765,14 +1788,23 @@ module jpm_tb_host
         if (go_pending) train_state = TB_TS_GO;
         block_state = train_state;
         block_good = train_state == TB_TS_TRAIN ? rx_good : rx_good_frozen;
+        block_go_broken = go_break_pending && block_state == TB_TS_GO;
+        if (block_go_broken) begin
+          go_break_pending = 1'b0;
+          go_break_pin = cycle + TB_PHY_LATENCY + 1 + pin_skew_cycles();
+          $display("[%0d] host %0d: GO block sent with its control-word CRC broken on every lane, at the pins in cycle %0d",
+                   cycle, HOST, go_break_pin);
+        end
       end
       for (int lane = 0; lane < TB_LANES; lane++) begin
         bit [63:0] control = '0;
-        if (tx_block_word == 1)
+        if (tx_block_word == 1) begin
           control = tb_ctrl_word(lane, block_state, block_good, session, expected_seq,
                                  8'(CHIP_SIDE ? TB_CHIP_CREDIT_A : host_limit_a),
                                  8'(CHIP_SIDE ? TB_CHIP_CREDIT_B : host_limit_b),
                                  7'(CHIP_SIDE ? TB_CHIP_CREDIT_C - 1 : snoop_limit - 1));
+          if (block_go_broken) control[48] = ~control[48];
+        end
         data[lane] = tb_block_word(lane, tx_block_word, control);
         valid[lane] = 1'b1;
       end
@@ -1853,7 +1885,7 @@ module jpm_tb_host
       $display("[%0d] host %0d: training attempt timed out in state %0d", cycle, HOST, train_state);
       train_failures++;
       retrains++;
-      start_training();
+      train_after_flit();
     end
   endfunction
 

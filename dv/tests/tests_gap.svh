@@ -41,6 +41,15 @@ localparam int GAP_X4_UPPER_HIGH_LANE = 6;
 localparam int GAP_X4_UPPER_THIRD_LANE = 5;
 localparam int GAP_UNMAP_INDEX = 3;
 localparam int GAP_UNMAP_EXTENT = 30;
+localparam int GAP_GO_TRAIN_TIMEOUT = 4096;
+localparam int GAP_GO_ROUNDS = 4;
+localparam int GAP_GO_HOLD_CHECK = 200;
+localparam int GAP_HELD_ATTEMPTS = 4;
+localparam int GAP_FIRST_BLOCK_LIMIT = 64;
+localparam int GAP_STATE_GO = 5;
+localparam int GAP_MALFORMED_OPCODE_15 = 11;
+localparam int GAP_CLEAR_FIRST = -8;
+localparam int GAP_CLEAR_LAST = 6;
 
 `define JPM_GAP_DO(h, call) \
   case (h) \
@@ -895,6 +904,510 @@ task automatic test_gap_lane_host_replay();
   spec_expect_session(host);
 endtask
 
+// ---------------------------------------------------------------------------
+// A training attempt that times out in GO, and the attempt after it
+
+longint gap_go_end = -1;
+longint gap_block_after_go = -1;
+int gap_flit_words = 0;
+bit gap_pins_watching = 0;
+
+// Follow lane 0 at the port's transmit pins: the last word of its GO block,
+// the flit words after it and the first marker that follows them
+task automatic gap_watch_go(int host);
+  gap_go_end = -1;
+  gap_block_after_go = -1;
+  gap_flit_words = 0;
+  gap_pins_watching = 1;
+  fork
+    begin
+      int position = -1;
+      bit go_block = 0;
+      while (gap_pins_watching && gap_block_after_go < 0) begin
+        bit [63:0] word;
+        @(negedge clk);
+        if (tx_valid[host][0] !== 1'b1) continue;
+        word = tx_data[host][0];
+        if (word === TB_MARKER) begin
+          if (gap_go_end >= 0) gap_block_after_go = cycle;
+          position = 0;
+        end else if (position >= 0) begin
+          position++;
+          if (position == 1) go_block = tb_ctrl_valid(word, 0) && word[6:4] == TB_TS_GO;
+          if (position == TB_BLOCK_WORDS - 1) begin
+            if (go_block && gap_go_end < 0) gap_go_end = cycle;
+            position = -1;
+          end
+        end else if (gap_go_end >= 0) begin
+          gap_flit_words++;
+        end
+      end
+      gap_pins_watching = 0;
+    end
+  join_none
+endtask
+
+// Read TRAIN_ATTEMPTS back to back until it reaches a count. The attempt
+// started after the read in cycle earlier and by the read in cycle reached.
+task automatic gap_wait_attempts(int host, bit [31:0] count, longint max_cycles, output longint reached,
+                                 output longint earlier);
+  bit [31:0] value;
+  longint start = cycle;
+  reached = -1;
+  earlier = start;
+  while (cycle - start <= max_cycles) begin
+    spec_port_reg(host, GAP_PORT_ATTEMPTS, value);
+    if (value >= count) begin
+      reached = cycle;
+      return;
+    end
+    earlier = cycle;
+  end
+  fail($sformatf("port %0d: TRAIN_ATTEMPTS still %0d after %0d cycles, expected %0d", host, value, max_cycles, count));
+endtask
+
+// The port sends its GO block and waits in GO for a GO that never comes.
+// Its attempt must time out, and training blocks must follow the flit in
+// progress within the allowance.
+task automatic gap_go_times_out(int host, bit [31:0] attempts, bit partner_go, string label, output bit ok);
+  link_port_t port;
+  longint start = cycle;
+  longint reached;
+  longint earlier;
+  ok = 0;
+  while (gap_go_end < 0 && cycle - start <= LINK_UP_CYCLES) @(posedge clk);
+  if (gap_go_end < 0) begin
+    fail($sformatf("%s: port %0d sent no GO block in %0d cycles", label, host, LINK_UP_CYCLES));
+    return;
+  end
+  progress($sformatf("%s: port %0d GO block ends at the pins in cycle %0d", label, host, gap_go_end));
+
+  // The lost GO must leave the port waiting in GO
+  repeat (GAP_GO_HOLD_CHECK) @(posedge clk);
+  link_read_port(host, port);
+  if (port.state != GAP_STATE_GO) begin
+    fail($sformatf("%s: port %0d in state %0d %0d cycles after its GO block, expected GO", label, host, port.state,
+                   cycle - gap_go_end));
+    return;
+  end
+  if (partner_go && `JPM_GAP_GET(host, go_break_pin) < 0) begin
+    fail($sformatf("%s: host %0d sent no GO block to lose", label, host));
+    return;
+  end
+  if (partner_go)
+    progress($sformatf("%s: the partner's broken GO reached the pins in cycle %0d", label,
+                       `JPM_GAP_GET(host, go_break_pin)));
+
+  gap_wait_attempts(host, attempts, GAP_GO_TRAIN_TIMEOUT + 1000, reached, earlier);
+  if (reached < 0) return;
+  progress($sformatf("%s: port %0d timed out in GO between cycles %0d and %0d, %0d flit words on lane 0 since its GO block",
+                     label, host, earlier, reached, gap_flit_words));
+
+  // First training block of the next attempt
+  while (gap_block_after_go < 0 && cycle - reached <= 2 * GAP_FIRST_BLOCK_LIMIT) @(posedge clk);
+  if (gap_block_after_go < 0) begin
+    fail($sformatf("%s: port %0d sent no training block in the %0d cycles after its attempt timed out in GO, lane 0 stopped after %0d flit words, valid lanes now %b",
+                   label, host, cycle - earlier, gap_flit_words, tx_valid[host]));
+    gap_pins_watching = 0;
+    return;
+  end
+  measure("gap_go_timeout_first_block", real'(gap_block_after_go - earlier), "cycles",
+          $sformatf("<= %0d", GAP_FIRST_BLOCK_LIMIT));
+  progress($sformatf("%s: port %0d first marker at the pins in cycle %0d, %0d to %0d cycles after the timeout, after %0d flit words",
+                     label, host, gap_block_after_go, gap_block_after_go - reached, gap_block_after_go - earlier,
+                     gap_flit_words));
+  if (gap_block_after_go - earlier > GAP_FIRST_BLOCK_LIMIT)
+    fail($sformatf("%s: port %0d first training block %0d cycles after the timeout", label, host,
+                   gap_block_after_go - earlier));
+  if (gap_flit_words % TB_FLIT_BEATS != 0)
+    fail($sformatf("%s: port %0d training block cuts a flit, %0d words on lane 0 after its GO block", label, host,
+                   gap_flit_words));
+  ok = 1;
+endtask
+
+// The link comes up again. A partner whose own GO was lost counts the link
+// as up until the port's training blocks make it retrain.
+task automatic gap_link_back(int host, string label, longint max_cycles, output bit ok);
+  link_port_t port;
+  longint waited;
+  ok = 0;
+  link_wait_down(host, 2 * GAP_FIRST_BLOCK_LIMIT + 2 * TB_PHY_LATENCY);
+  link_wait_up(host, max_cycles, waited);
+  if (!`JPM_GAP_GET(host, link_up)) return;
+  link_wait_port_active(host, port);
+  if (port.state != LINK_STATE_ACTIVE) begin
+    fail($sformatf("%s: port %0d in state %0d once host %0d is up", label, host, port.state, host));
+    return;
+  end
+  progress($sformatf("%s: link up %0d cycles after the first training block", label, cycle - gap_block_after_go));
+  ok = 1;
+endtask
+
+// Follow a port that stays down, for the report
+task automatic gap_follow_port(int host, longint cycles);
+  link_port_t port;
+  bit [31:0] counts[3];
+  int last_state = -1;
+  int last_words = -1;
+  longint start = cycle;
+  while (cycle - start < cycles) begin
+    link_read_port(host, port);
+    if (port.state != last_state || gap_flit_words != last_words) begin
+      spec_port_counts(host, counts);
+      progress($sformatf("port %0d: state %0d reason %0d session %0d, attempts %0d retrains %0d fail-stops %0d, lane 0 words after the GO block %0d",
+                         host, port.state, port.reason, port.session, counts[0], counts[1], counts[2],
+                         gap_flit_words));
+      last_state = port.state;
+      last_words = gap_flit_words;
+    end
+    if (port.state == LINK_STATE_FAILED) break;
+    repeat (256) @(posedge clk);
+  end
+  gap_pins_watching = 0;
+endtask
+
+// Attempts, retrains and fail-stops moved by exactly these counts
+task automatic gap_expect_counts(int host, bit [31:0] start_counts[3], int attempts, int retrains, int stops,
+                                 string label);
+  bit [31:0] after[3];
+  spec_port_counts(host, after);
+  if (after[0] - start_counts[0] != 32'(attempts) || after[1] - start_counts[1] != 32'(retrains) ||
+      after[2] - start_counts[2] != 32'(stops))
+    fail($sformatf("%s: port %0d attempts, retrains and fail-stops moved by %0d %0d %0d, expected %0d %0d %0d", label,
+                   host, after[0] - start_counts[0], after[1] - start_counts[1], after[2] - start_counts[2], attempts, retrains,
+                   stops));
+endtask
+
+task automatic test_gap_go_timeout();
+  /*verilator no_inline_task*/
+  int host = $urandom_range(HOSTS - 1);
+  bit [HOSTS-1:0] others = 4'b1111 & ~(4'b0001 << host);
+  link_port_t port;
+
+  // Keep the port stopped while the others come up, with the shortest attempt allowed
+  repeat (4) @(posedge clk);
+  apb_write(SPEC_TRAIN_TIMEOUT, 32'(GAP_GO_TRAIN_TIMEOUT));
+  apb_write(link_reg(host, LINK_PORT_CTRL), 32'd0);
+  bring_up(others);
+
+  // Each round starts the port one cycle later against the partner's blocks.
+  // The first lock, and so the timeout, keeps its place against those blocks
+  // while the port's flits move, so the four rounds time out at each beat.
+  for (int round = 0; round < GAP_GO_ROUNDS; round++) begin
+    spec_record_t expected[$];
+    bit [31:0] counts_start[3];
+    string label = $sformatf("round %0d", round);
+    bit ok;
+    spec_port_counts(host, counts_start);
+    while (`JPM_GAP_GET(host, link_up) || !`JPM_GAP_GET(host, sending_blocks())) @(posedge clk);
+    do @(negedge clk); while (`JPM_GAP_GET(host, tx_block_word) != 0);
+    repeat (round + 1) @(posedge clk);
+    `JPM_GAP_DO(host, go_break_pin = -1)
+    `JPM_GAP_DO(host, corrupt_next_go())
+    gap_watch_go(host);
+    apb_write(link_reg(host, LINK_PORT_CTRL), LINK_CTRL_ENABLE);
+    progress($sformatf("%s: port %0d enabled %0d cycles after a block boundary of host %0d, whose GO will be lost",
+                       label, host, round + 1, host));
+    gap_go_times_out(host, counts_start[0] + 2, 1, label, ok);
+    if (ok) gap_link_back(host, label, GAP_GO_TRAIN_TIMEOUT, ok);
+    if (!ok) begin
+      gap_follow_port(host, 5 * (GAP_GO_TRAIN_TIMEOUT + 1));
+      return;
+    end
+
+    // Up at the next attempt, without a session, recorded once after the reset
+    gap_expect_counts(host, counts_start, 2, 0, 0, label);
+    link_read_port(host, port);
+    if (port.session) fail($sformatf("%s: port %0d holds a session after IDLE flits only", label, host));
+    if (round == 0) expected.push_back(spec_record(SPEC_CODE_RETRAIN, 0, 40'(SPEC_CAUSE_TRAIN_TIMEOUT)));
+    spec_expect_records(host, expected, label);
+    if (round + 1 == GAP_GO_ROUNDS) break;
+
+    // Stop the port again, and the partner retrains on the silence
+    apb_write(link_reg(host, LINK_PORT_CTRL), 32'd0);
+    link_read_port(host, port);
+    if (port.state != GAP_STATE_DISABLED) fail($sformatf("%s: port %0d in state %0d once disabled", label, host,
+                                                         port.state));
+    link_wait_down(host, 2000);
+  end
+
+  // Clean traffic on every host
+  map_host_extents(4'b1111, 2);
+  run_traffic(4'b1111, 200, 50, 30);
+  drain_and_check();
+  spec_expect_session(host);
+  for (int queue = 0; queue <= ERRQ_GLOBAL; queue++) spec_expect_no_records(queue, "GO timeout, after traffic");
+endtask
+
+task automatic test_gap_go_timeout_session();
+  /*verilator no_inline_task*/
+  int host = $urandom_range(HOSTS - 1);
+  bit [HOSTS-1:0] others = 4'b1111 & ~(4'b0001 << host);
+  bit [31:0] counts_before[HOSTS][3];
+  int agent_before[HOSTS];
+  spec_record_t expected[$];
+  bit ok;
+
+  repeat (4) @(posedge clk);
+  apb_write(SPEC_TRAIN_TIMEOUT, 32'(GAP_GO_TRAIN_TIMEOUT));
+  gap_start(4'b1111);
+  for (int h = 0; h < HOSTS; h++) begin
+    spec_port_counts(h, counts_before[h]);
+    agent_before[h] = `JPM_GAP_GET(h, retrains);
+  end
+
+  // The host retrains with requests in flight, and its GO block is lost
+  link_start_traffic(4'b1111, 1000000, 50, 30);
+  repeat (1000) @(posedge clk);
+  progress($sformatf("host %0d: retrains with %0d requests outstanding, its GO block will be lost", host,
+                     model.outstanding[host]));
+  `JPM_GAP_DO(host, corrupt_next_go())
+  gap_watch_go(host);
+  `JPM_GAP_DO(host, retrain("retrain whose GO block is lost"))
+  gap_go_times_out(host, counts_before[host][0] + 2, 1, "retrain", ok);
+  if (ok) gap_link_back(host, "retrain", GAP_GO_TRAIN_TIMEOUT, ok);
+  if (!ok) begin
+    gap_follow_port(host, 5 * (GAP_GO_TRAIN_TIMEOUT + 1));
+    return;
+  end
+
+  // Every request answered once, the session kept, two events recorded
+  repeat (2000) @(posedge clk);
+  link_stop_traffic();
+  drain_and_check();
+  spec_expect_session(host);
+  gap_expect_counts(host, counts_before[host], 2, 1, 0, "retrain");
+  expected.push_back(spec_record(SPEC_CODE_RETRAIN, 0, 40'(GAP_CAUSE_CRC1_RUN)));
+  expected.push_back(spec_record(SPEC_CODE_RETRAIN, 0, 40'(SPEC_CAUSE_TRAIN_TIMEOUT)));
+  spec_expect_records(host, expected, "GO timeout with a session");
+  spec_expect_no_records(ERRQ_GLOBAL, "GO timeout with a session, global");
+  spec_check_undisturbed(others, counts_before, agent_before, "GO timeout with a session");
+endtask
+
+task automatic test_gap_ready_hold();
+  /*verilator no_inline_task*/
+  int host = $urandom_range(HOSTS - 1);
+  bit [HOSTS-1:0] others = 4'b1111 & ~(4'b0001 << host);
+  bit [31:0] counts[3];
+  spec_record_t expected[$];
+  link_port_t port;
+  longint start;
+  int retrains;
+  bit ok;
+
+  // The partner stays in READY through the port's first attempt
+  repeat (4) @(posedge clk);
+  apb_write(SPEC_TRAIN_TIMEOUT, 32'(GAP_GO_TRAIN_TIMEOUT));
+  `JPM_GAP_DO(host, hold_ready(1))
+  gap_watch_go(host);
+  bring_up(others);
+  progress($sformatf("host %0d holds READY and sends no GO", host));
+  retrains = `JPM_GAP_GET(host, retrains);
+  gap_go_times_out(host, 2, 0, "READY held", ok);
+  if (!ok) begin
+    gap_follow_port(host, 5 * (GAP_GO_TRAIN_TIMEOUT + 1));
+    return;
+  end
+
+  // Release the partner once the port's training has sent it back to TRAIN
+  start = cycle;
+  while (`JPM_GAP_GET(host, retrains) == retrains && cycle - start < 1000) @(posedge clk);
+  if (`JPM_GAP_GET(host, retrains) == retrains) fail($sformatf("host %0d never left READY", host));
+  `JPM_GAP_DO(host, hold_ready(0))
+  progress($sformatf("host %0d: back in TRAIN and released", host));
+  // The port's next attempt can still find the partner's last READY blocks
+  // and reach GO alone, so the link may come up an attempt or two later
+  gap_link_back(host, "READY held", GAP_HELD_ATTEMPTS * (GAP_GO_TRAIN_TIMEOUT + 1), ok);
+  if (!ok) begin
+    gap_follow_port(host, 5 * (GAP_GO_TRAIN_TIMEOUT + 1));
+    return;
+  end
+  spec_port_counts(host, counts);
+  progress($sformatf("READY held: port %0d up after %0d attempts", host, counts[0]));
+  if (counts[0] < 2 || counts[1] != 0 || counts[2] != 0)
+    fail($sformatf("READY held: port %0d shows %0d attempts, %0d retrains, %0d fail-stops", host, counts[0],
+                   counts[1], counts[2]));
+  link_read_port(host, port);
+  if (port.session) fail($sformatf("port %0d holds a session after IDLE flits only", host));
+  expected.push_back(spec_record(SPEC_CODE_RETRAIN, 0, 40'(SPEC_CAUSE_TRAIN_TIMEOUT)));
+  spec_expect_records(host, expected, "READY held");
+
+  map_host_extents(4'b1111, 2);
+  run_traffic(4'b1111, 200, 50, 30);
+  drain_and_check();
+  spec_expect_session(host);
+  gap_expect_counts(host, counts, 0, 0, 0, "READY held, after traffic");
+  for (int queue = 0; queue <= ERRQ_GLOBAL; queue++) spec_expect_no_records(queue, "READY held, after traffic");
+endtask
+
+// ---------------------------------------------------------------------------
+// ENABLE cleared around the last beat of a malformed flit
+
+longint gap_clear_cycle = -1;
+
+// First access cycle of the next write to a port's PORT_CTRL, at whose end the write takes effect
+task automatic gap_watch_ctrl(int host);
+  bit [11:0] addr = link_reg(host, LINK_PORT_CTRL);
+  gap_clear_cycle = -1;
+  fork
+    begin
+      while (gap_clear_cycle < 0) begin
+        @(negedge clk);
+        if (psel && penable && pwrite && paddr == addr) gap_clear_cycle = cycle;
+      end
+    end
+  join_none
+endtask
+
+// Read PORT_STATUS back to back until FAILED or well past the bound. A read
+// shows the state of the cycle before the one in which it returns.
+task automatic gap_poll_failed(int host, longint last_beat, output longint first_failed, output longint last_other,
+                               output link_port_t port);
+  first_failed = -1;
+  last_other = -1;
+  do begin
+    link_read_port(host, port);
+    @(negedge clk);
+    if (port.state == LINK_STATE_FAILED) begin
+      first_failed = cycle - 1;
+      return;
+    end
+    last_other = cycle - 1;
+  end while (cycle <= last_beat + TB_FAIL_STOP_LIMIT + 16);
+endtask
+
+// FAILED on the malformed flit, counted once and recorded once
+task automatic gap_expect_malformed_stop(int host, bit [31:0] stops_before, string label);
+  spec_record_t expected[$];
+  bit [31:0] stops;
+  link_expect_failed(host, LINK_REASON_MALFORMED);
+  spec_port_reg(host, LINK_PORT_FAIL_STOPS, stops);
+  if (stops != stops_before + 1)
+    fail($sformatf("%s: FAIL_STOPS of port %0d moved by %0d, expected 1", label, host, stops - stops_before));
+  expected.push_back(spec_record(SPEC_CODE_FAIL_STOP, 0, 40'(LINK_REASON_MALFORMED)));
+  spec_expect_records(host, expected, label);
+endtask
+
+task automatic gap_clear_point(int host, int offset, output string outcome);
+  link_port_t port;
+  bit [31:0] stops_before;
+  bit [31:0] retrains_before;
+  bit [31:0] retrains_after;
+  int sent_before = `JPM_GAP_GET(host, malformed_sent);
+  longint built;
+  longint last_beat;
+  longint target;
+  longint first_failed;
+  longint last_other;
+  longint seen;
+  string label = $sformatf("clear at the end of L%s%0d", offset < 0 ? "" : "+", offset);
+  outcome = "none";
+  spec_port_reg(host, LINK_PORT_FAIL_STOPS, stops_before);
+  spec_port_reg(host, LINK_PORT_RETRAINS, retrains_before);
+
+  // The agent builds the flit some 43 cycles before its last beat is at the pins
+  `JPM_GAP_DO(host, inject_malformed(GAP_MALFORMED_OPCODE_15))
+  built = cycle;
+  do @(negedge clk); while (`JPM_GAP_GET(host, malformed_sent) == sent_before && cycle - built < 1000);
+  if (`JPM_GAP_GET(host, malformed_sent) == sent_before) begin
+    fail($sformatf("%s: host %0d sent no malformed flit", label, host));
+    return;
+  end
+  built = cycle;
+  last_beat = `JPM_GAP_GET(host, bad_flit_pin);
+  target = last_beat + offset;
+  if (target - 2 <= built) begin
+    fail($sformatf("%s: flit built in cycle %0d, too late to clear ENABLE at the end of cycle %0d", label, built,
+                   target));
+    return;
+  end
+
+  // The driver drives the setup phase in the cycle that starts at the edge it
+  // is called on, and the write takes effect at the end of the access cycle
+  // after it, so a call at the edge that starts cycle target - 1 clears
+  // ENABLE at the end of cycle target
+  while (cycle < target - 2) @(negedge clk);
+  gap_watch_ctrl(host);
+  @(posedge clk);
+  apb_write(link_reg(host, LINK_PORT_CTRL), 32'd0);
+  if (gap_clear_cycle != target)
+    fail($sformatf("%s: the write took effect at the end of cycle %0d, not %0d", label, gap_clear_cycle, target));
+  gap_poll_failed(host, last_beat, first_failed, last_other, port);
+  progress($sformatf("%s: last beat in cycle %0d, ENABLE cleared at the end of cycle %0d, state %0d reason %0d, FAILED first read in cycle %0d, other state last read in cycle %0d",
+                     label, last_beat, gap_clear_cycle, port.state, port.reason, first_failed, last_other));
+
+  // The last beat was at the pins before the clear, so the port must fail-stop within the bound
+  if (offset >= 0 && first_failed < 0)
+    fail($sformatf("%s: port %0d reads state %0d reason %0d in cycle %0d, expected FAILED within %0d cycles of the last beat of the malformed flit in cycle %0d, before ENABLE was cleared at the end of cycle %0d",
+                   label, host, port.state, port.reason, last_other, TB_FAIL_STOP_LIMIT, last_beat, gap_clear_cycle));
+  if (first_failed >= 0) begin
+    outcome = "FAILED";
+    if (last_other > last_beat + TB_FAIL_STOP_LIMIT)
+      fail($sformatf("%s: port %0d not FAILED in cycle %0d, %0d cycles after the last beat", label, host, last_other,
+                     last_other - last_beat));
+    gap_expect_malformed_stop(host, stops_before, label);
+  end else if (port.state == GAP_STATE_DISABLED) begin
+    bit [31:0] stops;
+    spec_record_t none[$];
+    outcome = "DISABLED";
+
+    // Cut off by the stop: nothing counted, the session kept, and the replay
+    // of the flit fail-stops the port once it is enabled again
+    spec_port_reg(host, LINK_PORT_FAIL_STOPS, stops);
+    if (stops != stops_before) fail($sformatf("%s: DISABLED with FAIL_STOPS moved by %0d", label, stops - stops_before));
+    if (!port.session) fail($sformatf("%s: port %0d DISABLED without its session", label, host));
+    spec_expect_records(host, none, label);
+    apb_write(link_reg(host, LINK_PORT_CTRL), LINK_CTRL_ENABLE);
+    gap_wait_failed(host, 20000, seen);
+    if (seen < 0) return;
+    gap_expect_malformed_stop(host, stops_before, {label, ", replayed once enabled"});
+  end else begin
+    fail($sformatf("%s: port %0d in state %0d, expected DISABLED or FAILED", label, host, port.state));
+    return;
+  end
+  spec_port_reg(host, LINK_PORT_RETRAINS, retrains_after);
+  if (retrains_after != retrains_before)
+    fail($sformatf("%s: RETRAINS of port %0d moved by %0d", label, host, retrains_after - retrains_before));
+
+  // Restart, and take a session again before the next point
+  spec_recover_port(host);
+  link_wait_port_active(host, port);
+  spec_host_traffic(host, 8);
+  spec_expect_session(host);
+endtask
+
+task automatic test_gap_disable_malformed();
+  /*verilator no_inline_task*/
+  int host = $urandom_range(HOSTS - 1);
+  bit [HOSTS-1:0] others = 4'b1111 & ~(4'b0001 << host);
+  bit [31:0] counts_before[HOSTS][3];
+  int agent_before[HOSTS];
+  string outcomes = "";
+  gap_start(4'b1111);
+  for (int h = 0; h < HOSTS; h++) begin
+    spec_port_counts(h, counts_before[h]);
+    agent_before[h] = `JPM_GAP_GET(h, retrains);
+  end
+  link_start_traffic(others, 1000000, 50, 30);
+
+  // The malformed flit carries opcode 15 in slot 0, and L is its last beat at the pins
+  for (int offset = GAP_CLEAR_FIRST; offset <= GAP_CLEAR_LAST; offset++) begin
+    string outcome;
+    gap_clear_point(host, offset, outcome);
+    outcomes = {outcomes, $sformatf(" L%s%0d:%s", offset < 0 ? "" : "+", offset, outcome)};
+    if (outcome == "none") break;
+  end
+  progress($sformatf("port %0d outcomes by the cycle at whose end ENABLE was cleared:%s", host, outcomes));
+
+  spec_host_traffic(host, 150);
+  link_stop_traffic();
+  drain_and_check();
+  spec_expect_session(host);
+  spec_expect_no_records(host, "disable around a malformed flit, at the end");
+  spec_expect_no_records(ERRQ_GLOBAL, "disable around a malformed flit, global");
+  spec_check_undisturbed(others, counts_before, agent_before, "disable around a malformed flit");
+endtask
+
 task automatic run_gap_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -911,6 +1424,10 @@ task automatic run_gap_test(string name, output bit handled);
     "gap_errq_saturate": test_gap_errq_saturate();
     "gap_lane_host_replay": test_gap_lane_host_replay();
     "gap_ack_freeze": test_gap_ack_freeze();
+    "gap_go_timeout": test_gap_go_timeout();
+    "gap_go_timeout_session": test_gap_go_timeout_session();
+    "gap_ready_hold": test_gap_ready_hold();
+    "gap_disable_malformed": test_gap_disable_malformed();
     default: handled = 0;
   endcase
 endtask

@@ -1288,6 +1288,10 @@ task automatic gap_expect_malformed_stop(int host, bit [31:0] stops_before, stri
   spec_expect_records(host, expected, label);
 endtask
 
+function automatic string gap_point_name(int offset);
+  return offset < 0 ? $sformatf("L-%0d", -offset) : $sformatf("L+%0d", offset);
+endfunction
+
 task automatic gap_clear_point(int host, int offset, output string outcome);
   link_port_t port;
   bit [31:0] stops_before;
@@ -1300,7 +1304,7 @@ task automatic gap_clear_point(int host, int offset, output string outcome);
   longint first_failed;
   longint last_other;
   longint seen;
-  string label = $sformatf("clear at the end of L%s%0d", offset < 0 ? "" : "+", offset);
+  string label = {"clear at the end of ", gap_point_name(offset)};
   outcome = "none";
   spec_port_reg(host, LINK_PORT_FAIL_STOPS, stops_before);
   spec_port_reg(host, LINK_PORT_RETRAINS, retrains_before);
@@ -1394,7 +1398,7 @@ task automatic test_gap_disable_malformed();
   for (int offset = GAP_CLEAR_FIRST; offset <= GAP_CLEAR_LAST; offset++) begin
     string outcome;
     gap_clear_point(host, offset, outcome);
-    outcomes = {outcomes, $sformatf(" L%s%0d:%s", offset < 0 ? "" : "+", offset, outcome)};
+    outcomes = {outcomes, " ", gap_point_name(offset), ":", outcome};
     if (outcome == "none") break;
   end
   progress($sformatf("port %0d outcomes by the cycle at whose end ENABLE was cleared:%s", host, outcomes));

@@ -17,6 +17,7 @@ localparam int GAP_DEFAULT_RETRAIN_LEAK = 1048576;
 localparam int GAP_DEFAULT_RETRAIN_THRESH = 4;
 
 // Port states, reasons, record codes and retrain causes
+localparam int GAP_STATE_GO = 5;
 localparam int GAP_STATE_DISABLED = 9;
 localparam int GAP_REASON_RETRAIN_BUCKET = 2;
 localparam int GAP_REASON_SEQUENCE = 9;
@@ -45,8 +46,9 @@ localparam int GAP_GO_TRAIN_TIMEOUT = 4096;
 localparam int GAP_GO_ROUNDS = 4;
 localparam int GAP_GO_HOLD_CHECK = 200;
 localparam int GAP_HELD_ATTEMPTS = 4;
+// The specification bounds the first training block after a timeout only by
+// the flit in progress, so allow the transmitter 64 cycles of latency
 localparam int GAP_FIRST_BLOCK_LIMIT = 64;
-localparam int GAP_STATE_GO = 5;
 localparam int GAP_MALFORMED_OPCODE_15 = 11;
 localparam int GAP_CLEAR_FIRST = -8;
 localparam int GAP_CLEAR_LAST = 6;

@@ -16,9 +16,12 @@ address that no table below lists answers ``PSLVERR`` with ``PRDATA`` zero,
 and a write to it is dropped. A write to a read-only register, or to a
 read-only field, is ignored without an error. Reserved bits read zero.
 While ``i_rst_n`` is low and in the cycle it rises, ``PREADY`` stays low.
+A transfer whose access phase is held across a reset is taken as if its
+access phase began in the cycle ``i_rst_n`` rises, so a write held that way
+takes effect at the end of that cycle.
 
-Every register is reset by ``i_rst_n`` alone. A port restart does not touch
-them. Counters are 32 bits wide, read-only, and wrap at 2^32, so you should
+Every register is reset by ``i_rst_n`` alone. A port restart touches none
+of them except ``PRBS_ERRORS``, whose counts sit in the port's lanes. Counters are 32 bits wide, read-only, and wrap at 2^32, so you should
 read a counter before and after the interval you want to measure.
 
 Identification and status

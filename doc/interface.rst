@@ -460,7 +460,10 @@ attempt in which no lane locks therefore lasts ``train_timeout + 1`` cycles.
 When the timeout and the first lock fall in the same cycle, the timeout wins
 and the new attempt starts with no lane locked. A side whose attempt times out
 in GO finishes the flit in progress, as a retraining side does, before its
-first training block. Whether a timed-out attempt counts toward fail-stop
+first training block. The flit layer holds a whole flit once its first
+beat has left, so the rest of that flit is sent unchanged. A side that times
+out in GO before it has started a flit finishes the training block in
+progress and sends no flit. Whether a timed-out attempt counts toward fail-stop
 depends on the session, as described under Retraining. ``train_timeout`` must
 be zero or at least 4,096 cycles. It must cover a partner that runs up to one
 TRAIN period (64 blocks, 1,024 cycles) behind, plus that TRAIN period itself
@@ -580,11 +583,15 @@ not replay it. Their responses wait until the port is ACTIVE again. A
 fail-stop cause that is already in the pipeline, from a flit that arrived
 before ``ENABLE`` was cleared, still fail-stops the port within the usual
 bound, and FAILED takes precedence over DISABLED. The receiver goes on for
-six cycles after the clear takes effect, so a flit whose last beat reached
-the pins by the cycle after the clear is handled as usual: a good DATA flit
-is accepted and its messages delivered, and a malformed one fail-stops the
-port. Setting ``ENABLE`` again starts a new attempt, which does not count as
-an event, once those six cycles have passed.
+six cycles after the write, so a flit whose last beat reaches the pins no
+later than the fourth cycle after the first access cycle of the write is
+handled as usual: a good DATA flit is accepted and its messages delivered,
+and a malformed one fail-stops the port. Lane skew, gaps and
+``i_rx_phy_ready`` do not move that bound, at x8 or x4. A later flit is
+dropped, but a header that reached the pins by then is still checked, so
+its ack and credits take effect, or the port fail-stops if the header is
+malformed. Setting ``ENABLE`` again starts a new attempt, which does not
+count as an event, once those six cycles have passed.
 
 A retraining side finishes the flit in progress (four beats, or eight lane
 words at x4) before its first training block. A leak period or timeout of

@@ -70,9 +70,9 @@ module jpm_ltsm_train
   localparam int LANE_CNT_W = $clog2(NUM_LANES + 1);
   localparam logic [NUM_LANES-1:0] ALL_LANES = '1;
 
-  // A word reaches the flit layer three cycles after the pins, and a lane that the deskew
-  // delays holds it up to three more
-  localparam int DRAIN_CYCLES = 3 + DESKEW_DEPTH - 1;
+  // A beat reaches the flit layer three cycles after its last lane word is taken, as the deskew
+  // holds back only the leading lanes. Six cycles cover words taken by the third after a clear.
+  localparam int DRAIN_CYCLES = 6;
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
   link_state_e state_r;

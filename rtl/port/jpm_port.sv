@@ -381,6 +381,9 @@ module jpm_port
   a_rx_runs_with_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rx_active && !link_active |-> lane_mode == jpm_lane_pkg::LM_FLITS);
+  a_beats_reach_frx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rx_beat_valid && lane_mode == jpm_lane_pkg::LM_FLITS |-> rx_active);
 `endif
 
 endmodule

@@ -16,6 +16,10 @@ module tb_link_port;
   localparam int MAX_SKEW = 96;  // UI between lanes
   // A cleared port sends its last word two cycles after the clear takes effect
   localparam int QUIET_AFTER = 2;
+  // The clear takes effect in cycle clear_at + 1, so an offset of -2 puts the last beat at
+  // the pins in the cycle after the clear
+  localparam int HANDLED_OFFSET = -2;
+  localparam int GO_BLOCK_ROUNDS = 6;
 
   typedef struct packed {
     logic [NUM_LANES-1:0]             valid;
@@ -158,6 +162,7 @@ module tb_link_port;
 
   int errors;
   int cut_flits;
+  int far;
   string test_name;
 
   function automatic void fail(input string message);
@@ -243,6 +248,75 @@ module tb_link_port;
                   cycle - timed_out);
   endtask
 
+  // Time A out a few cycles after it enters GO, before its first flit, with a timeout
+  // taken from a first run of the same attempt
+  task automatic run_go_block_timeout(input int after_go);
+    bit up;
+    int attempts = 0;
+    int to_go;
+    bit go_sent;
+    longint timed_out;
+    longint stopped = -1;
+    longint first_word = -1;
+
+    restart(0);
+    break_go <= 1'b1;
+    while (status[SIDE_A].state != LS_GO) @(posedge clk);
+    to_go = int'(g_side[SIDE_A].u_port.u_ltsm.u_train.attempt_r);
+
+    // Run the attempt again with the timeout just after GO
+    cfg.train_timeout = 16'(to_go + after_go);
+    restart(0);
+    break_go <= 1'b1;
+    while (status[SIDE_A].state != LS_GO) @(posedge clk);
+    while (status[SIDE_A].state != LS_TRAIN) begin
+      @(posedge clk);
+      if (status[SIDE_A].state inside {LS_ACTIVE, LS_FAILED}) begin
+        fail($sformatf("%0d after GO: A reached state %0d instead of a timeout", after_go, status[SIDE_A].state));
+        return;
+      end
+    end
+    timed_out = cycle;
+    cfg.train_timeout = 16'(TIMEOUT);
+    break_go <= 1'b0;
+    $display("cycle %0d: %0d after GO, A timed out with its lane at block word %0d, GO block %0d, in flit mode %0d",
+             cycle, after_go, g_side[SIDE_A].u_port.u_lane.u_tx.word_r, g_side[SIDE_A].u_port.u_lane.u_tx.go_block_r,
+             g_side[SIDE_A].u_port.u_lane.u_tx.state_r == 2'd2);
+    if (g_side[SIDE_A].u_port.u_lane.u_tx.state_r == 2'd2)
+      fail($sformatf("%0d after GO: A had started its flits before the timeout", after_go));
+
+    // B waits in GO for its own timeout unless A's GO block had begun
+    go_sent = g_side[SIDE_A].u_port.u_lane.u_tx.go_block_r;
+
+    // Expect the flit layer off at the end of the block in progress, with no beat taken
+    while (stopped < 0 && cycle - timed_out < 2 * (1 << BLOCK_POS_W)) begin
+      @(posedge clk);
+      if (g_side[SIDE_A].u_port.tx_beat_valid && g_side[SIDE_A].u_port.tx_beat_ready)
+        fail($sformatf("%0d after GO: A sent a flit beat after the timeout", after_go));
+      if (!g_side[SIDE_A].u_port.tx_active) stopped = cycle;
+    end
+    if (stopped < 0) fail($sformatf("%0d after GO: the transmit flit layer still runs %0d cycles after the timeout",
+                                    after_go, cycle - timed_out));
+    else $display("cycle %0d: %0d after GO, transmit flit layer off %0d cycles after the timeout", cycle, after_go,
+                  stopped - timed_out);
+
+    // Expect training blocks from A and the link up in that attempt
+    while (status[SIDE_A].state != LS_ACTIVE && cycle - timed_out < UP_LIMIT) begin
+      @(posedge clk);
+      if (events[SIDE_A].train_attempt) attempts++;
+      if (first_word < 0 && tx_words[SIDE_A].valid == '1 && tx_words[SIDE_A].data[0] == TRAIN_MARKER)
+        first_word = cycle;
+      if (fail_stop[SIDE_A]) break;
+    end
+    if (first_word < 0) fail($sformatf("%0d after GO: A sent no training block after the timeout", after_go));
+    if (status[SIDE_A].state != LS_ACTIVE)
+      fail($sformatf("%0d after GO: A in state %0d after %0d more attempts", after_go, status[SIDE_A].state, attempts));
+    else if (go_sent && attempts != 0)
+      fail($sformatf("%0d after GO: A needed %0d more attempts, though B had its GO", after_go, attempts));
+    else $display("cycle %0d: %0d after GO, A up again %0d cycles after the timeout", cycle, after_go,
+                  cycle - timed_out);
+  endtask
+
   // Clear A's ENABLE around the arrival of a malformed flit from B
   task automatic run_disable_malformed(input int offset);
     bit up;
@@ -293,8 +367,9 @@ module tb_link_port;
         fail($sformatf("offset %0d: fail-stop reason %0d, expected malformed", offset, status[SIDE_A].reason));
     end else begin
       $display("cycle %0d: offset %0d, A reads state %0d", cycle, offset, status[SIDE_A].state);
-      if (offset >= 0) fail($sformatf("offset %0d: the last beat reached the pins before the clear, and A is not FAILED",
-                                      offset));
+      if (offset >= HANDLED_OFFSET)
+        fail($sformatf("offset %0d: the last beat reached the pins by the cycle after the clear, and A is not FAILED",
+                       offset));
       else if (status[SIDE_A].state != LS_DISABLED)
         fail($sformatf("offset %0d: A is in state %0d, expected DISABLED", offset, status[SIDE_A].state));
     end
@@ -322,6 +397,14 @@ module tb_link_port;
       skew[l] = $urandom_range(MAX_SKEW);
       if (skew[l] > max_skew) max_skew = skew[l];
     end
+
+    // Put the largest skew on one lane and none on another
+    if ($test$plusargs("max_skew")) begin
+      far = $urandom_range(NUM_LANES - 1);
+      skew[far] = MAX_SKEW;
+      skew[(far + 1) % NUM_LANES] = 0;
+      max_skew = MAX_SKEW;
+    end
     $display("port pair test %s, lane skew toward A up to %0d UI", test_name, max_skew);
 
     case (test_name)
@@ -329,6 +412,9 @@ module tb_link_port;
         cut_flits = 0;
         for (int round = 0; round < 4; round++) run_go_timeout(round);
         if (cut_flits == 0) fail("no timeout fell inside a flit");
+      end
+      "go_block_timeout": begin
+        for (int round = 0; round < GO_BLOCK_ROUNDS; round++) run_go_block_timeout(1 + 5 * round);
       end
       "disable_malformed": begin
         for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET; offset++) run_disable_malformed(offset);

@@ -138,6 +138,26 @@ module jpm_trk
 
   localparam index_masks_t INDEX_MASKS = index_masks();
 
+  typedef logic [WDB_SLOTS-1:0] wdb_vec_t;
+
+  // Set every bit at and above the lowest set bit, in log depth
+  function automatic wdb_vec_t fill_up(input wdb_vec_t bits);
+    wdb_vec_t filled;
+    filled = bits;
+    for (int step = 1; step < WDB_SLOTS; step = step * 2) filled = filled | (filled << step);
+    return filled;
+  endfunction
+
+  // Encode a one-hot WDB slot vector as a slot number
+  function automatic wdb_idx_t slot_index(input wdb_vec_t slot);
+    wdb_idx_t index;
+    index = '0;
+    for (int i = 0; i < WDB_SLOTS; i++) begin
+      if (slot[i]) index |= WDB_IDX_W'(i);
+    end
+    return index;
+  endfunction
+
   // Encode a one-hot grant as a tracker number
   function automatic trk_idx_t grant_index(input trk_vec_t grant);
     trk_idx_t index;
@@ -1170,37 +1190,77 @@ module jpm_trk
   );
 
   // Release the WDB slots of error writes at allocation, and those of writes
-  // that end without reading their data as their response leaves, one per
-  // host and cycle. A cancelled tracker releases nothing, because the restart
-  // of its port resets the buffer, and a release queued across that restart
-  // would free a slot twice.
+  // that end without reading their data as their response leaves. A vector
+  // per host marks the slots owed a release, up to two a cycle, and gives one
+  // a cycle in turn round the slots. It cannot overflow, because a slot is
+  // owed at most once.
+  //
+  // A fail-stop clears the host's vector and blocks its marks, and a cancelled
+  // tracker releases nothing, because the restart of the port frees every
+  // slot and a release given after it would free a slot twice.
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_release
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [3:0] rel_count;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic refuse_r;
+    wdb_idx_t refuse_slot_r;
+    logic answer_r;
+    wdb_idx_t answer_slot_r;
+    wdb_vec_t refuse_mark;
+    wdb_vec_t answer_mark;
+    wdb_vec_t owed_r;
+    wdb_vec_t after_last;
+    wdb_vec_t owed_after;
+    wdb_vec_t fill_after;
+    wdb_vec_t fill_all;
+    wdb_vec_t give;
+    wdb_idx_t last_r;
 
     always_comb begin
       sent_sel[h] = sent_view[rsp_sent_id[h]];
       rel_push[h] = rsp_fire[h] && sent_sel[h].release_wdb;
     end
 
-    jpm_trk_list #(
-        .WIDTH($bits(wdb_idx_t)),
-        .DEPTH(8)
-    ) u_release (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_flush (1'b0),
-        .i_push_a(lane_take[h] && lane_err[h] && lane_op[h] != REQ_RD &&
-                  lane_op[h] != REQ_RD_OWN),
-        .i_data_a(lane_wdb[h]),
-        .i_push_b(rel_push[h]),
-        .i_data_b(sent_sel[h].wdb),
-        .i_pop   (wdb_release_valid_r[h]),
-        .o_valid (wdb_release_valid_r[h]),
-        .o_data  (wdb_release_slot_r[h]),
-        .o_count (rel_count)
-    );
+    // Register the two sources of releases
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        refuse_r <= 1'b0;
+        answer_r <= 1'b0;
+      end else begin
+        refuse_r <= lane_take[h] && lane_err[h] && lane_op[h] != REQ_RD &&
+            lane_op[h] != REQ_RD_OWN && !fail_stop_r[h];
+        answer_r <= rel_push[h] && !fail_stop_r[h];
+      end
+      refuse_slot_r <= lane_wdb[h];
+      answer_slot_r <= sent_sel[h].wdb;
+    end
+
+    // Pick the first owed slot after the last one given, else the first
+    always_comb begin
+      refuse_mark = '0;
+      answer_mark = '0;
+      if (refuse_r) refuse_mark[refuse_slot_r] = 1'b1;
+      if (answer_r) answer_mark[answer_slot_r] = 1'b1;
+      for (int i = 0; i < WDB_SLOTS; i++) after_last[i] = WDB_IDX_W'(i) > last_r;
+      owed_after = owed_r & after_last;
+      fill_after = fill_up(owed_after);
+      fill_all = fill_up(owed_r);
+      give = (|owed_after) ? owed_after & ~(fill_after << 1) : owed_r & ~(fill_all << 1);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || fail_stop_r[h]) begin
+        owed_r <= '0;
+        wdb_release_valid_r[h] <= 1'b0;
+      end else begin
+        owed_r <= (owed_r & ~give) | refuse_mark | answer_mark;
+        wdb_release_valid_r[h] <= |owed_r;
+      end
+      if (!i_rst_n) begin
+        last_r <= '0;
+      end else if (|owed_r) begin
+        last_r <= slot_index(give);
+      end
+    end
+
+    assign wdb_release_slot_r[h] = last_r;
   end
 
   assign o_wdb_release_valid = i_rst_n ? wdb_release_valid_r : '0;
@@ -1746,5 +1806,23 @@ module jpm_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_slot_answer == '0);
   a_slot_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_slot_twice == '0);
+
+  // Mark each freed slot once, and nothing in a fail-stop
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_release_assert
+    a_owed_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || fail_stop_r[h])
+      ((g_release[h].refuse_mark | g_release[h].answer_mark) & g_release[h].owed_r) == '0);
+    a_marks_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(g_release[h].refuse_r && g_release[h].answer_r &&
+        g_release[h].refuse_slot_r == g_release[h].answer_slot_r));
+    a_marks_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!g_release[h].refuse_r || 32'(g_release[h].refuse_slot_r) < WDB_SLOTS) &&
+        (!g_release[h].answer_r || 32'(g_release[h].answer_slot_r) < WDB_SLOTS));
+    a_none_in_fail_stop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fail_stop_r[h] |=> g_release[h].owed_r == '0 && !wdb_release_valid_r[h]);
+  end
 
 endmodule

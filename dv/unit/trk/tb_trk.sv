@@ -158,6 +158,9 @@ module tb_trk
   int wb_accepted = 0;
   int releases_seen = 0;
   int wdb_releases[NUM_HOSTS];
+  int release_doubles[NUM_HOSTS];
+  int release_backlog[NUM_HOSTS];
+  int release_backlog_peak[NUM_HOSTS];
   int bypass_hits = 0;
   int take_hits = 0;
   int write_hits = 0;
@@ -557,6 +560,17 @@ module tb_trk
         end
         if (rsp_valid[h] && fail_stop[h])
           fail($sformatf("host %0d response valid in fail-stop", h));
+        // Model a release queue that gives one a cycle, to measure the stimulus
+        begin
+          int marks;
+          marks = int'(u_dut.lane_take[h] && u_dut.lane_err[h] && u_dut.lane_op[h] != REQ_RD &&
+                       u_dut.lane_op[h] != REQ_RD_OWN) + int'(u_dut.rel_push[h]);
+          if (marks == 2) release_doubles[h]++;
+          release_backlog[h] += marks - int'(release_backlog[h] > 0);
+          if (fail_stop[h]) release_backlog[h] = 0;
+          if (release_backlog[h] > release_backlog_peak[h])
+            release_backlog_peak[h] = release_backlog[h];
+        end
         if (wdb_release_valid[h]) begin
           wdb_releases[h]++;
           if (!wdb_release_pend[h][wdb_release_slot[h]]) fail("unexpected WDB release");
@@ -2188,6 +2202,95 @@ module tb_trk
     drain_all("pwrite error");
   endtask
 
+  // Hold the ERROR answers of failed partial writes of host 1, then let them
+  // go while refused writes stream in, so that two slots free in most cycles
+  task automatic release_burst(input int held_writes, input int refused, input int stop_at);
+    int pending;
+    for (int i = 0; i < 4; i++) err_line[host_line(1, 900 + i, i)] = 1'b1;
+    rsp_allow[1] = 0;
+    for (int i = 0; i < held_writes; i++) send(1, REQ_WR_PART, host_line(1, 900 + i % 4, i % 4));
+    pending = 0;
+    for (int n = 0; n < 5000 && pending < held_writes; n++) begin
+      @(posedge clk);
+      pending = 0;
+      for (int i = 0; i < HOST_TRACKERS; i++) begin
+        if (u_dut.valid_r[i] && u_dut.host_r[i] == 2'd1 &&
+            u_dut.rstate_r[i] inside {jpm_trk_pkg::R_PEND, jpm_trk_pkg::R_QUEUED})
+          pending++;
+      end
+    end
+    $display("[%0d] release burst: %0d ERROR answers held", cycle, pending);
+    if (pending != held_writes) fail($sformatf("%0d of %0d answers held", pending, held_writes));
+    release_backlog_peak[1] = 0;
+    release_doubles[1] = 0;
+    for (int i = 0; i < refused; i++)
+      send(1, REQ_WR_FULL, host_line(1, 950 + i, i % 4), DE_UNMAPPED);
+    rsp_ready_pct = 100;
+    rsp_allow[1] = -1;
+    for (int n = 0; n < 2000 && stop_at > 0 && release_backlog[1] < stop_at; n++) @(posedge clk);
+    if (stop_at > 0 && release_backlog[1] < stop_at) fail("the releases never backed up");
+  endtask
+
+  // Two releases a cycle for longer than a short queue can hold
+  task automatic test_release_flood();
+    release_burst(24, 60, 0);
+    drain_all("release flood");
+    $display("MEASURE release_doubles %0d cycles target 9", release_doubles[1]);
+    $display("MEASURE release_backlog %0d releases target 9", release_backlog_peak[1]);
+    if (release_backlog_peak[1] < 9) fail("the releases never backed up past eight");
+    if (wdb_releases[1] < 84) fail($sformatf("%0d releases of 84", wdb_releases[1]));
+  endtask
+
+  // Host 1 fail-stops with releases still owed and restarts as soon as its
+  // trackers are gone. Nothing owed before the fail-stop is released after.
+  task automatic test_release_restart();
+    int start;
+    int late;
+    release_burst(12, 40, 7);
+    fail_stop[1] <= 1'b1;
+    host_enable[1] = 1'b0;
+    @(posedge clk);
+    failed[1] = 1'b1;
+    start = cycle;
+    $display("[%0d] release restart: host 1 stops with %0d releases owed", cycle,
+             release_backlog_peak[1]);
+    while (host_busy[1]) @(posedge clk);
+    $display("[%0d] release restart: host 1 trackers gone after %0d cycles", cycle, cycle - start);
+
+    // Restart with every slot free
+    while (host_q[1].size() > 0) void'(host_q[1].pop_front());
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      exp_live[1][i] = 1'b0;
+      tag_busy[1][i] = 1'b0;
+    end
+    for (int i = 0; i < WDB_SLOTS; i++) begin
+      wdb_busy[1][i] = 1'b0;
+      wdb_release_pend[1][i] = 1'b0;
+    end
+    drain_pend[1] = 1'b0;
+    late = wdb_releases[1];
+    fail_stop[1] <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    failed[1] = 1'b0;
+    wait_cycles(60);
+    late = wdb_releases[1] - late;
+    $display("MEASURE release_after_restart %0d releases target 0", late);
+    if (late != 0)
+      fail($sformatf("%0d releases owed before the fail-stop came after the restart", late));
+
+    // The restarted host releases its own error writes again
+    while (!all_quiet()) @(posedge clk);
+    ops_expected = ops_issued;
+    host_enable[1] = 1'b1;
+    for (int i = 0; i < 40; i++) begin
+      if (i % 3 == 0) send(1, REQ_WR_FULL, host_line(1, 960 + i, i % 4), DE_UNMAPPED);
+      else if (i % 3 == 1) send(1, REQ_WR_PART, host_line(1, 900 + i % 4, i % 4));
+      else send(1, random_op(), host_line(1, 1000 + i, i % 4));
+    end
+    drain_all("release restart");
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after it
   task automatic test_reset();
     for (int round = 0; round < 3; round++) begin
@@ -3020,6 +3123,8 @@ module tb_trk
       "failstop":   test_failstop();
       "pwrite":     test_pwrite_port();
       "pwrite_error": test_pwrite_error();
+      "release_flood": test_release_flood();
+      "release_restart": test_release_restart();
       "random":     test_random();
       "reset":      test_reset();
       "fair_rotate": test_fair_rotate();

@@ -265,9 +265,14 @@ Credits are returned as cumulative counts, modulo 256, in the ``credit_a``
 and ``credit_b`` fields of every flit header, and start at zero on a first
 bring-up. A sender may send a message when the messages of that class it has
 sent, less the credits returned, are fewer than the limit. The chip returns
-a read-request credit when the request leaves its ingress queue, and a
-write-request credit when the write data is read from its buffer for the last
-time, or when the write is found to be an error write. A header is used for
+a read-request credit when the request leaves its ingress queue, and one
+write-request credit for each write data buffer slot it frees. A slot is
+freed when the memory write reads its data or, for a write whose data is
+never read, when translation refuses the write or when its ERROR or stale
+completion is sent (for a masked write whose read fails or times out, among
+others). A fail-stopped port frees no slot until its restart, which frees
+every slot. The frees of a port reach the credit count at one a cycle and
+are never dropped. A header is used for
 credits as soon as its CRC1 passes, even if its CRC2 later fails.
 
 The chip fail-stops the port when a host sends more messages of a class

@@ -15,7 +15,7 @@ LAYOUT_BLOCKS ?= jpm_lane jpm_msg jpm_msg_tx jpm_csr jpm_ftx jpm_dec jpm_mem_por
                  jpm_coh jpm_coh_snoop0 jpm_coh_snoop1 jpm_coh_snoop2 jpm_coh_snoop3 \
                  jpm_mem jpm_mem_idlist jpm_trk_rsp jpm_trk_pick_ret jpm_lane_tx \
                  jpm_dec_host0 jpm_dec_host1 jpm_dec_host2 jpm_dec_host3 \
-                 jpm_csr_errq_host jpm_csr_errq_glob jpm_trk_look jpm_trk_evq jpm_trk_errq jpm_trk_list \
+                 jpm_csr_errq_host jpm_csr_errq_glob jpm_trk_look jpm_trk_evq jpm_trk_errq \
                  jpm_trk_alloc jpm_trk_sweep jpm_ltsm jpm_port jpm_top
 
 # Split the units past 40,000 cells
@@ -37,7 +37,7 @@ jpm_mem_port_CUT = jpm_ecc jpm_mem_wrsp jpm_mem_idlist
 jpm_dec_CUT      = jpm_dec_host
 jpm_coh_CUT      = jpm_coh_slice jpm_coh_snoop
 jpm_trk_CUT      = jpm_trk_table jpm_trk_sweep jpm_trk_alloc jpm_trk_check jpm_trk_ready \
-                   jpm_trk_rsp jpm_trk_pick jpm_trk_look jpm_trk_evq jpm_trk_errq jpm_trk_list
+                   jpm_trk_rsp jpm_trk_pick jpm_trk_look jpm_trk_evq jpm_trk_errq
 
 # Lay out each host's decoder, which differ by the HOST parameter
 #
@@ -139,7 +139,6 @@ jpm_trk_check_PARAMS = TRACKERS=24
 jpm_trk_ready_PARAMS = TRACKERS=24
 jpm_trk_look_PARAMS  = TRACKERS=24
 jpm_trk_evq_PARAMS   = DEPTH=16 ID_W=5
-jpm_trk_list_PARAMS  = WIDTH=7 DEPTH=8
 
 # Name the blocks that stand in for their parent's boxes at other parameters
 #

@@ -1205,3 +1205,111 @@ column names each test with its state.
        coherence is lost raises no record.
      - ``dec_shared_lost_sweeps`` and ``_s2`` (unit, the dropped leave goes
        to its end). The record rule is not tested
+
+Link, credit and reset mends
+----------------------------
+
+Five faults seen at the block's pins were mended in the RTL: a training
+attempt that timed out in GO in the middle of a flit left the transmitter
+silent for good, a masked write whose read failed kept its write-request
+credit, a malformed flit at the pins was dropped when ``ENABLE`` was cleared,
+``PRBS_ERRORS`` counted outside training, and the handshake outputs showed
+their flops in the first cycle of a reset. The specification of the mends,
+with the rules they changed, was read by a reviewer who had only the
+requirements, the specification and a description of the change. Rows F1 to
+F3 were faults of the mends as built and are fixed in the RTL. The other
+rows held against the RTL, and the text now states what it does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - F1
+     - The frees of a host's write data slots passed through a list of 8
+       that took two a cycle (a write refused at translation and an error
+       completion) and gave one. Twelve held ERROR completions of masked
+       writes, sent while the host streams refused writes, overflow it in
+       about 12 cycles, and each lost free costs the host a slot and a
+       credit until a restart.
+     - High
+     - One bit per slot and host marks the slots owed a free, up to two a
+       cycle, and a round-robin pick gives one a cycle. A slot is owed at
+       most once, so nothing is dropped (``a_owed_once``).
+     - ``trk_release_flood`` (unit)
+   * - F2
+     - Writes whose data is never read might keep their slot: a write to a
+       shared line while coherence is lost, a masked write whose read table
+       entry has a double-bit error, a masked write whose read is
+       uncorrectable.
+     - High
+     - None needed. The first two free the slot with their ERROR
+       completion, and the third still reads its data for the poisoned
+       write. Credits states the rule for every way a write ends.
+     - ``mem_part_write_error_credit``, ``trk_pwrite_error``
+   * - F3
+     - A free queued for a host whose port fail-stops could leave after a
+       quick restart had freed every slot, so one slot was freed twice.
+     - High
+     - A fail-stop clears the host's owed frees and blocks new ones, so
+       none is given later than the cycle after the fail-stop.
+     - ``trk_release_restart`` (unit, two seeds)
+   * - F4
+     - A timeout in GO before any flit has started leaves no flit to
+       finish, so the transmit flit layer might stay on into the next
+       attempt.
+     - Medium
+     - None needed. The flit layer stops at the end of the first training
+       block, which the lane sends without a flit beat. Lanes and training
+       states it.
+     - ``port_go_block_timeout`` (unit)
+   * - F5
+     - A timeout in GO while a DATA flit with read data is sent might send
+       its last beats after the message layer stops.
+     - Medium
+     - None needed. The flit layer takes the whole flit with its first beat,
+       so the rest is sent unchanged. Lanes and training states it.
+     - ``gap_go_timeout_session`` (no test places the timeout in a DATA
+       flit)
+   * - F6
+     - The receive drain after a clear of ``ENABLE`` might be a cycle short
+       at full skew, and a gap in the lane valid might hold a flit past it.
+     - Medium
+     - None needed. The last lane to arrive has no deskew delay and the
+       pipeline loads each word as it arrives, so the bound holds at any
+       skew and with gaps. Retraining gives the bound in cycles of the
+       write.
+     - ``port_disable_malformed_skew`` (unit), ``gap_disable_malformed``
+   * - F7
+     - A flit whose header reaches the receiver in the drain but whose last
+       beat does not had no stated outcome.
+     - Low
+     - The header is checked as usual and the flit dropped. Retraining
+       states it.
+     - None (text only)
+   * - F8
+     - At x4 a flit takes eight lane words, so the drains might not cover
+       it.
+     - Low
+     - None needed. A beat at x4 has the same latency and deskew.
+       Retraining states it.
+     - ``gap_x4_lower``
+   * - F9
+     - ``PRBS_ERRORS`` named no states, and a port restart clearing them
+       contradicted the rule that a restart touches no register.
+     - Low
+     - The row names the states, and the bus rules name ``PRBS_ERRORS`` as
+       the one exception.
+     - ``link_prbs_clean``, ``link_prbs_lane``
+   * - F10
+     - RREADY and BREADY might be high in the cycle ``i_rst_n`` rises, and
+       an APB transfer held across a reset had no outcome.
+     - Low
+     - None needed for the readies, which come from a register that the
+       reset clears. The bus rules state that a held transfer is taken as
+       if its access phase began as ``i_rst_n`` rises.
+     - ``reset_outputs_low``. The held transfer is not tested

@@ -680,7 +680,7 @@ trackers (4 scrub, 2 eviction and 2 sweep trackers), 2 reserved and at most
      - ``jpm_trk_table``, ``jpm_trk_sweep``, ``jpm_trk_alloc``,
        ``jpm_trk_check``, ``jpm_trk_ready``, ``jpm_trk_rsp``,
        ``jpm_trk_pick``, ``jpm_trk_look``, ``jpm_trk_evq``,
-       ``jpm_trk_errq``, ``jpm_trk_list``
+       ``jpm_trk_errq``
    * - ``jpm_trk_table``, ``jpm_trk_sweep``, ``jpm_trk_alloc``,
        ``jpm_trk_check``, ``jpm_trk_ready``, ``jpm_trk_look``,
        ``jpm_trk_evq``
@@ -688,7 +688,7 @@ trackers (4 scrub, 2 eviction and 2 sweep trackers), 2 reserved and at most
        repeated ones (the allocator with its share counter inside, the lookup
        queue with its pick)
      - none
-   * - ``jpm_trk_rsp``, ``jpm_trk_errq``, ``jpm_trk_list``
+   * - ``jpm_trk_rsp``, ``jpm_trk_errq``
      - the module at full size, where its size does not depend on the
        tracker count, one layout for the repeated ones
      - none
@@ -1529,11 +1529,10 @@ its own synthesis as hints.
        between the registers from reset in another 30 minutes. Flat, the
        proof took under a minute.
    * - ``jpm_trk``
-     - With the coherence step, the lookup queues, the eviction queue, the
-       error queue and the release lists are cut out as well
-       (``jpm_trk_look``, ``jpm_trk_evq``, ``jpm_trk_errq``,
-       ``jpm_trk_list``), to bring the block under 40,000 cells. Each is
-       proved from every start state.
+     - With the coherence step, the lookup queues, the eviction queue and
+       the error queue are cut out as well (``jpm_trk_look``,
+       ``jpm_trk_evq``, ``jpm_trk_errq``), to bring the block under 40,000
+       cells. Each is proved from every start state.
 
 On ``jpm_top`` the check was seen to fail when one AND gate of the routed
 part was changed into an OR gate. The same change in one gate made the

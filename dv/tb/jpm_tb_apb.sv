@@ -74,6 +74,29 @@ module jpm_tb_apb (
     busy = 0;
   endtask
 
+  // Enter the access phase of a transfer and hold it there until end_held
+  task automatic start_held(input bit write, input bit [11:0] addr, input bit [31:0] wdata);
+    while (busy) @(posedge i_clk);
+    busy = 1;
+    if (last_end == $time) @(posedge i_clk);
+    o_psel    <= 1;
+    o_penable <= 0;
+    o_pwrite  <= write;
+    o_paddr   <= addr;
+    o_pwdata  <= wdata;
+    @(posedge i_clk);
+    o_penable <= 1;
+  endtask
+
+  // Call at the rising edge that ends the cycle in which PREADY was high
+  task automatic end_held();
+    o_psel    <= 0;
+    o_penable <= 0;
+    last_end = $time;
+    accesses++;
+    busy = 0;
+  endtask
+
   task automatic write(input bit [11:0] addr, input bit [31:0] data, output bit slverr);
     bit [31:0] unused;
     access(1, addr, data, unused, slverr);

@@ -607,12 +607,145 @@ task automatic test_reset_outputs_low();
   reset_expect_outputs_low("the rest of the run", 0);
 endtask
 
+// ---------------------------------------------------------------------------
+// A register access held across a block reset
+
+localparam bit [31:0] RESET_ARB_WEIGHT = 32'h0004_4444;
+localparam bit [31:0] RESET_TRK_TIMEOUT = 64;
+localparam bit [31:0] RESET_STARVE_LIMIT = 64;
+localparam bit [31:0] RESET_REPLAY_TIMEOUT = 512;
+localparam bit [31:0] RESET_HELD_WRITE = 32'h0000_2A5C;
+localparam int RESET_HELD_LIMIT = 200;
+
+bit     reset_held_done = 0;
+longint reset_held_ready = -1;
+bit [31:0] reset_held_rdata = 0;
+bit     reset_held_slverr = 0;
+
+// Sample PREADY at every falling edge of the held transfer until it is high
+task automatic reset_held_watch();
+  longint start = cycle;
+  reset_held_ready = -1;
+  while (reset_held_ready < 0 && cycle - start < RESET_HELD_LIMIT) begin
+    @(negedge clk);
+    if (pready === 1'b1) begin
+      reset_held_ready = cycle;
+      reset_held_rdata = prdata;
+      reset_held_slverr = pslverr;
+    end else if (pready !== 1'b0) begin
+      fail($sformatf("PREADY is %b in a held transfer", pready));
+    end
+  end
+  reset_held_done = 1;
+endtask
+
+// Start a transfer, drop the reset in its first access cycle and hold the
+// transfer until PREADY, which must come in the cycle after the reset rises
+task automatic reset_held_round(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata);
+  longint fall_cycle;
+  longint rise_cycle;
+  string what = write ? "write" : "read";
+
+  // Traffic on every host, then the access with the reset in its access phase
+  set_memory(80, 10);
+  stop_traffic = 0;
+  link_traffic_done = 0;
+  fork
+    begin
+      run_traffic(4'b1111, 1000000, 50, 30);
+      link_traffic_done = 1;
+    end
+  join_none
+  repeat (3000) @(posedge clk);
+  if (model.total_outstanding() == 0) fail("no traffic in flight when the reset was asserted");
+  stop_traffic = 1;
+  reset_held_done = 0;
+  u_apb.start_held(write, addr, wdata);
+  rst_n <= 0;
+  fork
+    reset_held_watch();
+  join_none
+  @(negedge clk);
+  fall_cycle = cycle;
+  progress($sformatf("%s of %h held, reset dropped in its first access cycle %0d with %0d requests at the hosts",
+                     what, addr, fall_cycle, model.total_outstanding()));
+
+  // Hold the reset with the transfer still on the bus
+  repeat (2) @(posedge clk);
+  wait (link_traffic_done);
+  stop_traffic = 0;
+  model.reset();
+  for (int h = 0; h < HOSTS; h++) targets[h].delete();
+  while (cycle - fall_cycle < RESET_HOLD_CYCLES) @(posedge clk);
+  rst_n <= 1;
+  @(negedge clk);
+  rise_cycle = cycle;
+
+  // PREADY low through the reset and the cycle it rises, high in the next
+  wait (reset_held_done);
+  @(posedge clk);
+  u_apb.end_held();
+  rdata = reset_held_rdata;
+  progress($sformatf("held %s: reset low in cycles %0d to %0d, rose in %0d, PREADY high in %0d", what, fall_cycle,
+                     rise_cycle - 1, rise_cycle, reset_held_ready));
+  if (reset_held_ready < 0) fail($sformatf("held %s of %h: no PREADY in %0d cycles", what, addr, RESET_HELD_LIMIT));
+  else if (reset_held_ready <= rise_cycle)
+    fail($sformatf("held %s of %h: PREADY high in cycle %0d, with the reset low or rising until cycle %0d", what,
+                   addr, reset_held_ready, rise_cycle));
+  else if (reset_held_ready != rise_cycle + 1)
+    fail($sformatf("held %s of %h: PREADY high %0d cycles after the reset rose, expected 1", what, addr,
+                   reset_held_ready - rise_cycle));
+  if (reset_held_slverr) fail($sformatf("held %s of %h: PSLVERR", what, addr));
+endtask
+
+// Hosts come up again and clean traffic drains through the scoreboard
+task automatic reset_held_recover();
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 2);
+  run_traffic(4'b1111, 400, 50, 30);
+  drain_and_check();
+  for (int h = 0; h < HOSTS; h++) check_port_active(h);
+endtask
+
+task automatic test_reset_apb_held();
+  /*verilator no_inline_task*/
+  bit [31:0] value;
+  bring_up(4'b1111);
+  map_host_extents(4'b1111, 2);
+
+  // Write held across the reset, with other settings away from their reset values
+  apb_write(REG_ARB_WEIGHT, 32'h0003_1212);
+  apb_write(REG_SCRUB_INTERVAL, 32'd77);
+  apb_write(REG_STARVE_LIMIT, 32'd9);
+  reset_held_round(1, REG_TRK_TIMEOUT, RESET_HELD_WRITE, value);
+  reset_expect_reg(REG_TRK_TIMEOUT, RESET_HELD_WRITE, "TRK_TIMEOUT after a write held across the reset");
+  reset_expect_reg(REG_ARB_WEIGHT, RESET_ARB_WEIGHT, "ARB_WEIGHT after the held write");
+  reset_expect_reg(REG_SCRUB_INTERVAL, RESET_SCRUB_INTERVAL, "SCRUB_INTERVAL after the held write");
+  reset_expect_reg(REG_STARVE_LIMIT, RESET_STARVE_LIMIT, "STARVE_LIMIT after the held write");
+  reset_expect_reg(REG_REPLAY_TIMEOUT, RESET_REPLAY_TIMEOUT, "REPLAY_TIMEOUT after the held write");
+  reset_expect_reg(REG_EXT_STATUS, 0, "EXT_STATUS after the held write");
+  reset_held_recover();
+
+  // Read held across the reset returns the reset value
+  apb_write(REG_ARB_WEIGHT, 32'h0002_3131);
+  apb_write(REG_SCRUB_INTERVAL, 32'd91);
+  reset_held_round(0, REG_ARB_WEIGHT, 0, value);
+  if (value != RESET_ARB_WEIGHT)
+    fail($sformatf("read of ARB_WEIGHT held across the reset returned %h, expected %h", value, RESET_ARB_WEIGHT));
+  reset_expect_reg(REG_ARB_WEIGHT, RESET_ARB_WEIGHT, "ARB_WEIGHT after the held read");
+  reset_expect_reg(REG_TRK_TIMEOUT, RESET_TRK_TIMEOUT, "TRK_TIMEOUT after the held read");
+  reset_expect_reg(REG_SCRUB_INTERVAL, RESET_SCRUB_INTERVAL, "SCRUB_INTERVAL after the held read");
+  reset_expect_reg(REG_STARVE_LIMIT, RESET_STARVE_LIMIT, "STARVE_LIMIT after the held read");
+  reset_held_recover();
+endtask
+
 task automatic run_reset_test(string name, output bit handled);
   handled = 1;
   case (name)
     "reset_block": test_reset_block();
     "reset_port": test_reset_port();
     "reset_outputs_low": test_reset_outputs_low();
+    "reset_apb_held": test_reset_apb_held();
     default: handled = 0;
   endcase
 endtask

@@ -913,6 +913,8 @@ longint gap_go_end = -1;
 longint gap_block_after_go = -1;
 int gap_flit_words = 0;
 bit gap_pins_watching = 0;
+longint gap_timeout_earlier = -1;
+longint gap_timeout_reached = -1;
 
 // Follow lane 0 at the port's transmit pins: the last word of its GO block,
 // the flit words after it and the first marker that follows them
@@ -1001,6 +1003,8 @@ task automatic gap_go_times_out(int host, bit [31:0] attempts, bit partner_go, s
                        `JPM_GAP_GET(host, go_break_pin)));
 
   gap_wait_attempts(host, attempts, GAP_GO_TRAIN_TIMEOUT + 1000, reached, earlier);
+  gap_timeout_earlier = earlier;
+  gap_timeout_reached = reached;
   if (reached < 0) return;
   progress($sformatf("%s: port %0d timed out in GO between cycles %0d and %0d, %0d flit words on lane 0 since its GO block",
                      label, host, earlier, reached, gap_flit_words));
@@ -1184,6 +1188,259 @@ task automatic test_gap_go_timeout_session();
   spec_expect_records(host, expected, "GO timeout with a session");
   spec_expect_no_records(ERRQ_GLOBAL, "GO timeout with a session, global");
   spec_check_undisturbed(others, counts_before, agent_before, "GO timeout with a session");
+endtask
+
+// ---------------------------------------------------------------------------
+// A GO timeout with read data in flight
+
+localparam bit [11:0] GAP_RETRAIN_THRESH = 12'h060;
+localparam int GAP_DATA_RETRAIN_THRESH = 16;
+localparam int GAP_DATA_ROUNDS = 5;
+localparam int GAP_DATA_LEAD = 40;
+localparam int GAP_DATA_FILL_CYCLES = 600;
+
+// Flits at the port's transmit pins between its GO block and the next marker
+longint gap_flit_start[$];
+bit [1:0] gap_flit_kind[$];
+int gap_flit_reads[$];
+bit gap_flit_crc_good[$];
+bit gap_flits_watching = 0;
+longint gap_rx_marker = -1;
+
+function automatic int gap_rd_data_slots(tb_flit_t flit);
+  int count = 0;
+  for (int slot = 0; slot < TB_HDR_SLOTS; slot++) if (flit[64 + 64 * slot +: 4] == TB_OP_RD_DATA) count++;
+  return count;
+endfunction
+
+// Assemble every flit after the GO block from the logical lanes of an x8 link
+task automatic gap_watch_flits(int host, int skip);
+  gap_flit_start.delete();
+  gap_flit_kind.delete();
+  gap_flit_reads.delete();
+  gap_flit_crc_good.delete();
+  gap_flits_watching = 1;
+  fork
+    begin
+      int lane0 = tb_phys_lane(0, skip);
+      int position = -1;
+      int beat = 0;
+      bit go_block = 0;
+      bit after_go = 0;
+      tb_flit_t flit;
+      while (gap_flits_watching) begin
+        bit [63:0] word;
+        @(negedge clk);
+        if (tx_valid[host][lane0] !== 1'b1) continue;
+        word = tx_data[host][lane0];
+
+        // Follow the training blocks until the GO block has ended
+        if (word === TB_MARKER && beat == 0) begin
+          if (after_go) break;
+          position = 0;
+          continue;
+        end
+        if (position >= 0) begin
+          position++;
+          if (position == 1) go_block = tb_ctrl_valid(word, 0) && word[6:4] == TB_TS_GO;
+          if (position == TB_BLOCK_WORDS - 1) begin
+            if (go_block) after_go = 1;
+            position = -1;
+          end
+          continue;
+        end
+        if (!after_go) continue;
+
+        // Collect one beat, and judge the flit at its last
+        if (beat == 0) gap_flit_start.push_back(cycle);
+        for (int lane = 0; lane < 8; lane++) flit[512 * beat + 64 * lane +: 64] = tx_data[host][tb_phys_lane(lane, skip)];
+        beat++;
+        if (beat == TB_FLIT_BEATS) begin
+          gap_flit_kind.push_back(flit[1:0]);
+          gap_flit_reads.push_back(flit[1:0] == TB_FLIT_DATA ? gap_rd_data_slots(flit) : 0);
+          gap_flit_crc_good.push_back(tb_crc1_good(flit) && (flit[1:0] != TB_FLIT_DATA || tb_crc2_good(flit)));
+          beat = 0;
+        end
+      end
+      gap_flits_watching = 0;
+    end
+  join_none
+endtask
+
+// First marker on any lane at the port's receive pins, which starts the lock of the attempt
+task automatic gap_watch_rx_marker(int host);
+  gap_rx_marker = -1;
+  fork
+    while (gap_rx_marker < 0) begin
+      @(negedge clk);
+      for (int lane = 0; lane < TB_LANES; lane++)
+        if (rx_valid[host][lane] === 1'b1 && rx_data[host][lane] === TB_MARKER) gap_rx_marker = cycle;
+    end
+  join_none
+endtask
+
+function automatic void gap_hold_memory(bit on);
+  for (int p = 0; p < PORTS; p++) `JPM_GAP_MEM_SET(p, hold_responses, on)
+endfunction
+
+// Flit and beat at the pins in a cycle, -1 when no flit covers it
+function automatic int gap_flit_at(longint at, output int beat);
+  beat = -1;
+  for (int n = gap_flit_start.size() - 1; n >= 0; n--) begin
+    if (gap_flit_start[n] <= at) begin
+      if (at - gap_flit_start[n] >= TB_FLIT_BEATS) return -1;
+      beat = int'(at - gap_flit_start[n]);
+      return n;
+    end
+  end
+  return -1;
+endfunction
+
+task automatic test_gap_go_timeout_data();
+  /*verilator no_inline_task*/
+  int host = $urandom_range(HOSTS - 1);
+  bit [HOSTS-1:0] others = 4'b1111 & ~(4'b0001 << host);
+  bit [31:0] counts_before[HOSTS][3];
+  int agent_before[HOSTS];
+  int rounds = GAP_DATA_ROUNDS;
+  int lead = GAP_DATA_LEAD;
+  longint window_lo[$];
+  longint window_hi[$];
+  longint last_start[$];
+  int last_reads[$];
+  bit beats_seen[TB_FLIT_BEATS];
+  longint timeout_after_marker = GAP_GO_TRAIN_TIMEOUT;
+  void'($value$plusargs("rounds=%d", rounds));
+  void'($value$plusargs("lead=%d", lead));
+
+  // Each round adds two events, so raise the retrain threshold above them all
+  repeat (4) @(posedge clk);
+  apb_write(SPEC_TRAIN_TIMEOUT, 32'(GAP_GO_TRAIN_TIMEOUT));
+  apb_write(GAP_RETRAIN_THRESH, 32'(GAP_DATA_RETRAIN_THRESH));
+  gap_start(4'b1111);
+  for (int h = 0; h < HOSTS; h++) begin
+    spec_port_counts(h, counts_before[h]);
+    agent_before[h] = `JPM_GAP_GET(h, retrains);
+  end
+  link_start_traffic(4'b0001 << host, 1000000, 80, 30);
+
+  for (int round = 0; round < rounds; round++) begin
+    bit [31:0] counts_start[3];
+    spec_record_t expected[$];
+    string label = $sformatf("round %0d", round);
+    int crc2_before = `JPM_GAP_GET(host, crc2_errors);
+    int last;
+    int first_beat;
+    int last_beat;
+    int flit_first;
+    int flit_last;
+    int read_flits;
+    longint first_read_flit;
+    bit ok;
+
+    if (`JPM_GAP_GET(host, width) != 8) begin
+      fail($sformatf("%s: host %0d link is x%0d, the flit watch needs x8", label, host, `JPM_GAP_GET(host, width)));
+      break;
+    end
+    spec_port_counts(host, counts_start);
+
+    // Hold the memory so that reads pile up, and move the port's flits by one more cycle each round
+    gap_hold_memory(1);
+    repeat (GAP_DATA_FILL_CYCLES) @(posedge clk);
+    `JPM_GAP_DO(host, stall_block(round))
+    repeat (round + 2) @(posedge clk);
+    progress($sformatf("%s: host %0d retrains with %0d requests outstanding after a stall of %0d cycles, its GO block will be lost",
+                       label, host, model.outstanding[host], round));
+
+    `JPM_GAP_DO(host, go_break_pin = -1)
+    `JPM_GAP_DO(host, corrupt_next_go())
+    gap_watch_go(host);
+    gap_watch_flits(host, `JPM_GAP_GET(host, skip_lane));
+    gap_watch_rx_marker(host);
+    `JPM_GAP_DO(host, retrain("retrain whose GO block is lost"))
+
+    // Let the read data go shortly before the attempt is due to time out
+    fork
+      begin
+        while (gap_rx_marker < 0) @(posedge clk);
+        while (cycle < gap_rx_marker + timeout_after_marker - lead) @(posedge clk);
+        progress($sformatf("memory responses released %0d cycles after the first marker at the receive pins",
+                           cycle - gap_rx_marker));
+        gap_hold_memory(0);
+      end
+    join_none
+
+    gap_go_times_out(host, counts_start[0] + 2, 1, label, ok);
+    gap_hold_memory(0);
+    if (ok) gap_link_back(host, label, GAP_GO_TRAIN_TIMEOUT, ok);
+    gap_flits_watching = 0;
+    if (!ok) begin
+      gap_follow_port(host, 5 * (GAP_GO_TRAIN_TIMEOUT + 1));
+      break;
+    end
+
+    // The flit before the first training block, which was in progress at the timeout
+    last = gap_flit_kind.size() - 1;
+    if (last < 0) begin
+      fail($sformatf("%s: no flit between the GO block and the training block", label));
+      break;
+    end
+    flit_first = gap_flit_at(gap_timeout_earlier, first_beat);
+    flit_last = gap_flit_at(gap_timeout_reached, last_beat);
+    read_flits = 0;
+    first_read_flit = -1;
+    foreach (gap_flit_reads[n]) begin
+      if (gap_flit_reads[n] == 0) continue;
+      read_flits++;
+      if (first_read_flit < 0) first_read_flit = gap_flit_start[n];
+    end
+    progress($sformatf("%s: %0d flits after the GO block, %0d of them with RD_DATA, the first at cycle %0d", label,
+                       gap_flit_kind.size(), read_flits, first_read_flit));
+    progress($sformatf("%s: timeout between cycles %0d (flit %0d beat %0d) and %0d (flit %0d beat %0d), last flit %0d starts at %0d, type %0d, %0d RD_DATA messages",
+                       label, gap_timeout_earlier, flit_first, first_beat, gap_timeout_reached, flit_last, last_beat,
+                       last, gap_flit_start[last], gap_flit_kind[last], gap_flit_reads[last]));
+    // The first round only finds where the timeout falls after the first marker
+    if (gap_timeout_earlier - gap_rx_marker > timeout_after_marker)
+      timeout_after_marker = gap_timeout_earlier - gap_rx_marker;
+    if (round == 0) progress($sformatf("%s: later rounds release the read data %0d cycles before the timeout", label, lead));
+    else if (gap_flit_kind[last] != TB_FLIT_DATA || gap_flit_reads[last] == 0)
+      fail($sformatf("%s: the flit in progress at the timeout carried no RD_DATA, the stimulus missed its aim", label));
+    if (!gap_flit_crc_good[last])
+      fail($sformatf("%s: the flit in progress at the timeout left the pins with a bad CRC", label));
+    if (`JPM_GAP_GET(host, crc2_errors) != crc2_before)
+      fail($sformatf("%s: host %0d saw %0d flits fail CRC2", label, host, `JPM_GAP_GET(host, crc2_errors) - crc2_before));
+    window_lo.push_back(gap_timeout_earlier);
+    window_hi.push_back(gap_timeout_reached);
+    last_start.push_back(gap_flit_start[last]);
+    last_reads.push_back(gap_flit_reads[last]);
+
+    // Session kept, two events recorded, and no fail-stop
+    repeat (2000) @(posedge clk);
+    gap_expect_counts(host, counts_start, 2, 1, 0, label);
+    spec_expect_session(host);
+    expected.push_back(spec_record(SPEC_CODE_RETRAIN, 0, 40'(GAP_CAUSE_CRC1_RUN)));
+    expected.push_back(spec_record(SPEC_CODE_RETRAIN, 0, 40'(SPEC_CAUSE_TRAIN_TIMEOUT)));
+    spec_expect_records(host, expected, label);
+  end
+
+  // The read that first saw the new attempt bounds the timeout from above, the flit's last beat too
+  foreach (last_start[n]) begin
+    longint lo = window_lo[n] - last_start[n];
+    longint hi = window_hi[n] - last_start[n];
+    if (hi > TB_FLIT_BEATS - 1) hi = TB_FLIT_BEATS - 1;
+    progress($sformatf("round %0d: timeout at beat %0d to %0d of a flit with %0d RD_DATA messages", n, lo, hi,
+                       last_reads[n]));
+    for (longint beat = lo; beat <= hi; beat++) if (beat >= 0) beats_seen[beat] = 1;
+  end
+  progress($sformatf("beats that a timeout may have fallen in: %b (beat 3 to 0)",
+                     {beats_seen[3], beats_seen[2], beats_seen[1], beats_seen[0]}));
+
+  // Every request answered once, and the other ports untouched
+  link_stop_traffic();
+  drain_and_check();
+  spec_expect_session(host);
+  spec_expect_no_records(ERRQ_GLOBAL, "GO timeout with read data, global");
+  spec_check_undisturbed(others, counts_before, agent_before, "GO timeout with read data");
 endtask
 
 task automatic test_gap_ready_hold();
@@ -1432,6 +1689,7 @@ task automatic run_gap_test(string name, output bit handled);
     "gap_ack_freeze": test_gap_ack_freeze();
     "gap_go_timeout": test_gap_go_timeout();
     "gap_go_timeout_session": test_gap_go_timeout_session();
+    "gap_go_timeout_data": test_gap_go_timeout_data();
     "gap_ready_hold": test_gap_ready_hold();
     "gap_disable_malformed": test_gap_disable_malformed();
     default: handled = 0;

@@ -1273,8 +1273,8 @@ rows held against the RTL, and the text now states what it does.
      - Medium
      - None needed. The flit layer takes the whole flit with its first beat,
        so the rest is sent unchanged. Lanes and training states it.
-     - ``gap_go_timeout_session`` (no test places the timeout in a DATA
-       flit)
+     - ``gap_go_timeout_data`` (five rounds, each timeout at beat 2 or 3
+       of a DATA flit with read data; beats 0 and 1 are not reached)
    * - F6
      - The receive drain after a clear of ``ENABLE`` might be a cycle short
        at full skew, and a gap in the lane valid might hold a flit past it.
@@ -1312,4 +1312,4 @@ rows held against the RTL, and the text now states what it does.
      - None needed for the readies, which come from a register that the
        reset clears. The bus rules state that a held transfer is taken as
        if its access phase began as ``i_rst_n`` rises.
-     - ``reset_outputs_low``. The held transfer is not tested
+     - ``reset_outputs_low``, ``reset_apb_held``

@@ -844,34 +844,28 @@ port have a fixed die of 40 um by 40 um.
 Layout results
 ~~~~~~~~~~~~~~
 
-The blocks were laid out in two passes and read back by one ``make
-pnr-check``. A first pass ran on commit ``7e40068``, whose RTL was last
-changed in ``4f5e824``, and cleared the flow for the new blocks. The final pass ran on the RTL of commit ``8cd00ed``, the
-final RTL of version 1.1. Between the two, ``git diff 4f5e824 8cd00ed --
-rtl`` changes ``jpm_coh_rules.sv``, ``jpm_coh_slice.sv``, ``jpm_csr.sv``,
-``jpm_csr_regs.sv``, ``jpm_dec.sv``, ``jpm_dec_host.sv``, ``jpm_msg_rx.sv``,
-``jpm_msg_tx.sv``, ``jpm_trk.sv``, ``jpm_trk_ready.sv``,
-``jpm_trk_sweep.sv``, ``jpm_trk_table.sv`` and ``jpm_top.sv``, and no
-package. In the final pass every laid-out block that holds one of these
-files, or boxes a block that does, was synthesized again with ``make
-recheck-BLOCK``. ``jpm_coh``, ``jpm_coh_slice0`` and ``jpm_trk_table`` gave
-the same netlist byte for byte, so their layouts were kept and proved again
-against the final RTL. The others were laid out again from the final RTL, as
-were the blocks not laid out in the first pass. ``jpm_lane`` kept its
-first-pass layout in the same way and was proved on the final RTL.
+Every block was laid out in one tree, from an empty build folder, and read
+back by one ``make pnr-check`` on the final RTL (RTL commit ``01c0004``). A
+first ``make pnr`` laid out on the RTL of ``2b1e3c2`` the blocks whose
+files the link, credit and reset mends (Design review) would not touch. The other blocks were laid
+out on the RTL of ``fb86813``, after the first mends, once every laid-out
+block had been synthesized again with ``make recheck-BLOCK``, which laid out
+``jpm_csr`` and ``jpm_port`` again. On the final RTL every block was
+synthesized again in the same way. Every block but ``jpm_trk`` gave the same
+netlist byte for byte, so its layout was kept and proved again against the
+final RTL, and ``jpm_trk``, whose frees of write data slots changed, was
+laid out again. No ECO was made.
 
-The RTL column gives the RTL commit of each row. A row at ``4f5e824`` is of
-a block none of whose files changed, so its layout and its proof hold for
-the final RTL as they are. A row at ``8cd00ed`` was laid out, or kept and
-proved again, on the final RTL. The passes ran at most three blocks at a
-time with one or two threads each, on a machine shared with test and
-synthesis runs. The synthesis column is the estimate of synthesis for the
-block with its children boxed. The layout columns are the worst slack of
-each check at each corner after detailed routing and fill, with parasitics
-extracted from the routed wires. The area is the placed area of cells and
-macros. The DRC column is the router's count of violations, and a net counts
-as routed when it has wires. The cells are those of the part that is laid
-out, without the cut children. A dash marks a figure that was not measured.
+The RTL column gives the commit at which a row was proved and, where the
+layout was kept, the commit at which it was laid out. Every row was proved
+on the final RTL. The runs took three blocks at a time with two threads
+each, on a machine shared with test runs. The synthesis column is the
+estimate of synthesis for the block with its children boxed. The layout
+columns are the worst slack of each check at each corner after detailed
+routing and fill, with parasitics extracted from the routed wires. The area
+is the placed area of cells and macros. The DRC column is the router's count
+of violations, and a net counts as routed when it has wires. The cells are
+those of the part that is laid out, without the cut children.
 
 .. list-table::
    :header-rows: 1
@@ -889,16 +883,16 @@ out, without the cut children. A dash marks a figure that was not measured.
      - RTL
      - Equivalence
    * - ``jpm_lane``
-     - 35,627
-     - 4,980
-     - 6
-     - 317.2
-     - 38.8
-     - 544.0
+     - 35,837
+     - 4,990
+     - 4
+     - 312.4
+     - 40.1
+     - 547.2
      - 23.1
      - 0
-     - 40,036 of 40,036
-     - ``8cd00ed`` (laid out at ``4f5e824``)
+     - 39,829 of 39,829
+     - ``01c0004`` (laid out at ``fb86813``)
      - equal
    * - ``jpm_msg``
      - 26,481
@@ -910,7 +904,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 10.3
      - 0
      - 35,540 of 35,540
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_msg_tx``
      - 28,743
@@ -922,19 +916,19 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 20.8
      - 0
      - 33,698 of 33,698
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_csr``
-     - 14,415
-     - 2,579
-     - 68
-     - 320.2
-     - 8.6
-     - 447.5
-     - 11.8
+     - 14,278
+     - 2,588
+     - 83
+     - 200.0
+     - 6.2
+     - 396.3
+     - 11.4
      - 0
-     - 27,716 of 27,716
-     - ``8cd00ed``
+     - 27,734 of 27,734
+     - ``01c0004`` (laid out at ``fb86813``)
      - equal
    * - ``jpm_ftx``
      - 26,886
@@ -946,7 +940,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 10.4
      - 0
      - 36,672 of 36,672
-     - ``4f5e824``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_dec``
      - 30,624
@@ -958,19 +952,19 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 17.6
      - 0
      - 41,055 of 41,055
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_mem_port``
-     - 36,017
-     - 9,207
-     - 50
-     - 72.6
-     - 1.1
-     - 427.0
-     - 1.2
+     - 36,013
+     - 9,260
+     - 31
+     - 78.4
+     - 34.9
+     - 434.3
+     - 11.5
      - 0
-     - 54,087 of 54,087
-     - ``8cd00ed``
+     - 54,291 of 54,291
+     - ``01c0004`` (laid out at ``fb86813``)
      - equal
    * - ``jpm_frx``
      - 19,487
@@ -982,7 +976,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 27.4
      - 0
      - 24,191 of 24,191
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_coh_slice0``
      - 9,747
@@ -994,7 +988,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 24.2
      - 0
      - 13,487 of 13,487
-     - ``8cd00ed`` (laid out at ``4f5e824``)
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_coh_slice1``
      - 9,747
@@ -1006,7 +1000,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 22.4
      - 0
      - 13,674 of 13,674
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_coh_slice2``
      - 9,747
@@ -1018,7 +1012,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 17.6
      - 0
      - 13,823 of 13,823
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_coh_slice3``
      - 9,747
@@ -1030,31 +1024,31 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 24.3
      - 0
      - 13,609 of 13,609
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_trk_table``
-     - 19,472
-     - 3,122
-     - 7
-     - 379.5
-     - 13.9
-     - 911.2
-     - 14.4
+     - 19,487
+     - 3,131
+     - 25
+     - 403.3
+     - 7.4
+     - 923.7
+     - 12.5
      - 0
-     - 27,239 of 27,239
-     - ``8cd00ed`` (laid out at ``4f5e824``)
+     - 27,226 of 27,226
+     - ``01c0004`` (laid out at ``fb86813``)
      - equal
    * - ``jpm_trk``
-     - 27,602
-     - 5,333
-     - -49
-     - 38.8
-     - 2.7
-     - 388.1
-     - 8.7
+     - 33,239
+     - 5,885
+     - -52
+     - 24.4
+     - 9.2
+     - 360.0
+     - 14.7
      - 0
-     - 50,193 of 50,193
-     - ``8cd00ed``
+     - 55,854 of 55,854
+     - ``01c0004``
      - equal
    * - ``jpm_ecc``
      - 13,368
@@ -1066,7 +1060,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 12.9
      - 0
      - 18,667 of 18,667
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_mem_wrsp``
      - 16,685
@@ -1078,7 +1072,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 17.2
      - 0
      - 17,690 of 17,690
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_trk_ready``
      - 11,091
@@ -1090,7 +1084,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 15.2
      - 0
      - 13,771 of 13,771
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_scrub``
      - 11,033
@@ -1102,7 +1096,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 16.3
      - 0
      - 13,564 of 13,564
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_trk_check``
      - 8,525
@@ -1114,7 +1108,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 24.4
      - 0
      - 11,644 of 11,644
-     - ``4f5e824``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_coh``
      - 1,856
@@ -1126,7 +1120,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 27.8
      - 0
      - 3,861 of 3,861
-     - ``8cd00ed`` (laid out at ``4f5e824``)
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_coh_snoop0``
      - 8,549
@@ -1138,7 +1132,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 21.0
      - 0
      - 13,389 of 13,389
-     - ``4f5e824``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_coh_snoop1``
      - 8,549
@@ -1150,7 +1144,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 12.9
      - 0
      - 13,328 of 13,328
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_coh_snoop2``
      - 8,549
@@ -1162,7 +1156,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 13.7
      - 0
      - 13,338 of 13,338
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_coh_snoop3``
      - 8,549
@@ -1174,7 +1168,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 19.6
      - 0
      - 13,318 of 13,318
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_mem``
      - 8,957
@@ -1186,7 +1180,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 19.9
      - 0
      - 16,099 of 16,099
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_mem_idlist``
      - 7,710
@@ -1198,7 +1192,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 23.7
      - 0
      - 7,965 of 7,965
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_trk_rsp``
      - 7,258
@@ -1210,7 +1204,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 17.3
      - 0
      - 8,664 of 8,664
-     - ``4f5e824``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_trk_pick_ret``
      - 6,583
@@ -1222,19 +1216,19 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 15.7
      - 0
      - 7,963 of 7,963
-     - ``4f5e824``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_lane_tx``
-     - 5,876
-     - 957
-     - 1
-     - 579.0
-     - 44.3
-     - 683.5
-     - 31.7
+     - 5,823
+     - 952
+     - 17
+     - 583.6
+     - 49.2
+     - 684.6
+     - 32.9
      - 0
-     - 7,887 of 7,887
-     - ``8cd00ed``
+     - 7,796 of 7,796
+     - ``01c0004`` (laid out at ``fb86813``)
      - equal
    * - ``jpm_dec_host0``
      - 14,667
@@ -1246,7 +1240,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 17.6
      - 0
      - 23,773 of 23,773
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_dec_host1``
      - 14,788
@@ -1258,7 +1252,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 20.4
      - 0
      - 24,060 of 24,060
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_dec_host2``
      - 15,011
@@ -1270,7 +1264,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 15.9
      - 0
      - 23,736 of 23,736
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_dec_host3``
      - 15,890
@@ -1282,7 +1276,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 18.0
      - 0
      - 25,075 of 25,075
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_csr_errq_host``
      - 4,204
@@ -1294,7 +1288,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 32.5
      - 0
      - 5,026 of 5,026
-     - ``4f5e824``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_csr_errq_glob``
      - 7,817
@@ -1306,7 +1300,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 34.0
      - 0
      - 9,768 of 9,768
-     - ``4f5e824``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_trk_look``
      - 1,815
@@ -1318,7 +1312,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 18.4
      - 0
      - 2,258 of 2,258
-     - ``4f5e824``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_trk_evq``
      - 3,152
@@ -1330,7 +1324,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 25.4
      - 0
      - 3,704 of 3,704
-     - ``4f5e824``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_trk_errq``
      - 2,192
@@ -1342,19 +1336,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 21.4
      - 0
      - 2,815 of 2,815
-     - ``4f5e824``
-     - equal
-   * - ``jpm_trk_list``
-     - 282
-     - 47
-     - 818
-     - 952.0
-     - 58.0
-     - 1188.2
-     - 33.8
-     - 0
-     - 345 of 345
-     - ``4f5e824``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_trk_alloc``
      - 2,079
@@ -1366,7 +1348,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 24.3
      - 0
      - 2,455 of 2,455
-     - ``4f5e824``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_trk_sweep``
      - 1,267
@@ -1378,31 +1360,31 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 15.5
      - 0
      - 3,712 of 3,712
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
    * - ``jpm_ltsm``
-     - 1,359
-     - 186
-     - 186
-     - 321.1
-     - 40.7
-     - 712.5
-     - 29.1
+     - 1,432
+     - 193
+     - 68
+     - 179.0
+     - 47.2
+     - 724.0
+     - 25.1
      - 0
-     - 1,830 of 1,830
-     - ``8cd00ed``
+     - 1,908 of 1,908
+     - ``01c0004`` (laid out at ``fb86813``)
      - equal
    * - ``jpm_port``
-     - 9
-     - 12
+     - 19
+     - 14
      - 222
-     - 668.7
-     - 74.6
-     - 728.6
-     - 46.1
+     - 671.4
+     - 73.2
+     - 730.8
+     - 45.1
      - 0
-     - 45 of 45
-     - ``8cd00ed``
+     - 84 of 84
+     - ``01c0004`` (laid out at ``fb86813``)
      - equal
    * - ``jpm_top``
      - 16
@@ -1414,7 +1396,7 @@ out, without the cut children. A dash marks a figure that was not measured.
      - 42.6
      - 0
      - 44 of 44
-     - ``8cd00ed``
+     - ``01c0004`` (laid out at ``2b1e3c2``)
      - equal
 
 The flow settings below were changed to clear the new blocks, and none of
@@ -1430,8 +1412,9 @@ utilizations given in `Constraints of a block`_. Routing left
 fast one, in four flops of the read return buffer's free-slot register, and
 left ``jpm_trk`` 5.0 ps short of hold at the slow corner on the final RTL
 (``sdone_r``, ``s1_dline_r``). Both now keep 10 ps of hold slack in hand at
-their repairs, as ``jpm_msg`` does, and meet hold with 1.1 ps
-(``jpm_mem_port``) and 2.7 ps (``jpm_trk``) to spare at the slow corner.
+their repairs, as ``jpm_msg`` does, and meet hold with 34.9 ps
+(``jpm_mem_port``) and 9.2 ps (``jpm_trk``) to spare at the slow corner in
+the table above.
 ``jpm_msg``, ``jpm_dec``, ``jpm_lane``
 and ``jpm_mem_port`` are proved on a flat rebuild of their routed parts (see
 `Equivalence`_), where the checker found no answer on the cut form.
@@ -1442,10 +1425,10 @@ on commit ``7e40068``, -707 ps) runs from the packer's response ready in
 ``jpm_msg_tx`` through ``jpm_trk`` into the pick of every memory ready list.
 No block layout sees it, because each side of it ends at a unit port with
 its own budget. The block layouts therefore do not show that the whole
-block meets the clock. The synthesis estimates of ``jpm_trk`` (-49 ps) and
+block meets the clock. The synthesis estimates of ``jpm_trk`` (-52 ps) and
 ``jpm_top`` (-18 ps) miss on paths between the ports of boxed children, each
 end timed with a unit budget, and the routed blocks, timed the same way,
-meet setup with 38.8 ps and 616.9 ps to spare at the slow corner.
+meet setup with 24.4 ps and 616.9 ps to spare at the slow corner.
 
 Before each corner had a mode of its own, ``jpm_msg``, ``jpm_mem``,
 ``jpm_mem_port`` and ``jpm_dec`` gave hold repair a budget of as many buffers

@@ -1112,6 +1112,7 @@ module tb_mem;
   initial begin
     string test;
     int seed;
+    int wait_cycles;
     longint start_cycle;
     cfg = '0;
     for (int src = 0; src < NUM_SRC; src++) cfg.arb_weight[src] = 4'd2;
@@ -1358,11 +1359,17 @@ module tb_mem;
       "reset_gate": begin
         $display("reset_gate: reset just after an edge with an address or beat offered");
         set_random(400, 1'b1);
-        repeat (1500) @(negedge i_clk);
+        repeat (300) @(negedge i_clk);
+
+        // Wait for an offer while traffic still runs, which the random streams of the two
+        // simulators reach at different cycles
+        wait_cycles = 0;
         do begin
           @(posedge i_clk);
           #1;
-        end while (axi_arvalid == '0 && axi_awvalid == '0 && axi_wvalid == '0);
+          wait_cycles++;
+        end while (axi_arvalid == '0 && axi_awvalid == '0 && axi_wvalid == '0 && wait_cycles < 2000);
+        if (wait_cycles >= 2000) fail("no AXI address or beat offered in 2,000 cycles before the reset");
         $display("reset_gate: AR %h AW %h W %h R %h B %h before reset", axi_arvalid, axi_awvalid,
                  axi_wvalid, axi_rready, axi_bready);
         random_on = 1'b0;

@@ -838,8 +838,7 @@ link testbench alone: ``c_replay_after_error`` of
 ``tb_link_port.g_side[*].u_port.u_ftx.u_ftx_check``. That testbench joins
 two ports by a clean cable for the training timeout and ``ENABLE`` tests,
 so no flit is lost or corrupted and no replay follows an error. The same
-point of the link unit testbench and of the top level still counts, and is
-hit there.
+point of the link unit testbench still counts, and is hit there.
 
 Results
 -------

@@ -468,7 +468,11 @@ in GO finishes the flit in progress, as a retraining side does, before its
 first training block. The flit layer holds a whole flit once its first
 beat has left, so the rest of that flit is sent unchanged. A side that times
 out in GO before it has started a flit finishes the training block in
-progress and sends no flit. Whether a timed-out attempt counts toward fail-stop
+progress and sends no flit. Its receiver goes on for six cycles after the
+timeout, as after a clear of ``ENABLE``, so a flit whose last beat reaches
+the pins no later than the second cycle after the first cycle in which the
+state reads TRAIN is handled as usual: a good DATA flit is accepted and its
+messages delivered, and a malformed one fail-stops the port. Whether a timed-out attempt counts toward fail-stop
 depends on the session, as described under Retraining. ``train_timeout`` must
 be zero or at least 4,096 cycles. It must cover a partner that runs up to one
 TRAIN period (64 blocks, 1,024 cycles) behind, plus that TRAIN period itself
@@ -580,7 +584,10 @@ lane record, not one per attempt. A port with a session raises a lane
 record every time MAP finds a bad lane.
 
 Clearing ``ENABLE`` stops a port that has not fail-stopped, which sends
-nothing from the second cycle after the write's transfer completes. Its state
+nothing from the second cycle after the write's transfer completes. A lane
+word that the transmit PHY has not taken by then is dropped, so the next
+attempt starts with a training block however long ``i_tx_phy_ready`` has
+been low. Its state
 reads DISABLED, and it keeps its session, if any. The messages of every flit
 that was accepted before the port stopped are still delivered, because the
 expected sequence number has already moved past that flit and the host will
@@ -1033,7 +1040,8 @@ is written again.
 
 A port fail-stops within 64 cycles of the last beat of the offending flit at
 its pins, whether or not ``ENABLE`` has been cleared in the meantime. It
-stops transmitting, drops its queued requests and retires its requests. The
+stops transmitting, drops a lane word that the transmit PHY has not taken,
+drops its queued requests and retires its requests. The
 lines of read responses that were already packed are still read from the
 read buffers, and their data dropped, so that their slots free as well. A
 restart through the registers is accepted once the host holds no request

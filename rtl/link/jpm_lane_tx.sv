@@ -136,15 +136,17 @@ module jpm_lane_tx
     valid_nxt = valid_r;
     block_end_nxt = 1'b0;
 
-    if (advance) begin
-      if (i_mode == LM_OFF) begin
-        state_nxt = TX_OFF;
-        word_nxt = '0;
-        go_block_nxt = 1'b0;
-        half_nxt = 1'b0;
-        beat_cnt_nxt = '0;
-        valid_nxt = '0;
-      end else if (flit_slot) begin
+    // Drop a word the PHY has not taken when the lanes are turned off, so the next attempt
+    // starts with a block however long the PHY holds
+    if (i_mode == LM_OFF) begin
+      state_nxt = TX_OFF;
+      word_nxt = '0;
+      go_block_nxt = 1'b0;
+      half_nxt = 1'b0;
+      beat_cnt_nxt = '0;
+      valid_nxt = '0;
+    end else if (advance) begin
+      if (flit_slot) begin
         state_nxt = TX_FLIT;
         go_block_nxt = 1'b0;
         if (half_r || beat_take) begin
@@ -240,7 +242,12 @@ module jpm_lane_tx
       beat_take && i_lane_cfg.x4 |=> half_r && !o_tx_beat_ready);
   a_off_is_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mode == LM_OFF && advance |=> valid_r == '0);
+      i_mode == LM_OFF |=> valid_r == '0 && state_r == TX_OFF && beat_cnt_r == '0 && !half_r);
+  a_off_state_holds_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == TX_OFF |-> valid_r == '0);
+  a_block_after_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == TX_OFF && i_mode != LM_OFF |-> !flit_slot && !o_tx_beat_ready);
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> o_tx_valid == '0);
 

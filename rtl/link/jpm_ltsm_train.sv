@@ -105,10 +105,14 @@ module jpm_ltsm_train
   logic [DRAIN_W-1:0] drain_nxt;
   logic disable_drain_r;
   logic disable_drain;
+  logic train_drain;
+  logic drain_end;
+  logic rx_stale;
   logic tx_mute_r;
   logic fresh_r;
   logic resume_valid_r;
   logic realign_r;
+  logic realign_nxt;
   logic retrain_r;
 
   logic fail_r;
@@ -136,7 +140,6 @@ module jpm_ltsm_train
   logic start_attempt;
   logic enter_go;
   logic flits_left;
-  logic retrain_realign;
   logic own_fail;
   fail_reason_e own_reason;
   logic any_fail;
@@ -149,7 +152,10 @@ module jpm_ltsm_train
   assign retrain_go = i_retrain_go;
   assign attempt_fail = i_attempt_fail;
 
-  assign rx_good_now = i_rx_lane_ok & i_rx_locked;
+  // Ignore the receive lanes from a timeout in the flit layer until their realign, and in
+  // the realign cycle, because they still show the previous attempt
+  assign rx_stale = realign_r || (state_r == LS_TRAIN && drain_r != '0);
+  assign rx_good_now = rx_stale ? '0 : i_rx_lane_ok & i_rx_locked;
   assign partner_ctl = i_rx_ctl_valid && i_rx_ctl.state <= TS_GO;
   assign in_training = state_r inside {LS_TRAIN, LS_MAP, LS_CONFIG, LS_READY, LS_GO, LS_RETRAIN};
   assign lanes_bad = state_r == LS_MAP && partner_ctl && i_rx_ctl.state >= TS_MAP
@@ -162,8 +168,7 @@ module jpm_ltsm_train
   // Take the session on the first accepted DATA flit, which moves the expected number
   assign flit_accepted = i_rx_next_seq != next_seq_r;
 
-  // Ignore locks in the realign cycle, which still show the previous attempt
-  assign lane_locked = |i_rx_locked && !realign_r;
+  assign lane_locked = |i_rx_locked && !rx_stale;
   assign first_lock = state_r == LS_TRAIN && lane_locked && !locked_seen_r;
 
   // Apply the width rule to lanes missing on either side
@@ -249,7 +254,7 @@ module jpm_ltsm_train
       case (state_r)
         LS_RESET, LS_DISABLED: start_attempt = 1'b1;
         LS_TRAIN: begin
-          if ((rx_good_now == ALL_LANES && !realign_r) || blocks_r >= BLOCK_CNT_W'(TRAIN_BLOCKS)) begin
+          if (rx_good_now == ALL_LANES || blocks_r >= BLOCK_CNT_W'(TRAIN_BLOCKS)) begin
             state_nxt = LS_MAP;
           end
         end
@@ -318,20 +323,26 @@ module jpm_ltsm_train
     end
   end
 
-  // Let the receive pipeline empty after a retrain or the clear of ENABLE, so that the
-  // beats of a flit that reached the pins first still reach the flit layer. The count
-  // leaves out the state decision to keep it off that path.
+  // Let the receive pipeline empty after a retrain, the clear of ENABLE or a timeout of the
+  // flit layer, so that the beats of a flit that reached the pins first still reach the
+  // flit layer. The count leaves out the state decision to keep it off that path. A clear
+  // during the drain of a timeout carries on with the same count.
   always_comb begin
     drain_nxt = '0;
-    if (retrain_go || (!i_enable && link_active_r)) begin
+    if (retrain_go || ((!i_enable || timeout) && link_active_r)) begin
       drain_nxt = DRAIN_W'(DRAIN_CYCLES);
-    end else if (drain_r != '0 && state_r inside {LS_DISABLED, LS_RETRAIN}) begin
+    end else if (drain_r != '0 && state_r inside {LS_DISABLED, LS_RETRAIN, LS_TRAIN}) begin
       drain_nxt = drain_r - 1'b1;
     end
   end
 
   assign disable_drain = state_nxt == LS_DISABLED && drain_nxt != '0;
-  assign retrain_realign = state_r == LS_RETRAIN && drain_r == DRAIN_W'(1);
+  assign train_drain = state_nxt == LS_TRAIN && drain_nxt != '0;
+
+  // Realign the receive lanes at the end of a drain, and at the start of an attempt unless
+  // a drain runs. The receive lanes stay in flit mode until then.
+  assign drain_end = drain_r == DRAIN_W'(1) && state_r inside {LS_RETRAIN, LS_TRAIN};
+  assign realign_nxt = (start_attempt || drain_end) && drain_nxt == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -369,7 +380,7 @@ module jpm_ltsm_train
       state_r <= state_nxt;
       fresh_r <= enter_go && !session_r;
       resume_valid_r <= enter_go && session_r;
-      realign_r <= start_attempt || retrain_realign;
+      realign_r <= realign_nxt;
       retrain_r <= retrain_go && !attempt_fail;
       train_attempt_r <= start_attempt;
       if (stall_note) begin
@@ -407,7 +418,7 @@ module jpm_ltsm_train
       // stalled receiver bring no word, so they pause the count.
       if (start_attempt) begin
         blocks_r <= '0;
-      end else if (state_r == LS_TRAIN && i_rx_ctl_valid && !realign_r && blocks_r != '1) begin
+      end else if (state_r == LS_TRAIN && i_rx_ctl_valid && !rx_stale && blocks_r != '1) begin
         blocks_r <= blocks_r + 1'b1;
       end
 
@@ -452,7 +463,7 @@ module jpm_ltsm_train
       // Register the flit layer controls
       link_active_r <= link_active_nxt;
       tx_active_r <= tx_active_nxt;
-      rx_active_r <= link_active_nxt || disable_drain;
+      rx_active_r <= link_active_nxt || disable_drain || train_drain;
       drain_r <= drain_nxt;
       disable_drain_r <= disable_drain;
 
@@ -620,6 +631,24 @@ module jpm_ltsm_train
   a_retrain_realigns_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       retrain_go |=> !o_rx_realign [* DRAIN_CYCLES]);
+  a_no_realign_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_realign |-> drain_r == '0);
+  a_timeout_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      timeout && link_active_r && state_nxt == LS_TRAIN
+      |=> (fail_r || (o_rx_active && !o_rx_realign)) [* DRAIN_CYCLES]);
+  a_drain_realigns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == LS_TRAIN && drain_r == DRAIN_W'(1) && state_nxt == LS_TRAIN |=> o_rx_realign);
+  a_drain_keeps_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rx_active && !o_link_active |-> o_lane_mode != LM_OFF && !o_rx_realign);
+  a_drain_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_r != '0 |-> state_r inside {LS_DISABLED, LS_RETRAIN, LS_TRAIN, LS_FAILED});
+  a_stale_lanes_ignored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rx_stale |-> !first_lock && !(state_r == LS_TRAIN && state_nxt == LS_MAP));
   a_width_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == LS_CONFIG |-> lane_cfg_r.x4 == ($countones(

@@ -380,7 +380,10 @@ module jpm_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(tx_active) |-> tx_beats_r == '0);
   a_rx_runs_with_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rx_active && !link_active |-> lane_mode == jpm_lane_pkg::LM_FLITS);
+      rx_active && !link_active |-> lane_mode != jpm_lane_pkg::LM_OFF && !rx_realign);
+  a_stopped_port_holds_no_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_mode == jpm_lane_pkg::LM_OFF |=> o_tx_valid == '0);
   a_beats_reach_frx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rx_beat_valid && lane_mode == jpm_lane_pkg::LM_FLITS |-> rx_active);

@@ -20,6 +20,18 @@ module tb_link_port;
   // the pins in the cycle after the clear
   localparam int HANDLED_OFFSET = -2;
   localparam int GO_BLOCK_ROUNDS = 6;
+  // Held PHY: the clear follows the hold, ENABLE returns and then the PHY, as reported
+  localparam int HOLD_TO_CLEAR = 20;
+  localparam int HOLD_TO_ENABLE = 420;
+  localparam int HOLD_TO_READY = 720;
+  localparam int READY_TO_FIRST_WORD = 4;
+  localparam int FAILED_QUIET = 500;
+  localparam int LONG_TIMEOUT = 16384;
+  // A timeout in GO: the receiver handles a flit whose last beat reaches the pins by the
+  // second cycle after the first cycle in TRAIN
+  localparam int TIMEOUT_HANDLED = 2;
+  localparam int TIMEOUT_FIRST = -8;
+  localparam int TIMEOUT_LAST = 5;
 
   typedef struct packed {
     logic [NUM_LANES-1:0]             valid;
@@ -40,7 +52,13 @@ module tb_link_port;
 
   // Ports under test
   cfg_t cfg;
+  cfg_t side_cfg[SIDES];
+  int train_timeout_of[SIDES];
   logic [SIDES-1:0] enable;
+  logic [SIDES-1:0] tx_ready;
+  logic [SIDES-1:0] tx_hold;
+  logic hold_a_in_go;
+  logic [NUM_LANES-1:0] stuck;
   lane_words_t tx_words[SIDES];
   lane_words_t rx_words[SIDES];
   logic [SIDES-1:0] rsp_valid;
@@ -50,18 +68,34 @@ module tb_link_port;
   link_status_t status[SIDES];
   port_events_t events[SIDES];
 
+  // Give a side its own training timeout when asked
+  always_comb begin
+    for (int s = 0; s < SIDES; s++) begin
+      side_cfg[s] = cfg;
+      if (train_timeout_of[s] != 0) side_cfg[s].train_timeout = 16'(train_timeout_of[s]);
+    end
+  end
+
+  // Hold a transmit PHY while asked, and A's from its entry into GO until released
+  always @(posedge clk) begin
+    if (hold_a_in_go && status[SIDE_A].state == LS_GO) tx_hold[SIDE_A] <= 1'b1;
+  end
+
+  assign tx_ready[SIDE_A] = !tx_hold[SIDE_A] && !(hold_a_in_go && status[SIDE_A].state == LS_GO);
+  assign tx_ready[SIDE_B] = !tx_hold[SIDE_B];
+
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     jpm_port u_port (
         .i_clk              (clk),
         .i_rst_n            (rst_n),
-        .i_cfg              (cfg),
+        .i_cfg              (side_cfg[s]),
         .i_enable           (enable[s]),
         .i_rx_data          (rx_words[s].data),
         .i_rx_valid         (rx_words[s].valid),
         .i_rx_phy_ready     (1'b1),
         .o_tx_data          (tx_words[s].data),
         .o_tx_valid         (tx_words[s].valid),
-        .i_tx_phy_ready     (1'b1),
+        .i_tx_phy_ready     (tx_ready[s]),
         .o_req_valid        (),
         .o_req              (),
         .i_req_ready        (1'b1),
@@ -109,11 +143,14 @@ module tb_link_port;
   end
 
   // Cable, with the control words of B's GO block broken on every lane while asked, and
-  // lanes toward A skewed by whole bits
+  // lanes toward A skewed by whole bits. A PHY that is not ready sends a gap, and a stuck
+  // lane carries zeros both ways.
   lane_words_t to_a[LATENCY];
   lane_words_t to_b[LATENCY];
   lane_words_t b_sent;
   lane_words_t b_out;
+  lane_words_t a_out;
+  logic b_taken;
   lane_words_t b_prev_r[2];
   logic break_go;
   logic b_marker_r;
@@ -124,12 +161,20 @@ module tb_link_port;
     logic [3*LANE_W-1:0] history;
     b_sent = tx_words[SIDE_B];
     b_out  = b_sent;
+    b_taken = tx_ready[SIDE_B] && |tx_words[SIDE_B].valid;
+    a_out = tx_words[SIDE_A];
+    if (!tx_ready[SIDE_A]) a_out.valid = '0;
+    if (!tx_ready[SIDE_B]) b_out.valid = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (break_go && b_marker_r && status[SIDE_B].state == LS_GO) begin
         b_sent.data[l][20] = !b_sent.data[l][20];
       end
       history = {b_sent.data[l], b_prev_r[0].data[l], b_prev_r[1].data[l]};
       b_out.data[l] = history[2*LANE_W-skew[l]+:LANE_W];
+      if (stuck[l]) begin
+        b_out.data[l] = '0;
+        a_out.data[l] = '0;
+      end
     end
   end
 
@@ -143,13 +188,13 @@ module tb_link_port;
         to_b[i] <= '0;
       end
     end else begin
-      if (tx_words[SIDE_B].valid[0]) b_marker_r <= tx_words[SIDE_B].data[0] == TRAIN_MARKER;
-      if (tx_words[SIDE_B].valid[0]) begin
+      if (b_taken) b_marker_r <= tx_words[SIDE_B].data[0] == TRAIN_MARKER;
+      if (b_taken) begin
         b_prev_r[0] <= b_sent;
         b_prev_r[1] <= b_prev_r[0];
       end
       to_a[0] <= b_out;
-      to_b[0] <= tx_words[SIDE_A];
+      to_b[0] <= a_out;
       for (int i = 1; i < LATENCY; i++) begin
         to_a[i] <= to_a[i-1];
         to_b[i] <= to_b[i-1];
@@ -176,6 +221,8 @@ module tb_link_port;
     enable <= '0;
     rsp_valid <= '0;
     break_go <= 1'b0;
+    tx_hold <= '0;
+    hold_a_in_go <= 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     enable[SIDE_A] <= 1'b1;
@@ -375,6 +422,223 @@ module tb_link_port;
     end
   endtask
 
+  // Give the physical lane that carries a logical lane
+  function automatic int physical_of(input int logical, input lane_cfg_t lanes);
+    return lanes.skip_valid && logical >= int'(lanes.skip_lane) ? logical + 1 : logical;
+  endfunction
+
+  task automatic wait_both_active(output bit up);
+    wait_active(SIDE_A, UP_LIMIT, up);
+    if (up) wait_active(SIDE_B, UP_LIMIT, up);
+  endtask
+
+  // Hold A's transmit PHY while it holds a given lane word of a flit, then clear ENABLE, or
+  // fail-stop A, before the PHY takes words again
+  task automatic run_ready_hold(input int word, input bit through_fail);
+    bit up;
+    bit x4;
+    int beat = -1;
+    int lane;
+    int loud = 0;
+    int taken = 0;
+    logic [BEAT_W-1:0] held_beat;
+    logic [LANE_W-1:0] held_word;
+    longint held;
+    longint stopped = -1;
+    longint ready_at;
+    longint first_word = -1;
+    bit session_a;
+    bit session_b;
+    string name;
+
+    name = $sformatf("%s, word %0d", through_fail ? "fail-stop" : "clear", word);
+    restart(0);
+    wait_both_active(up);
+    if (!up) begin
+      fail($sformatf("%s: the link never came up", name));
+      return;
+    end
+    repeat (100 + $urandom_range(7)) @(posedge clk);
+    x4 = status[SIDE_A].lanes.x4;
+    session_a = status[SIDE_A].session;
+    session_b = status[SIDE_B].session;
+
+    // Find the beat that carries the word, and hold the PHY from the cycle the lane shows it
+    while (beat != (x4 ? word / 2 : word)) begin
+      @(posedge clk);
+      if (g_side[SIDE_A].u_port.tx_beat_valid && g_side[SIDE_A].u_port.tx_beat_ready) begin
+        beat = g_side[SIDE_A].u_port.tx_beat_sof ? 0 : beat >= 0 ? beat + 1 : -1;
+        held_beat = g_side[SIDE_A].u_port.tx_beat;
+      end
+    end
+    if (x4 && word % 2 == 1) @(posedge clk);
+    tx_hold[SIDE_A] <= 1'b1;
+    @(posedge clk);
+    held = cycle;
+
+    // Expect the word on the first lane in use
+    lane = physical_of(x4 && status[SIDE_A].lanes.x4_upper ? 4 : 0, status[SIDE_A].lanes);
+    held_word = held_beat[(x4 && word % 2 == 1 ? 4 : 0)*LANE_W+:LANE_W];
+    if (!(tx_words[SIDE_A].valid[lane] && tx_words[SIDE_A].data[lane] == held_word))
+      fail($sformatf("%s: the PHY was held without the word on lane %0d", name, lane));
+    $display("cycle %0d: %s, x4 %0d, A's PHY held", cycle, name, x4);
+
+    if (!through_fail) begin
+      // Clear ENABLE, and set it again before the PHY is ready
+      while (cycle < held + HOLD_TO_CLEAR) @(posedge clk);
+      enable[SIDE_A] <= 1'b0;
+      stopped = cycle;
+      while (cycle < held + HOLD_TO_ENABLE) begin
+        @(posedge clk);
+        if (cycle > stopped + QUIET_AFTER && tx_words[SIDE_A].valid != '0) loud++;
+      end
+      if (status[SIDE_A].state != LS_DISABLED)
+        fail($sformatf("%s: A is in state %0d after the clear, not DISABLED", name, status[SIDE_A].state));
+      enable[SIDE_A] <= 1'b1;
+      while (cycle < held + HOLD_TO_READY) @(posedge clk);
+    end else begin
+      // Let B send a completion, which fail-stops A
+      while (cycle < held + HOLD_TO_CLEAR) @(posedge clk);
+      rsp_valid[SIDE_B] <= 1'b1;
+      while (stopped < 0 && cycle < held + HOLD_TO_READY) begin
+        @(posedge clk);
+        if (rsp_ready[SIDE_B]) rsp_valid[SIDE_B] <= 1'b0;
+        if (fail_stop[SIDE_A]) stopped = cycle;
+      end
+      if (stopped < 0) begin
+        fail($sformatf("%s: A did not fail-stop", name));
+        return;
+      end
+      while (cycle < stopped + HOLD_TO_READY - HOLD_TO_ENABLE) begin
+        @(posedge clk);
+        if (cycle > stopped + 1 && tx_words[SIDE_A].valid != '0) loud++;
+      end
+    end
+    if (loud != 0) fail($sformatf("%s: A offered lane words in %0d cycles after it stopped", name, loud));
+
+    // Let the PHY take words again
+    tx_hold[SIDE_A] <= 1'b0;
+    ready_at = cycle;
+    if (through_fail) begin
+      while (cycle < ready_at + FAILED_QUIET) begin
+        @(posedge clk);
+        if (tx_ready[SIDE_A] && tx_words[SIDE_A].valid != '0) taken++;
+      end
+      if (taken != 0) fail($sformatf("%s: the PHY took %0d words from the fail-stopped port", name, taken));
+      if (status[SIDE_A].state != LS_FAILED) fail($sformatf("%s: A left FAILED", name));
+
+      // Restart both ports, as the registers would
+      restart(0);
+      wait_both_active(up);
+      if (!up) fail($sformatf("%s: the link did not come up after the restart", name));
+      else $display("cycle %0d: %s, link up after the restart", cycle, name);
+      return;
+    end
+
+    // Expect a training block first, then the link up with the sessions kept
+    while (first_word < 0 && cycle < ready_at + READY_TO_FIRST_WORD) begin
+      @(posedge clk);
+      if (tx_ready[SIDE_A] && tx_words[SIDE_A].valid != '0) begin
+        first_word = cycle;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (!tx_words[SIDE_A].valid[l] || tx_words[SIDE_A].data[l] != TRAIN_MARKER)
+            fail($sformatf("%s: the first word after the hold is not a marker on lane %0d", name, l));
+        end
+      end
+    end
+    if (first_word < 0) begin
+      fail($sformatf("%s: A sent nothing within %0d cycles of the PHY becoming ready", name,
+                     READY_TO_FIRST_WORD));
+    end
+    while (!(status[SIDE_A].state == LS_ACTIVE && status[SIDE_B].state == LS_ACTIVE)
+           && cycle - ready_at < UP_LIMIT && !fail_stop[SIDE_A]) begin
+      @(posedge clk);
+    end
+    if (status[SIDE_A].state != LS_ACTIVE || status[SIDE_B].state != LS_ACTIVE)
+      fail($sformatf("%s: link not up %0d cycles after the PHY became ready, A in state %0d, B in %0d", name,
+                     cycle - ready_at, status[SIDE_A].state, status[SIDE_B].state));
+    else $display("cycle %0d: %s, link up %0d cycles after the PHY became ready", cycle, name, cycle - ready_at);
+    if (status[SIDE_A].session != session_a || status[SIDE_B].session != session_b)
+      fail($sformatf("%s: the sessions changed", name));
+    if (fail_stop != '0) fail($sformatf("%s: fail-stop", name));
+  endtask
+
+  // Time A out in GO, with its transmit PHY held since it entered GO, around the arrival of a
+  // malformed flit from B. The timeout is placed from the attempt timer once the cycle of
+  // the last beat is known.
+  int timeout_seen[int];
+
+  task automatic run_go_timeout_malformed(input int target);
+    int beats = 0;
+    int offset;
+    longint start;
+    longint last_pin = -1;
+    longint planned;
+    longint first_train = -1;
+    longint failed = -1;
+    bit flits_in = 1'b0;
+
+    train_timeout_of[SIDE_A] = LONG_TIMEOUT;
+    train_timeout_of[SIDE_B] = LONG_TIMEOUT;
+    restart(0);
+    hold_a_in_go <= 1'b1;
+
+    // Wait for both sides in GO and B's flits arriving at A
+    start = cycle;
+    while (!(status[SIDE_B].state == LS_GO && flits_in) && cycle - start < UP_LIMIT) begin
+      @(posedge clk);
+      if (status[SIDE_A].state == LS_GO && g_side[SIDE_A].u_port.rx_flit_start) flits_in = 1'b1;
+    end
+    if (!flits_in || status[SIDE_A].state != LS_GO || status[SIDE_B].state != LS_GO) begin
+      fail($sformatf("target %0d: A in state %0d, B in %0d, flits at A %0d", target, status[SIDE_A].state,
+                     status[SIDE_B].state, flits_in));
+      return;
+    end
+    repeat ($urandom_range(3)) @(posedge clk);
+
+    // B sends a completion, which no host may send to the chip
+    rsp_valid[SIDE_B] <= 1'b1;
+    while (last_pin < 0) begin
+      @(posedge clk);
+      if (rsp_ready[SIDE_B]) rsp_valid[SIDE_B] <= 1'b0;
+      if (g_side[SIDE_B].u_port.tx_beat_valid && g_side[SIDE_B].u_port.tx_beat_ready) begin
+        if (g_side[SIDE_B].u_port.tx_beat_sof) begin
+          beats = g_side[SIDE_B].u_port.tx_beat[1:0] == FT_DATA ? 1 : 0;
+        end else if (beats != 0) begin
+          beats++;
+        end
+        if (beats == BEATS_PER_FLIT) last_pin = cycle + 1 + LATENCY + (max_skew + LANE_W - 1) / LANE_W;
+      end
+    end
+
+    // Time A out so that its first cycle in TRAIN falls target cycles before the last beat
+    planned = last_pin - target - 1;
+    train_timeout_of[SIDE_A] = int'(g_side[SIDE_A].u_port.u_ltsm.u_train.attempt_r) + int'(planned - cycle);
+
+    while (cycle < last_pin + FAIL_BOUND) begin
+      @(posedge clk);
+      if (first_train < 0 && status[SIDE_A].state == LS_TRAIN) first_train = cycle;
+      if (failed < 0 && fail_stop[SIDE_A]) failed = cycle;
+    end
+    if (first_train < 0) begin
+      fail($sformatf("target %0d: A never entered TRAIN, state %0d", target, status[SIDE_A].state));
+      return;
+    end
+    offset = int'(last_pin - first_train);
+    timeout_seen[offset] = 1;
+    if (failed >= 0) begin
+      $display("cycle %0d: last beat %0d cycles after the first cycle in TRAIN, A fail-stopped %0d cycles after it, reason %0d",
+               cycle, offset, failed - last_pin, status[SIDE_A].reason);
+      if (status[SIDE_A].reason != FS_MALFORMED)
+        fail($sformatf("offset %0d: fail-stop reason %0d, expected malformed", offset, status[SIDE_A].reason));
+    end else begin
+      $display("cycle %0d: last beat %0d cycles after the first cycle in TRAIN, A reads state %0d", cycle, offset,
+               status[SIDE_A].state);
+      if (offset <= TIMEOUT_HANDLED)
+        fail($sformatf("offset %0d: the last beat reached the pins within the drain, and A is not FAILED", offset));
+    end
+  endtask
+
   initial begin
     errors = 0;
     rst_n = 1'b0;
@@ -391,6 +655,11 @@ module tb_link_port;
     cfg.train_timeout = 16'(TIMEOUT);
     cfg.silence_timeout = 16'd1024;
     cfg.replay_timeout = 16'd512;
+    train_timeout_of[SIDE_A] = 0;
+    train_timeout_of[SIDE_B] = 0;
+    tx_hold = '0;
+    hold_a_in_go = 1'b0;
+    stuck = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "go_timeout";
     max_skew = 0;
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -405,7 +674,12 @@ module tb_link_port;
       skew[(far + 1) % NUM_LANES] = 0;
       max_skew = MAX_SKEW;
     end
-    $display("port pair test %s, lane skew toward A up to %0d UI", test_name, max_skew);
+    // Run at x4 on two stuck lanes when asked
+    if ($test$plusargs("x4")) begin
+      stuck[1] = 1'b1;
+      stuck[5] = 1'b1;
+    end
+    $display("port pair test %s, lane skew toward A up to %0d UI, stuck lanes %b", test_name, max_skew, stuck);
 
     case (test_name)
       "go_timeout": begin
@@ -418,6 +692,16 @@ module tb_link_port;
       end
       "disable_malformed": begin
         for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET; offset++) run_disable_malformed(offset);
+      end
+      "ready_hold", "ready_hold_fail": begin
+        for (int word = 0; word < ($test$plusargs("x4") ? 2 : 1) * BEATS_PER_FLIT; word++)
+          run_ready_hold(word, test_name == "ready_hold_fail");
+      end
+      "go_timeout_malformed": begin
+        for (int target = TIMEOUT_FIRST; target <= TIMEOUT_LAST; target++) run_go_timeout_malformed(target);
+        for (int offset = TIMEOUT_FIRST; offset <= TIMEOUT_LAST; offset++) begin
+          if (!timeout_seen.exists(offset)) fail($sformatf("no run put the last beat %0d cycles after the timeout", offset));
+        end
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -10,6 +10,14 @@ module tb_lane;
   localparam int BRINGUP_LIMIT = 20000;
   localparam int MIN_TIMEOUT = 4096;
   localparam int LATE_START = 200000;
+  // Held PHY: the clear follows the hold, ENABLE returns and then the PHY, as reported
+  localparam int HOLD_TO_CLEAR = 20;
+  localparam int HOLD_TO_ENABLE = 420;
+  localparam int HOLD_TO_READY = 720;
+  localparam int READY_TO_FIRST_WORD = 4;
+  localparam int HELD_FAILED_QUIET = 500;
+  // A cleared port drains its receive lanes in flit mode for six cycles, then turns them off
+  localparam int STOP_TO_QUIET = 9;
 
   logic clk = 0;
   logic rst_n;
@@ -116,6 +124,7 @@ module tb_lane;
   bit pause_partner = 0;
   bit hold_enable = 0;
   logic rx_phy_ready = 1'b1;
+  logic hold_tx = 1'b0;
 
   jpm_lane u_lane (
       .i_clk          (clk),
@@ -248,7 +257,7 @@ module tb_lane;
 
   // Hold the chip's transmit PHY from the cycle the chip enters GO, when asked, so its GO
   // block never leaves
-  assign tx_ready_pins = tx_ready && !(hold_go && status.state == LS_GO)
+  assign tx_ready_pins = tx_ready && !hold_tx && !(hold_go && status.state == LS_GO)
       && !(hold_map && status.state == LS_MAP);
 
   // Note every training attempt
@@ -668,6 +677,118 @@ module tb_lane;
     return m;
   endfunction
 
+  // Hold the transmit PHY while the lanes show a given lane word of a flit, then clear
+  // ENABLE, or fail-stop the port, before the PHY takes words again
+  task automatic ready_hold(input int word, input bit through_fail);
+    int beat;
+    int lane;
+    int loud;
+    int taken;
+    int held;
+    int stopped;
+    int ready_at;
+    int first_word;
+    int took;
+    int fresh_before;
+    int resume_before;
+    logic [BEAT_W-1:0] held_beat;
+    logic [LANE_W-1:0] held_word;
+    string name;
+
+    name = $sformatf("%s, word %0d", through_fail ? "fail-stop" : "clear", word);
+    beat = -1;
+    loud = 0;
+    taken = 0;
+    first_word = -1;
+    fresh_before = fresh_count;
+    resume_before = resume_count;
+    check(status.session && u_partner.session, {name, ": both sides hold a session"});
+
+    // Find the beat that carries the word, and hold the PHY from the cycle the lanes show it
+    while (beat != (lane_cfg.x4 ? word / 2 : word)) begin
+      @(posedge clk);
+      if (tx_beat_valid && tx_beat_ready) begin
+        beat = ftx_beat;
+        held_beat = tx_beat;
+      end
+    end
+    if (lane_cfg.x4 && word % 2 == 1) @(posedge clk);
+    hold_tx <= 1'b1;
+    @(posedge clk);
+    held = cycle;
+    lane = physical_of(lane_cfg.x4 && lane_cfg.x4_upper ? 4 : 0, int'(lane_cfg.skip_lane));
+    held_word = held_beat[(lane_cfg.x4 && word % 2 == 1 ? 4 : 0)*LANE_W+:LANE_W];
+    check(tx_valid[lane] && tx_data[lane] == held_word, {name, ": the PHY is held on the word"});
+    $display("%t %s, x4 %0d: transmit PHY held", $time, name, lane_cfg.x4);
+
+    if (!through_fail) begin
+      // Clear ENABLE, and set it again before the PHY is ready
+      while (cycle < held + HOLD_TO_CLEAR) @(posedge clk);
+      enable <= 1'b0;
+      stopped = cycle;
+      while (cycle < held + HOLD_TO_ENABLE) begin
+        @(posedge clk);
+        if (cycle > stopped + STOP_TO_QUIET && tx_valid != '0) loud++;
+      end
+      check(status.state == LS_DISABLED, {name, ": the port reads DISABLED"});
+      enable <= 1'b1;
+      while (cycle < held + HOLD_TO_READY) @(posedge clk);
+    end else begin
+      while (cycle < held + HOLD_TO_CLEAR) @(posedge clk);
+      msg_fail <= 1'b1;
+      msg_fail_reason <= 4'(FS_LIVE_TAG);
+      @(posedge clk);
+      msg_fail <= 1'b0;
+      @(posedge clk);
+      check(fail_stop, {name, ": the port fail-stops"});
+      stopped = cycle;
+      while (cycle < held + HOLD_TO_READY - HOLD_TO_ENABLE) begin
+        @(posedge clk);
+        if (cycle > stopped + 1 && tx_valid != '0) loud++;
+      end
+    end
+    check(loud == 0, $sformatf("%s: the stopped port offers no lane word, %0d cycles offered", name, loud));
+
+    // Let the PHY take words again
+    hold_tx <= 1'b0;
+    ready_at = cycle;
+    if (through_fail) begin
+      while (cycle < ready_at + HELD_FAILED_QUIET) begin
+        @(posedge clk);
+        if (tx_ready_pins && tx_valid != '0) taken++;
+      end
+      check(taken == 0, $sformatf("%s: the PHY takes no word from the fail-stopped port, %0d taken", name, taken));
+      check(status.state == LS_FAILED, {name, ": the port stays FAILED"});
+
+      // Restart the port, which comes up afresh
+      rst_n = 1'b0;
+      wait_cycles(4);
+      rst_n = 1'b1;
+      wait_active(BRINGUP_LIMIT, took);
+      check(fresh_count == fresh_before + 1, {name, ": fresh start after the restart"});
+      traffic(1000, 0);
+      return;
+    end
+
+    // Expect a training block first, then the link up with both sessions kept
+    while (first_word < 0 && cycle < ready_at + READY_TO_FIRST_WORD) begin
+      @(posedge clk);
+      if (tx_ready_pins && tx_valid != '0) begin
+        first_word = cycle;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          check(tx_valid[l] && tx_data[l] == TRAIN_MARKER,
+                $sformatf("%s: the first word after the hold is a marker on lane %0d", name, l));
+        end
+      end
+    end
+    check(first_word >= 0, {name, ": a word leaves soon after the PHY is ready"});
+    wait_active(BRINGUP_LIMIT, took);
+    check(!fail_stop, {name, ": no fail-stop"});
+    check(resume_count == resume_before + 1 && fresh_count == fresh_before && u_partner.resumed,
+          {name, ": both sides resume their sessions"});
+    traffic(1000, 0);
+  endtask
+
   // Run the selected test
   initial begin
     int took;
@@ -762,6 +883,7 @@ module tb_lane;
         cfg.train_timeout = 16'(partner_timeout);
       end
       "map_exit": stuck = dead_mask(1, 3, 7);
+      "ready_hold", "ready_hold_fail": if ($test$plusargs("x4")) stuck = dead_mask(2, 6, -1);
       default: ;
     endcase
     $display("skew in UI: %0d %0d %0d %0d %0d %0d %0d %0d %0d", skew_in[0], skew_in[1], skew_in[2],
@@ -1345,6 +1467,16 @@ module tb_lane;
           wait_active(BRINGUP_LIMIT, took);
           check(fresh_count == 2 && !fail_stop, "fresh start after the restart");
           traffic(2000, 1);
+        end
+        "ready_hold", "ready_hold_fail": begin
+          // Hold the PHY on every lane word of a flit in turn
+          traffic(1000, 1);
+          for (int word = 0; word < (lane_cfg.x4 ? 2 : 1) * BEATS_PER_FLIT; word++) begin
+            ready_hold(word, test == "ready_hold_fail");
+          end
+          foreach (records[i]) begin
+            check(records[i].code != ER_RETRAIN, "no attempt timed out");
+          end
         end
         "fail_disable": begin
           traffic(1000, 1);

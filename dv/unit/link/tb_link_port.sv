@@ -32,6 +32,8 @@ module tb_link_port;
   localparam int TIMEOUT_HANDLED = 2;
   localparam int TIMEOUT_FIRST = -8;
   localparam int TIMEOUT_LAST = 5;
+  localparam int SMALL_TIMEOUT_RUN = 300;
+  localparam int CLEAR_HOLD = 100;
 
   typedef struct packed {
     logic [NUM_LANES-1:0]             valid;
@@ -578,8 +580,8 @@ module tb_link_port;
     longint failed = -1;
     bit flits_in = 1'b0;
 
-    train_timeout_of[SIDE_A] = LONG_TIMEOUT;
-    train_timeout_of[SIDE_B] = LONG_TIMEOUT;
+    train_timeout_of[SIDE_A] <= LONG_TIMEOUT;
+    train_timeout_of[SIDE_B] <= LONG_TIMEOUT;
     restart(0);
     hold_a_in_go <= 1'b1;
 
@@ -613,7 +615,7 @@ module tb_link_port;
 
     // Time A out so that its first cycle in TRAIN falls target cycles before the last beat
     planned = last_pin - target - 1;
-    train_timeout_of[SIDE_A] = int'(g_side[SIDE_A].u_port.u_ltsm.u_train.attempt_r) + int'(planned - cycle);
+    train_timeout_of[SIDE_A] <= int'(g_side[SIDE_A].u_port.u_ltsm.u_train.attempt_r) + int'(planned - cycle);
 
     while (cycle < last_pin + FAIL_BOUND) begin
       @(posedge clk);
@@ -639,6 +641,102 @@ module tb_link_port;
     end
   endtask
 
+  // Count the corner cases that the drain tests must reach at A: a timeout while the
+  // receive drain runs, and a clear of ENABLE that takes over a drain in TRAIN
+  int drain_timeouts;
+  int drain_clears;
+  always @(posedge clk) begin
+    if (rst_n && g_side[SIDE_A].u_port.u_ltsm.u_train.drain_r != '0) begin
+      if (g_side[SIDE_A].u_port.u_ltsm.u_train.timeout) drain_timeouts <= drain_timeouts + 1;
+      if (status[SIDE_A].state == LS_TRAIN && !enable[SIDE_A]) drain_clears <= drain_clears + 1;
+    end
+  end
+
+  // Bring A to GO while B runs ACTIVE, by losing B's GO at A
+  task automatic reach_go_alone(input string name, output bit ok);
+    bit up;
+    restart(0);
+    break_go <= 1'b1;
+    wait_active(SIDE_B, UP_LIMIT, up);
+    ok = up && status[SIDE_A].state == LS_GO;
+    if (!ok) fail($sformatf("%s: B in state %0d, A in %0d, expected ACTIVE and GO", name, status[SIDE_B].state,
+                            status[SIDE_A].state));
+  endtask
+
+  // Expect both sides ACTIVE again, with no fail-stop
+  task automatic expect_recovery(input string name);
+    bit up;
+    longint start = cycle;
+    while (!(status[SIDE_A].state == LS_ACTIVE && status[SIDE_B].state == LS_ACTIVE) && cycle - start < UP_LIMIT)
+      @(posedge clk);
+    if (status[SIDE_A].state != LS_ACTIVE || status[SIDE_B].state != LS_ACTIVE || fail_stop != '0)
+      fail($sformatf("%s: A in state %0d, B in %0d, fail-stop %b", name, status[SIDE_A].state,
+                     status[SIDE_B].state, fail_stop));
+    else $display("cycle %0d: %s, link up again after %0d cycles", cycle, name, cycle - start);
+  endtask
+
+  // Time A out every few cycles from GO and from RETRAIN, so that timeouts fall inside the
+  // receive drain, then give it a usable timeout back
+  task automatic run_small_timeout(input int timeout);
+    bit ok;
+    longint start;
+    string name;
+    name = $sformatf("timeout %0d", timeout);
+
+    // From GO, while B runs ACTIVE
+    reach_go_alone({name, " in GO"}, ok);
+    if (!ok) return;
+    train_timeout_of[SIDE_A] <= timeout;
+    repeat (SMALL_TIMEOUT_RUN) @(posedge clk);
+    break_go <= 1'b0;
+    train_timeout_of[SIDE_A] <= 0;
+    expect_recovery({name, " in GO"});
+
+    // From RETRAIN, which silence at A starts
+    tx_hold[SIDE_B] <= 1'b1;
+    start = cycle;
+    while (status[SIDE_A].state != LS_RETRAIN && cycle - start < UP_LIMIT && fail_stop == '0) @(posedge clk);
+    if (status[SIDE_A].state != LS_RETRAIN) begin
+      fail($sformatf("%s: A did not retrain on silence, state %0d", name, status[SIDE_A].state));
+      return;
+    end
+    train_timeout_of[SIDE_A] <= timeout;
+    repeat (SMALL_TIMEOUT_RUN) @(posedge clk);
+    tx_hold[SIDE_B] <= 1'b0;
+    train_timeout_of[SIDE_A] <= 0;
+    expect_recovery({name, " in RETRAIN"});
+  endtask
+
+  // Clear A's ENABLE a few cycles after a timeout in GO, inside or just after the drain
+  task automatic run_timeout_clear(input int after);
+    bit ok;
+    longint first_train;
+    longint clear_at;
+    int loud = 0;
+    string name;
+    name = $sformatf("clear %0d cycles into TRAIN", after);
+
+    reach_go_alone(name, ok);
+    if (!ok) return;
+    train_timeout_of[SIDE_A] <= int'(g_side[SIDE_A].u_port.u_ltsm.u_train.attempt_r) + 4;
+    while (status[SIDE_A].state != LS_TRAIN) @(posedge clk);
+    first_train = cycle;
+    train_timeout_of[SIDE_A] <= 0;
+    break_go <= 1'b0;
+    while (cycle < first_train + after) @(posedge clk);
+    enable[SIDE_A] <= 1'b0;
+    clear_at = cycle;
+    while (cycle < clear_at + CLEAR_HOLD) begin
+      @(posedge clk);
+      if (cycle > clear_at + QUIET_AFTER && tx_words[SIDE_A].valid != '0) loud++;
+    end
+    if (loud != 0) fail($sformatf("%s: A offered lane words in %0d cycles after the clear", name, loud));
+    if (status[SIDE_A].state != LS_DISABLED) fail($sformatf("%s: A in state %0d, not DISABLED", name,
+                                                            status[SIDE_A].state));
+    enable[SIDE_A] <= 1'b1;
+    expect_recovery(name);
+  endtask
+
   initial begin
     errors = 0;
     rst_n = 1'b0;
@@ -655,8 +753,10 @@ module tb_link_port;
     cfg.train_timeout = 16'(TIMEOUT);
     cfg.silence_timeout = 16'd1024;
     cfg.replay_timeout = 16'd512;
-    train_timeout_of[SIDE_A] = 0;
-    train_timeout_of[SIDE_B] = 0;
+    train_timeout_of[SIDE_A] <= 0;
+    train_timeout_of[SIDE_B] <= 0;
+    drain_timeouts = 0;
+    drain_clears = 0;
     tx_hold = '0;
     hold_a_in_go = 1'b0;
     stuck = '0;
@@ -696,6 +796,17 @@ module tb_link_port;
       "ready_hold", "ready_hold_fail": begin
         for (int word = 0; word < ($test$plusargs("x4") ? 2 : 1) * BEATS_PER_FLIT; word++)
           run_ready_hold(word, test_name == "ready_hold_fail");
+      end
+      "small_timeout": begin
+        for (int timeout = 1; timeout <= 8; timeout++) run_small_timeout(timeout);
+        run_small_timeout(20);
+        $display("%0d timeouts while a receive drain ran", drain_timeouts);
+        if (drain_timeouts == 0) fail("no timeout fell inside a receive drain");
+      end
+      "timeout_clear": begin
+        for (int after = 0; after <= 8; after++) run_timeout_clear(after);
+        $display("%0d clears of ENABLE while a drain ran in TRAIN", drain_clears);
+        if (drain_clears == 0) fail("no clear fell inside the drain of a timeout");
       end
       "go_timeout_malformed": begin
         for (int target = TIMEOUT_FIRST; target <= TIMEOUT_LAST; target++) run_go_timeout_malformed(target);

@@ -106,6 +106,7 @@ module jpm_ltsm_train
   logic disable_drain_r;
   logic disable_drain;
   logic train_drain;
+  logic train_draining;
   logic drain_end;
   logic rx_stale;
   logic tx_mute_r;
@@ -154,7 +155,8 @@ module jpm_ltsm_train
 
   // Ignore the receive lanes from a timeout in the flit layer until their realign, and in
   // the realign cycle, because they still show the previous attempt
-  assign rx_stale = realign_r || (state_r == LS_TRAIN && drain_r != '0);
+  assign train_draining = state_r == LS_TRAIN && drain_r != '0;
+  assign rx_stale = realign_r || train_draining;
   assign rx_good_now = rx_stale ? '0 : i_rx_lane_ok & i_rx_locked;
   assign partner_ctl = i_rx_ctl_valid && i_rx_ctl.state <= TS_GO;
   assign in_training = state_r inside {LS_TRAIN, LS_MAP, LS_CONFIG, LS_READY, LS_GO, LS_RETRAIN};
@@ -326,10 +328,10 @@ module jpm_ltsm_train
   // Let the receive pipeline empty after a retrain, the clear of ENABLE or a timeout of the
   // flit layer, so that the beats of a flit that reached the pins first still reach the
   // flit layer. The count leaves out the state decision to keep it off that path. A clear
-  // during the drain of a timeout carries on with the same count.
+  // during the drain of a timeout starts the count again, as a clear in GO does.
   always_comb begin
     drain_nxt = '0;
-    if (retrain_go || ((!i_enable || timeout) && link_active_r)) begin
+    if (retrain_go || (timeout && link_active_r) || (!i_enable && (link_active_r || train_draining))) begin
       drain_nxt = DRAIN_W'(DRAIN_CYCLES);
     end else if (drain_r != '0 && state_r inside {LS_DISABLED, LS_RETRAIN, LS_TRAIN}) begin
       drain_nxt = drain_r - 1'b1;
@@ -617,7 +619,7 @@ module jpm_ltsm_train
   assert property (@(posedge i_clk) disable iff (!i_rst_n) link_active_r |-> tx_active_r);
   a_disable_drains :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r != LS_DISABLED && state_nxt == LS_DISABLED && link_active_r
+      state_r != LS_DISABLED && state_nxt == LS_DISABLED && (link_active_r || train_draining)
       |=> (fail_r || (o_rx_active && o_lane_mode == LM_FLITS)) [* DRAIN_CYCLES]);
   a_drain_muted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -469,11 +469,9 @@ first training block. The flit layer holds a whole flit once its first
 beat has left, so the rest of that flit is sent unchanged. A side that times
 out in GO before it has started a flit finishes the training block in
 progress and sends no flit. Its receiver goes on for six cycles after the
-timeout, as after a clear of ``ENABLE``, so a flit whose last beat reaches
-the pins no later than the second cycle after the first cycle in which the
-state reads TRAIN is handled as usual: a good DATA flit is accepted and its
-messages delivered, and a malformed one fail-stops the port. Whether a timed-out attempt counts toward fail-stop
-depends on the session, as described under Retraining. ``train_timeout`` must
+timeout, as after a clear of ``ENABLE`` (see Retraining). Whether a
+timed-out attempt counts toward fail-stop depends on the session, as
+described under Retraining. ``train_timeout`` must
 be zero or at least 4,096 cycles. It must cover a partner that runs up to one
 TRAIN period (64 blocks, 1,024 cycles) behind, plus that TRAIN period itself
 and the three round trips of the control words that follow. With 2,048 cycles,
@@ -604,6 +602,13 @@ dropped, but a header that reached the pins by then is still checked, so
 its ack and credits take effect, or the port fail-stops if the header is
 malformed. Setting ``ENABLE`` again starts a new attempt, which does not
 count as an event, once those six cycles have passed.
+
+The receiver of a side whose attempt times out in GO goes on in the same
+way for six cycles, with the same rules for a late flit, its header, skew,
+gaps and ``i_rx_phy_ready``. Its bound is the second cycle after the first
+cycle in which ``STATE`` reads TRAIN. A clear of ``ENABLE`` within those
+cycles gives the receiver six cycles from the clear, with the bound of the
+clear.
 
 A retraining side finishes the flit in progress (four beats, or eight lane
 words at x4) before its first training block. A leak period or timeout of

@@ -484,7 +484,8 @@ offsets below are within that block.
      - 
      - ingress queue ECC
 
-``SKIP_LANE`` is the physical lane left out of the steering and
+A read of ``PORT_STATUS`` returns the port's state in its first access
+cycle. ``SKIP_LANE`` is the physical lane left out of the steering and
 ``BAD_LANES`` has one bit per physical lane. After a reset of the port,
 ``SKIP_VALID`` is low until a MAP chooses a width, and ``SKIP_LANE`` reads 8
 after a MAP that found no bad lane. ``SESSION`` is high while the

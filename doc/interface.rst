@@ -1045,7 +1045,8 @@ is written again.
 
 A port fail-stops within 64 cycles of the last beat of the offending flit at
 its pins, whether or not ``ENABLE`` has been cleared in the meantime. It
-stops transmitting, drops a lane word that the transmit PHY has not taken,
+stops transmitting from the cycle after the first cycle in which ``STATE``
+reads FAILED, drops a lane word that the transmit PHY has not taken,
 drops its queued requests and retires its requests. The
 lines of read responses that were already packed are still read from the
 read buffers, and their data dropped, so that their slots free as well. A

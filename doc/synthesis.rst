@@ -845,27 +845,30 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Every block was laid out in one tree, from an empty build folder, and read
-back by one ``make pnr-check`` on the final RTL (RTL commit ``01c0004``). A
-first ``make pnr`` laid out on the RTL of ``2b1e3c2`` the blocks whose
-files the link, credit and reset mends (Design review) would not touch. The other blocks were laid
-out on the RTL of ``fb86813``, after the first mends, once every laid-out
-block had been synthesized again with ``make recheck-BLOCK``, which laid out
-``jpm_csr`` and ``jpm_port`` again. On the final RTL every block was
-synthesized again in the same way. Every block but ``jpm_trk`` gave the same
-netlist byte for byte, so its layout was kept and proved again against the
-final RTL, and ``jpm_trk``, whose frees of write data slots changed, was
-laid out again. No ECO was made.
+back by one ``make pnr-check`` on the final RTL (RTL commit ``d1bf06c``). A
+first ``make pnr`` laid out on the RTL of ``01c0004`` the 41 blocks other
+than ``jpm_lane_tx`` and ``jpm_ltsm``, whose RTL the mends of the held lane
+word and of the receive drain after a timeout were to change. On the final
+RTL each of the 41 blocks was synthesized again with ``make recheck-BLOCK``.
+Every one gave the same netlist byte for byte, so its layout was kept and
+proved again against the final RTL. Among them are ``jpm_lane`` and
+``jpm_port``, which box the mended modules, and the RTL of ``jpm_port``
+itself gained assertions only. A second ``make pnr`` over all 43 blocks laid
+out ``jpm_lane_tx`` and ``jpm_ltsm`` on the final RTL and proved every
+block. No ECO was made.
 
 The RTL column gives the commit at which a row was proved and, where the
 layout was kept, the commit at which it was laid out. Every row was proved
-on the final RTL. The runs took three blocks at a time with two threads
-each, on a machine shared with test runs. The synthesis column is the
-estimate of synthesis for the block with its children boxed. The layout
-columns are the worst slack of each check at each corner after detailed
-routing and fill, with parasitics extracted from the routed wires. The area
-is the placed area of cells and macros. The DRC column is the router's count
-of violations, and a net counts as routed when it has wires. The cells are
-those of the part that is laid out, without the cut children.
+on the final RTL. The first ``make pnr`` took two blocks at a time and the
+second three, each block with two threads, on a machine shared with test
+runs. They took 47 and 8 minutes, and the 41 synthesis runs of the recheck
+took 3.5 minutes. The synthesis column is the estimate of synthesis for the
+block with its children boxed. The layout columns are the worst slack of
+each check at each corner after detailed routing and fill, with parasitics
+extracted from the routed wires. The area is the placed area of cells and
+macros. The DRC column is the router's count of violations, and a net counts
+as routed when it has wires. The cells are those of the part that is laid
+out, without the cut children.
 
 .. list-table::
    :header-rows: 1
@@ -892,7 +895,7 @@ those of the part that is laid out, without the cut children.
      - 23.1
      - 0
      - 39,829 of 39,829
-     - ``01c0004`` (laid out at ``fb86813``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_msg``
      - 26,481
@@ -904,7 +907,7 @@ those of the part that is laid out, without the cut children.
      - 10.3
      - 0
      - 35,540 of 35,540
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_msg_tx``
      - 28,743
@@ -916,7 +919,7 @@ those of the part that is laid out, without the cut children.
      - 20.8
      - 0
      - 33,698 of 33,698
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_csr``
      - 14,278
@@ -928,7 +931,7 @@ those of the part that is laid out, without the cut children.
      - 11.4
      - 0
      - 27,734 of 27,734
-     - ``01c0004`` (laid out at ``fb86813``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_ftx``
      - 26,886
@@ -940,7 +943,7 @@ those of the part that is laid out, without the cut children.
      - 10.4
      - 0
      - 36,672 of 36,672
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_dec``
      - 30,624
@@ -952,7 +955,7 @@ those of the part that is laid out, without the cut children.
      - 17.6
      - 0
      - 41,055 of 41,055
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_mem_port``
      - 36,013
@@ -964,7 +967,7 @@ those of the part that is laid out, without the cut children.
      - 11.5
      - 0
      - 54,291 of 54,291
-     - ``01c0004`` (laid out at ``fb86813``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_frx``
      - 19,487
@@ -976,7 +979,7 @@ those of the part that is laid out, without the cut children.
      - 27.4
      - 0
      - 24,191 of 24,191
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_slice0``
      - 9,747
@@ -988,7 +991,7 @@ those of the part that is laid out, without the cut children.
      - 24.2
      - 0
      - 13,487 of 13,487
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_slice1``
      - 9,747
@@ -1000,7 +1003,7 @@ those of the part that is laid out, without the cut children.
      - 22.4
      - 0
      - 13,674 of 13,674
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_slice2``
      - 9,747
@@ -1012,7 +1015,7 @@ those of the part that is laid out, without the cut children.
      - 17.6
      - 0
      - 13,823 of 13,823
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_slice3``
      - 9,747
@@ -1024,7 +1027,7 @@ those of the part that is laid out, without the cut children.
      - 24.3
      - 0
      - 13,609 of 13,609
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_table``
      - 19,487
@@ -1036,7 +1039,7 @@ those of the part that is laid out, without the cut children.
      - 12.5
      - 0
      - 27,226 of 27,226
-     - ``01c0004`` (laid out at ``fb86813``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk``
      - 33,239
@@ -1048,7 +1051,7 @@ those of the part that is laid out, without the cut children.
      - 14.7
      - 0
      - 55,854 of 55,854
-     - ``01c0004``
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_ecc``
      - 13,368
@@ -1060,7 +1063,7 @@ those of the part that is laid out, without the cut children.
      - 12.9
      - 0
      - 18,667 of 18,667
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_mem_wrsp``
      - 16,685
@@ -1072,7 +1075,7 @@ those of the part that is laid out, without the cut children.
      - 17.2
      - 0
      - 17,690 of 17,690
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_ready``
      - 11,091
@@ -1084,7 +1087,7 @@ those of the part that is laid out, without the cut children.
      - 15.2
      - 0
      - 13,771 of 13,771
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_scrub``
      - 11,033
@@ -1096,7 +1099,7 @@ those of the part that is laid out, without the cut children.
      - 16.3
      - 0
      - 13,564 of 13,564
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_check``
      - 8,525
@@ -1108,7 +1111,7 @@ those of the part that is laid out, without the cut children.
      - 24.4
      - 0
      - 11,644 of 11,644
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh``
      - 1,856
@@ -1120,7 +1123,7 @@ those of the part that is laid out, without the cut children.
      - 27.8
      - 0
      - 3,861 of 3,861
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_snoop0``
      - 8,549
@@ -1132,7 +1135,7 @@ those of the part that is laid out, without the cut children.
      - 21.0
      - 0
      - 13,389 of 13,389
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_snoop1``
      - 8,549
@@ -1144,7 +1147,7 @@ those of the part that is laid out, without the cut children.
      - 12.9
      - 0
      - 13,328 of 13,328
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_snoop2``
      - 8,549
@@ -1156,7 +1159,7 @@ those of the part that is laid out, without the cut children.
      - 13.7
      - 0
      - 13,338 of 13,338
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_snoop3``
      - 8,549
@@ -1168,7 +1171,7 @@ those of the part that is laid out, without the cut children.
      - 19.6
      - 0
      - 13,318 of 13,318
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_mem``
      - 8,957
@@ -1180,7 +1183,7 @@ those of the part that is laid out, without the cut children.
      - 19.9
      - 0
      - 16,099 of 16,099
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_mem_idlist``
      - 7,710
@@ -1192,7 +1195,7 @@ those of the part that is laid out, without the cut children.
      - 23.7
      - 0
      - 7,965 of 7,965
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_rsp``
      - 7,258
@@ -1204,7 +1207,7 @@ those of the part that is laid out, without the cut children.
      - 17.3
      - 0
      - 8,664 of 8,664
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_pick_ret``
      - 6,583
@@ -1216,19 +1219,19 @@ those of the part that is laid out, without the cut children.
      - 15.7
      - 0
      - 7,963 of 7,963
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_lane_tx``
-     - 5,823
-     - 952
-     - 17
-     - 583.6
-     - 49.2
-     - 684.6
-     - 32.9
+     - 5,834
+     - 959
+     - 21
+     - 571.4
+     - 47.4
+     - 677.0
+     - 28.5
      - 0
-     - 7,796 of 7,796
-     - ``01c0004`` (laid out at ``fb86813``)
+     - 7,802 of 7,802
+     - ``d1bf06c``
      - equal
    * - ``jpm_dec_host0``
      - 14,667
@@ -1240,7 +1243,7 @@ those of the part that is laid out, without the cut children.
      - 17.6
      - 0
      - 23,773 of 23,773
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_dec_host1``
      - 14,788
@@ -1252,7 +1255,7 @@ those of the part that is laid out, without the cut children.
      - 20.4
      - 0
      - 24,060 of 24,060
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_dec_host2``
      - 15,011
@@ -1264,7 +1267,7 @@ those of the part that is laid out, without the cut children.
      - 15.9
      - 0
      - 23,736 of 23,736
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_dec_host3``
      - 15,890
@@ -1276,7 +1279,7 @@ those of the part that is laid out, without the cut children.
      - 18.0
      - 0
      - 25,075 of 25,075
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_csr_errq_host``
      - 4,204
@@ -1288,7 +1291,7 @@ those of the part that is laid out, without the cut children.
      - 32.5
      - 0
      - 5,026 of 5,026
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_csr_errq_glob``
      - 7,817
@@ -1300,7 +1303,7 @@ those of the part that is laid out, without the cut children.
      - 34.0
      - 0
      - 9,768 of 9,768
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_look``
      - 1,815
@@ -1312,7 +1315,7 @@ those of the part that is laid out, without the cut children.
      - 18.4
      - 0
      - 2,258 of 2,258
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_evq``
      - 3,152
@@ -1324,7 +1327,7 @@ those of the part that is laid out, without the cut children.
      - 25.4
      - 0
      - 3,704 of 3,704
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_errq``
      - 2,192
@@ -1336,7 +1339,7 @@ those of the part that is laid out, without the cut children.
      - 21.4
      - 0
      - 2,815 of 2,815
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_alloc``
      - 2,079
@@ -1348,7 +1351,7 @@ those of the part that is laid out, without the cut children.
      - 24.3
      - 0
      - 2,455 of 2,455
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_sweep``
      - 1,267
@@ -1360,19 +1363,19 @@ those of the part that is laid out, without the cut children.
      - 15.5
      - 0
      - 3,712 of 3,712
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_ltsm``
-     - 1,432
-     - 193
-     - 68
-     - 179.0
-     - 47.2
-     - 724.0
-     - 25.1
+     - 1,398
+     - 192
+     - 100
+     - 210.8
+     - 43.9
+     - 702.2
+     - 26.5
      - 0
-     - 1,908 of 1,908
-     - ``01c0004`` (laid out at ``fb86813``)
+     - 1,876 of 1,876
+     - ``d1bf06c``
      - equal
    * - ``jpm_port``
      - 19
@@ -1384,7 +1387,7 @@ those of the part that is laid out, without the cut children.
      - 45.1
      - 0
      - 84 of 84
-     - ``01c0004`` (laid out at ``fb86813``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_top``
      - 16
@@ -1396,7 +1399,7 @@ those of the part that is laid out, without the cut children.
      - 42.6
      - 0
      - 44 of 44
-     - ``01c0004`` (laid out at ``2b1e3c2``)
+     - ``d1bf06c`` (laid out at ``01c0004``)
      - equal
 
 The flow settings below were changed to clear the new blocks, and none of
@@ -1410,9 +1413,10 @@ on ``jpm_trk`` and 6,767 on each host decoder), and are placed at the lower
 utilizations given in `Constraints of a block`_. Routing left
 ``jpm_mem_port`` 1.5 ps short of hold at the slow corner and 2.3 ps at the
 fast one, in four flops of the read return buffer's free-slot register, and
-left ``jpm_trk`` 5.0 ps short of hold at the slow corner on the final RTL
-(``sdone_r``, ``s1_dline_r``). Both now keep 10 ps of hold slack in hand at
-their repairs, as ``jpm_msg`` does, and meet hold with 34.9 ps
+left ``jpm_trk`` 5.0 ps short of hold at the slow corner on the RTL with
+the leave's snoop output (``sdone_r``, ``s1_dline_r``). Both now keep 10 ps
+of hold slack in hand at their repairs, as ``jpm_msg`` does, and meet hold
+with 34.9 ps
 (``jpm_mem_port``) and 9.2 ps (``jpm_trk``) to spare at the slow corner in
 the table above.
 ``jpm_msg``, ``jpm_dec``, ``jpm_lane``
@@ -1590,8 +1594,8 @@ What was not run
   version 1.0, ``make sim-netlist`` ran ``mem_smoke`` only.
 * ``make synth-units`` was not run again after the tracker changes of
   ``jpm_trk_ready``, ``jpm_trk_pick`` and ``jpm_trk_rsp``, nor after the
-  change of the flit unpacker. The layout blocks that hold them were laid
-  out on the final RTL (`Layout results`_).
+  change of the flit unpacker. The layout blocks that hold them were proved
+  on the final RTL (`Layout results`_).
 * The layouts were not run through KLayout's DRC or an LVS. The DRC figures
   are the router's own.
 * The top-level assembly of the blocks was not laid out, so the wires between

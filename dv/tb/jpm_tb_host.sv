@@ -54,6 +54,7 @@ module jpm_tb_host
   logic [TB_LANES-1:0]                rx_lane_valid;
   logic [TB_LANES-1:0]                dut_tx_taken;
   bit                                 dut_tx_ready;
+  bit                                 dut_rx_ready;
 
   jpm_tb_phy u_phy_to_dut (
       .i_clk  (i_clk),
@@ -74,7 +75,7 @@ module jpm_tb_host
   // The transmit PHY takes words only while it is ready
   assign dut_tx_taken = dut_tx_ready ? i_dut_tx_valid : '0;
   assign o_dut_tx_phy_ready = dut_tx_ready;
-  assign o_dut_rx_phy_ready = 1'b1;
+  assign o_dut_rx_phy_ready = dut_rx_ready;
 
   // Status seen by the tests
   bit link_up;
@@ -160,6 +161,7 @@ module jpm_tb_host
   bit fill_done;
   int pause_left;
   int stall_left;
+  int rx_down_left;
 
   // Faults aimed at replays, acks and credits
   int replay_corrupt_skip;
@@ -512,6 +514,11 @@ module jpm_tb_host
     stall_left = cycles;
   endfunction
 
+  // Hold the block's receive PHY-ready low for a number of cycles from the next cycle on
+  function automatic void drop_rx_phy_ready(input int cycles);
+    rx_down_left = cycles;
+  endfunction
+
   // Send again, starting with training blocks
   function automatic void speak_again();
     mute_pending = 1'b0;
@@ -722,6 +729,8 @@ module jpm_tb_host
     pause_left = 0;
     stall_left = 0;
     dut_tx_ready = 1'b1;
+    rx_down_left = 0;
+    dut_rx_ready = 1'b1;
     malformed_kind = -1;
     malformed_sent = 0;
     if (!tb_crc_selftest(4)) $fatal(1, "table CRC-64 differs from the serial form");
@@ -1979,6 +1988,15 @@ module jpm_tb_host
       end
       tx_lane_data <= data;
       tx_lane_valid <= valid;
+    end
+
+    // Receive PHY-ready of the block, which only a test drops
+    if (i_rst_n && rx_down_left > 0) begin
+      rx_down_left--;
+      dut_rx_ready <= 1'b0;
+    end else begin
+      rx_down_left = 0;
+      dut_rx_ready <= 1'b1;
     end
   end
 

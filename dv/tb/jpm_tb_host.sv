@@ -837,7 +837,8 @@ module jpm_tb_host
           peer_ctrl = control;
           peer_ctrl_valid = 1'b1;
           ctrl_heard = 1'b1;
-          if (control.state == TB_TS_GO) go_seen = 1'b1;
+          // A later block below GO means the partner started a new attempt
+          go_seen = control.state == TB_TS_GO;
         end else begin
           lane_block_ok[lane] = 1'b0;
         end

@@ -1671,6 +1671,848 @@ task automatic test_gap_disable_malformed();
   spec_check_undisturbed(others, counts_before, agent_before, "disable around a malformed flit");
 endtask
 
+// ---------------------------------------------------------------------------
+// A malformed or good flit in the last cycles of an attempt that times out in GO
+
+localparam int GAP_STATE_READY = 4;
+localparam int GAP_REASON_MALFORMED = 4;
+localparam int GAP_MALFORMED_HEADER_RESERVED = 7;
+localparam int GAP_TIMEOUT_RETRAIN_THRESH = 255;
+localparam int GAP_TIMEOUT_ENABLE_LAG = 1;
+localparam int GAP_TIMEOUT_STALL = 1000000;
+localparam int GAP_TIMEOUT_PHASES = 4;
+localparam int GAP_TIMEOUT_WINDOW_FIRST = 3900;
+localparam int GAP_TIMEOUT_WINDOW_LAST = 4400;
+localparam int GAP_TIMEOUT_PINNED = 4;
+localparam int GAP_TIMEOUT_BOUND = 2;
+localparam int GAP_TIMEOUT_LEAD = 120;
+localparam int GAP_TIMEOUT_POLL_BEFORE = 24;
+localparam int GAP_TIMEOUT_POLL_AFTER = 80;
+localparam int GAP_TIMEOUT_DRAIN_AFTER = 8;
+localparam int GAP_TIMEOUT_FIRST = -12;
+localparam int GAP_TIMEOUT_LAST = 8;
+localparam int GAP_TIMEOUT_VARIANT_FIRST = -6;
+localparam int GAP_TIMEOUT_VARIANT_LAST = 5;
+localparam int GAP_TIMEOUT_HEADER_FIRST = -4;
+localparam int GAP_TIMEOUT_SKEW_LANE = 7;
+localparam int GAP_TIMEOUT_REPLAY_WAIT = 300;
+
+// Reference cycle of the attempt under test: the first access cycle of the
+// write that enables the port, or the first marker at its receive pins after
+// the host retrains, and the cycle after it in which the port first reads TRAIN
+longint gap_timeout_ref = -1;
+longint gap_timeout_train = -1;
+longint gap_timeout_start = -1;
+int gap_timeout_train_after = -1;
+string gap_timeout_variant = "";
+
+// Every PORT_STATUS read of the port under test that returned, by the
+// cycle in which PREADY was high, and the state it read
+longint gap_status_at[$];
+int gap_status_state[$];
+int gap_status_mark = 0;
+
+// Flits from the host at the port's receive pins after the host's GO block,
+// framed on the lane that carries the header, which must not be skewed
+longint gap_rx_go_end = -1;
+longint gap_rx_flit_first[$];
+longint gap_rx_flit_last[$];
+bit [63:0] gap_rx_flit_header[$];
+
+task automatic gap_watch_status(int host);
+  bit [11:0] addr = link_reg(host, LINK_PORT_STATUS);
+  fork
+    forever begin
+      @(negedge clk);
+      if (psel && penable && pready && !pwrite && paddr == addr) begin
+        gap_status_at.push_back(cycle);
+        gap_status_state.push_back(int'(prdata[3:0]));
+      end
+    end
+  join_none
+endtask
+
+task automatic gap_watch_rx_flits(int host);
+  fork
+    begin
+      int position = -1;
+      bit go_block = 0;
+      bit framing = 0;
+      int header_lane = 0;
+      int words = TB_FLIT_BEATS;
+      int index = 0;
+      forever begin
+        bit [63:0] word;
+        @(negedge clk);
+        if (rx_valid[host] == '0) continue;
+        word = rx_data[host][framing ? header_lane : 0];
+
+        // A marker where a flit would start ends the flits of the attempt
+        if (framing && index == 0 && word == TB_MARKER) framing = 0;
+        if (!framing) begin
+          if (word == TB_MARKER) begin
+            position = 0;
+            continue;
+          end
+          if (position < 0) continue;
+          position++;
+          if (position == 1) go_block = tb_ctrl_valid(word, 0) && word[6:4] == TB_TS_GO;
+          if (position == TB_BLOCK_WORDS - 1) begin
+            position = -1;
+            if (go_block) begin
+              framing = 1;
+              index = 0;
+              words = `JPM_GAP_GET(host, width) == 8 ? TB_FLIT_BEATS : 2 * TB_FLIT_BEATS;
+              header_lane = tb_phys_lane(4 * `JPM_GAP_GET(host, half), `JPM_GAP_GET(host, skip_lane));
+              gap_rx_flit_first.delete();
+              gap_rx_flit_last.delete();
+              gap_rx_flit_header.delete();
+              gap_rx_go_end = cycle;
+            end
+          end
+          continue;
+        end
+
+        // Flit words, one a cycle on the header lane
+        if (index == 0) begin
+          gap_rx_flit_first.push_back(cycle);
+          gap_rx_flit_header.push_back(word);
+        end
+        index++;
+        if (index == words) begin
+          gap_rx_flit_last.push_back(cycle);
+          index = 0;
+        end
+      end
+    end
+  join_none
+endtask
+
+function automatic int gap_timeout_flit_cycles(int host);
+  return `JPM_GAP_GET(host, width) == 8 ? TB_FLIT_BEATS : 2 * TB_FLIT_BEATS;
+endfunction
+
+// First DATA flit of the attempt at the receive pins, with the cycle of its
+// first word and of its last beat on every lane
+function automatic bit gap_rx_data_flit(int host, output longint first, output longint last);
+  int skew = `JPM_GAP_GET(host, pin_skew_cycles());
+  foreach (gap_rx_flit_last[n]) begin
+    if (gap_rx_flit_header[n][1:0] != TB_FLIT_DATA) continue;
+    first = gap_rx_flit_first[n];
+    last = gap_rx_flit_last[n] + skew;
+    return 1;
+  end
+  return 0;
+endfunction
+
+// Read PORT_STATUS back to back, the first read set up in cycle first, until
+// one returns after cycle last, or returns FAILED if asked
+task automatic gap_poll_status(int host, longint first, longint last, bit until_failed);
+  link_port_t port;
+  gap_status_mark = gap_status_at.size();
+  while (cycle < first - 1) @(negedge clk);
+  @(posedge clk);
+  do begin
+    link_read_port(host, port);
+    if (until_failed && port.state == LINK_STATE_FAILED) return;
+  end while (cycle <= last);
+endtask
+
+// Hold the port's transmit PHY-ready low from the end of a training block once
+// the port reads GO, after at least one of its READY control words has left.
+// The port's GO block then never leaves and the port waits in GO.
+task automatic gap_timeout_hold_go(int host, string label, output bit ok);
+  link_port_t port;
+  longint start = cycle;
+  int position = -1;
+  int checks = 0;
+  bit ready_sent = 0;
+  ok = 0;
+  while (cycle - start <= LINK_UP_CYCLES) begin
+    bit [63:0] word;
+    @(negedge clk);
+    if (tx_valid[host][0] !== 1'b1 || tx_phy_ready[host] !== 1'b1) continue;
+    word = tx_data[host][0];
+    if (word === TB_MARKER) begin
+      position = 0;
+      continue;
+    end
+    if (position < 0) continue;
+    position++;
+    if (position == 1 && tb_ctrl_valid(word, 0)) begin
+      if (word[6:4] == TB_TS_GO) begin
+        fail($sformatf("%s: port %0d sent its GO block before its transmit PHY-ready was held", label, host));
+        return;
+      end
+      if (word[6:4] == TB_TS_READY) ready_sent = 1;
+    end
+    if (position < TB_BLOCK_WORDS - 1) continue;
+    position = -1;
+    if (!ready_sent) continue;
+
+    // Hold from the next cycle and see whether the port has gone to GO
+    `JPM_GAP_DO(host, stall_block(GAP_TIMEOUT_STALL))
+    link_read_port(host, port);
+    checks++;
+    if (port.state == GAP_STATE_GO) begin
+      progress($sformatf("%s: port %0d holds its GO block from cycle %0d, after %0d checks at block ends", label, host,
+                         cycle, checks));
+      ok = 1;
+      return;
+    end
+    if (port.state != GAP_STATE_READY) begin
+      fail($sformatf("%s: port %0d in state %0d after a READY block, expected READY or GO", label, host, port.state));
+      return;
+    end
+    `JPM_GAP_DO(host, stall_block(0))
+  end
+  fail($sformatf("%s: port %0d reached no GO in %0d cycles", label, host, LINK_UP_CYCLES));
+endtask
+
+// Start an attempt of the port: from DISABLED by a write of ENABLE a fixed
+// distance after a block boundary of the host, or by a retrain of the host
+// while the link is up. The port then waits in GO and the host sends flits.
+task automatic gap_timeout_begin(int host, bit session, string label, output bit ok);
+  longint start;
+  gap_status_at.delete();
+  gap_status_state.delete();
+  gap_timeout_start = cycle;
+  ok = 0;
+  if (session) begin
+    gap_watch_rx_marker(host);
+    `JPM_GAP_DO(host, retrain("new attempt of the port"))
+    start = cycle;
+    while (gap_rx_marker < 0 && cycle - start < 1000) @(posedge clk);
+    if (gap_rx_marker < 0) begin
+      fail($sformatf("%s: no marker at the receive pins of port %0d after the host retrained", label, host));
+      return;
+    end
+    gap_timeout_ref = gap_rx_marker;
+  end else begin
+    `JPM_GAP_DO(host, retrain("new attempt of the port"))
+    while (!`JPM_GAP_GET(host, sending_blocks())) @(posedge clk);
+    do @(negedge clk); while (`JPM_GAP_GET(host, tx_block_word) != 0);
+    repeat (GAP_TIMEOUT_ENABLE_LAG) @(posedge clk);
+    gap_watch_ctrl(host);
+    apb_write(link_reg(host, LINK_PORT_CTRL), LINK_CTRL_ENABLE);
+    gap_timeout_ref = gap_clear_cycle;
+  end
+  gap_timeout_hold_go(host, label, ok);
+  if (!ok) return;
+
+  // The host takes the port's READY, sends its GO block and goes on to flits
+  ok = 0;
+  start = cycle;
+  while ((`JPM_GAP_GET(host, sending_blocks()) || gap_rx_go_end < gap_timeout_start) &&
+         cycle - start < LINK_UP_CYCLES)
+    @(posedge clk);
+  if (gap_rx_go_end < gap_timeout_start) begin
+    fail($sformatf("%s: host %0d sent no GO block to port %0d", label, host, host));
+    return;
+  end
+  gap_timeout_train = gap_timeout_train_after >= 0 ? gap_timeout_ref + gap_timeout_train_after : -1;
+  progress($sformatf("%s: attempt from cycle %0d, host GO block at the receive pins until cycle %0d, expected TRAIN in cycle %0d",
+                     label, gap_timeout_ref, gap_rx_go_end, gap_timeout_train));
+  ok = 1;
+endtask
+
+function automatic bit gap_same_records(int codes[$], bit [39:0] addrs[$], int wanted_codes[$],
+                                       bit [39:0] wanted_addrs[$]);
+  if (codes.size() != wanted_codes.size()) return 0;
+  foreach (codes[n]) if (codes[n] != wanted_codes[n] || addrs[n] != wanted_addrs[n]) return 0;
+  return 1;
+endfunction
+
+// Records of a queue against one list of codes and addresses, or a second one
+task automatic gap_expect_codes(int queue, int codes_a[$], bit [39:0] addrs_a[$], int codes_b[$],
+                                bit [39:0] addrs_b[$], bit either, string label);
+  bit [31:0] status;
+  bit [31:0] rec0;
+  bit [31:0] rec1;
+  int codes[$];
+  bit [39:0] addrs[$];
+  string seen = "";
+  bit match_a;
+  bit match_b;
+  apb_read(reg_errq_status(queue), status);
+  if (status[ERRQ_OVERFLOW_BIT]) fail($sformatf("%s: queue %0d overflowed", label, queue));
+  for (int n = 0; n < int'(status[4:0]); n++) begin
+    apb_read(reg_errq_rec0(queue), rec0);
+    apb_read(reg_errq_rec1(queue), rec1);
+    codes.push_back(int'(rec1[20:16]));
+    addrs.push_back({rec1[7:0], rec0});
+    seen = {seen, $sformatf(" %0d:%0h", rec1[20:16], {rec1[7:0], rec0})};
+  end
+  match_a = gap_same_records(codes, addrs, codes_a, addrs_a);
+  match_b = either && gap_same_records(codes, addrs, codes_b, addrs_b);
+  progress($sformatf("%s: queue %0d records (code:address)%s", label, queue, seen == "" ? " none" : seen));
+  if (!match_a && !match_b) begin
+    string wanted = "";
+    foreach (codes_a[n]) wanted = {wanted, $sformatf(" %0d:%0h", codes_a[n], addrs_a[n])};
+    if (either) begin
+      wanted = {wanted, " or"};
+      foreach (codes_b[n]) wanted = {wanted, $sformatf(" %0d:%0h", codes_b[n], addrs_b[n])};
+    end
+    fail($sformatf("%s: queue %0d records%s, expected%s", label, queue, seen == "" ? " none" : seen, wanted));
+  end
+endtask
+
+// Restart a failed port into DISABLED
+task automatic gap_timeout_restart(int host, string label);
+  bit [31:0] result;
+  link_port_t port;
+  longint start = cycle;
+  do begin
+    apb_write(link_reg(host, LINK_PORT_CTRL), LINK_CTRL_RESTART);
+    apb_read(link_reg(host, LINK_PORT_RESTART), result);
+    if (result[1:0] == 2'd1) break;
+    if (cycle - start > 20000) begin
+      fail($sformatf("%s: restart of port %0d refused for 20000 cycles (%h)", label, host, result));
+      return;
+    end
+    repeat (64) @(posedge clk);
+  end while (1);
+  repeat (16) @(posedge clk);
+  link_read_port(host, port);
+  if (port.state != GAP_STATE_DISABLED)
+    fail($sformatf("%s: port %0d in state %0d after a restart that cleared ENABLE", label, host, port.state));
+endtask
+
+// End an attempt that did not fail-stop: release the port's transmitter, let
+// the link come up with no session held by the port, fail the port by a
+// malformed flit and restart it. A port that failed is only restarted, and
+// one that is ACTIVE is failed at once.
+task automatic gap_timeout_fail_and_restart(int host, string label);
+  link_port_t port;
+  longint waited;
+  longint seen;
+  int count;
+  link_read_port(host, port);
+  if (port.state != LINK_STATE_FAILED && port.state != LINK_STATE_ACTIVE) begin
+    `JPM_GAP_DO(host, stall_block(0))
+    `JPM_GAP_DO(host, retrain("the port's next attempt"))
+    link_wait_up(host, LINK_UP_CYCLES, waited);
+    link_wait_port_active(host, port);
+    if (port.state != LINK_STATE_ACTIVE) begin
+      fail($sformatf("%s: port %0d in state %0d once host %0d is up", label, host, port.state, host));
+      return;
+    end
+    if (port.session)
+      fail($sformatf("%s: port %0d holds a session in the next attempt, so it accepted a flit that was malformed or of the timed-out attempt",
+                     label, host));
+  end
+  if (port.state != LINK_STATE_FAILED) begin
+    `JPM_GAP_DO(host, inject_malformed(GAP_MALFORMED_OPCODE_15))
+    gap_wait_failed(host, 5000, seen);
+    if (seen < 0) return;
+  end
+  gap_pop_all(host, {label, ", restart"}, count);
+  `JPM_GAP_DO(host, stall_block(0))
+  gap_timeout_restart(host, label);
+endtask
+
+// End an attempt of a port with a session: release its transmitter, let the
+// host retrain and the link come up with both sides resuming
+task automatic gap_timeout_link_back(int host, bit [31:0] counts_start[3], string label, output bit ok);
+  link_port_t port;
+  longint waited;
+  int codes[$];
+  bit [39:0] addrs[$];
+  int none_codes[$];
+  bit [39:0] none_addrs[$];
+  bit [8:0] dead = `JPM_GAP_GET(host, bad_lanes);
+  ok = 0;
+  `JPM_GAP_DO(host, stall_block(0))
+  `JPM_GAP_DO(host, retrain("the port's next attempt"))
+  link_wait_up(host, LINK_UP_CYCLES, waited);
+  link_wait_port_active(host, port);
+  if (port.state != LINK_STATE_ACTIVE) begin
+    fail($sformatf("%s: port %0d in state %0d once host %0d is up", label, host, port.state, host));
+    return;
+  end
+
+  // The retrain, the MAP of each attempt and the timeout of the first
+  repeat (GAP_TIMEOUT_REPLAY_WAIT) @(posedge clk);
+  gap_expect_counts(host, counts_start, 2, 1, 0, label);
+  codes.push_back(SPEC_CODE_RETRAIN);
+  addrs.push_back(40'(GAP_CAUSE_CRC1_RUN));
+  if (dead != 0) begin
+    codes.push_back(GAP_CODE_LANES);
+    addrs.push_back(40'(dead));
+  end
+  codes.push_back(SPEC_CODE_RETRAIN);
+  addrs.push_back(40'(SPEC_CAUSE_TRAIN_TIMEOUT));
+  if (dead != 0) begin
+    codes.push_back(GAP_CODE_LANES);
+    addrs.push_back(40'(dead));
+  end
+  gap_expect_codes(host, codes, addrs, none_codes, none_addrs, 0, label);
+  ok = 1;
+endtask
+
+// Find the cycle in which the port first reads TRAIN after it times out in
+// GO. Each attempt reads PORT_STATUS back to back from a later phase, so that
+// the returns of the attempts together cover every cycle of the window.
+task automatic gap_timeout_calibrate(int host, bit session, output bit ok);
+  int state_at[longint];
+  longint offset;
+  longint first_train = -1;
+  bit [31:0] counts_start[3];
+  string label;
+  ok = 0;
+  gap_timeout_train_after = -1;
+  for (int phase = 0; phase < GAP_TIMEOUT_PHASES; phase++) begin
+    bit begun;
+    label = $sformatf("calibration %0d", phase);
+    spec_port_counts(host, counts_start);
+    gap_timeout_begin(host, session, label, begun);
+    if (!begun) return;
+    gap_poll_status(host, gap_timeout_ref + GAP_TIMEOUT_WINDOW_FIRST + phase,
+                    gap_timeout_ref + GAP_TIMEOUT_WINDOW_LAST, 0);
+    for (int n = gap_status_mark; n < gap_status_at.size(); n++) begin
+      offset = gap_status_at[n] - gap_timeout_ref;
+      if (offset < GAP_TIMEOUT_WINDOW_FIRST) continue;
+      if (state_at.exists(offset) && state_at[offset] != gap_status_state[n])
+        fail($sformatf("%s: port %0d reads state %0d %0d cycles after the attempt's start, another attempt read %0d",
+                       label, host, gap_status_state[n], offset, state_at[offset]));
+      state_at[offset] = gap_status_state[n];
+    end
+    if (session) begin
+      bit back;
+      gap_timeout_link_back(host, counts_start, label, back);
+      if (!back) return;
+    end else begin
+      int codes[$];
+      bit [39:0] addrs[$];
+      int none_codes[$];
+      bit [39:0] none_addrs[$];
+      bit [8:0] dead = `JPM_GAP_GET(host, bad_lanes);
+
+      // The MAP after the restart and the first timeout after it are recorded
+      if (dead != 0) begin
+        codes.push_back(GAP_CODE_LANES);
+        addrs.push_back(40'(dead));
+      end
+      codes.push_back(SPEC_CODE_RETRAIN);
+      addrs.push_back(40'(SPEC_CAUSE_TRAIN_TIMEOUT));
+      gap_expect_codes(host, codes, addrs, none_codes, none_addrs, 0, label);
+      gap_timeout_fail_and_restart(host, label);
+    end
+  end
+
+  // GO up to one cycle and TRAIN from the next, with no cycle unread around it
+  if (state_at.first(offset)) begin
+    do begin
+      if (state_at[offset] == SPEC_STATE_TRAIN && first_train < 0) first_train = offset;
+      else if (state_at[offset] != (first_train < 0 ? GAP_STATE_GO : SPEC_STATE_TRAIN))
+        fail($sformatf("calibration: port %0d reads state %0d %0d cycles after the attempt's start, %s", host,
+                       state_at[offset], offset, first_train < 0 ? "expected GO before TRAIN" :
+                       $sformatf("after TRAIN from %0d", first_train)));
+    end while (state_at.next(offset));
+  end
+  if (first_train < 0) begin
+    fail($sformatf("calibration: port %0d never read TRAIN from %0d to %0d cycles after the attempt's start", host,
+                   GAP_TIMEOUT_WINDOW_FIRST, GAP_TIMEOUT_WINDOW_LAST));
+    return;
+  end
+  for (offset = first_train - GAP_TIMEOUT_PINNED; offset <= first_train + GAP_TIMEOUT_PINNED; offset++)
+    if (!state_at.exists(offset)) begin
+      fail($sformatf("calibration: no read of port %0d returned %0d cycles after the attempt's start", host, offset));
+      return;
+    end
+  gap_timeout_train_after = int'(first_train);
+  progress($sformatf("calibration: port %0d reads GO %0d cycles after the attempt's start and TRAIN from %0d on, so flits whose last beat is at the pins up to %0d cycles after the start are handled as usual",
+                     host, first_train - 1, first_train, first_train + GAP_TIMEOUT_BOUND));
+  ok = 1;
+endtask
+
+// Set the host's next flit so that its last beat is at the port's pins in
+// cycle target, shifting the host's flits by a pause well before. Returns the
+// cycle in which the host builds it, at whose posedge the flit's content must
+// be queued, with gaps inside the flit given by inner.
+task automatic gap_timeout_place(int host, longint target, int inner, string label, output longint build,
+                                 output bit ok);
+  int words = gap_timeout_flit_cycles(host);
+  int skew = `JPM_GAP_GET(host, pin_skew_cycles());
+  longint next;
+  int shift;
+  ok = 0;
+  build = target - TB_PHY_LATENCY - skew - (words - 1) - inner;
+  if (build - GAP_TIMEOUT_LEAD <= cycle) begin
+    fail($sformatf("%s: cycle %0d is too late to place a flit that ends at the pins in cycle %0d", label, cycle,
+                   target));
+    return;
+  end
+  while (cycle < build - GAP_TIMEOUT_LEAD) @(negedge clk);
+  next = cycle + 1 + (words - `JPM_GAP_GET(host, tx_word)) % words;
+  shift = int'(((build - next) % words + words) % words);
+  if (shift != 0) `JPM_GAP_DO(host, pause(shift))
+  while (cycle < build - 2) @(negedge clk);
+  next = cycle + 1 + (words - `JPM_GAP_GET(host, tx_word)) % words;
+  if (`JPM_GAP_GET(host, sending_blocks()) || next != build) begin
+    fail($sformatf("%s: host %0d builds its next flit in cycle %0d, not %0d", label, host, next, build));
+    return;
+  end
+  ok = 1;
+endtask
+
+// Gaps inside the flit and in the drain cycles after it, or the receive
+// PHY-ready low in those cycles, as the variant asks
+task automatic gap_timeout_drain_stimulus(int host, longint build, longint last_beat);
+  int words = gap_timeout_flit_cycles(host);
+  longint drain = gap_timeout_train + GAP_TIMEOUT_DRAIN_AFTER - last_beat;
+  if (drain < 1) drain = 1;
+  fork
+    begin
+      if (gap_timeout_variant == "gaps") begin
+        while (cycle < build + 1) @(negedge clk);
+        `JPM_GAP_DO(host, pause(1))
+        while (cycle < build + words) @(negedge clk);
+        `JPM_GAP_DO(host, pause(int'(drain)))
+      end else if (gap_timeout_variant == "rx_ready") begin
+        while (cycle < last_beat) @(negedge clk);
+        `JPM_GAP_DO(host, drop_rx_phy_ready(int'(drain)))
+      end
+    end
+  join_none
+endtask
+
+// Every read of the last poll agrees with the calibrated cycle of TRAIN
+function automatic void gap_timeout_check_reads(int host, string label);
+  for (int n = gap_status_mark; n < gap_status_at.size(); n++) begin
+    int state = gap_status_state[n];
+    if (state == LINK_STATE_FAILED) continue;
+    if (gap_status_at[n] < gap_timeout_train ? state != GAP_STATE_GO : state != SPEC_STATE_TRAIN)
+      fail($sformatf("%s: port %0d read state %0d in cycle %0d, where the calibration has %s", label, host, state,
+                     gap_status_at[n], gap_status_at[n] < gap_timeout_train ? "GO" : "TRAIN"));
+  end
+endfunction
+
+// First cycle that read FAILED and the last one that did not before it
+function automatic void gap_timeout_failed_reads(output longint first_failed, output longint last_other,
+                                                 output bit train_seen);
+  first_failed = -1;
+  last_other = -1;
+  train_seen = 0;
+  for (int n = gap_status_mark; n < gap_status_at.size(); n++) begin
+    if (gap_status_state[n] == LINK_STATE_FAILED) begin
+      first_failed = gap_status_at[n];
+      return;
+    end
+    last_other = gap_status_at[n];
+    if (gap_status_state[n] == SPEC_STATE_TRAIN) train_seen = 1;
+  end
+endfunction
+
+// One malformed flit whose last beat is at the pins offset cycles after the
+// port first reads TRAIN. The port trains from DISABLED and holds no session.
+task automatic gap_timeout_malformed_point(int host, int kind, int offset, output string outcome);
+  string label = $sformatf("TRAIN%s%0d", offset < 0 ? "" : "+", offset);
+  bit [31:0] stops_before;
+  bit [31:0] stops;
+  longint target;
+  longint build;
+  longint header_pin;
+  longint last_beat;
+  longint first_failed;
+  longint last_other;
+  bit train_seen;
+  bit required;
+  bit ok;
+  int words;
+  int codes_a[$];
+  bit [39:0] addrs_a[$];
+  int codes_b[$];
+  bit [39:0] addrs_b[$];
+  bit [8:0] dead;
+  int sent_before = `JPM_GAP_GET(host, malformed_sent);
+  link_port_t port;
+  outcome = "none";
+  spec_port_reg(host, LINK_PORT_FAIL_STOPS, stops_before);
+
+  gap_timeout_begin(host, 0, label, ok);
+  if (!ok) return;
+  words = gap_timeout_flit_cycles(host);
+  target = gap_timeout_train + offset;
+  gap_timeout_place(host, target, gap_timeout_variant == "gaps", label, build, ok);
+  if (!ok) return;
+  `JPM_GAP_DO(host, inject_malformed(kind))
+  gap_timeout_drain_stimulus(host, build, target);
+
+  // Read the state from before the flit or TRAIN until the port fails or well past the bound
+  gap_poll_status(host, (target < gap_timeout_train ? target : gap_timeout_train) - GAP_TIMEOUT_POLL_BEFORE,
+                  (target > gap_timeout_train ? target : gap_timeout_train) + TB_FAIL_STOP_LIMIT + 16, 1);
+  gap_timeout_check_reads(host, label);
+  if (`JPM_GAP_GET(host, malformed_sent) == sent_before || !gap_rx_data_flit(host, header_pin, last_beat)) begin
+    fail($sformatf("%s: host %0d sent no malformed flit to port %0d", label, host, host));
+    return;
+  end
+  if (last_beat != target || (gap_timeout_variant != "gaps" && `JPM_GAP_GET(host, bad_flit_pin) != last_beat)) begin
+    fail($sformatf("%s: the malformed flit's last beat was at the pins in cycle %0d (agent: %0d), not %0d", label,
+                   last_beat, `JPM_GAP_GET(host, bad_flit_pin), target));
+    return;
+  end
+
+  // The flit, or for a malformed header its first word, at the pins by the bound must fail-stop the port
+  gap_timeout_failed_reads(first_failed, last_other, train_seen);
+  required = last_beat <= gap_timeout_train + GAP_TIMEOUT_BOUND ||
+      (kind == GAP_MALFORMED_HEADER_RESERVED && header_pin <= gap_timeout_train + GAP_TIMEOUT_BOUND);
+  progress($sformatf("%s: flit from cycle %0d to %0d at the pins, TRAIN from cycle %0d, FAILED first read in cycle %0d, other state last read in cycle %0d%s",
+                     label, header_pin, last_beat, gap_timeout_train, first_failed, last_other,
+                     required ? ", must fail-stop" : ""));
+  if (required && first_failed < 0) begin
+    bit header_only = last_beat > gap_timeout_train + GAP_TIMEOUT_BOUND;
+    link_read_port(host, port);
+    fail($sformatf("%s: port %0d reads state %0d reason %0d in cycle %0d, expected FAILED within %0d cycles of the last beat of the malformed flit in cycle %0d, whose %s was at the pins in cycle %0d, at most %0d cycles after the port first read TRAIN in cycle %0d",
+                   label, host, port.state, port.reason, last_other, TB_FAIL_STOP_LIMIT, last_beat,
+                   header_only ? "malformed header" : "last beat", header_only ? header_pin : last_beat,
+                   GAP_TIMEOUT_BOUND, gap_timeout_train));
+  end
+  if (first_failed >= 0 && last_other > last_beat + TB_FAIL_STOP_LIMIT)
+    fail($sformatf("%s: port %0d not FAILED in cycle %0d, %0d cycles after the last beat", label, host, last_other,
+                   last_other - last_beat));
+
+  // Records: the MAP after the restart at x4, the timeout if it came first, the fail-stop
+  dead = `JPM_GAP_GET(host, bad_lanes);
+  if (dead != 0) begin
+    codes_a.push_back(GAP_CODE_LANES);
+    addrs_a.push_back(40'(dead));
+  end
+  codes_b = codes_a;
+  addrs_b = addrs_a;
+  codes_b.push_back(SPEC_CODE_RETRAIN);
+  addrs_b.push_back(40'(SPEC_CAUSE_TRAIN_TIMEOUT));
+  if (first_failed >= 0) begin
+    outcome = "FAILED";
+    link_expect_failed(host, GAP_REASON_MALFORMED);
+    spec_port_reg(host, LINK_PORT_FAIL_STOPS, stops);
+    if (stops != stops_before + 1)
+      fail($sformatf("%s: FAIL_STOPS of port %0d moved by %0d, expected 1", label, host, stops - stops_before));
+    codes_a.push_back(SPEC_CODE_FAIL_STOP);
+    addrs_a.push_back(40'(GAP_REASON_MALFORMED));
+    codes_b.push_back(SPEC_CODE_FAIL_STOP);
+    addrs_b.push_back(40'(GAP_REASON_MALFORMED));
+    if (train_seen) gap_expect_codes(host, codes_b, addrs_b, codes_a, addrs_a, 0, label);
+    else if (first_failed < gap_timeout_train) gap_expect_codes(host, codes_a, addrs_a, codes_b, addrs_b, 0, label);
+    else gap_expect_codes(host, codes_a, addrs_a, codes_b, addrs_b, 1, label);
+  end else begin
+    outcome = "timed out";
+    gap_expect_codes(host, codes_b, addrs_b, codes_a, addrs_a, 0, label);
+  end
+  gap_timeout_fail_and_restart(host, label);
+endtask
+
+// Settings of the variant, applied before the links come up
+task automatic gap_timeout_setup(int host);
+  gap_timeout_variant = "";
+  void'($value$plusargs("variant=%s", gap_timeout_variant));
+  progress($sformatf("host %0d: variant %s", host, gap_timeout_variant == "" ? "x8" : gap_timeout_variant));
+  case (gap_timeout_variant)
+    "", "gaps", "rx_ready": ;
+    "x4": begin
+      `JPM_GAP_DO(host, set_stuck(GAP_X4_LOW_LANE, 1))
+      `JPM_GAP_DO(host, set_stuck(GAP_X4_HIGH_LANE, 1))
+    end
+    "skew": `JPM_GAP_DO(host, set_skew(GAP_TIMEOUT_SKEW_LANE, TB_MAX_SKEW))
+    default: fail($sformatf("no variant named %s", gap_timeout_variant));
+  endcase
+  repeat (4) @(posedge clk);
+  apb_write(SPEC_TRAIN_TIMEOUT, 32'(GAP_GO_TRAIN_TIMEOUT));
+  apb_write(GAP_RETRAIN_THRESH, 32'(GAP_TIMEOUT_RETRAIN_THRESH));
+endtask
+
+function automatic string gap_timeout_outcomes(int first, string outcomes[$]);
+  string text = "";
+  foreach (outcomes[n]) text = {text, $sformatf(" TRAIN%s%0d:%s", first + n < 0 ? "" : "+", first + n, outcomes[n])};
+  return text;
+endfunction
+
+task automatic test_gap_timeout_malformed();
+  /*verilator no_inline_task*/
+  int host = $urandom_range(HOSTS - 1);
+  bit [HOSTS-1:0] others = 4'b1111 & ~(4'b0001 << host);
+  bit [31:0] counts_before[HOSTS][3];
+  int agent_before[HOSTS];
+  int kind = GAP_MALFORMED_OPCODE_15;
+  int first;
+  int last;
+  string outcomes[$];
+  link_port_t port;
+  longint waited;
+  longint seen;
+  bit ok;
+  void'($value$plusargs("kind=%d", kind));
+  gap_timeout_setup(host);
+  first = gap_timeout_variant == "" ? (kind == GAP_MALFORMED_HEADER_RESERVED ? GAP_TIMEOUT_HEADER_FIRST :
+                                                                                 GAP_TIMEOUT_FIRST) :
+      GAP_TIMEOUT_VARIANT_FIRST;
+  last = gap_timeout_variant == "" ? GAP_TIMEOUT_LAST : GAP_TIMEOUT_VARIANT_LAST;
+  void'($value$plusargs("first=%d", first));
+  void'($value$plusargs("last=%d", last));
+  gap_watch_status(host);
+  gap_watch_rx_flits(host);
+
+  gap_start(4'b1111);
+  for (int h = 0; h < HOSTS; h++) begin
+    spec_port_counts(h, counts_before[h]);
+    agent_before[h] = `JPM_GAP_GET(h, retrains);
+  end
+
+  // Fail the port once, so that every attempt below starts from a restart
+  progress($sformatf("port %0d: malformed flits of kind %0d, last beat from %0d to %0d cycles after the port first reads TRAIN",
+                     host, kind, first, last));
+  gap_timeout_fail_and_restart(host, "first restart");
+  gap_timeout_calibrate(host, 0, ok);
+  if (!ok) return;
+  for (int offset = first; offset <= last; offset++) begin
+    string outcome;
+    gap_timeout_malformed_point(host, kind, offset, outcome);
+    outcomes.push_back(outcome);
+    if (outcome == "none") break;
+  end
+  progress($sformatf("port %0d outcomes by the last beat against the first cycle that reads TRAIN:%s", host,
+                     gap_timeout_outcomes(first, outcomes)));
+
+  // Up again with traffic, and the other ports untouched
+  `JPM_GAP_DO(host, retrain("the port is enabled again"))
+  apb_write(link_reg(host, LINK_PORT_CTRL), LINK_CTRL_ENABLE);
+  link_wait_up(host, LINK_UP_CYCLES, waited);
+  link_wait_port_active(host, port);
+  spec_host_traffic(host, 100);
+  drain_and_check();
+  spec_expect_session(host);
+  spec_expect_no_records(ERRQ_GLOBAL, "timeout with a malformed flit, global");
+  spec_check_undisturbed(others, counts_before, agent_before, "timeout with a malformed flit");
+endtask
+
+// One good DATA flit with a request whose last beat is at the pins offset
+// cycles after the port first reads TRAIN, while the port holds a session
+task automatic gap_timeout_accept_point(int host, int offset, output string outcome);
+  string label = $sformatf("TRAIN%s%0d", offset < 0 ? "" : "+", offset);
+  bit [31:0] counts_start[3];
+  int acked_before = `JPM_GAP_GET(host, resume_acked);
+  longint replayed_before = `JPM_GAP_GET(host, flits_replayed);
+  longint answered_before = model.received[host];
+  longint lines_before = memory_lines();
+  longint lines_down;
+  longint target;
+  longint build;
+  longint first_word;
+  longint last_beat;
+  longint first_failed;
+  longint last_other;
+  bit train_seen;
+  bit required;
+  bit accepted;
+  bit replayed;
+  bit ok;
+  int tag;
+  tb_req_op_e op = offset % 2 == 0 ? TB_RD : TB_WR_FULL;
+  outcome = "none";
+  spec_port_counts(host, counts_start);
+
+  gap_timeout_begin(host, 1, label, ok);
+  if (!ok) return;
+  target = gap_timeout_train + offset;
+  gap_timeout_place(host, target, gap_timeout_variant == "gaps", label, build, ok);
+  if (!ok) return;
+  spec_send(host, op, model.host_line(0, $urandom_range(LINES_PER_EXTENT - 1)), tag);
+  gap_timeout_drain_stimulus(host, build, target);
+
+  // The port must not fail-stop, and its reads must agree with the calibration
+  gap_poll_status(host, (target < gap_timeout_train ? target : gap_timeout_train) - GAP_TIMEOUT_POLL_BEFORE,
+                  (target > gap_timeout_train ? target : gap_timeout_train) + GAP_TIMEOUT_POLL_AFTER, 1);
+  gap_timeout_check_reads(host, label);
+  gap_timeout_failed_reads(first_failed, last_other, train_seen);
+  if (first_failed >= 0) begin
+    fail($sformatf("%s: port %0d FAILED in cycle %0d on a good flit", label, host, first_failed));
+    return;
+  end
+  if (!gap_rx_data_flit(host, first_word, last_beat) || last_beat != target) begin
+    fail($sformatf("%s: the DATA flit's last beat was at the pins in cycle %0d, not %0d", label, last_beat,
+                   target));
+    return;
+  end
+  lines_down = memory_lines() - lines_before;
+
+  // Up again: the port's next_seq tells whether it took the flit, or the host replays it
+  gap_timeout_link_back(host, counts_start, label, ok);
+  if (!ok) return;
+  accepted = `JPM_GAP_GET(host, resume_acked) - acked_before == 1 &&
+      `JPM_GAP_GET(host, flits_replayed) == replayed_before;
+  // The host's replay timer may send it again before the port's acks flow, which the port discards
+  replayed = `JPM_GAP_GET(host, resume_acked) == acked_before &&
+      `JPM_GAP_GET(host, flits_replayed) - replayed_before >= 1;
+  required = last_beat <= gap_timeout_train + GAP_TIMEOUT_BOUND;
+  outcome = accepted ? "accepted" : replayed ? "replayed" : "other";
+  progress($sformatf("%s: %s of tag %0d, last beat at the pins in cycle %0d, TRAIN from cycle %0d, %s (%0d acked at the resume, %0d replays), %0d memory lines moved before the link was back",
+                     label, op.name(), tag, last_beat, gap_timeout_train, outcome,
+                     `JPM_GAP_GET(host, resume_acked) - acked_before,
+                     `JPM_GAP_GET(host, flits_replayed) - replayed_before, lines_down));
+  if (required && !accepted)
+    fail($sformatf("%s: port %0d did not accept the DATA flit whose last beat was at the pins in cycle %0d, at most %0d cycles after it first read TRAIN in cycle %0d (%0d acked at the resume, %0d replayed)",
+                   label, host, last_beat, GAP_TIMEOUT_BOUND, gap_timeout_train,
+                   `JPM_GAP_GET(host, resume_acked) - acked_before,
+                   `JPM_GAP_GET(host, flits_replayed) - replayed_before));
+  else if (!accepted && !replayed)
+    fail($sformatf("%s: the DATA flit was neither taken nor replayed (%0d acked at the resume, %0d replayed)",
+                   label, `JPM_GAP_GET(host, resume_acked) - acked_before,
+                   `JPM_GAP_GET(host, flits_replayed) - replayed_before));
+
+  // Answered exactly once, as the model checks
+  wait_host_idle(host, 20000);
+  if (model.received[host] - answered_before != 1)
+    fail($sformatf("%s: host %0d received %0d responses, expected 1", label, host,
+                   model.received[host] - answered_before));
+  spec_expect_session(host);
+endtask
+
+task automatic test_gap_timeout_accept();
+  /*verilator no_inline_task*/
+  int host = $urandom_range(HOSTS - 1);
+  bit [HOSTS-1:0] others = 4'b1111 & ~(4'b0001 << host);
+  bit [31:0] counts_before[HOSTS][3];
+  int agent_before[HOSTS];
+  int first;
+  int last;
+  string outcomes[$];
+  bit ok;
+  gap_timeout_setup(host);
+  first = gap_timeout_variant == "" ? GAP_TIMEOUT_FIRST : GAP_TIMEOUT_VARIANT_FIRST;
+  last = gap_timeout_variant == "" ? GAP_TIMEOUT_LAST : GAP_TIMEOUT_VARIANT_LAST;
+  void'($value$plusargs("first=%d", first));
+  void'($value$plusargs("last=%d", last));
+  gap_watch_status(host);
+  gap_watch_rx_flits(host);
+
+  gap_start(4'b1111);
+  for (int h = 0; h < HOSTS; h++) begin
+    spec_port_counts(h, counts_before[h]);
+    agent_before[h] = `JPM_GAP_GET(h, retrains);
+  end
+  spec_expect_session(host);
+  progress($sformatf("port %0d: good DATA flits, last beat from %0d to %0d cycles after the port first reads TRAIN",
+                     host, first, last));
+  gap_timeout_calibrate(host, 1, ok);
+  if (!ok) return;
+  for (int offset = first; offset <= last; offset++) begin
+    string outcome;
+    gap_timeout_accept_point(host, offset, outcome);
+    outcomes.push_back(outcome);
+    if (outcome == "none") break;
+  end
+  progress($sformatf("port %0d outcomes by the last beat against the first cycle that reads TRAIN:%s", host,
+                     gap_timeout_outcomes(first, outcomes)));
+
+  // Traffic on the kept session, every request answered once, the other ports untouched
+  spec_host_traffic(host, 100);
+  drain_and_check();
+  spec_expect_session(host);
+  spec_expect_no_records(host, "timeout with a good flit, at the end");
+  spec_expect_no_records(ERRQ_GLOBAL, "timeout with a good flit, global");
+  spec_check_undisturbed(others, counts_before, agent_before, "timeout with a good flit");
+endtask
+
 task automatic run_gap_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -1692,6 +2534,8 @@ task automatic run_gap_test(string name, output bit handled);
     "gap_go_timeout_data": test_gap_go_timeout_data();
     "gap_ready_hold": test_gap_ready_hold();
     "gap_disable_malformed": test_gap_disable_malformed();
+    "gap_timeout_malformed": test_gap_timeout_malformed();
+    "gap_timeout_accept": test_gap_timeout_accept();
     default: handled = 0;
   endcase
 endtask

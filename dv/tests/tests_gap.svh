@@ -1706,8 +1706,9 @@ longint gap_timeout_start = -1;
 int gap_timeout_train_after = -1;
 string gap_timeout_variant = "";
 
-// Every PORT_STATUS read of the port under test that returned, by the
-// cycle in which PREADY was high, and the state it read
+// Every PORT_STATUS read of the port under test that returned, by its first
+// access cycle, and the state it read. A read is taken to show the state of
+// that cycle, at whose end a write takes effect.
 longint gap_status_at[$];
 int gap_status_state[$];
 int gap_status_mark = 0;
@@ -1725,7 +1726,7 @@ task automatic gap_watch_status(int host);
     forever begin
       @(negedge clk);
       if (psel && penable && pready && !pwrite && paddr == addr) begin
-        gap_status_at.push_back(cycle);
+        gap_status_at.push_back(cycle - 1);
         gap_status_state.push_back(int'(prdata[3:0]));
       end
     end

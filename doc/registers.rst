@@ -433,11 +433,12 @@ offsets below are within that block.
      - 0
      - PRBS errors per physical lane, 16 bits each and holding at 0xFFFF.
        While the port trains, from TRAIN until the partner's GO block
-       arrives and in RETRAIN once its six-cycle receive drain is over, each
-       counts the PRBS words of its lane that differ from the expected word
-       once the lanes are deskewed, and every PRBS word of a lane that has
-       not locked once another lane holds the block position. Nothing counts
-       in GO, ACTIVE, DISABLED or FAILED. Register ``k`` holds lane
+       arrives, each counts the PRBS words of its lane that differ from the
+       expected word once the lanes are deskewed, and every PRBS word of a
+       lane that has not locked once another lane holds the block position.
+       After the partner's GO block has arrived, counting starts again only
+       when a retrain or a timed-out attempt has ended its six-cycle receive
+       drain. Nothing counts in GO, ACTIVE, DISABLED or FAILED. Register ``k`` holds lane
        ``2k`` in bits 15:0 and lane ``2k + 1`` in bits 31:16, so lane 8 is in
        bits 15:0 of ``PRBS_ERRORS4``. A port restart clears them
 

@@ -54,13 +54,15 @@ module jpm_tb_host
   logic [TB_LANES-1:0]                rx_lane_valid;
   logic [TB_LANES-1:0]                dut_tx_taken;
   bit                                 dut_tx_ready;
+  logic [TB_LANES-1:0]                dut_rx_valid;
+  bit                                 dut_rx_down;
 
   jpm_tb_phy u_phy_to_dut (
       .i_clk  (i_clk),
       .i_data (tx_lane_data),
       .i_valid(tx_lane_valid),
       .o_data (o_dut_rx_data),
-      .o_valid(o_dut_rx_valid)
+      .o_valid(dut_rx_valid)
   );
 
   jpm_tb_phy u_phy_from_dut (
@@ -74,7 +76,10 @@ module jpm_tb_host
   // The transmit PHY takes words only while it is ready
   assign dut_tx_taken = dut_tx_ready ? i_dut_tx_valid : '0;
   assign o_dut_tx_phy_ready = dut_tx_ready;
-  assign o_dut_rx_phy_ready = 1'b1;
+
+  // A receive PHY that is down presents no words, so the words of those cycles are lost
+  assign o_dut_rx_valid = dut_rx_down ? '0 : dut_rx_valid;
+  assign o_dut_rx_phy_ready = !dut_rx_down;
 
   // Status seen by the tests
   bit link_up;
@@ -160,6 +165,14 @@ module jpm_tb_host
   bit fill_done;
   int pause_left;
   int stall_left;
+  longint rx_down_from;
+  longint rx_down_until;
+
+  // IDLE flits sent with a CRC broken
+  int idle_break_left;
+  bit idle_break_header;
+  int idle_breaks;
+  longint idle_break_pin;
 
   // Faults aimed at replays, acks and credits
   int replay_corrupt_skip;
@@ -512,6 +525,18 @@ module jpm_tb_host
     stall_left = cycles;
   endfunction
 
+  // Take the block's receive PHY down for a number of pin cycles from a pin cycle on
+  function automatic void drop_rx_ready(input longint from, input int cycles);
+    rx_down_from = from;
+    rx_down_until = from + cycles;
+  endfunction
+
+  // Break CRC1 (header) or CRC2 (payload) of the next IDLE flits sent
+  function automatic void break_idle(input int count, input bit header);
+    idle_break_left = count;
+    idle_break_header = header;
+  endfunction
+
   // Send again, starting with training blocks
   function automatic void speak_again();
     mute_pending = 1'b0;
@@ -722,6 +747,13 @@ module jpm_tb_host
     pause_left = 0;
     stall_left = 0;
     dut_tx_ready = 1'b1;
+    rx_down_from = -1;
+    rx_down_until = -1;
+    dut_rx_down = 1'b0;
+    idle_break_left = 0;
+    idle_break_header = 1'b0;
+    idle_breaks = 0;
+    idle_break_pin = -1;
     malformed_kind = -1;
     malformed_sent = 0;
     if (!tb_crc_selftest(4)) $fatal(1, "table CRC-64 differs from the serial form");
@@ -1657,6 +1689,15 @@ module jpm_tb_host
       $display("[%0d] host %0d: flit %0d sent with a payload bit flipped", cycle, HOST, header.seq);
     end
     apply_tx_faults(header, replayed);
+    if (header.kind == TB_FLIT_IDLE && idle_break_left > 0) begin
+      idle_break_left--;
+      idle_breaks++;
+      idle_break_pin = last_beat_pin();
+      if (idle_break_header) tx_flit[6] = ~tx_flit[6];
+      else tx_flit[1000] = ~tx_flit[1000];
+      $display("[%0d] host %0d: IDLE flit sent with its %s broken, last beat at the pins in cycle %0d", cycle, HOST,
+               idle_break_header ? "header" : "payload", idle_break_pin);
+    end
   endfunction
 
   // Faults on the flit just built, each breaking one header bit or one payload bit
@@ -1911,9 +1952,12 @@ module jpm_tb_host
     bit [TB_LANES-1:0][63:0] data;
     bit [TB_LANES-1:0] valid;
     cycle++;
+    dut_rx_down <= cycle >= rx_down_from && cycle < rx_down_until;
     if (!i_rst_n) begin
       reset_agent();
       stall_left = 0;
+      rx_down_until = -1;
+      idle_break_left = 0;
       dut_tx_ready <= 1'b1;
       tx_lane_data <= '0;
       tx_lane_valid <= '0;

@@ -914,6 +914,7 @@ module tb_top #(
   `include "tests_reset.svh"
   `include "tests_spec.svh"
   `include "tests_gap.svh"
+  `include "tests_stop.svh"
   `include "tests_fair.svh"
   `include "tests_coh_use.svh"
 
@@ -942,6 +943,7 @@ module tb_top #(
     if (!handled) run_reset_test(name, handled);
     if (!handled) run_spec_test(name, handled);
     if (!handled) run_gap_test(name, handled);
+    if (!handled) run_stop_test(name, handled);
     if (!handled) run_fair_test(name, handled);
     if (!handled) run_coh_use_test(name, handled);
     if (!handled) run_coh_test(name, handled);

@@ -293,16 +293,18 @@ task automatic stop_release(int host, int rest, bit must_finish, string label, o
 endtask
 
 // Every record of the queue is a retrain or a timed-out attempt, the first
-// the retrain from ACTIVE on the partner's training
-task automatic stop_expect_retrain_records(int host, string label, output int count);
+// the retrain from ACTIVE on the partner's training, apart from the lane
+// record that a port with a session raises at each MAP that finds the
+// lanes in bad_lanes bad
+task automatic stop_expect_retrain_records(int host, bit [8:0] bad_lanes, string label, output int count);
   bit [31:0] status;
   bit [31:0] rec0;
   bit [31:0] rec1;
+  int lane_records = 0;
+  int retrain_records = 0;
   apb_read(reg_errq_status(host), status);
-  count = int'(status[4:0]);
   if (status[ERRQ_OVERFLOW_BIT]) fail($sformatf("%s: queue %0d overflowed", label, host));
-  if (count == 0) fail($sformatf("%s: queue %0d holds no retrain record", label, host));
-  for (int n = 0; n < count; n++) begin
+  for (int n = 0; n < int'(status[4:0]); n++) begin
     int code;
     int cause;
     apb_read(reg_errq_rec0(host), rec0);
@@ -310,12 +312,22 @@ task automatic stop_expect_retrain_records(int host, string label, output int co
     code = int'(rec1[20:16]);
     cause = int'(rec0[3:0]);
     progress($sformatf("%s: queue %0d record code %0d address %h", label, host, code, {rec1[7:0], rec0}));
-    if (code != SPEC_CODE_RETRAIN || (n == 0 ? !(cause inside {STOP_CAUSE_BUCKET, STOP_CAUSE_CRC1_RUN}) :
-                                      cause != STOP_CAUSE_TIMEOUT))
+    if (bad_lanes != 0 && code == GAP_CODE_LANES && rec0[8:0] == bad_lanes) begin
+      lane_records++;
+      continue;
+    end
+    if (code != SPEC_CODE_RETRAIN ||
+        (retrain_records == 0 ? !(cause inside {STOP_CAUSE_BUCKET, STOP_CAUSE_CRC1_RUN}) : cause != STOP_CAUSE_TIMEOUT))
       fail($sformatf("%s: record %0d of queue %0d is code %0d cause %0d, expected code %0d with cause %s", label, n,
-                     host, code, cause, SPEC_CODE_RETRAIN, n == 0 ? "1 or 2" : "3"));
+                     host, code, cause, SPEC_CODE_RETRAIN, retrain_records == 0 ? "1 or 2" : "3"));
+    retrain_records++;
   end
   apb_write(reg_errq_status(host), 32'h1 << ERRQ_OVERFLOW_BIT);
+  if (retrain_records == 0) fail($sformatf("%s: queue %0d holds no retrain record", label, host));
+  if (lane_records != (bad_lanes != 0))
+    fail($sformatf("%s: queue %0d holds %0d lane records of lanes %b, expected %0d", label, host, lane_records,
+                   bad_lanes, bad_lanes != 0));
+  count = retrain_records;
 endtask
 
 // One retrain with the transmit PHY held inside a flit. The host hears
@@ -373,7 +385,8 @@ task automatic stop_retrain_round(int host, int taken, int hold, string label);
                    counts_after[1] - counts_before[1], counts_after[2] - counts_before[2]));
   // One record for the retrain and one for each timed-out attempt. Whether
   // the retrain's own attempt counts in TRAIN_ATTEMPTS is not stated.
-  stop_expect_retrain_records(host, label, records);
+  stop_expect_retrain_records(host, `JPM_STOP_GET(host, width) == 4 ? `JPM_STOP_GET(host, bad_lanes) : 9'h0, label,
+                              records);
   if (records != counts_after[0] - counts_before[0] + 1 && records != counts_after[0] - counts_before[0])
     fail($sformatf("%s: %0d records for %0d new attempts of port %0d", label, records,
                    counts_after[0] - counts_before[0], host));

@@ -11,19 +11,15 @@ localparam bit [11:0] STOP_PORT_ATTEMPTS = 12'h00C;
 // Register defaults
 localparam int STOP_DEFAULT_BUCKET_LEAK = 256;
 localparam int STOP_DEFAULT_BUCKET_THRESH = 8;
-localparam int STOP_DEFAULT_RETRAIN_THRESH = 4;
-localparam int STOP_DEFAULT_TRAIN_TIMEOUT = 16384;
 localparam int STOP_DEFAULT_SILENCE_TIMEOUT = 1024;
 
 // Port states and record causes
 localparam int STOP_STATE_TRAIN_READ = 1;
 localparam int STOP_STATE_ACTIVE = 6;
 localparam int STOP_STATE_FAILED = 8;
-localparam int STOP_STATE_DISABLED = 9;
 localparam int STOP_CAUSE_BUCKET = 1;
 localparam int STOP_CAUSE_CRC1_RUN = 2;
 localparam int STOP_CAUSE_TIMEOUT = 3;
-localparam int STOP_CAUSE_SILENCE = 4;
 
 // Test settings
 localparam int STOP_SHORT_TIMEOUT = 4096;

@@ -63,7 +63,7 @@ Ports
    * - ``i_rx_phy_ready[h]``
      - in
      - 4
-     - The receive PHY of host ``h`` is up
+     - The receive PHY of host ``h`` is up. While low, the block takes no word
    * - ``o_tx_data[h][l]``
      - out
      - 4 x 9 x 64
@@ -465,8 +465,9 @@ attempt in which no lane locks therefore lasts ``train_timeout + 1`` cycles.
 When the timeout and the first lock fall in the same cycle, the timeout wins
 and the new attempt starts with no lane locked. A side whose attempt times out
 in GO finishes the flit in progress, as a retraining side does, before its
-first training block. The flit layer holds a whole flit once its first
-beat has left, so the rest of that flit is sent unchanged. A side that times
+first training block. A flit has started once its first lane word is
+offered with ``o_tx_valid`` high, taken or not, and the rest of that flit is
+then sent unchanged. A side that times
 out in GO before it has started a flit finishes the training block in
 progress and sends no flit. Its receiver goes on for six cycles after the
 timeout, as after a clear of ``ENABLE`` (see Retraining). Whether a
@@ -603,10 +604,11 @@ its ack and credits take effect, or the port fail-stops if the header is
 malformed. Setting ``ENABLE`` again starts a new attempt, which does not
 count as an event, once those six cycles have passed.
 
-The receiver of a side whose attempt times out in GO goes on in the same
-way for six cycles, with the same rules for a late flit, its header, skew,
-gaps and ``i_rx_phy_ready``. Its bound is the second cycle after the first
-cycle in which ``STATE`` reads TRAIN. A clear of ``ENABLE`` within those
+The receiver of a side that starts retraining, or whose attempt times out
+in GO, goes on in the same way for six cycles, with the same rules for a
+late flit, its header, skew, gaps and ``i_rx_phy_ready``. Its bound is the
+second cycle after the first cycle in which ``STATE`` reads RETRAIN or
+TRAIN. A clear of ``ENABLE`` within those
 cycles gives the receiver six cycles from the clear, with the bound of the
 clear.
 
@@ -626,7 +628,9 @@ sees no marker for 64 words drops its lock and searches again. The control
 word of a block is fixed in the cycle the transmit PHY takes its marker
 word. A block whose marker is held by a low ``i_tx_phy_ready`` therefore
 carries the state of the cycle the marker leaves, and after a timeout in GO
-it is a TRAIN block of the next attempt, not a GO block.
+it is a TRAIN block of the next attempt, not a GO block. A block whose
+marker has been taken is sent whole, even when its attempt ends during it,
+unless the port stops.
 
 .. list-table:: Link defaults
    :header-rows: 1

@@ -625,12 +625,13 @@ receiver skips it. The block sends such a gap, with ``o_tx_valid`` low on
 every lane, when it has no word to send, and a link partner must skip it in
 the same way. While training, a lane that has locked to the marker and then
 sees no marker for 64 words drops its lock and searches again. The control
-word of a block is fixed in the cycle the transmit PHY takes its marker
-word. A block whose marker is held by a low ``i_tx_phy_ready`` therefore
-carries the state of the cycle the marker leaves, and after a timeout in GO
-it is a TRAIN block of the next attempt, not a GO block. A block whose
-marker has been taken is sent whole, even when its attempt ends during it,
-unless the port stops.
+word of a block carries the state of the cycle before the transmit PHY
+takes its marker word, so a block whose marker is held by a low
+``i_tx_phy_ready`` carries the state of its last held cycle. A GO block
+whose marker is held across a timeout in GO therefore goes out as a TRAIN
+block of the next attempt, unless the marker leaves in the first cycle of
+that attempt. A block whose marker has been taken is sent whole, even when
+its attempt ends during it, unless the port stops.
 
 .. list-table:: Link defaults
    :header-rows: 1

@@ -60,6 +60,9 @@ module jpm_lane_tx
   logic flit_start_r;
 
   logic advance;
+  logic marker_held;
+  logic go_now;
+  train_ctl_t ctl_now;
   logic leave_flits;
   logic enter_flits;
   logic flit_slot;
@@ -79,6 +82,20 @@ module jpm_lane_tx
   assign o_tx_beat_ready = advance && flit_slot && !half_r;
   assign beat_take = o_tx_beat_ready && i_tx_beat_valid;
   assign beat_lanes = i_tx_beat;
+
+  // Keep the control word open while the PHY holds the marker. It is fixed only once the
+  // marker is taken, so a block held across a timeout in GO goes out as a TRAIN block.
+  assign marker_held = state_r == TX_BLOCK && word_r == block_pos_t'(1) && |valid_r && !i_tx_phy_ready;
+
+  // Form the control word of this cycle
+  assign go_now = i_mode == LM_FLITS;
+
+  always_comb begin
+    ctl_now = i_tx_ctl;
+    if (go_now) begin
+      ctl_now.state = TS_GO;
+    end
+  end
 
   // Take an x4 beat whole in its first cycle and keep the high half. The beat can change
   // while it waits for the take, so both halves must come from the same cycle.
@@ -169,11 +186,8 @@ module jpm_lane_tx
         half_nxt = 1'b0;
         beat_cnt_nxt = '0;
         if (state_r != TX_BLOCK || word_r == '0) begin
-          go_block_nxt = i_mode == LM_FLITS;
-          ctl_nxt = i_tx_ctl;
-          if (i_mode == LM_FLITS) begin
-            ctl_nxt.state = TS_GO;
-          end
+          go_block_nxt = go_now;
+          ctl_nxt = ctl_now;
           for (int l = 0; l < NUM_LANES; l++) begin
             data_nxt[l] = TRAIN_MARKER;
           end
@@ -194,6 +208,10 @@ module jpm_lane_tx
           word_nxt = word_r + 1'b1;
         end
       end
+    end else if (marker_held) begin
+      // Retake the control word of a held marker
+      go_block_nxt = go_now;
+      ctl_nxt = ctl_now;
     end
   end
 
@@ -248,6 +266,17 @@ module jpm_lane_tx
   a_block_after_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == TX_OFF && i_mode != LM_OFF |-> !flit_slot && !o_tx_beat_ready);
+  a_held_marker_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      marker_held && i_mode != LM_OFF |-> ctl_nxt == ctl_now && go_block_nxt == go_now);
+  a_ctl_word_at_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == TX_BLOCK && word_r == block_pos_t'(1) && i_tx_phy_ready && i_mode != LM_OFF
+      |-> data_nxt == ctl_words && ctl_nxt == ctl_r && go_block_nxt == go_block_r);
+  a_block_fixed_after_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == TX_BLOCK && word_r > block_pos_t'(1) && i_mode != LM_OFF
+      |-> ctl_nxt == ctl_r && go_block_nxt == go_block_r);
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> o_tx_valid == '0);
 

@@ -34,6 +34,16 @@ module tb_link_port;
   localparam int TIMEOUT_LAST = 5;
   localparam int SMALL_TIMEOUT_RUN = 300;
   localparam int CLEAR_HOLD = 100;
+  // Marker held across a change of training state: B times out this much later than A, so
+  // that it still waits in READY or GO when A's held block arrives
+  localparam int PARTNER_LATE = 1024;
+  localparam int MARKER_SETTLE = 8;
+  localparam int GO_RELEASE_DELAYS[5] = '{0, 1, 2, 7, 30};
+  localparam int CTL_STATE_LO = 4;
+  localparam int CTL_STATE_W = 3;
+  localparam int CTL_LANE_W = 4;
+  localparam int CTL_MESSAGE_W = 48;
+  localparam logic [15:0] CTL_POLY = 16'h1021;
 
   typedef struct packed {
     logic [NUM_LANES-1:0]             valid;
@@ -78,13 +88,48 @@ module tb_link_port;
     end
   end
 
+  // Hold A's PHY on the first marker that A chose in a given state. A marker shows in the
+  // cycle after it is chosen, so A's state in the previous cycle names its block.
+  logic marker_hold_armed;
+  logic [3:0] marker_hold_state;
+  logic [3:0] a_state_r;
+  logic marker_catch;
+
+  assign marker_catch = marker_hold_armed && a_state_r == marker_hold_state && tx_words[SIDE_A].valid == '1
+      && tx_words[SIDE_A].data[0] == TRAIN_MARKER;
+
   // Hold a transmit PHY while asked, and A's from its entry into GO until released
   always @(posedge clk) begin
+    a_state_r <= status[SIDE_A].state;
     if (hold_a_in_go && status[SIDE_A].state == LS_GO) tx_hold[SIDE_A] <= 1'b1;
+    if (marker_catch) begin
+      tx_hold[SIDE_A] <= 1'b1;
+      marker_hold_armed <= 1'b0;
+    end
   end
 
-  assign tx_ready[SIDE_A] = !tx_hold[SIDE_A] && !(hold_a_in_go && status[SIDE_A].state == LS_GO);
+  assign tx_ready[SIDE_A] = !tx_hold[SIDE_A] && !(hold_a_in_go && status[SIDE_A].state == LS_GO)
+      && !marker_catch;
   assign tx_ready[SIDE_B] = !tx_hold[SIDE_B];
+
+  // Record the first two words that A's PHY takes once asked, with A's state in the cycle
+  // that each is taken and in the cycle before
+  logic taken_watch;
+  int taken_count;
+  lane_words_t taken_words[2];
+  logic [3:0] taken_state[2];
+  logic [3:0] taken_state_before[2];
+
+  always @(posedge clk) begin
+    if (!taken_watch) begin
+      taken_count <= 0;
+    end else if (tx_ready[SIDE_A] && tx_words[SIDE_A].valid != '0 && taken_count < 2) begin
+      taken_words[taken_count] <= tx_words[SIDE_A];
+      taken_state[taken_count] <= status[SIDE_A].state;
+      taken_state_before[taken_count] <= a_state_r;
+      taken_count <= taken_count + 1;
+    end
+  end
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     jpm_port u_port (
@@ -209,6 +254,7 @@ module tb_link_port;
 
   int errors;
   int cut_flits;
+  int marker_rounds;
   int far;
   string test_name;
 
@@ -225,6 +271,7 @@ module tb_link_port;
     break_go <= 1'b0;
     tx_hold <= '0;
     hold_a_in_go <= 1'b0;
+    taken_watch <= 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     enable[SIDE_A] <= 1'b1;
@@ -737,6 +784,148 @@ module tb_link_port;
     expect_recovery(name);
   endtask
 
+  // CRC-16 of a control word, as CRC1 but from zero, bit 0 first
+  function automatic logic [15:0] ctl_crc(input logic [CTL_MESSAGE_W-1:0] message);
+    logic [15:0] crc = '0;
+    for (int i = 0; i < CTL_MESSAGE_W; i++) begin
+      logic feedback = message[i] ^ crc[15];
+      crc = {crc[14:0], 1'b0} ^ (feedback ? CTL_POLY : 16'h0000);
+    end
+    return crc;
+  endfunction
+
+  // Arm the hold of A's PHY on the first marker that A chooses in a state
+  task automatic hold_marker_in(input link_state_e held_in);
+    marker_hold_state <= held_in;
+    marker_hold_armed <= 1'b1;
+  endtask
+
+  task automatic wait_marker_caught(input string name, output bit caught);
+    longint start = cycle;
+    while (marker_hold_armed && cycle - start < UP_LIMIT) @(posedge clk);
+    caught = !marker_hold_armed;
+    if (!caught) begin
+      fail($sformatf("%s: A chose no marker in state %0d within %0d cycles", name, marker_hold_state, UP_LIMIT));
+      marker_hold_armed <= 1'b0;
+    end
+  endtask
+
+  // Let A's PHY take words again. Expect the held marker first, then a control word in the
+  // expected state on every lane, then the link up, with B never ACTIVE while A trains.
+  task automatic release_marker(input string name, input link_state_e state_at_take, input int ctl_state);
+    longint ready_at;
+    longint start;
+    logic [LANE_W-1:0] word;
+    int not_ctl = 0;
+    int wrong_state = 0;
+    int sent_state = -1;
+    int early_b = 0;
+
+    taken_watch <= 1'b1;
+    tx_hold[SIDE_A] <= 1'b0;
+    @(posedge clk);
+    ready_at = cycle;
+    while (taken_count < 2 && cycle < ready_at + READY_TO_FIRST_WORD) @(posedge clk);
+    if (taken_count < 2) begin
+      fail($sformatf("%s: the PHY took %0d words within %0d cycles of the release", name, taken_count,
+                     READY_TO_FIRST_WORD));
+      return;
+    end
+
+    // The held marker, then its control word
+    if (taken_words[0].valid != '1 || taken_words[0].data[0] != TRAIN_MARKER)
+      fail($sformatf("%s: the first word taken after the release is not the marker", name));
+    if (taken_state_before[0] != state_at_take || taken_state[0] != state_at_take)
+      fail($sformatf("%s: A in states %0d and %0d as its marker left, expected %0d", name, taken_state_before[0],
+                     taken_state[0], state_at_take));
+    for (int l = 0; l < NUM_LANES; l++) begin
+      word = taken_words[1].data[l];
+      if (!taken_words[1].valid[l] || ctl_crc(word[CTL_MESSAGE_W-1:0]) != word[LANE_W-1:CTL_MESSAGE_W]
+          || word[CTL_LANE_W-1:0] != CTL_LANE_W'(l)) begin
+        not_ctl++;
+      end else if (int'(word[CTL_STATE_LO+:CTL_STATE_W]) != ctl_state) begin
+        wrong_state++;
+        sent_state = int'(word[CTL_STATE_LO+:CTL_STATE_W]);
+      end
+    end
+    if (not_ctl != 0) fail($sformatf("%s: %0d lanes carry no control word after the marker", name, not_ctl));
+    if (wrong_state != 0)
+      fail($sformatf("%s: the control word carries state %0d on %0d lanes, expected %0d", name, sent_state,
+                     wrong_state, ctl_state));
+    if (not_ctl == 0 && wrong_state == 0)
+      $display("cycle %0d: %s, the held block went out in state %0d on every lane", cycle, name, ctl_state);
+    taken_watch <= 1'b0;
+
+    // Expect both sides ACTIVE, and B never ACTIVE while A trains
+    start = cycle;
+    while (!(status[SIDE_A].state == LS_ACTIVE && status[SIDE_B].state == LS_ACTIVE) && cycle - start < UP_LIMIT
+           && fail_stop == '0) begin
+      @(posedge clk);
+      if (status[SIDE_B].state == LS_ACTIVE && status[SIDE_A].state inside {LS_TRAIN, LS_MAP, LS_CONFIG, LS_READY})
+        early_b++;
+    end
+    if (early_b != 0) fail($sformatf("%s: B was ACTIVE in %0d cycles while A trained", name, early_b));
+    if (status[SIDE_A].state != LS_ACTIVE || status[SIDE_B].state != LS_ACTIVE || fail_stop != '0)
+      fail($sformatf("%s: link not up %0d cycles after the release, A in state %0d, B in %0d, fail-stop %b", name,
+                     cycle - start, status[SIDE_A].state, status[SIDE_B].state, fail_stop));
+    else $display("cycle %0d: %s, link up %0d cycles after the release", cycle, name, cycle - ready_at);
+  endtask
+
+  // Hold A's PHY on the marker of its GO block until its attempt times out in GO, then let
+  // it go a few cycles later. The block must leave as a TRAIN block of the new attempt.
+  task automatic run_go_marker_hold(input int release_delay);
+    bit caught;
+    longint start;
+    string name;
+    name = $sformatf("GO marker, release %0d cycles after the timeout", release_delay);
+
+    train_timeout_of[SIDE_B] <= TIMEOUT + PARTNER_LATE;
+    hold_marker_in(LS_GO);
+    restart(0);
+    wait_marker_caught(name, caught);
+    if (!caught) return;
+    $display("cycle %0d: %s, A's PHY held on its GO marker, B in state %0d", cycle, name, status[SIDE_B].state);
+
+    // Wait for the timeout in GO
+    start = cycle;
+    while (status[SIDE_A].state == LS_GO && cycle - start < 2 * TIMEOUT) @(posedge clk);
+    if (status[SIDE_A].state != LS_TRAIN) begin
+      fail($sformatf("%s: A in state %0d, expected a timeout into TRAIN", name, status[SIDE_A].state));
+      return;
+    end
+    $display("cycle %0d: %s, A timed out in GO, B in state %0d", cycle, name, status[SIDE_B].state);
+    if (!(status[SIDE_B].state inside {LS_READY, LS_GO}))
+      fail($sformatf("%s: B in state %0d at A's timeout, expected READY or GO", name, status[SIDE_B].state));
+    repeat (release_delay) @(posedge clk);
+    release_marker(name, LS_TRAIN, TS_TRAIN);
+    train_timeout_of[SIDE_B] <= 0;
+    marker_rounds++;
+  endtask
+
+  // Hold A's PHY on the marker of its first block in one state until A has moved on to the
+  // next, then let it go. The block must carry the later state.
+  task automatic run_marker_moves(input string name, input link_state_e held_in, input link_state_e moved_to,
+                                  input int ctl_state);
+    bit caught;
+    longint start;
+
+    hold_marker_in(held_in);
+    restart(0);
+    wait_marker_caught(name, caught);
+    if (!caught) return;
+    $display("cycle %0d: %s, A's PHY held", cycle, name);
+    start = cycle;
+    while (status[SIDE_A].state == held_in && cycle - start < TIMEOUT) @(posedge clk);
+    if (status[SIDE_A].state != moved_to) begin
+      fail($sformatf("%s: A in state %0d, expected %0d", name, status[SIDE_A].state, moved_to));
+      return;
+    end
+    $display("cycle %0d: %s, A moved on", cycle, name);
+    repeat (MARKER_SETTLE + $urandom_range(MARKER_SETTLE)) @(posedge clk);
+    release_marker(name, moved_to, ctl_state);
+    marker_rounds++;
+  endtask
+
   initial begin
     errors = 0;
     rst_n = 1'b0;
@@ -759,6 +948,10 @@ module tb_link_port;
     drain_clears = 0;
     tx_hold = '0;
     hold_a_in_go = 1'b0;
+    marker_hold_armed = 1'b0;
+    marker_hold_state = '0;
+    taken_watch = 1'b0;
+    marker_rounds = 0;
     stuck = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "go_timeout";
     max_skew = 0;
@@ -813,6 +1006,15 @@ module tb_link_port;
         for (int offset = TIMEOUT_FIRST; offset <= TIMEOUT_LAST; offset++) begin
           if (!timeout_seen.exists(offset)) fail($sformatf("no run put the last beat %0d cycles after the timeout", offset));
         end
+      end
+      "go_marker_hold": begin
+        foreach (GO_RELEASE_DELAYS[i]) run_go_marker_hold(GO_RELEASE_DELAYS[i]);
+        if (marker_rounds != $size(GO_RELEASE_DELAYS)) fail("a round ended before its release");
+      end
+      "marker_hold_state": begin
+        run_marker_moves("TRAIN marker held into MAP", LS_TRAIN, LS_MAP, TS_MAP);
+        run_marker_moves("MAP marker held into CONFIG", LS_MAP, LS_CONFIG, TS_CONFIG);
+        if (marker_rounds != 2) fail("a round ended before its release");
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -89,12 +89,16 @@ module tb_link_port;
   end
 
   // Hold A's PHY on the first marker that A chose in a given state. A marker shows in the
-  // cycle after it is chosen, so A's state in the previous cycle names its block.
+  // cycle after it is chosen, so A's state in the previous cycle names its block. A hold
+  // is armed while more are asked than caught.
+  int marker_holds_asked;
+  int marker_holds_caught = 0;
   logic marker_hold_armed;
   logic [3:0] marker_hold_state;
   logic [3:0] a_state_r;
   logic marker_catch;
 
+  assign marker_hold_armed = marker_holds_asked != marker_holds_caught;
   assign marker_catch = marker_hold_armed && a_state_r == marker_hold_state && tx_words[SIDE_A].valid == '1
       && tx_words[SIDE_A].data[0] == TRAIN_MARKER;
 
@@ -104,7 +108,7 @@ module tb_link_port;
     if (hold_a_in_go && status[SIDE_A].state == LS_GO) tx_hold[SIDE_A] <= 1'b1;
     if (marker_catch) begin
       tx_hold[SIDE_A] <= 1'b1;
-      marker_hold_armed <= 1'b0;
+      marker_holds_caught <= marker_holds_asked;
     end
   end
 
@@ -797,7 +801,7 @@ module tb_link_port;
   // Arm the hold of A's PHY on the first marker that A chooses in a state
   task automatic hold_marker_in(input link_state_e held_in);
     marker_hold_state <= held_in;
-    marker_hold_armed <= 1'b1;
+    marker_holds_asked <= marker_holds_caught + 1;
   endtask
 
   task automatic wait_marker_caught(input string name, output bit caught);
@@ -806,7 +810,7 @@ module tb_link_port;
     caught = !marker_hold_armed;
     if (!caught) begin
       fail($sformatf("%s: A chose no marker in state %0d within %0d cycles", name, marker_hold_state, UP_LIMIT));
-      marker_hold_armed <= 1'b0;
+      marker_holds_asked <= marker_holds_caught;
     end
   endtask
 
@@ -948,7 +952,7 @@ module tb_link_port;
     drain_clears = 0;
     tx_hold = '0;
     hold_a_in_go = 1'b0;
-    marker_hold_armed = 1'b0;
+    marker_holds_asked = 0;
     marker_hold_state = '0;
     taken_watch = 1'b0;
     marker_rounds = 0;

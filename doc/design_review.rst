@@ -1313,3 +1313,87 @@ rows held against the RTL, and the text now states what it does.
        reset clears. The bus rules state that a held transfer is taken as
        if its access phase began as ``i_rst_n`` rises.
      - ``reset_outputs_low``, ``reset_apb_held``
+
+Stop and drain mends
+--------------------
+
+Two faults of the same causes as those above were seen at the pins on other
+paths, and were mended in the RTL. A transmit PHY held not ready from inside
+a flit through a DISABLED period left the lane transmitter inside its flit,
+so the port sent nothing in any later attempt, and an attempt that timed out
+in GO realigned the receive lanes at once, so a malformed flit still in the
+receive pipeline was dropped without a fail-stop. The lanes now drop a word
+the PHY has not taken as soon as they are turned off, and a timeout in GO
+drains the receiver for six cycles as a retrain and a clear of ``ENABLE``
+do. The change was read by a reviewer who had only the requirements, the
+specification and the change. The top-level tests of the change found the
+held GO block of G4, whose mend was read by a second reviewer in the same
+way (G5).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - G1
+     - A clear of ``ENABLE`` whose first access cycle is the cycle after a
+       timeout in GO carried on with the rest of the timeout's drain, so a
+       malformed flit whose last beat reached the pins three or four cycles
+       after the clear, inside the clear's bound, was dropped.
+     - Moderate
+     - A clear during the drain of a timeout starts the six cycles again,
+       and the specification states that the clear's bound then holds.
+     - ``port_timeout_clear`` (unit), ``stop_timeout_clear``
+   * - G2
+     - The timeout's drain did not state the rules of a flit whose header
+       reached the pins in time and its last beat did not, nor that skew,
+       gaps and ``i_rx_phy_ready`` leave the bound alone.
+     - Low
+     - The specification gives the timeout and the retrain the same rules
+       as the clear of ``ENABLE``, in one paragraph.
+     - ``gap_timeout_header``, ``gap_timeout_malformed_skew``, ``_gaps``,
+       ``_rx_ready``
+   * - G3
+     - The bound is counted from the first cycle in which ``STATE`` reads
+       TRAIN, but the register map did not say which cycle a read returns.
+     - Low
+     - A read of ``PORT_STATUS`` returns the state of its first access
+       cycle.
+     - ``gap_timeout_malformed``, which finds that cycle by reads
+   * - G4
+     - A GO block whose marker the transmit PHY held across a timeout in GO
+       was sent whole at the start of the next attempt, so a partner could
+       take it for the GO of that attempt and switch to flits while the port
+       trained.
+     - Moderate
+     - While its marker is held, a block takes its control word again each
+       cycle, so it carries the state of the cycle before the marker leaves.
+     - ``gap_timeout_go_block``, ``port_marker_hold`` (unit)
+   * - G5
+     - The first text of G4 said the control word carries the state of the
+       cycle the marker leaves, but the lane takes it one cycle earlier, so
+       a marker taken in the first cycle of the new attempt still starts a
+       GO block.
+     - Moderate
+     - The specification gives the cycle before the marker is taken, and
+       states the first-cycle case, which is the same as a GO block whose
+       marker left just before the timeout.
+     - None (text only)
+   * - G6
+     - The receive bound of a retrain from ACTIVE, the point at which a flit
+       has started, and a block in progress when an attempt ends were not
+       stated.
+     - Low
+     - The specification states each.
+     - ``stop_retrain_malformed``, ``stop_retrain_held``, ``stop_map_held``
+   * - G7
+     - The cycle from which a fail-stopped port sends nothing was not
+       stated.
+     - Low
+     - From the cycle after the first cycle in which ``STATE`` reads
+       FAILED.
+     - ``hold_fail_restart``, ``stop_fail_ready``

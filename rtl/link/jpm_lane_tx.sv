@@ -83,8 +83,9 @@ module jpm_lane_tx
   assign beat_take = o_tx_beat_ready && i_tx_beat_valid;
   assign beat_lanes = i_tx_beat;
 
-  // Keep the control word open while the PHY holds the marker. It is fixed only once the
-  // marker is taken, so a block held across a timeout in GO goes out as a TRAIN block.
+  // Take the control word again while the PHY holds the marker, so a block carries the
+  // state of the cycle before its marker leaves and a GO block held across a timeout in GO
+  // goes out as a TRAIN block.
   assign marker_held = state_r == TX_BLOCK && word_r == block_pos_t'(1) && |valid_r && !i_tx_phy_ready;
 
   // Form the control word of this cycle

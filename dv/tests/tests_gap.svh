@@ -2514,6 +2514,427 @@ task automatic test_gap_timeout_accept();
   spec_check_undisturbed(others, counts_before, agent_before, "timeout with a good flit");
 endtask
 
+// ---------------------------------------------------------------------------
+// A training block whose marker is held while the port's state moves on
+
+localparam int GAP_STATE_MAP = 2;
+localparam int GAP_STATE_RETRAIN = 7;
+localparam int GAP_HELD_SETTLE = 300;
+localparam int GAP_HELD_LIMIT = 3000;
+localparam int GAP_HELD_AFTER_TIMEOUT = 200;
+localparam int GAP_HELD_TRAFFIC_LEAD = 1000;
+
+// Training blocks taken at the port's transmit pins: the cycle of the marker,
+// the state of lane 0's control word (-1 if it is not valid), and whether
+// every lane carried the marker, a valid control word of that state and its PRBS
+longint gap_block_at[$];
+int gap_block_state[$];
+bit gap_block_whole[$];
+
+// First cycle from gap_taken_from in which the PHY took a word, and whether
+// it took the marker on every lane
+longint gap_taken_from = -1;
+longint gap_taken_first = -1;
+bit gap_taken_marker = 0;
+
+// First cycle with a valid control word of MAP or later from the host at the port's receive pins
+longint gap_rx_map_at = -1;
+bit gap_rx_map_watching = 0;
+
+function automatic string gap_ts_name(int ts);
+  case (ts)
+    TB_TS_TRAIN: return "TRAIN";
+    TB_TS_MAP: return "MAP";
+    TB_TS_CONFIG: return "CONFIG";
+    TB_TS_READY: return "READY";
+    TB_TS_GO: return "GO";
+    default: return "none";
+  endcase
+endfunction
+
+// Control-word state of a PORT_STATUS state from TRAIN to GO, or -1
+function automatic int gap_ts_of(int state);
+  return state >= SPEC_STATE_TRAIN && state <= GAP_STATE_GO ? state - SPEC_STATE_TRAIN : -1;
+endfunction
+
+function automatic bit gap_all_lanes(int host, bit [63:0] word);
+  bit [TB_LANES-1:0] valid = tx_valid[host];
+  if (valid != '1) return 0;
+  for (int lane = 0; lane < TB_LANES; lane++) if (tx_data[host][lane] !== word) return 0;
+  return 1;
+endfunction
+
+// The port presents the marker on every lane while its PHY-ready is low
+function automatic bit gap_marker_presented(int host);
+  return tx_phy_ready[host] === 1'b0 && gap_all_lanes(host, TB_MARKER);
+endfunction
+
+task automatic gap_watch_tx_blocks(int host);
+  fork
+    begin
+      int position = -1;
+      int state = -1;
+      bit whole = 0;
+      longint at = -1;
+      forever begin
+        bit [TB_LANES-1:0] valid;
+        @(negedge clk);
+        valid = tx_valid[host];
+        if (tx_phy_ready[host] !== 1'b1 || valid == '0) continue;
+        if (gap_taken_from >= 0 && cycle >= gap_taken_from && gap_taken_first < 0) begin
+          gap_taken_first = cycle;
+          gap_taken_marker = gap_all_lanes(host, TB_MARKER);
+        end
+
+        // Start a block at a marker on lane 0
+        if (valid[0] && tx_data[host][0] === TB_MARKER) begin
+          position = 0;
+          at = cycle;
+          state = -1;
+          whole = gap_all_lanes(host, TB_MARKER);
+          continue;
+        end
+        if (position < 0) continue;
+
+        // Check the control word and the PRBS words of every lane
+        position++;
+        if (position == 1) state = tb_ctrl_valid(tx_data[host][0], 0) ? int'(tx_data[host][0][6:4]) : -1;
+        if (state < 0 || valid != '1) whole = 0;
+        for (int lane = 0; lane < TB_LANES; lane++) begin
+          bit [63:0] word;
+          word = tx_data[host][lane];
+          if (position == 1 ? !tb_ctrl_valid(word, lane) || int'(word[6:4]) != state :
+                              word != tb_prbs_word(lane, position - 2))
+            whole = 0;
+        end
+        if (position == TB_BLOCK_WORDS - 1) begin
+          gap_block_at.push_back(at);
+          gap_block_state.push_back(state);
+          gap_block_whole.push_back(whole);
+          position = -1;
+        end
+      end
+    end
+  join_none
+endtask
+
+task automatic gap_watch_rx_map(int host);
+  gap_rx_map_at = -1;
+  gap_rx_map_watching = 1;
+  fork
+    begin
+      bit [TB_LANES-1:0] after_marker = '0;
+      while (gap_rx_map_watching && gap_rx_map_at < 0) begin
+        @(negedge clk);
+        for (int lane = 0; lane < TB_LANES; lane++) begin
+          bit [63:0] word;
+          if (rx_valid[host][lane] !== 1'b1) continue;
+          word = rx_data[host][lane];
+          if (after_marker[lane] && tb_ctrl_valid(word, lane) && word[6:4] >= TB_TS_MAP && gap_rx_map_at < 0)
+            gap_rx_map_at = cycle;
+          after_marker[lane] = word == TB_MARKER;
+        end
+      end
+    end
+  join_none
+endtask
+
+// Start a new watch of the first word taken from the next cycle on
+function automatic int gap_taken_start();
+  gap_taken_first = -1;
+  gap_taken_marker = 0;
+  gap_taken_from = cycle + 1;
+  return gap_block_at.size();
+endfunction
+
+// The first word the PHY takes after the release must be the marker of a
+// whole block of the wanted state, and the blocks after it rise to GO
+function automatic void gap_expect_held_block(int host, int mark, int wanted, string label);
+  int first = -1;
+  int run = 0;
+  string text = "";
+  for (int n = mark; n < gap_block_at.size(); n++) begin
+    if (gap_block_at[n] < gap_taken_from) continue;
+    if (first < 0) first = n;
+
+    // List the first block of each run of one state, with the run's length
+    if (n > first && gap_block_state[n] == gap_block_state[n-1] && gap_block_whole[n] && gap_block_whole[n-1]) begin
+      run++;
+    end else begin
+      if (run > 1) text = {text, $sformatf(" x%0d", run)};
+      run = 1;
+      text = {text, $sformatf(" %0d:%s%s", gap_block_at[n], gap_ts_name(gap_block_state[n]),
+                              gap_block_whole[n] ? "" : "(broken)")};
+    end
+    if (n != first && gap_block_state[n] == TB_TS_GO) break;
+  end
+  if (run > 1) text = {text, $sformatf(" x%0d", run)};
+  progress($sformatf("%s: port %0d blocks from cycle %0d (marker cycle:state, blocks in a row)%s", label, host,
+                     gap_taken_from, text == "" ? " none" : text));
+  if (first < 0 || gap_taken_first < 0) begin
+    fail($sformatf("%s: port %0d sent no training block after its PHY-ready rose in cycle %0d", label, host,
+                   gap_taken_from));
+    return;
+  end
+  if (!gap_taken_marker || gap_block_at[first] != gap_taken_first)
+    fail($sformatf("%s: the first word that port %0d's PHY took after the release, in cycle %0d, is not the marker on every lane",
+                   label, host, gap_taken_first));
+  if (!gap_block_whole[first] || gap_block_state[first] != wanted)
+    fail($sformatf("%s: port %0d's held block, marker taken in cycle %0d, carries control-word state %s%s, expected %s",
+                   label, host, gap_block_at[first], gap_ts_name(gap_block_state[first]),
+                   gap_block_whole[first] ? "" : " and is not a whole block on every lane", gap_ts_name(wanted)));
+  for (int n = first + 1; n < gap_block_at.size(); n++) begin
+    if (gap_block_state[n] < gap_block_state[n-1] || !gap_block_whole[n]) begin
+      fail($sformatf("%s: port %0d block in cycle %0d carries state %s%s after %s", label, host, gap_block_at[n],
+                     gap_ts_name(gap_block_state[n]), gap_block_whole[n] ? "" : " and is broken",
+                     gap_ts_name(gap_block_state[n-1])));
+      break;
+    end
+    if (gap_block_state[n] == TB_TS_GO) break;
+  end
+endfunction
+
+// Hold the port's transmit PHY-ready from the end of a block of the held
+// state. A MAP block is held only once the host has left TRAIN and before its
+// MAP reaches the port's receive pins, so that the port moves on while held.
+task automatic gap_hold_at_block(int host, int held, string label, output longint hold_at, output bit ok);
+  longint start = cycle;
+  int position = -1;
+  int state = -1;
+  ok = 0;
+  hold_at = -1;
+  while (cycle - start <= LINK_UP_CYCLES) begin
+    bit [63:0] word;
+    @(negedge clk);
+    if (tx_valid[host][0] !== 1'b1 || tx_phy_ready[host] !== 1'b1) continue;
+    word = tx_data[host][0];
+    if (word === TB_MARKER) begin
+      position = 0;
+      continue;
+    end
+    if (position < 0) continue;
+    position++;
+    if (position == 1) state = tb_ctrl_valid(word, 0) ? int'(word[6:4]) : -1;
+    if (position < TB_BLOCK_WORDS - 1) continue;
+    position = -1;
+    if (state > held) begin
+      fail($sformatf("%s: port %0d sent a %s block before a %s block could be held (host in %s, its MAP at the pins in cycle %0d)",
+                     label, host, gap_ts_name(state), gap_ts_name(held),
+                     gap_ts_name(`JPM_GAP_GET(host, train_state)), gap_rx_map_at));
+      return;
+    end
+    if (state != held) continue;
+    if (held == TB_TS_MAP && (`JPM_GAP_GET(host, train_state) < TB_TS_MAP || gap_rx_map_at >= 0)) continue;
+    `JPM_GAP_DO(host, stall_block(GAP_TIMEOUT_STALL))
+    hold_at = cycle + 1;
+    ok = 1;
+    return;
+  end
+  fail($sformatf("%s: port %0d sent no %s block to hold in %0d cycles", label, host, gap_ts_name(held),
+                 LINK_UP_CYCLES));
+endtask
+
+// Read the port's state until it has moved past the held state and kept the new one for a while
+task automatic gap_held_settle(int host, int held, string label, output int settled, output bit ok);
+  link_port_t port;
+  longint start = cycle;
+  longint since = cycle;
+  int last = -1;
+  ok = 0;
+  settled = -1;
+  while (cycle - start <= GAP_HELD_LIMIT) begin
+    link_read_port(host, port);
+    if (gap_ts_of(port.state) < 0 || (last >= 0 && gap_ts_of(port.state) < gap_ts_of(last))) begin
+      fail($sformatf("%s: port %0d reads state %0d after %0d while its PHY-ready is held", label, host, port.state,
+                     last));
+      return;
+    end
+    if (port.state != last) begin
+      progress($sformatf("%s: port %0d reads %s", label, host, gap_ts_name(gap_ts_of(port.state))));
+      last = port.state;
+      since = cycle;
+    end
+    if (gap_ts_of(port.state) > held && cycle - since >= GAP_HELD_SETTLE) begin
+      settled = gap_ts_of(port.state);
+      ok = 1;
+      return;
+    end
+    repeat (16) @(posedge clk);
+  end
+  fail($sformatf("%s: port %0d still reads state %0d %0d cycles into the hold", label, host, last, GAP_HELD_LIMIT));
+endtask
+
+// Read PORT_STATUS back to back until it returns a state, with GO before it
+task automatic gap_wait_port_state(int host, int state, longint max_cycles, string label, output longint seen);
+  link_port_t port;
+  longint start = cycle;
+  seen = -1;
+  do begin
+    longint setup;
+    setup = cycle;
+    link_read_port(host, port);
+    if (port.state == state) begin
+      seen = setup + 1;
+      return;
+    end
+    if (port.state != GAP_STATE_GO) begin
+      fail($sformatf("%s: port %0d reads state %0d while it waits in GO", label, host, port.state));
+      return;
+    end
+  end while (cycle - start <= max_cycles);
+  fail($sformatf("%s: port %0d still in GO %0d cycles after its PHY-ready was held", label, host, max_cycles));
+endtask
+
+// The host retrains, the port's transmit PHY-ready is held on the marker of
+// a TRAIN or MAP block while its state moves on, and the held block must
+// carry the state of the cycle its marker leaves
+task automatic gap_held_block_case(int host, int held, output bit ok);
+  string label = $sformatf("held %s block", gap_ts_name(held));
+  bit [31:0] counts_start[3];
+  link_port_t port;
+  longint hold_at;
+  longint waited;
+  int settled;
+  int mark;
+  int codes[$];
+  bit [39:0] addrs[$];
+  int none_codes[$];
+  bit [39:0] none_addrs[$];
+  bit [8:0] dead;
+  bit placed;
+  ok = 0;
+  spec_port_counts(host, counts_start);
+  gap_watch_rx_map(host);
+  `JPM_GAP_DO(host, retrain(label))
+  gap_hold_at_block(host, held, label, hold_at, placed);
+  if (!placed) return;
+
+  // The held word is the marker, and the port had not moved on by then
+  @(negedge clk);
+  if (!gap_marker_presented(host))
+    fail($sformatf("%s: port %0d does not present the marker on every lane in cycle %0d, the first of the hold",
+                   label, host, cycle));
+  link_read_port(host, port);
+  progress($sformatf("%s: port %0d held from cycle %0d, reads %s, host in %s, host MAP at the receive pins in cycle %0d",
+                     label, host, hold_at, gap_ts_name(gap_ts_of(port.state)),
+                     gap_ts_name(`JPM_GAP_GET(host, train_state)), gap_rx_map_at));
+  if (held == TB_TS_TRAIN && port.state != SPEC_STATE_TRAIN && port.state != GAP_STATE_RETRAIN)
+    fail($sformatf("%s: port %0d reads state %0d at the start of the hold, expected TRAIN", label, host, port.state));
+
+  // Release once the port has moved on and settled
+  gap_held_settle(host, held, label, settled, placed);
+  if (held == TB_TS_MAP && (gap_rx_map_at < 0 || gap_rx_map_at <= hold_at))
+    fail($sformatf("%s: the host's MAP reached port %0d's receive pins in cycle %0d, not after the hold from cycle %0d",
+                   label, host, gap_rx_map_at, hold_at));
+  gap_rx_map_watching = 0;
+  @(negedge clk);
+  if (!gap_marker_presented(host))
+    fail($sformatf("%s: port %0d no longer presents the held marker on every lane in cycle %0d", label, host, cycle));
+  mark = gap_taken_start();
+  `JPM_GAP_DO(host, stall_block(0))
+  if (!placed) return;
+  progress($sformatf("%s: port %0d released in cycle %0d in state %s", label, host, cycle, gap_ts_name(settled)));
+
+  // Up again with the session, and the held block in the settled state
+  link_wait_up(host, LINK_UP_CYCLES, waited);
+  if (!`JPM_GAP_GET(host, link_up)) return;
+  link_wait_port_active(host, port);
+  if (port.state != LINK_STATE_ACTIVE || !port.session) begin
+    fail($sformatf("%s: port %0d in state %0d session %0d once host %0d is up", label, host, port.state,
+                   port.session, host));
+    return;
+  end
+  gap_expect_held_block(host, mark, settled, label);
+
+  // One retrain on the CRC1 run, and the MAP at x4
+  repeat (GAP_TIMEOUT_REPLAY_WAIT) @(posedge clk);
+  gap_expect_counts(host, counts_start, 1, 1, 0, label);
+  dead = `JPM_GAP_GET(host, bad_lanes);
+  codes.push_back(SPEC_CODE_RETRAIN);
+  addrs.push_back(40'(GAP_CAUSE_CRC1_RUN));
+  if (dead != 0) begin
+    codes.push_back(GAP_CODE_LANES);
+    addrs.push_back(40'(dead));
+  end
+  gap_expect_codes(host, codes, addrs, none_codes, none_addrs, 0, label);
+  ok = 1;
+endtask
+
+// The port's transmit PHY-ready is held on the marker of its GO block until
+// the attempt times out. That block then starts the next attempt and must
+// be a TRAIN block.
+task automatic gap_go_block_case(int host, output bit ok);
+  string label = "held GO block";
+  bit [31:0] counts_start[3];
+  longint timed_out;
+  int mark;
+  bit begun;
+  ok = 0;
+  spec_port_counts(host, counts_start);
+  gap_timeout_begin(host, 1, label, begun);
+  if (!begun) return;
+  @(negedge clk);
+  if (!gap_marker_presented(host))
+    fail($sformatf("%s: port %0d does not present the marker on every lane in GO with its PHY-ready held", label,
+                   host));
+
+  // Time out in GO, and hold on a little longer
+  gap_wait_port_state(host, SPEC_STATE_TRAIN, GAP_GO_TRAIN_TIMEOUT + 1000, label, timed_out);
+  if (timed_out < 0) return;
+  progress($sformatf("%s: port %0d reads TRAIN from about cycle %0d, %0d requests of host %0d outstanding", label,
+                     host, timed_out, model.outstanding[host], host));
+  repeat (GAP_HELD_AFTER_TIMEOUT) @(posedge clk);
+  @(negedge clk);
+  if (!gap_marker_presented(host))
+    fail($sformatf("%s: port %0d no longer presents the held marker on every lane in cycle %0d", label, host, cycle));
+
+  // Release, the host retrains, and the link comes back with both sides resuming
+  mark = gap_taken_start();
+  gap_timeout_link_back(host, counts_start, label, ok);
+  if (!ok) return;
+  gap_expect_held_block(host, mark, TB_TS_TRAIN, label);
+endtask
+
+task automatic test_gap_timeout_go_block();
+  /*verilator no_inline_task*/
+  int host = $urandom_range(HOSTS - 1);
+  bit [HOSTS-1:0] others = 4'b1111 & ~(4'b0001 << host);
+  bit [31:0] counts_before[HOSTS][3];
+  int agent_before[HOSTS];
+  bit ok;
+  gap_timeout_setup(host);
+  gap_watch_rx_flits(host);
+  gap_watch_tx_blocks(host);
+
+  gap_start(4'b1111);
+  for (int h = 0; h < HOSTS; h++) begin
+    spec_port_counts(h, counts_before[h]);
+    agent_before[h] = `JPM_GAP_GET(h, retrains);
+  end
+  spec_expect_session(host);
+
+  // Markers of a TRAIN and a MAP block held while the port moves on
+  gap_held_block_case(host, TB_TS_TRAIN, ok);
+  if (ok) gap_held_block_case(host, TB_TS_MAP, ok);
+  if (!ok) return;
+
+  // The GO block held across a timeout, with requests in flight
+  link_start_traffic(4'b1111, 1000000, 50, 30);
+  repeat (GAP_HELD_TRAFFIC_LEAD) @(posedge clk);
+  gap_go_block_case(host, ok);
+  link_stop_traffic();
+  if (!ok) return;
+
+  // Every request answered once on the kept session, the other ports untouched
+  drain_and_check();
+  spec_host_traffic(host, 100);
+  drain_and_check();
+  spec_expect_session(host);
+  spec_expect_no_records(host, "held blocks, at the end");
+  spec_expect_no_records(ERRQ_GLOBAL, "held blocks, global");
+  spec_check_undisturbed(others, counts_before, agent_before, "held blocks");
+endtask
+
 task automatic run_gap_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -2537,6 +2958,7 @@ task automatic run_gap_test(string name, output bit handled);
     "gap_disable_malformed": test_gap_disable_malformed();
     "gap_timeout_malformed": test_gap_timeout_malformed();
     "gap_timeout_accept": test_gap_timeout_accept();
+    "gap_timeout_go_block": test_gap_timeout_go_block();
     default: handled = 0;
   endcase
 endtask

@@ -1372,7 +1372,8 @@ way (G5).
      - Moderate
      - While its marker is held, a block takes its control word again each
        cycle, so it carries the state of the cycle before the marker leaves.
-     - ``gap_timeout_go_block``, ``port_marker_hold`` (unit)
+     - ``gap_timeout_go_block``, ``port_go_marker_hold``,
+       ``port_marker_hold_state`` (unit)
    * - G5
      - The first text of G4 said the control word carries the state of the
        cycle the marker leaves, but the lane takes it one cycle earlier, so

@@ -845,30 +845,33 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Every block was laid out in one tree, from an empty build folder, and read
-back by one ``make pnr-check`` on the final RTL (RTL commit ``d1bf06c``). A
+back by one ``make pnr-check`` on the final RTL (RTL commit ``7dd576a``). A
 first ``make pnr`` laid out on the RTL of ``01c0004`` the 41 blocks other
 than ``jpm_lane_tx`` and ``jpm_ltsm``, whose RTL the mends of the held lane
-word and of the receive drain after a timeout were to change. On the final
-RTL each of the 41 blocks was synthesized again with ``make recheck-BLOCK``.
-Every one gave the same netlist byte for byte, so its layout was kept and
-proved again against the final RTL. Among them are ``jpm_lane`` and
-``jpm_port``, which box the mended modules, and the RTL of ``jpm_port``
-itself gained assertions only. A second ``make pnr`` over all 43 blocks laid
-out ``jpm_lane_tx`` and ``jpm_ltsm`` on the final RTL and proved every
-block. No ECO was made.
+word and of the receive drain after a timeout were to change. Each of the 41
+was synthesized again with ``make recheck-BLOCK`` on the RTL of ``d1bf06c``,
+after the first two mends, and gave the same netlist byte for byte, so its
+layout was kept, and a second ``make pnr`` laid out ``jpm_ltsm`` and a first
+``jpm_lane_tx`` there. The held-marker mend then changed ``jpm_lane_tx``
+alone. On the final RTL every block was synthesized again in the same way.
+Every block but ``jpm_lane_tx`` gave the same netlist, among them
+``jpm_lane`` and ``jpm_port``, which box the mended modules (the RTL of
+``jpm_port`` itself gained assertions only), so a third ``make pnr`` laid out
+``jpm_lane_tx`` again and proved every block against the final RTL. No ECO
+was made.
 
 The RTL column gives the commit at which a row was proved and, where the
 layout was kept, the commit at which it was laid out. Every row was proved
 on the final RTL. The first ``make pnr`` took two blocks at a time and the
-second three, each block with two threads, on a machine shared with test
-runs. They took 47 and 8 minutes, and the 41 synthesis runs of the recheck
-took 3.5 minutes. The synthesis column is the estimate of synthesis for the
-block with its children boxed. The layout columns are the worst slack of
-each check at each corner after detailed routing and fill, with parasitics
-extracted from the routed wires. The area is the placed area of cells and
-macros. The DRC column is the router's count of violations, and a net counts
-as routed when it has wires. The cells are those of the part that is laid
-out, without the cut children.
+later ones three, each block with two threads, on a machine shared with test
+runs. The first took 47 minutes, the second 8 and the third 28, most of it
+the proof of ``jpm_trk`` while a CI run shared the machine. The synthesis
+column is the estimate of synthesis for the block with its children boxed.
+The layout columns are the worst slack of each check at each corner after
+detailed routing and fill, with parasitics extracted from the routed wires.
+The area is the placed area of cells and macros. The DRC column is the
+router's count of violations, and a net counts as routed when it has wires.
+The cells are those of the part that is laid out, without the cut children.
 
 .. list-table::
    :header-rows: 1
@@ -895,7 +898,7 @@ out, without the cut children.
      - 23.1
      - 0
      - 39,829 of 39,829
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_msg``
      - 26,481
@@ -907,7 +910,7 @@ out, without the cut children.
      - 10.3
      - 0
      - 35,540 of 35,540
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_msg_tx``
      - 28,743
@@ -919,7 +922,7 @@ out, without the cut children.
      - 20.8
      - 0
      - 33,698 of 33,698
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_csr``
      - 14,278
@@ -931,7 +934,7 @@ out, without the cut children.
      - 11.4
      - 0
      - 27,734 of 27,734
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_ftx``
      - 26,886
@@ -943,7 +946,7 @@ out, without the cut children.
      - 10.4
      - 0
      - 36,672 of 36,672
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_dec``
      - 30,624
@@ -955,7 +958,7 @@ out, without the cut children.
      - 17.6
      - 0
      - 41,055 of 41,055
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_mem_port``
      - 36,013
@@ -967,7 +970,7 @@ out, without the cut children.
      - 11.5
      - 0
      - 54,291 of 54,291
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_frx``
      - 19,487
@@ -979,7 +982,7 @@ out, without the cut children.
      - 27.4
      - 0
      - 24,191 of 24,191
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_slice0``
      - 9,747
@@ -991,7 +994,7 @@ out, without the cut children.
      - 24.2
      - 0
      - 13,487 of 13,487
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_slice1``
      - 9,747
@@ -1003,7 +1006,7 @@ out, without the cut children.
      - 22.4
      - 0
      - 13,674 of 13,674
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_slice2``
      - 9,747
@@ -1015,7 +1018,7 @@ out, without the cut children.
      - 17.6
      - 0
      - 13,823 of 13,823
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_slice3``
      - 9,747
@@ -1027,7 +1030,7 @@ out, without the cut children.
      - 24.3
      - 0
      - 13,609 of 13,609
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_table``
      - 19,487
@@ -1039,7 +1042,7 @@ out, without the cut children.
      - 12.5
      - 0
      - 27,226 of 27,226
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk``
      - 33,239
@@ -1051,7 +1054,7 @@ out, without the cut children.
      - 14.7
      - 0
      - 55,854 of 55,854
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_ecc``
      - 13,368
@@ -1063,7 +1066,7 @@ out, without the cut children.
      - 12.9
      - 0
      - 18,667 of 18,667
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_mem_wrsp``
      - 16,685
@@ -1075,7 +1078,7 @@ out, without the cut children.
      - 17.2
      - 0
      - 17,690 of 17,690
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_ready``
      - 11,091
@@ -1087,7 +1090,7 @@ out, without the cut children.
      - 15.2
      - 0
      - 13,771 of 13,771
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_scrub``
      - 11,033
@@ -1099,7 +1102,7 @@ out, without the cut children.
      - 16.3
      - 0
      - 13,564 of 13,564
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_check``
      - 8,525
@@ -1111,7 +1114,7 @@ out, without the cut children.
      - 24.4
      - 0
      - 11,644 of 11,644
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh``
      - 1,856
@@ -1123,7 +1126,7 @@ out, without the cut children.
      - 27.8
      - 0
      - 3,861 of 3,861
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_snoop0``
      - 8,549
@@ -1135,7 +1138,7 @@ out, without the cut children.
      - 21.0
      - 0
      - 13,389 of 13,389
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_snoop1``
      - 8,549
@@ -1147,7 +1150,7 @@ out, without the cut children.
      - 12.9
      - 0
      - 13,328 of 13,328
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_snoop2``
      - 8,549
@@ -1159,7 +1162,7 @@ out, without the cut children.
      - 13.7
      - 0
      - 13,338 of 13,338
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_coh_snoop3``
      - 8,549
@@ -1171,7 +1174,7 @@ out, without the cut children.
      - 19.6
      - 0
      - 13,318 of 13,318
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_mem``
      - 8,957
@@ -1183,7 +1186,7 @@ out, without the cut children.
      - 19.9
      - 0
      - 16,099 of 16,099
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_mem_idlist``
      - 7,710
@@ -1195,7 +1198,7 @@ out, without the cut children.
      - 23.7
      - 0
      - 7,965 of 7,965
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_rsp``
      - 7,258
@@ -1207,7 +1210,7 @@ out, without the cut children.
      - 17.3
      - 0
      - 8,664 of 8,664
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_pick_ret``
      - 6,583
@@ -1219,19 +1222,19 @@ out, without the cut children.
      - 15.7
      - 0
      - 7,963 of 7,963
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_lane_tx``
-     - 5,834
-     - 959
-     - 21
-     - 571.4
-     - 47.4
-     - 677.0
-     - 28.5
+     - 5,802
+     - 958
+     - 71
+     - 568.6
+     - 45.4
+     - 675.7
+     - 30.2
      - 0
-     - 7,802 of 7,802
-     - ``d1bf06c``
+     - 7,762 of 7,762
+     - ``7dd576a``
      - equal
    * - ``jpm_dec_host0``
      - 14,667
@@ -1243,7 +1246,7 @@ out, without the cut children.
      - 17.6
      - 0
      - 23,773 of 23,773
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_dec_host1``
      - 14,788
@@ -1255,7 +1258,7 @@ out, without the cut children.
      - 20.4
      - 0
      - 24,060 of 24,060
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_dec_host2``
      - 15,011
@@ -1267,7 +1270,7 @@ out, without the cut children.
      - 15.9
      - 0
      - 23,736 of 23,736
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_dec_host3``
      - 15,890
@@ -1279,7 +1282,7 @@ out, without the cut children.
      - 18.0
      - 0
      - 25,075 of 25,075
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_csr_errq_host``
      - 4,204
@@ -1291,7 +1294,7 @@ out, without the cut children.
      - 32.5
      - 0
      - 5,026 of 5,026
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_csr_errq_glob``
      - 7,817
@@ -1303,7 +1306,7 @@ out, without the cut children.
      - 34.0
      - 0
      - 9,768 of 9,768
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_look``
      - 1,815
@@ -1315,7 +1318,7 @@ out, without the cut children.
      - 18.4
      - 0
      - 2,258 of 2,258
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_evq``
      - 3,152
@@ -1327,7 +1330,7 @@ out, without the cut children.
      - 25.4
      - 0
      - 3,704 of 3,704
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_errq``
      - 2,192
@@ -1339,7 +1342,7 @@ out, without the cut children.
      - 21.4
      - 0
      - 2,815 of 2,815
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_alloc``
      - 2,079
@@ -1351,7 +1354,7 @@ out, without the cut children.
      - 24.3
      - 0
      - 2,455 of 2,455
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_trk_sweep``
      - 1,267
@@ -1363,7 +1366,7 @@ out, without the cut children.
      - 15.5
      - 0
      - 3,712 of 3,712
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_ltsm``
      - 1,398
@@ -1375,7 +1378,7 @@ out, without the cut children.
      - 26.5
      - 0
      - 1,876 of 1,876
-     - ``d1bf06c``
+     - ``7dd576a`` (laid out at ``d1bf06c``)
      - equal
    * - ``jpm_port``
      - 19
@@ -1387,7 +1390,7 @@ out, without the cut children.
      - 45.1
      - 0
      - 84 of 84
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
    * - ``jpm_top``
      - 16
@@ -1399,7 +1402,7 @@ out, without the cut children.
      - 42.6
      - 0
      - 44 of 44
-     - ``d1bf06c`` (laid out at ``01c0004``)
+     - ``7dd576a`` (laid out at ``01c0004``)
      - equal
 
 The flow settings below were changed to clear the new blocks, and none of

@@ -16,9 +16,10 @@ module tb_link_port;
   localparam int MAX_SKEW = 96;  // UI between lanes
   // A cleared port sends its last word two cycles after the clear takes effect
   localparam int QUIET_AFTER = 2;
-  // The clear takes effect in cycle clear_at + 1, so an offset of -2 puts the last beat at
-  // the pins in the cycle after the clear
-  localparam int HANDLED_OFFSET = -2;
+  // The clear takes effect in cycle clear_at + 1, as the register takes a write at the end of
+  // its first access cycle, so clear_at stands for that cycle. A flit whose last beat is at
+  // the pins by its fourth cycle after is handled, and a later one is dropped.
+  localparam int HANDLED_OFFSET = -4;
   localparam int GO_BLOCK_ROUNDS = 6;
   // Held PHY: the clear follows the hold, ENABLE returns and then the PHY, as reported
   localparam int HOLD_TO_CLEAR = 20;
@@ -69,6 +70,9 @@ module tb_link_port;
   logic [SIDES-1:0] enable;
   logic [SIDES-1:0] tx_ready;
   logic [SIDES-1:0] tx_hold;
+  // B's PHY presents gap_after gap cycles from cycle gap_from when asked
+  int gap_after;
+  longint gap_from;
   logic hold_a_in_go;
   logic [NUM_LANES-1:0] stuck;
   lane_words_t tx_words[SIDES];
@@ -114,7 +118,7 @@ module tb_link_port;
 
   assign tx_ready[SIDE_A] = !tx_hold[SIDE_A] && !(hold_a_in_go && status[SIDE_A].state == LS_GO)
       && !marker_catch;
-  assign tx_ready[SIDE_B] = !tx_hold[SIDE_B];
+  assign tx_ready[SIDE_B] = !tx_hold[SIDE_B] && !(gap_from >= 0 && cycle >= gap_from && cycle < gap_from + gap_after);
 
   // Record the first two words that A's PHY takes once asked, with A's state in the cycle
   // that each is taken and in the cycle before
@@ -207,6 +211,11 @@ module tb_link_port;
   logic b_marker_r;
   int skew[NUM_LANES];
   int max_skew;
+  // Lanes in use under the lane map that the stuck lanes give, and the largest skew among
+  // them, which places the last beat of a flit at A's pins
+  logic [NUM_LANES-1:0] in_use;
+  int pin_skew;
+  int out_lag;
 
   always_comb begin
     logic [3*LANE_W-1:0] history;
@@ -274,6 +283,7 @@ module tb_link_port;
     rsp_valid <= '0;
     break_go <= 1'b0;
     tx_hold <= '0;
+    gap_from = -1;
     hold_a_in_go <= 1'b0;
     taken_watch <= 1'b0;
     repeat (4) @(posedge clk);
@@ -417,11 +427,71 @@ module tb_link_port;
                   cycle - timed_out);
   endtask
 
+  // Give the physical lanes that carry flit words under a lane map
+  function automatic logic [NUM_LANES-1:0] lanes_of(input lane_cfg_t lanes);
+    logic [NUM_LANES-1:0] used = '0;
+    for (int i = 0; i < NUM_LOGICAL_LANES; i++) begin
+      if (!lanes.x4 || (i >= NUM_LOGICAL_LANES / 2) == lanes.x4_upper) used[physical_of(i, lanes)] = 1'b1;
+    end
+    return used;
+  endfunction
+
+  // Apply the width rule to a set of bad lanes
+  function automatic lane_cfg_t width_of(input logic [NUM_LANES-1:0] bad);
+    lane_cfg_t lanes = '0;
+    int low = -1;
+    int high = -1;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (bad[l]) begin
+        if (low < 0) low = l;
+        high = l;
+      end
+    end
+    lanes.skip_valid = 1'b1;
+    lanes.skip_lane = LANE_ID_W'(high < 0 ? NUM_LANES - 1 : high);
+    if ($countones(bad) == 2) begin
+      lanes.x4 = 1'b1;
+      lanes.x4_upper = low < NUM_LOGICAL_LANES / 2;
+    end
+    return lanes;
+  endfunction
+
+  // Check that A runs on the lanes that the skews were drawn for
+  function automatic void check_lane_map(input string name);
+    if (lanes_of(status[SIDE_A].lanes) != in_use)
+      fail($sformatf("%s: A uses lanes %b, expected %b", name, lanes_of(status[SIDE_A].lanes), in_use));
+  endfunction
+
+  // Let B send a completion, which no host may send to the chip, and give the cycle in which
+  // the last beat of its flit is whole at A's pins on every lane in use. B's PHY presents a
+  // gap after the flit's last lane word when asked.
+  task automatic send_malformed(output longint last_pin);
+    int beats = 0;
+    longint last_word;
+    last_pin = -1;
+    rsp_valid[SIDE_B] <= 1'b1;
+    while (last_pin < 0) begin
+      @(posedge clk);
+      if (rsp_ready[SIDE_B]) rsp_valid[SIDE_B] <= 1'b0;
+      if (g_side[SIDE_B].u_port.tx_beat_valid && g_side[SIDE_B].u_port.tx_beat_ready) begin
+        if (g_side[SIDE_B].u_port.tx_beat_sof) begin
+          beats = g_side[SIDE_B].u_port.tx_beat[1:0] == FT_DATA ? 1 : 0;
+        end else if (beats != 0) begin
+          beats++;
+        end
+        if (beats == BEATS_PER_FLIT) begin
+          last_word = cycle + (status[SIDE_B].lanes.x4 ? 2 : 1);
+          last_pin = last_word + LATENCY + (pin_skew + LANE_W - 1) / LANE_W;
+          gap_from = last_word + 1;
+        end
+      end
+    end
+  endtask
+
   // Clear A's ENABLE around the arrival of a malformed flit from B
   task automatic run_disable_malformed(input int offset);
     bit up;
-    int beats = 0;
-    longint last_pin = -1;
+    longint last_pin;
     longint clear_at;
     longint failed = -1;
 
@@ -433,21 +503,8 @@ module tb_link_port;
       return;
     end
     repeat (100 + $urandom_range(3)) @(posedge clk);
-
-    // B sends a completion, which no host may send to the chip
-    rsp_valid[SIDE_B] <= 1'b1;
-    while (last_pin < 0) begin
-      @(posedge clk);
-      if (rsp_ready[SIDE_B]) rsp_valid[SIDE_B] <= 1'b0;
-      if (g_side[SIDE_B].u_port.tx_beat_valid && g_side[SIDE_B].u_port.tx_beat_ready) begin
-        if (g_side[SIDE_B].u_port.tx_beat_sof) begin
-          beats = g_side[SIDE_B].u_port.tx_beat[1:0] == FT_DATA ? 1 : 0;
-        end else if (beats != 0) begin
-          beats++;
-        end
-        if (beats == BEATS_PER_FLIT) last_pin = cycle + 1 + LATENCY + (max_skew + LANE_W - 1) / LANE_W;
-      end
-    end
+    check_lane_map($sformatf("offset %0d", offset));
+    send_malformed(last_pin);
 
     // Clear so that it takes effect at the end of cycle last_pin + offset
     clear_at = last_pin + offset;
@@ -465,10 +522,13 @@ module tb_link_port;
                failed - last_pin, status[SIDE_A].reason);
       if (status[SIDE_A].reason != FS_MALFORMED)
         fail($sformatf("offset %0d: fail-stop reason %0d, expected malformed", offset, status[SIDE_A].reason));
+      if (offset < HANDLED_OFFSET)
+        fail($sformatf("offset %0d: the last beat reached the pins after the bound of the clear, and A fail-stopped",
+                       offset));
     end else begin
       $display("cycle %0d: offset %0d, A reads state %0d", cycle, offset, status[SIDE_A].state);
       if (offset >= HANDLED_OFFSET)
-        fail($sformatf("offset %0d: the last beat reached the pins by the cycle after the clear, and A is not FAILED",
+        fail($sformatf("offset %0d: the last beat reached the pins within the bound of the clear, and A is not FAILED",
                        offset));
       else if (status[SIDE_A].state != LS_DISABLED)
         fail($sformatf("offset %0d: A is in state %0d, expected DISABLED", offset, status[SIDE_A].state));
@@ -622,10 +682,9 @@ module tb_link_port;
   int timeout_seen[int];
 
   task automatic run_go_timeout_malformed(input int target);
-    int beats = 0;
     int offset;
     longint start;
-    longint last_pin = -1;
+    longint last_pin;
     longint planned;
     longint first_train = -1;
     longint failed = -1;
@@ -647,22 +706,9 @@ module tb_link_port;
                      status[SIDE_B].state, flits_in));
       return;
     end
+    check_lane_map($sformatf("target %0d", target));
     repeat ($urandom_range(3)) @(posedge clk);
-
-    // B sends a completion, which no host may send to the chip
-    rsp_valid[SIDE_B] <= 1'b1;
-    while (last_pin < 0) begin
-      @(posedge clk);
-      if (rsp_ready[SIDE_B]) rsp_valid[SIDE_B] <= 1'b0;
-      if (g_side[SIDE_B].u_port.tx_beat_valid && g_side[SIDE_B].u_port.tx_beat_ready) begin
-        if (g_side[SIDE_B].u_port.tx_beat_sof) begin
-          beats = g_side[SIDE_B].u_port.tx_beat[1:0] == FT_DATA ? 1 : 0;
-        end else if (beats != 0) begin
-          beats++;
-        end
-        if (beats == BEATS_PER_FLIT) last_pin = cycle + 1 + LATENCY + (max_skew + LANE_W - 1) / LANE_W;
-      end
-    end
+    send_malformed(last_pin);
 
     // Time A out so that its first cycle in TRAIN falls target cycles before the last beat
     planned = last_pin - target - 1;
@@ -684,6 +730,8 @@ module tb_link_port;
                cycle, offset, failed - last_pin, status[SIDE_A].reason);
       if (status[SIDE_A].reason != FS_MALFORMED)
         fail($sformatf("offset %0d: fail-stop reason %0d, expected malformed", offset, status[SIDE_A].reason));
+      if (offset > TIMEOUT_HANDLED)
+        fail($sformatf("offset %0d: the last beat reached the pins after the drain, and A fail-stopped", offset));
     end else begin
       $display("cycle %0d: last beat %0d cycles after the first cycle in TRAIN, A reads state %0d", cycle, offset,
                status[SIDE_A].state);
@@ -958,25 +1006,49 @@ module tb_link_port;
     marker_rounds = 0;
     stuck = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "go_timeout";
-    max_skew = 0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      skew[l] = $urandom_range(MAX_SKEW);
-      if (skew[l] > max_skew) max_skew = skew[l];
-    end
+    if (!$value$plusargs("gap_after=%d", gap_after)) gap_after = 0;
+    gap_from = -1;
+    for (int l = 0; l < NUM_LANES; l++) skew[l] = $urandom_range(MAX_SKEW);
 
     // Put the largest skew on one lane and none on another
     if ($test$plusargs("max_skew")) begin
       far = $urandom_range(NUM_LANES - 1);
       skew[far] = MAX_SKEW;
       skew[(far + 1) % NUM_LANES] = 0;
-      max_skew = MAX_SKEW;
     end
     // Run at x4 on two stuck lanes when asked
     if ($test$plusargs("x4")) begin
       stuck[1] = 1'b1;
       stuck[5] = 1'b1;
     end
-    $display("port pair test %s, lane skew toward A up to %0d UI, stuck lanes %b", test_name, max_skew, stuck);
+    in_use = lanes_of(width_of(stuck));
+
+    // Put every lane outside the lane map out_lag UI behind the lanes in use when asked. With
+    // a gap after the flit the lanes in use take no skew, so that their words are whole
+    // before the gap.
+    if ($value$plusargs("out_lag=%d", out_lag)) begin
+      pin_skew = 0;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (in_use[l]) begin
+          skew[l] = gap_after != 0 ? 0 : $urandom_range(MAX_SKEW - out_lag);
+          if (skew[l] > pin_skew) pin_skew = skew[l];
+        end
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (!in_use[l]) skew[l] = pin_skew + out_lag;
+      end
+    end
+    max_skew = 0;
+    pin_skew = 0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (skew[l] > max_skew) max_skew = skew[l];
+      if (in_use[l] && skew[l] > pin_skew) pin_skew = skew[l];
+    end
+    $display("port pair test %s, lane skew toward A up to %0d UI, %0d UI on the lanes in use %b, stuck lanes %b",
+             test_name, max_skew, pin_skew, in_use, stuck);
+    $display("skew in UI: %0d %0d %0d %0d %0d %0d %0d %0d %0d", skew[0], skew[1], skew[2], skew[3], skew[4], skew[5],
+             skew[6], skew[7], skew[8]);
+    if (gap_after != 0) $display("B's PHY presents %0d gap cycles after the malformed flit", gap_after);
 
     case (test_name)
       "go_timeout": begin

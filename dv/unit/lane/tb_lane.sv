@@ -123,6 +123,7 @@ module tb_lane;
   bit gaps;
   bit pause_partner = 0;
   bit hold_enable = 0;
+  int out_lag = -1;
   logic rx_phy_ready = 1'b1;
   logic hold_tx = 1'b0;
 
@@ -668,6 +669,41 @@ module tb_lane;
     end
   endtask
 
+  // Put every lane outside the lane map out_lag UI behind the lanes in use
+  task automatic place_outside_lanes();
+    logic [8:0] used;
+    int top;
+    used = lanes_in_use(stuck);
+    top = 0;
+    for (int l = 0; l < LANES; l++) begin
+      if (used[l]) begin
+        skew_in[l] = $urandom_range(0, SKEW_LIMIT - out_lag);
+        if (skew_in[l] > top) top = skew_in[l];
+      end
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (!used[l]) skew_in[l] = top + out_lag;
+    end
+  endtask
+
+  // Check that the lanes in use wait for no lane outside the lane map, so the latest of
+  // them has no deskew delay, and that no lane that the port receives counts PRBS errors
+  task automatic check_outside_lanes();
+    logic [8:0] used;
+    int least;
+    used = lanes_in_use(stuck);
+    least = jpm_lane_pkg::DESKEW_DEPTH;
+    for (int l = 0; l < LANES; l++) begin
+      if (used[l] && int'(u_lane.delay_r[l]) < least) least = int'(u_lane.delay_r[l]);
+    end
+    $display("%t deskew delays %0d %0d %0d %0d %0d %0d %0d %0d %0d, lanes in use %b", $time,
+             u_lane.delay_r[0], u_lane.delay_r[1], u_lane.delay_r[2], u_lane.delay_r[3],
+             u_lane.delay_r[4], u_lane.delay_r[5], u_lane.delay_r[6], u_lane.delay_r[7],
+             u_lane.delay_r[8], used);
+    check(least == 0, $sformatf("a lane in use has no deskew delay, the least is %0d", least));
+    check_prbs(stuck, "lanes outside the map behind");
+  endtask
+
   function automatic logic [8:0] dead_mask(input int a, input int b, input int c);
     logic [8:0] m;
     m = '0;
@@ -886,6 +922,7 @@ module tb_lane;
       "ready_hold", "ready_hold_fail": if ($test$plusargs("x4")) stuck = dead_mask(2, 6, -1);
       default: ;
     endcase
+    if ($value$plusargs("out_lag=%d", out_lag)) place_outside_lanes();
     $display("skew in UI: %0d %0d %0d %0d %0d %0d %0d %0d %0d", skew_in[0], skew_in[1], skew_in[2],
              skew_in[3], skew_in[4], skew_in[5], skew_in[6], skew_in[7], skew_in[8]);
 
@@ -1112,6 +1149,7 @@ module tb_lane;
       check(u_partner.chip.credit_c == 7'd15, "chip grants 16 class-C credits");
       check(status.snoop_limit == 8'd32, "snoop limit is the partner's word plus one");
       check_width(stuck);
+      if (out_lag >= 0) check_outside_lanes();
 
       case (test)
         "x8_skew", "dead", "x4_upper", "x4_lower", "gaps": begin

@@ -178,4 +178,18 @@ package tb_lane_pkg;
     return logical >= skip ? logical + 1 : logical;
   endfunction
 
+  // Give the physical lanes that carry flit words when a set of lanes is bad
+  function automatic logic [8:0] lanes_in_use(input logic [8:0] bad);
+    int skip;
+    bit x4;
+    bit upper;
+    logic [8:0] used;
+    void'(width_rule(bad, skip, x4, upper));
+    used = '0;
+    for (int i = 0; i < BEAT_WORDS; i++) begin
+      if (!x4 || (i >= BEAT_WORDS / 2) == upper) used[physical_of(i, skip)] = 1'b1;
+    end
+    return used;
+  endfunction
+
 endpackage

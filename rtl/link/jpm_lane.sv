@@ -21,6 +21,7 @@ module jpm_lane
     input logic [1:0] i_mode,  // 0 off, 1 training blocks, 2 flits after GO
     input train_ctl_t i_tx_ctl,  // lane and crc fields filled here
     input lane_cfg_t i_lane_cfg,
+    input logic i_lane_map_set,
     input logic i_rx_realign,
     output logic [NUM_LANES-1:0] o_rx_locked,
     output logic [NUM_LANES-1:0] o_rx_lane_ok,
@@ -60,6 +61,7 @@ module jpm_lane
   logic rx_flit_nxt;
   logic [NUM_LANES-1:0] marker;
   logic [NUM_LANES-1:0] locked;
+  logic [NUM_LANES-1:0] ref_lanes;
   block_pos_t index_r;
   block_pos_t phase_r[NUM_LANES];
   logic [NUM_LANES-1:0] phase_valid_r;
@@ -147,6 +149,21 @@ module jpm_lane
   // line already hold flit words, and user data equal to the marker must not move them.
   assign freeze = go_armed_r || rx_flit_r;
 
+  // Choose the reference among all lanes until the lane map is set, because training judges
+  // every lane, and among the lanes in use from then on, so that flits never wait in the
+  // deskew line for a lane that carries none
+  always_comb begin
+    int logical_lane;
+    logic in_map;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      logical_lane = i_lane_cfg.skip_valid && l > int'(i_lane_cfg.skip_lane) ? l - 1 : l;
+      in_map = !(i_lane_cfg.skip_valid && l == int'(i_lane_cfg.skip_lane))
+          && logical_lane < BEAT_LANES
+          && (!i_lane_cfg.x4 || (logical_lane >= HALF_LANES) == i_lane_cfg.x4_upper);
+      ref_lanes[l] = !i_lane_map_set || in_map;
+    end
+  end
+
   // Record where each lane sees its marker
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -160,7 +177,7 @@ module jpm_lane
         index_r <= index_r + 1'b1;
       end
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (i_rx_realign || !locked[l]) begin
+        if (i_rx_realign || !locked[l] || !ref_lanes[l]) begin
           phase_valid_r[l] <= 1'b0;
         end else if (load_desk_r && marker[l] && !freeze) begin
           phase_valid_r[l] <= 1'b1;
@@ -197,7 +214,9 @@ module jpm_lane
   end
 
   // Delay each lane by its lag behind the reference. A lane that lags by more than the
-  // delay line holds fails the marker check at position 0 and is never good.
+  // delay line holds fails the marker check at position 0 and is never good. A lane outside
+  // the lane map that lags the reference wraps to four words less its lag, so its words show
+  // four positions late, and it is never deskewed and gives no control word.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int l = 0; l < NUM_LANES; l++) begin
@@ -368,6 +387,9 @@ module jpm_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_flit_r |=> !o_rx_ctl_valid);
   a_prbs_error_in_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_prbs_error |-> $past(rx_training));
+  a_reference_in_map :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (phase_valid_r & ~$past(ref_lanes)) == '0);
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_count_assert
     a_count_from_error :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -15,6 +15,7 @@ module jpm_ltsm_train
     output logic       [          1:0] o_lane_mode,
     output train_ctl_t                 o_tx_ctl,
     output lane_cfg_t                  o_lane_cfg,
+    output logic                       o_lane_map_set,
     output logic                       o_rx_realign,
     input  logic       [NUM_LANES-1:0] i_rx_locked,
     input  logic       [NUM_LANES-1:0] i_rx_lane_ok,
@@ -70,8 +71,9 @@ module jpm_ltsm_train
   localparam int LANE_CNT_W = $clog2(NUM_LANES + 1);
   localparam logic [NUM_LANES-1:0] ALL_LANES = '1;
 
-  // A beat reaches the flit layer three cycles after its last lane word is taken, as the deskew
-  // holds back only the leading lanes. Six cycles cover words taken by the third after a clear.
+  // A beat reaches the flit layer three cycles after its last lane word is taken, as the lanes in
+  // use are deskewed against the latest of them. Six cycles cover words taken by the third after
+  // a clear.
   localparam int DRAIN_CYCLES = 6;
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
@@ -88,6 +90,7 @@ module jpm_ltsm_train
   logic [NUM_LANES-1:0] rx_good_r;
   logic [NUM_LANES-1:0] bad_r;
   lane_cfg_t lane_cfg_r;
+  logic map_set_r;
   logic session_r;
   logic partner_resume_r;
   seq_t partner_seq_r;
@@ -360,6 +363,7 @@ module jpm_ltsm_train
       rx_good_r <= '0;
       bad_r <= '0;
       lane_cfg_r <= '0;
+      map_set_r <= 1'b0;
       session_r <= 1'b0;
       partner_resume_r <= 1'b0;
       partner_seq_r <= '0;
@@ -433,6 +437,14 @@ module jpm_ltsm_train
       end
       if (state_r == LS_MAP && state_nxt == LS_CONFIG) begin
         lane_cfg_r <= width_cfg;
+      end
+
+      // Note that this attempt has set its lane map, because lane_cfg_r stays in PORT_STATUS
+      // after its attempt ends
+      if (start_attempt) begin
+        map_set_r <= 1'b0;
+      end else if (state_r == LS_MAP && state_nxt == LS_CONFIG) begin
+        map_set_r <= 1'b1;
       end
 
       // Keep the partner's session values
@@ -524,6 +536,7 @@ module jpm_ltsm_train
   end
 
   assign o_lane_cfg = lane_cfg_r;
+  assign o_lane_map_set = map_set_r;
   assign o_rx_realign = realign_r;
 
   // Drive the flit layer
@@ -651,6 +664,12 @@ module jpm_ltsm_train
   a_stale_lanes_ignored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rx_stale |-> !first_lock && !(state_r == LS_TRAIN && state_nxt == LS_MAP));
+  a_map_set_after_map :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {LS_RESET, LS_TRAIN, LS_MAP} |-> !map_set_r);
+  a_map_set_before_go :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {LS_CONFIG, LS_READY, LS_GO, LS_ACTIVE, LS_RETRAIN} |-> map_set_r);
   a_width_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == LS_CONFIG |-> lane_cfg_r.x4 == ($countones(

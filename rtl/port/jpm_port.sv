@@ -74,6 +74,7 @@ module jpm_port
   logic [1:0] lane_mode;
   train_ctl_t tx_ctl;
   lane_cfg_t lane_cfg;
+  logic lane_map_set;
   logic rx_realign;
   logic [NUM_LANES-1:0] rx_locked;
   logic [NUM_LANES-1:0] rx_lane_ok;
@@ -154,6 +155,7 @@ module jpm_port
       .i_mode         (lane_mode),
       .i_tx_ctl       (tx_ctl),
       .i_lane_cfg     (lane_cfg),
+      .i_lane_map_set (lane_map_set),
       .i_rx_realign   (rx_realign),
       .o_rx_locked    (rx_locked),
       .o_rx_lane_ok   (rx_lane_ok),
@@ -181,6 +183,7 @@ module jpm_port
       .o_lane_mode       (lane_mode),
       .o_tx_ctl          (tx_ctl),
       .o_lane_cfg        (lane_cfg),
+      .o_lane_map_set    (lane_map_set),
       .o_rx_realign      (rx_realign),
       .i_rx_locked       (rx_locked),
       .i_rx_lane_ok      (rx_lane_ok),

@@ -41,6 +41,7 @@ module tb_lane;
   logic [1:0] lane_mode;
   train_ctl_t tx_ctl;
   lane_cfg_t lane_cfg;
+  logic lane_map_set;
   logic rx_realign;
   logic [NUM_LANES-1:0] rx_locked;
   logic [NUM_LANES-1:0] rx_lane_ok;
@@ -139,6 +140,7 @@ module tb_lane;
       .i_mode         (lane_mode),
       .i_tx_ctl       (tx_ctl),
       .i_lane_cfg     (lane_cfg),
+      .i_lane_map_set (lane_map_set),
       .i_rx_realign   (rx_realign),
       .o_rx_locked    (rx_locked),
       .o_rx_lane_ok   (rx_lane_ok),
@@ -166,6 +168,7 @@ module tb_lane;
       .o_lane_mode       (lane_mode),
       .o_tx_ctl          (tx_ctl),
       .o_lane_cfg        (lane_cfg),
+      .o_lane_map_set    (lane_map_set),
       .o_rx_realign      (rx_realign),
       .i_rx_locked       (rx_locked),
       .i_rx_lane_ok      (rx_lane_ok),

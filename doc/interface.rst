@@ -455,6 +455,16 @@ IDLE flits.
    * - 3 or more
      - Fail-stop
 
+The receiver deskews the lanes against the lane that arrives last among a set
+of lanes, so the words of that lane are not delayed. Until the width is chosen
+in the step to CONFIG, the set holds every locked lane, because training judges
+all nine, the spare included. From that step until the next attempt, it holds
+only the lanes in use, which are the eight logical lanes at x8 or the four of
+the chosen half at x4, so flit words never wait for a lane that carries none.
+A lane outside the set that arrives no later than the lanes in use stays
+aligned. One that arrives later is no longer aligned and counts no PRBS errors
+until the next attempt aligns it again.
+
 Every training attempt has a timer that runs from its entry into TRAIN through
 MAP, CONFIG, READY and GO. The timer starts again from zero once per attempt,
 in the cycle after the first lane locks, so a partner that starts late gets a

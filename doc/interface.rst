@@ -397,14 +397,15 @@ block.
      - CRC-16 of bits 47:0, computed as CRC1 but with the register starting
        at zero
 
-A received control word is valid when its CRC passes, its lane field
-equals the physical lane it arrived on, and the lane is locked to the
-marker. The last condition keeps an all-zero word on a dead lane 0, which
-passes a CRC that starts from zero, from being taken as a TRAIN word. Its CRC starts from zero rather than
-all ones, so a control word that lands in the header position of a flit
-always fails CRC1. Without this, a receiver still in ACTIVE while its
-partner retrains would take the control word as a malformed header and
-fail-stop.
+A received control word is valid when its CRC passes, its lane field equals
+the physical lane it arrived on, and the lane is locked to the marker. It is
+taken only at word 1 of the deskewed block, so a lane that is not aligned
+gives none. The lock condition keeps an all-zero word on a dead lane 0,
+which passes a CRC that starts from zero, from being taken as a TRAIN word.
+Its CRC starts from zero rather than all ones, so a control word that lands
+in the header position of a flit always fails CRC1. Without this, a receiver
+still in ACTIVE while its partner retrains would take the control word as a
+malformed header and fail-stop.
 
 A receiver finds the marker on each lane at any bit offset and then removes
 up to 96 UI of skew between lanes. A lane is good once four consecutive blocks
@@ -455,15 +456,21 @@ IDLE flits.
    * - 3 or more
      - Fail-stop
 
-The receiver deskews the lanes against the lane that arrives last among a set
-of lanes, so the words of that lane are not delayed. Until the width is chosen
-in the step to CONFIG, the set holds every locked lane, because training judges
-all nine, the spare included. From that step until the next attempt, it holds
-only the lanes in use, which are the eight logical lanes at x8 or the four of
-the chosen half at x4, so flit words never wait for a lane that carries none.
-A lane outside the set that arrives no later than the lanes in use stays
-aligned. One that arrives later is no longer aligned and counts no PRBS errors
-until the next attempt aligns it again.
+The receiver deskews the lanes against the latest lane of a set, whose words
+are not delayed. Lanes are compared by the cycle in which their marker word is
+whole at the pins, so lanes whose markers are whole in the same cycle arrive
+together whatever their skew in UI. Until the width is chosen in the step to
+CONFIG, the set holds every locked lane, because training judges all nine, the
+spare included. From that step until the next attempt, it holds only the lanes
+in use, which are the eight logical lanes at x8 or the four of the chosen half
+at x4, so flit words never wait for a lane that carries none. A lane outside
+the set whose marker is whole no later than that of the latest lane in use
+stays aligned. One whose marker is whole in a later cycle is no longer
+aligned, so it gives no valid control word and counts no PRBS errors until the
+next attempt aligns it again. Where the step moves the reference to an earlier
+lane, the block position of every lane moves forward by the difference. The
+words skipped are not checked, and no lane counts PRBS errors from then until
+the next marker.
 
 Every training attempt has a timer that runs from its entry into TRAIN through
 MAP, CONFIG, READY and GO. The timer starts again from zero once per attempt,

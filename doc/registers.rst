@@ -436,8 +436,8 @@ offsets below are within that block.
        arrives, each counts the PRBS words of its lane that differ from the
        expected word once the lanes are deskewed, and every PRBS word of a
        lane that has not locked once another lane holds the block position.
-       From CONFIG on, a lane outside the lanes in use that arrives later
-       than all of them is not aligned and counts nothing.
+       The lanes and words left out from the step to CONFIG are given in
+       the interface specification (Lanes and training).
        After the partner's GO block has arrived, counting starts again only
        when a retrain or a timed-out attempt has ended its six-cycle receive
        drain. Nothing counts in GO, ACTIVE, DISABLED or FAILED. Register ``k`` holds lane

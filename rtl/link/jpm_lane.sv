@@ -305,8 +305,9 @@ module jpm_lane
     end
   end
 
-  // Assemble beats, at x4 from two words
-  assign rx_word = rx_flit_r && desk_fresh_r;
+  // Assemble beats, at x4 from two words. A realign ends every receive drain, and in RETRAIN
+  // the flit layer still runs, so the word of the realign cycle is not passed on.
+  assign rx_word = rx_flit_r && desk_fresh_r && !i_rx_realign;
 
   always_comb begin
     for (int j = 0; j < HALF_LANES; j++) begin

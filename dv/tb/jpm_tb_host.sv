@@ -58,7 +58,9 @@ module jpm_tb_host
   logic [TB_LANES-1:0]                dut_rx_valid;
   bit                                 dut_rx_down;
 
-  jpm_tb_phy u_phy_to_dut (
+  jpm_tb_phy #(
+      .MAX_SKEW(TB_MAX_DELAY)
+  ) u_phy_to_dut (
       .i_clk  (i_clk),
       .i_data (tx_lane_data),
       .i_valid(tx_lane_valid),

@@ -3,7 +3,8 @@
 module jpm_tb_phy
   import jpm_tb_pkg::*;
 #(
-    parameter int LATENCY = TB_PHY_LATENCY
+    parameter int LATENCY = TB_PHY_LATENCY,
+    parameter int MAX_SKEW = TB_MAX_SKEW
 ) (
     input  logic                                 i_clk,
     input  logic [TB_LANES-1:0][TB_LANE_W-1:0] i_data,
@@ -12,7 +13,7 @@ module jpm_tb_phy
     output logic [TB_LANES-1:0]                  o_valid
 );
 
-  localparam int HISTORY = 3;
+  localparam int HISTORY = 2 + (MAX_SKEW - 1) / TB_LANE_W;
 
   // Lane faults
   localparam int STUCK_NONE = 0;
@@ -39,12 +40,12 @@ module jpm_tb_phy
   bit [TB_LANES-1:0][TB_LANE_W-1:0] data_pipe[LATENCY];
   bit [TB_LANES-1:0] valid_pipe[LATENCY];
   bit word_pipe[LATENCY];
-  bit [TB_MAX_SKEW-1:0] tail_pipe[LATENCY][TB_LANES];
+  bit [MAX_SKEW-1:0] tail_pipe[LATENCY][TB_LANES];
   int tail_ui_pipe[LATENCY][TB_LANES];
 
   // Bits of each lane that arrived behind the last word presented, bit 0
   // first. They leave only at the front of the lane's next word.
-  bit [TB_MAX_SKEW-1:0] tail[TB_LANES];
+  bit [MAX_SKEW-1:0] tail[TB_LANES];
   int tail_ui[TB_LANES];
 
   initial begin
@@ -74,7 +75,7 @@ module jpm_tb_phy
   end
 
   function automatic void set_skew(input int lane, input int ui);
-    if (ui < 0 || ui > TB_MAX_SKEW) $fatal(1, "skew of %0d UI is outside 0 to %0d", ui, TB_MAX_SKEW);
+    if (ui < 0 || ui > MAX_SKEW) $fatal(1, "skew of %0d UI is outside 0 to %0d", ui, MAX_SKEW);
     skew[lane] = ui;
   endfunction
 
@@ -135,11 +136,11 @@ module jpm_tb_phy
   endfunction
 
   // Bits a lane holds behind its newest word, with a stuck fault applied
-  function automatic bit [TB_MAX_SKEW-1:0] held_bits(input int lane);
-    bit [TB_MAX_SKEW-1:0] bits = TB_MAX_SKEW'(history[lane] >> (HISTORY * TB_LANE_W - skew[lane]));
+  function automatic bit [MAX_SKEW-1:0] held_bits(input int lane);
+    bit [MAX_SKEW-1:0] bits = MAX_SKEW'(history[lane] >> (HISTORY * TB_LANE_W - skew[lane]));
     case (stuck[lane])
       STUCK_ZERO, STUCK_INVALID: bits = '0;
-      STUCK_ONE: bits = TB_MAX_SKEW'((TB_MAX_SKEW'(1) << skew[lane]) - 1);
+      STUCK_ONE: bits = MAX_SKEW'((MAX_SKEW'(1) << skew[lane]) - 1);
       default: ;
     endcase
     return bits;

@@ -15,6 +15,9 @@ package jpm_tb_pkg;
   localparam int TB_CRC2_LO = 1984;
   localparam int TB_PHY_LATENCY = 40;
   localparam int TB_MAX_SKEW = 96;
+  // A lane toward the block may arrive later than that, as long as every lane
+  // stays within TB_MAX_SKEW of the earliest
+  localparam int TB_MAX_DELAY = 192;
 
   // Flit types and ack statuses
   localparam bit [1:0] TB_FLIT_IDLE = 2'd0;

@@ -963,7 +963,7 @@ module jpm_tb_host
   // Word of a lane at a bit position of its history, read on into the bits
   // that arrived behind the newest word and wait in the PHY for the next one
   function automatic bit [63:0] lane_word(input int lane, input int position);
-    bit [HISTORY_W+TB_MAX_SKEW-1:0] bits = {u_phy_from_dut.tail[lane], lane_history[lane]};
+    bit [HISTORY_W+TB_MAX_DELAY-1:0] bits = {u_phy_from_dut.tail[lane], lane_history[lane]};
     return bits[position+:TB_LANE_W];
   endfunction
 

@@ -12,7 +12,7 @@ module jpm_tb_phy
     output logic [TB_LANES-1:0]                  o_valid
 );
 
-  localparam int HISTORY = 3;
+  localparam int HISTORY = 4;
 
   // Lane faults
   localparam int STUCK_NONE = 0;
@@ -39,12 +39,12 @@ module jpm_tb_phy
   bit [TB_LANES-1:0][TB_LANE_W-1:0] data_pipe[LATENCY];
   bit [TB_LANES-1:0] valid_pipe[LATENCY];
   bit word_pipe[LATENCY];
-  bit [TB_MAX_SKEW-1:0] tail_pipe[LATENCY][TB_LANES];
+  bit [TB_MAX_DELAY-1:0] tail_pipe[LATENCY][TB_LANES];
   int tail_ui_pipe[LATENCY][TB_LANES];
 
   // Bits of each lane that arrived behind the last word presented, bit 0
   // first. They leave only at the front of the lane's next word.
-  bit [TB_MAX_SKEW-1:0] tail[TB_LANES];
+  bit [TB_MAX_DELAY-1:0] tail[TB_LANES];
   int tail_ui[TB_LANES];
 
   initial begin
@@ -74,7 +74,7 @@ module jpm_tb_phy
   end
 
   function automatic void set_skew(input int lane, input int ui);
-    if (ui < 0 || ui > TB_MAX_SKEW) $fatal(1, "skew of %0d UI is outside 0 to %0d", ui, TB_MAX_SKEW);
+    if (ui < 0 || ui > TB_MAX_DELAY) $fatal(1, "skew of %0d UI is outside 0 to %0d", ui, TB_MAX_DELAY);
     skew[lane] = ui;
   endfunction
 
@@ -135,11 +135,11 @@ module jpm_tb_phy
   endfunction
 
   // Bits a lane holds behind its newest word, with a stuck fault applied
-  function automatic bit [TB_MAX_SKEW-1:0] held_bits(input int lane);
-    bit [TB_MAX_SKEW-1:0] bits = TB_MAX_SKEW'(history[lane] >> (HISTORY * TB_LANE_W - skew[lane]));
+  function automatic bit [TB_MAX_DELAY-1:0] held_bits(input int lane);
+    bit [TB_MAX_DELAY-1:0] bits = TB_MAX_DELAY'(history[lane] >> (HISTORY * TB_LANE_W - skew[lane]));
     case (stuck[lane])
       STUCK_ZERO, STUCK_INVALID: bits = '0;
-      STUCK_ONE: bits = TB_MAX_SKEW'((TB_MAX_SKEW'(1) << skew[lane]) - 1);
+      STUCK_ONE: bits = TB_MAX_DELAY'((TB_MAX_DELAY'(1) << skew[lane]) - 1);
       default: ;
     endcase
     return bits;

@@ -15,6 +15,9 @@ package jpm_tb_pkg;
   localparam int TB_CRC2_LO = 1984;
   localparam int TB_PHY_LATENCY = 40;
   localparam int TB_MAX_SKEW = 96;
+  // Lanes may all arrive late, each by up to this many UI, as long as they
+  // stay within TB_MAX_SKEW of each other
+  localparam int TB_MAX_DELAY = 160;
 
   // Flit types and ack statuses
   localparam bit [1:0] TB_FLIT_IDLE = 2'd0;

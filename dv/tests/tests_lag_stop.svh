@@ -90,6 +90,8 @@ task automatic lag_set_delays(int host, bit x4);
     for (int lane = 0; lane < TB_SPARE_LANE; lane++) lag_delay[lane] = early[lane];
     lag_delay[TB_SPARE_LANE] = LAG_X8_SPARE;
   end
+  // The same stimulus without delays, as a control, with +no_delay
+  if ($test$plusargs("no_delay")) for (int lane = 0; lane < TB_LANES; lane++) lag_delay[lane] = 0;
   for (int lane = 0; lane < TB_LANES; lane++) begin
     `JPM_LAG_DO(host, u_phy_to_dut.set_skew(lane, lag_delay[lane]))
     text = {text, $sformatf(" %0d:%0d", lane, lag_delay[lane])};
@@ -126,6 +128,7 @@ task automatic lag_take_lanes(int host, bit x4);
     fail($sformatf("host %0d: lanes %b in use, expected %b", host, lag_in_use, x4 ? LAG_X4_LANES : LAG_X8_LANES));
 
   // The late lane outside the map is behind every lane in use, and no lane is more than 96 UI behind another
+  if ($test$plusargs("no_delay")) return;
   if (lag_in_use[lag_late_lane()]) fail($sformatf("host %0d: lane %0d is in use", host, lag_late_lane()));
   for (int lane = 0; lane < TB_LANES; lane++) begin
     if (lag_in_use[lane] && lag_delay[lane] >= lag_delay[lag_late_lane()])

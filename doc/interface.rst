@@ -469,8 +469,11 @@ stays aligned. One whose marker is whole in a later cycle is no longer
 aligned, so it gives no valid control word and counts no PRBS errors until the
 next attempt aligns it again. Where the step moves the reference to an earlier
 lane, the block position of every lane moves forward by the difference. The
-words skipped are not checked, and no lane counts PRBS errors from then until
-the next marker.
+receiver skips those words and counts no PRBS errors on any lane from the jump
+until the next marker. Which PRBS words around the step are counted is
+therefore free, from those whose last bit reaches the pins three cycles before
+the first cycle in which ``STATE`` reads CONFIG, or earlier where gaps or a
+low ``i_rx_phy_ready`` hold words in the receiver, up to that marker.
 
 Every training attempt has a timer that runs from its entry into TRAIN through
 MAP, CONFIG, READY and GO. The timer starts again from zero once per attempt,
@@ -603,23 +606,23 @@ Clearing ``ENABLE`` stops a port that has not fail-stopped, which sends
 nothing from the second cycle after the write's transfer completes. A lane
 word that the transmit PHY has not taken by then is dropped, so the next
 attempt starts with a training block however long ``i_tx_phy_ready`` has
-been low. Its state
-reads DISABLED, and it keeps its session, if any. The messages of every flit
-that was accepted before the port stopped are still delivered, because the
-expected sequence number has already moved past that flit and the host will
-not replay it. Their responses wait until the port is ACTIVE again. A
-fail-stop cause that is already in the pipeline, from a flit that arrived
-before ``ENABLE`` was cleared, still fail-stops the port within the usual
-bound, and FAILED takes precedence over DISABLED. The receiver goes on for
-six cycles after the write, so a flit whose last beat reaches the pins no
-later than the fourth cycle after the first access cycle of the write is
-handled as usual: a good DATA flit is accepted and its messages delivered,
-and a malformed one fail-stops the port. Lane skew, gaps and
+been low. Its state reads DISABLED, and it keeps its session, if any. The
+messages of every flit that was accepted before the port stopped are still
+delivered, because the expected sequence number has already moved past that
+flit and the host will not replay it. Their responses wait until the port is
+ACTIVE again. A fail-stop cause that is already in the pipeline, from a flit
+that arrived before ``ENABLE`` was cleared, still fail-stops the port within
+the usual bound, and FAILED takes precedence over DISABLED. The receiver
+goes on for six cycles after the write, so a flit whose last beat reaches
+the pins no later than the fourth cycle after the first access cycle of the
+write is handled as usual: a good DATA flit is accepted and its messages
+delivered, and a malformed one fail-stops the port. Lane skew, gaps and
 ``i_rx_phy_ready`` do not move that bound, at x8 or x4. A later flit is
-dropped, but a header that reached the pins by then is still checked, so
-its ack and credits take effect, or the port fail-stops if the header is
-malformed. Setting ``ENABLE`` again starts a new attempt, which does not
-count as an event, once those six cycles have passed.
+dropped, but the header of one whose first beat reached the pins by then
+(all its lane words, two on each lane at x4) is still checked, so its ack
+and credits take effect, or the port fail-stops if the header is malformed.
+Setting ``ENABLE`` again starts a new attempt, which does not count as an
+event, once those six cycles have passed.
 
 The receiver of a side that starts retraining, or whose attempt times out
 in GO, goes on in the same way for six cycles, with the same rules for a

@@ -22,7 +22,7 @@ localparam int LAG_CLEAR_BOUND = 4;
 
 // Test settings
 localparam int LAG_STATE_RETRAIN = 7;
-localparam int LAG_MALFORMED_OPCODE_15 = 11;
+localparam int LAG_STOP_MALFORMED_OPCODE_15 = 11;
 localparam int LAG_SWEEP_FIRST = -2;
 localparam int LAG_SWEEP_LAST = 3;
 localparam int LAG_MAX_GAPS = 16;
@@ -292,7 +292,7 @@ task automatic lag_timeout_point(int host, int offset, output string outcome);
   target = gap_timeout_train + offset;
   gap_timeout_place(host, target, 0, label, build, ok);
   if (!ok) return;
-  `JPM_LAG_DO(host, inject_malformed(LAG_MALFORMED_OPCODE_15))
+  `JPM_LAG_DO(host, inject_malformed(LAG_STOP_MALFORMED_OPCODE_15))
 
   // Read the state from before the flit or T until the port fails or well past the bound
   gap_poll_status(host, (target < gap_timeout_train ? target : gap_timeout_train) - GAP_TIMEOUT_POLL_BEFORE,
@@ -468,7 +468,7 @@ task automatic lag_retrain_trigger(int host, int trigger, int flits_after, int g
     stop_wait_tx_word(host, 1);
     stop_wait_tx_word(host, 0);
     trigger_pin = `JPM_LAG_GET(host, tx_flit_pin) + lag_flit_words - 1;
-    if (malformed) `JPM_LAG_DO(host, inject_malformed(LAG_MALFORMED_OPCODE_15))
+    if (malformed) `JPM_LAG_DO(host, inject_malformed(LAG_STOP_MALFORMED_OPCODE_15))
     `JPM_LAG_DO(host, pause(gaps))
     last_beat = trigger_pin + gaps + lag_flit_words;
   end else begin
@@ -480,7 +480,7 @@ task automatic lag_retrain_trigger(int host, int trigger, int flits_after, int g
 
     // On to the chosen flit, one flit boundary at a time
     for (int n = 1; n <= flits_after; n++) begin
-      if (n == flits_after && malformed) `JPM_LAG_DO(host, inject_malformed(LAG_MALFORMED_OPCODE_15))
+      if (n == flits_after && malformed) `JPM_LAG_DO(host, inject_malformed(LAG_STOP_MALFORMED_OPCODE_15))
       stop_wait_tx_word(host, 0);
       stop_wait_tx_word(host, 1);
     end
@@ -713,7 +713,7 @@ task automatic lag_malformed_at(int host, longint last_beat, output bit ok);
     end
     if (`JPM_LAG_GET(host, tx_mode) != 1 || `JPM_LAG_GET(host, tx_word) != 0 || ahead > 3) continue;
     if (ahead > 0) `JPM_LAG_DO(host, pause(int'(ahead)))
-    `JPM_LAG_DO(host, inject_malformed(LAG_MALFORMED_OPCODE_15))
+    `JPM_LAG_DO(host, inject_malformed(LAG_STOP_MALFORMED_OPCODE_15))
     break;
   end
   while (`JPM_LAG_GET(host, malformed_sent) == sent_before) @(negedge clk);

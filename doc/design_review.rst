@@ -1279,10 +1279,10 @@ rows held against the RTL, and the text now states what it does.
      - The receive drain after a clear of ``ENABLE`` might be a cycle short
        at full skew, and a gap in the lane valid might hold a flit past it.
      - Medium
-     - None needed. The last lane to arrive has no deskew delay and the
-       pipeline loads each word as it arrives, so the bound holds at any
-       skew and with gaps. Retraining gives the bound in cycles of the
-       write.
+     - None needed. The pipeline loads each word as it arrives and the
+       last lane in use to arrive has no deskew delay (row H1), so the bound
+       holds at any skew and with gaps. Retraining gives the bound in
+       cycles of the write.
      - ``port_disable_malformed_skew`` (unit), ``gap_disable_malformed``
    * - F7
      - A flit whose header reaches the receiver in the drain but whose last
@@ -1398,3 +1398,98 @@ way (G5).
      - From the cycle after the first cycle in which ``STATE`` reads
        FAILED.
      - ``hold_fail_restart``, ``stop_fail_ready``
+
+Deskew reference mend
+---------------------
+
+A malformed flit that reached the pins within the bound of a clear of
+``ENABLE`` or of a timeout in GO was dropped without a fail-stop when a lane
+that carries no flit word arrived after the lanes in use. The receiver
+deskewed every locked lane against the latest one, so the lanes in use
+waited in the deskew line for that lane, and the drain ended before their
+beats reached the flit layer. From the step to CONFIG the reference is now
+chosen among the lanes in use. The top-level tests of the retrain path then
+showed that its drain passed one word more than its bound allows, which the
+late lane had hidden (H5), and the lanes no longer pass the word of the
+realign cycle. Each change was read by a reviewer who had only the
+requirements, the specification and the change (H2 to H4 for the first, H6
+and H7 for the second).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - H1
+     - At x8 with the spare lane 96 UI behind the lanes in use, or at x4
+       with a lane outside the x4 set behind them, a malformed flit whose
+       last beat reached the pins within the bound of a clear of ``ENABLE``
+       or a timeout in GO was dropped without a fail-stop. Gaps or a low
+       ``i_rx_phy_ready`` after the flit held it in the deskew line longer.
+     - Moderate
+     - From the step to CONFIG the deskew reference is the latest lane in
+       use, so no flit word waits for a lane that carries none and the
+       six-cycle drains hold.
+     - ``lag_clear`` (seven rows), ``lag_stop_timeout``,
+       ``lag_stop_timeout_x4``, ``lag_stop_timeout_clear``,
+       ``port_disable_malformed_spare_lag``, ``_spare_gaps``, ``_x4_lag``,
+       ``port_go_timeout_malformed_spare_lag``, ``_spare_gaps``,
+       ``_x4_lag``, ``lane_spare_lag``, ``lane_spare_lag_gaps``,
+       ``lane_x4_out_lag``, ``lane_x4_upper_out_lag`` (unit)
+   * - H2
+     - The first text compared lanes by arrival in UI, but the receiver
+       compares the cycles in which their markers are whole, so a spare lane
+       8 UI behind the lanes in use could stay aligned and count PRBS
+       errors that the text said it would not.
+     - Low
+     - The text compares lanes by the cycle in which the marker word is
+       whole at the pins.
+     - None (text only)
+   * - H3
+     - The rule for a valid control word did not say that a lane that is
+       no longer aligned gives none, so a model took control words from a
+       late spare lane that the receiver does not.
+     - Low
+     - The rule states that a control word is taken only at word 1 of the
+       deskewed block.
+     - None (text only)
+   * - H4
+     - When the reference moves at the step to CONFIG, the words between
+       the old and the new block position are never checked, which the text
+       did not state.
+     - Low
+     - The text states the jump and that no lane counts PRBS errors until
+       the next marker.
+     - None (text only)
+   * - H5
+     - After a retrain from ACTIVE the receiver passed on the word of the
+       realign cycle, so a malformed flit whose last beat reached the pins
+       three cycles after the first cycle that reads RETRAIN fail-stopped
+       the port, where the text drops it. This held with no lane delay too.
+     - Moderate
+     - The lanes pass no word to the flit layer in the realign cycle, which
+       ends every drain, as the timeout and the clear had already stopped
+       the receiver by then.
+     - ``lag_stop_retrain`` (three retrain causes, both sides of the bound)
+   * - H6
+     - After H5, a header whose own lane word reached the pins by a drain's
+       bound but whose first beat was completed later (x4, or skew at x8)
+       was no longer checked in a retrain, where the text asked for it. The
+       timeout and the clear had never checked it.
+     - Moderate
+     - The text gives the header rule by the first beat, every lane word of
+       it, which each drain meets.
+     - ``gap_timeout_header`` at x8 with no skew. No test places the first
+       beat across the bound at x4.
+   * - H7
+     - The text did not say in which cycle the reference moves at the step
+       to CONFIG, so a model could not tell whether a PRBS word checked in
+       the first cycles that read CONFIG is counted.
+     - Low
+     - The text makes the count free for the words from three cycles
+       before the first cycle that reads CONFIG up to the next marker.
+     - None (text only)

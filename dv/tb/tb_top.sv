@@ -916,6 +916,7 @@ module tb_top #(
   `include "tests_gap.svh"
   `include "tests_hold.svh"
   `include "tests_stop.svh"
+  `include "tests_lag_sweep.svh"
   `include "tests_fair.svh"
   `include "tests_coh_use.svh"
 
@@ -946,6 +947,7 @@ module tb_top #(
     if (!handled) run_gap_test(name, handled);
     if (!handled) run_hold_test(name, handled);
     if (!handled) run_stop_test(name, handled);
+    if (!handled) run_lag_sweep_test(name, handled);
     if (!handled) run_fair_test(name, handled);
     if (!handled) run_coh_use_test(name, handled);
     if (!handled) run_coh_test(name, handled);

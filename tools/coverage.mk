@@ -68,7 +68,9 @@ COVERAGE_SKIP += --skip-test link_bad_host_malformed_s41 --skip-test link_bad_ho
 	--skip-test coh_model_crash_queued_s144 --skip-test coh_model_crash_queued_s145 \
 	--skip-test coh_model_crash_writeback_s147 --skip-test coh_model_crash_writeback_s148 \
 	--skip-test coh_model_leave_snoop_s150 --skip-test coh_model_leave_snoop_s151 \
-	--skip-test coh_model_leave_last_writeback_s153 --skip-test coh_model_leave_last_writeback_s154
+	--skip-test coh_model_leave_last_writeback_s153 --skip-test coh_model_leave_last_writeback_s154 \
+	--skip-test lag_sweep_s542 --skip-test lag_sweep_s543 --skip-test lag_sweep_s544 \
+	--skip-test lag_sweep_s545 --skip-test lag_sweep_s546
 
 # The use case with leaves at two sets a slice needs a build of its own, as the
 # other reduced filter sizes above

@@ -844,34 +844,50 @@ port have a fixed die of 40 um by 40 um.
 Layout results
 ~~~~~~~~~~~~~~
 
-Every block was laid out in one tree, from an empty build folder, and read
-back by one ``make pnr-check`` on the final RTL (RTL commit ``7dd576a``). A
-first ``make pnr`` laid out on the RTL of ``01c0004`` the 41 blocks other
-than ``jpm_lane_tx`` and ``jpm_ltsm``, whose RTL the mends of the held lane
-word and of the receive drain after a timeout were to change. Each of the 41
-was synthesized again with ``make recheck-BLOCK`` on the RTL of ``d1bf06c``,
-after the first two mends, and gave the same netlist byte for byte, so its
-layout was kept, and a second ``make pnr`` laid out ``jpm_ltsm`` and a first
-``jpm_lane_tx`` there. The held-marker mend then changed ``jpm_lane_tx``
-alone. On the final RTL every block was synthesized again in the same way.
-Every block but ``jpm_lane_tx`` gave the same netlist, among them
-``jpm_lane`` and ``jpm_port``, which box the mended modules (the RTL of
-``jpm_port`` itself gained assertions only), so a third ``make pnr`` laid out
-``jpm_lane_tx`` again and proved every block against the final RTL. No ECO
-was made.
+Every block passes, read back by one ``make pnr-check`` on the final RTL
+(RTL commit ``97bbe8c``). That RTL changes the lane receiver and link
+training: the lanes in use are deskewed against the latest lane in use once
+the lane map is set, and no receive word reaches the flit layer in the
+realign cycle that ends a drain. The change touches ``jpm_lane``,
+``jpm_ltsm`` and ``jpm_ltsm_train``, and ``jpm_port`` gains one wire
+(``lane_map_set``) from ``jpm_ltsm`` to ``jpm_lane``.
+
+The 40 blocks other than ``jpm_lane``, ``jpm_ltsm`` and ``jpm_port`` were
+laid out on the RTL before that change (``7dd576a``) by two ``make pnr``
+runs into the same build folder, one of 37 blocks and one of
+``jpm_trk_alloc``, ``jpm_trk_sweep`` and ``jpm_top``. Each of the 40
+was then synthesized again with ``make recheck-BLOCK`` on the final RTL and
+gave the same netlist byte for byte, so every one of these layouts was kept.
+``jpm_top`` is among them, because the ports of ``jpm_port`` did not change.
+A last ``make pnr`` over the whole list of ``syn/blocks.mk`` then laid out
+``jpm_lane``, ``jpm_ltsm`` and ``jpm_port`` on the final RTL, left the 40
+kept layouts as they were, and proved every block equal to the final RTL.
+Both ends of the new wire are cut children of ``jpm_port``, so the part of
+``jpm_port`` that is laid out holds the same 19 cells as on the RTL before
+the change. No ECO was made, and the tree holds no ECO or metal-change
+script.
+
+The final RTL was checked out in a second tree. Note that the recheck
+compares the layout settings with the layout by file time, and a fresh
+checkout gives every file a new time, so it would have sent every block
+back. Before the rechecks, each file that the final commit leaves unchanged
+was therefore given the time of its copy in the first tree. The layout
+settings, the constraints, the scripts and the Makefile are the same in both
+trees.
 
 The RTL column gives the commit at which a row was proved and, where the
-layout was kept, the commit at which it was laid out. Every row was proved
-on the final RTL. The first ``make pnr`` took two blocks at a time and the
-later ones three, each block with two threads, on a machine shared with test
-runs. The first took 47 minutes, the second 8 and the third 28, most of it
-the proof of ``jpm_trk`` while a CI run shared the machine. The synthesis
-column is the estimate of synthesis for the block with its children boxed.
-The layout columns are the worst slack of each check at each corner after
-detailed routing and fill, with parasitics extracted from the routed wires.
-The area is the placed area of cells and macros. The DRC column is the
-router's count of violations, and a net counts as routed when it has wires.
-The cells are those of the part that is laid out, without the cut children.
+layout was kept, the commit at which it was laid out. Each block took two
+threads, on a machine shared with test runs. The run of 37 blocks took two
+at a time and 64 minutes, the run of three blocks took one at a time and
+3 minutes, the rechecks took three at a time and 2 minutes, and the last
+run, which laid out three blocks and proved all 43, took three at a time
+and 6.5 minutes. The synthesis column is the estimate of synthesis for the block
+with its children boxed. The layout columns are the worst slack of each
+check at each corner after detailed routing and fill, with parasitics
+extracted from the routed wires. The area is the placed area of cells and
+macros. The DRC column is the router's count of violations, and a net counts
+as routed when it has wires. The cells are those of the part that is laid
+out, without the cut children.
 
 .. list-table::
    :header-rows: 1
@@ -889,16 +905,16 @@ The cells are those of the part that is laid out, without the cut children.
      - RTL
      - Equivalence
    * - ``jpm_lane``
-     - 35,837
-     - 4,990
-     - 4
-     - 312.4
-     - 40.1
-     - 547.2
-     - 23.1
+     - 35,723
+     - 4,977
+     - 5
+     - 313.2
+     - 43.6
+     - 550.0
+     - 24.4
      - 0
-     - 39,829 of 39,829
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - 39,701 of 39,701
+     - ``97bbe8c``
      - equal
    * - ``jpm_msg``
      - 26,481
@@ -910,7 +926,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 10.3
      - 0
      - 35,540 of 35,540
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_msg_tx``
      - 28,743
@@ -922,7 +938,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 20.8
      - 0
      - 33,698 of 33,698
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_csr``
      - 14,278
@@ -934,7 +950,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 11.4
      - 0
      - 27,734 of 27,734
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_ftx``
      - 26,886
@@ -946,7 +962,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 10.4
      - 0
      - 36,672 of 36,672
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_dec``
      - 30,624
@@ -958,7 +974,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 17.6
      - 0
      - 41,055 of 41,055
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_mem_port``
      - 36,013
@@ -970,7 +986,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 11.5
      - 0
      - 54,291 of 54,291
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_frx``
      - 19,487
@@ -982,7 +998,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 27.4
      - 0
      - 24,191 of 24,191
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_coh_slice0``
      - 9,747
@@ -994,7 +1010,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 24.2
      - 0
      - 13,487 of 13,487
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_coh_slice1``
      - 9,747
@@ -1006,7 +1022,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 22.4
      - 0
      - 13,674 of 13,674
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_coh_slice2``
      - 9,747
@@ -1018,7 +1034,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 17.6
      - 0
      - 13,823 of 13,823
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_coh_slice3``
      - 9,747
@@ -1030,7 +1046,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 24.3
      - 0
      - 13,609 of 13,609
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_trk_table``
      - 19,487
@@ -1042,7 +1058,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 12.5
      - 0
      - 27,226 of 27,226
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_trk``
      - 33,239
@@ -1054,7 +1070,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 14.7
      - 0
      - 55,854 of 55,854
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_ecc``
      - 13,368
@@ -1066,7 +1082,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 12.9
      - 0
      - 18,667 of 18,667
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_mem_wrsp``
      - 16,685
@@ -1078,7 +1094,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 17.2
      - 0
      - 17,690 of 17,690
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_trk_ready``
      - 11,091
@@ -1090,7 +1106,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 15.2
      - 0
      - 13,771 of 13,771
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_scrub``
      - 11,033
@@ -1102,7 +1118,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 16.3
      - 0
      - 13,564 of 13,564
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_trk_check``
      - 8,525
@@ -1114,7 +1130,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 24.4
      - 0
      - 11,644 of 11,644
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_coh``
      - 1,856
@@ -1126,7 +1142,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 27.8
      - 0
      - 3,861 of 3,861
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_coh_snoop0``
      - 8,549
@@ -1138,7 +1154,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 21.0
      - 0
      - 13,389 of 13,389
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_coh_snoop1``
      - 8,549
@@ -1150,7 +1166,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 12.9
      - 0
      - 13,328 of 13,328
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_coh_snoop2``
      - 8,549
@@ -1162,7 +1178,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 13.7
      - 0
      - 13,338 of 13,338
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_coh_snoop3``
      - 8,549
@@ -1174,7 +1190,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 19.6
      - 0
      - 13,318 of 13,318
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_mem``
      - 8,957
@@ -1186,7 +1202,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 19.9
      - 0
      - 16,099 of 16,099
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_mem_idlist``
      - 7,710
@@ -1198,7 +1214,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 23.7
      - 0
      - 7,965 of 7,965
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_trk_rsp``
      - 7,258
@@ -1210,7 +1226,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 17.3
      - 0
      - 8,664 of 8,664
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_trk_pick_ret``
      - 6,583
@@ -1222,7 +1238,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 15.7
      - 0
      - 7,963 of 7,963
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_lane_tx``
      - 5,802
@@ -1234,7 +1250,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 30.2
      - 0
      - 7,762 of 7,762
-     - ``7dd576a``
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_dec_host0``
      - 14,667
@@ -1246,7 +1262,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 17.6
      - 0
      - 23,773 of 23,773
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_dec_host1``
      - 14,788
@@ -1258,7 +1274,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 20.4
      - 0
      - 24,060 of 24,060
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_dec_host2``
      - 15,011
@@ -1270,7 +1286,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 15.9
      - 0
      - 23,736 of 23,736
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_dec_host3``
      - 15,890
@@ -1282,7 +1298,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 18.0
      - 0
      - 25,075 of 25,075
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_csr_errq_host``
      - 4,204
@@ -1294,7 +1310,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 32.5
      - 0
      - 5,026 of 5,026
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_csr_errq_glob``
      - 7,817
@@ -1306,7 +1322,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 34.0
      - 0
      - 9,768 of 9,768
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_trk_look``
      - 1,815
@@ -1318,7 +1334,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 18.4
      - 0
      - 2,258 of 2,258
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_trk_evq``
      - 3,152
@@ -1330,7 +1346,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 25.4
      - 0
      - 3,704 of 3,704
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_trk_errq``
      - 2,192
@@ -1342,7 +1358,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 21.4
      - 0
      - 2,815 of 2,815
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_trk_alloc``
      - 2,079
@@ -1354,7 +1370,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 24.3
      - 0
      - 2,455 of 2,455
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_trk_sweep``
      - 1,267
@@ -1366,19 +1382,19 @@ The cells are those of the part that is laid out, without the cut children.
      - 15.5
      - 0
      - 3,712 of 3,712
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
    * - ``jpm_ltsm``
-     - 1,398
-     - 192
-     - 100
-     - 210.8
-     - 43.9
-     - 702.2
-     - 26.5
+     - 1,410
+     - 193
+     - 112
+     - 239.0
+     - 46.9
+     - 702.7
+     - 26.3
      - 0
-     - 1,876 of 1,876
-     - ``7dd576a`` (laid out at ``d1bf06c``)
+     - 1,889 of 1,889
+     - ``97bbe8c``
      - equal
    * - ``jpm_port``
      - 19
@@ -1390,7 +1406,7 @@ The cells are those of the part that is laid out, without the cut children.
      - 45.1
      - 0
      - 84 of 84
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c``
      - equal
    * - ``jpm_top``
      - 16
@@ -1402,28 +1418,22 @@ The cells are those of the part that is laid out, without the cut children.
      - 42.6
      - 0
      - 44 of 44
-     - ``7dd576a`` (laid out at ``01c0004``)
+     - ``97bbe8c`` (laid out at ``7dd576a``)
      - equal
 
-The flow settings below were changed to clear the new blocks, and none of
-them touches the clock or a constraint. The filter slices and the snoop queues
-hold register file macros, and their first layout (``jpm_coh_slice0``) left
-2,959 router violations, 2,460 of them on M4 at the pin columns of its 20
-register files, so they take the pin guard. The tracker, its table, the
-decoder, the host decoders, ``jpm_csr``, ``jpm_coh`` and the snoop queues
-stopped in pin placement with more pins than die edge (PPL-0024, 8,763 pins
-on ``jpm_trk`` and 6,767 on each host decoder), and are placed at the lower
-utilizations given in `Constraints of a block`_. Routing left
-``jpm_mem_port`` 1.5 ps short of hold at the slow corner and 2.3 ps at the
-fast one, in four flops of the read return buffer's free-slot register, and
-left ``jpm_trk`` 5.0 ps short of hold at the slow corner on the RTL with
-the leave's snoop output (``sdone_r``, ``s1_dline_r``). Both now keep 10 ps
-of hold slack in hand at their repairs, as ``jpm_msg`` does, and meet hold
-with 34.9 ps
+No flow setting, constraint or clock was changed for these layouts. The
+pin guard and the lower utilizations of `Constraints of a block`_ stay in
+force. Without the lower utilizations, pin placement stopped with more pins
+than die edge (PPL-0024, 8,763 pins on ``jpm_trk`` and 6,767 on each host
+decoder). ``jpm_msg``, ``jpm_mem_port`` and ``jpm_trk`` keep 10 ps of hold
+slack in hand at their repairs (``BLOCK_HOLD_MARGIN``). Without it, routing left ``jpm_mem_port`` 1.5 ps
+short of hold at the slow corner and 2.3 ps at the fast one, in four flops
+of the read return buffer's free-slot register, and left ``jpm_trk`` 5.0 ps
+short of hold at the slow corner on the RTL with the leave's snoop output
+(``sdone_r``, ``s1_dline_r``). With it they meet hold with 34.9 ps
 (``jpm_mem_port``) and 9.2 ps (``jpm_trk``) to spare at the slow corner in
-the table above.
-``jpm_msg``, ``jpm_dec``, ``jpm_lane``
-and ``jpm_mem_port`` are proved on a flat rebuild of their routed parts (see
+the table above. ``jpm_msg``, ``jpm_dec``, ``jpm_lane`` and
+``jpm_mem_port`` are proved on a flat rebuild of their routed parts (see
 `Equivalence`_), where the checker found no answer on the cut form.
 
 Every block is timed alone against the port budgets of the constraints.
@@ -1595,10 +1605,14 @@ What was not run
   the test runs of the same tree. The header that declares the filter sizes
   was checked on a one-line stand-in of the netlist only. On the RTL of
   version 1.0, ``make sim-netlist`` ran ``mem_smoke`` only.
+* ``make synth`` of the whole block was not run on the final RTL. Its figures
+  are of ``7e40068`` with the rule-table ports of ``8fa17de`` (`Shared
+  extents`_).
 * ``make synth-units`` was not run again after the tracker changes of
-  ``jpm_trk_ready``, ``jpm_trk_pick`` and ``jpm_trk_rsp``, nor after the
-  change of the flit unpacker. The layout blocks that hold them were proved
-  on the final RTL (`Layout results`_).
+  ``jpm_trk_ready``, ``jpm_trk_pick`` and ``jpm_trk_rsp``, the change of the
+  flit unpacker or the lane and training changes of the final RTL. The
+  layout blocks that hold them were synthesized on the final RTL and proved
+  against it (`Layout results`_).
 * The layouts were not run through KLayout's DRC or an LVS. The DRC figures
   are the router's own.
 * The top-level assembly of the blocks was not laid out, so the wires between

@@ -921,6 +921,7 @@ module tb_top #(
   `include "tests_lag_sweep.svh"
   `include "tests_fair.svh"
   `include "tests_coh_use.svh"
+  `include "tests_noisy_lane.svh"
 
   // Directed shared-extent tests and figures
   `include "tests_coh.svh"
@@ -957,6 +958,7 @@ module tb_top #(
     if (!handled) run_coh_test(name, handled);
     if (!handled) run_coh_leave_test(name, handled);
     if (!handled) run_cov_test(name, handled);
+    if (!handled) run_noisy_test(name, handled);
     if (!handled) fail($sformatf("no test named %s", name));
     finish_test();
   end

@@ -918,6 +918,7 @@ module tb_top #(
   `include "tests_stop.svh"
   `include "tests_lag.svh"
   `include "tests_lag_stop.svh"
+  `include "tests_lag_header.svh"
   `include "tests_fair.svh"
   `include "tests_coh_use.svh"
 
@@ -950,6 +951,7 @@ module tb_top #(
     if (!handled) run_stop_test(name, handled);
     if (!handled) run_lag_test(name, handled);
     if (!handled) run_lag_stop_test(name, handled);
+    if (!handled) run_lag_header_test(name, handled);
     if (!handled) run_fair_test(name, handled);
     if (!handled) run_coh_use_test(name, handled);
     if (!handled) run_coh_test(name, handled);

@@ -1483,8 +1483,9 @@ and H7 for the second).
      - Moderate
      - The text gives the header rule by the first beat, every lane word of
        it, which each drain meets.
-     - ``gap_timeout_header`` at x8 with no skew. No test places the first
-       beat across the bound at x4.
+     - ``lag_header_retrain_x4``, ``_clear_x4``, ``_retrain_x8``,
+       ``_clear_x8``, each with the first beat at the bound and one cycle
+       after it, the header's own word by the bound
    * - H7
      - The text did not say in which cycle the reference moves at the step
        to CONFIG, so a model could not tell whether a PRBS word checked in

@@ -397,14 +397,15 @@ block.
      - CRC-16 of bits 47:0, computed as CRC1 but with the register starting
        at zero
 
-A received control word is valid when its CRC passes, its lane field
-equals the physical lane it arrived on, and the lane is locked to the
-marker. The last condition keeps an all-zero word on a dead lane 0, which
-passes a CRC that starts from zero, from being taken as a TRAIN word. Its CRC starts from zero rather than
-all ones, so a control word that lands in the header position of a flit
-always fails CRC1. Without this, a receiver still in ACTIVE while its
-partner retrains would take the control word as a malformed header and
-fail-stop.
+A received control word is valid when its CRC passes, its lane field equals
+the physical lane it arrived on, and the lane is locked to the marker. It is
+taken only at word 1 of the deskewed block, so a lane that is not aligned
+gives none. The lock condition keeps an all-zero word on a dead lane 0,
+which passes a CRC that starts from zero, from being taken as a TRAIN word.
+Its CRC starts from zero rather than all ones, so a control word that lands
+in the header position of a flit always fails CRC1. Without this, a receiver
+still in ACTIVE while its partner retrains would take the control word as a
+malformed header and fail-stop.
 
 A receiver finds the marker on each lane at any bit offset and then removes
 up to 96 UI of skew between lanes. A lane is good once four consecutive blocks
@@ -454,6 +455,25 @@ IDLE flits.
        uses logical lanes 0 to 3
    * - 3 or more
      - Fail-stop
+
+The receiver deskews the lanes against the latest lane of a set, whose words
+are not delayed. Lanes are compared by the cycle in which their marker word is
+whole at the pins, so lanes whose markers are whole in the same cycle arrive
+together whatever their skew in UI. Until the width is chosen in the step to
+CONFIG, the set holds every locked lane, because training judges all nine, the
+spare included. From that step until the next attempt, it holds only the lanes
+in use, which are the eight logical lanes at x8 or the four of the chosen half
+at x4, so flit words never wait for a lane that carries none. A lane outside
+the set whose marker is whole no later than that of the latest lane in use
+stays aligned. One whose marker is whole in a later cycle is no longer
+aligned, so it gives no valid control word and counts no PRBS errors until the
+next attempt aligns it again. Where the step moves the reference to an earlier
+lane, the block position of every lane moves forward by the difference. The
+receiver skips those words and counts no PRBS errors on any lane from the jump
+until the next marker. Which PRBS words around the step are counted is
+therefore free, from those whose last bit reaches the pins three cycles before
+the first cycle in which ``STATE`` reads CONFIG, or earlier where gaps or a
+low ``i_rx_phy_ready`` hold words in the receiver, up to that marker.
 
 Every training attempt has a timer that runs from its entry into TRAIN through
 MAP, CONFIG, READY and GO. The timer starts again from zero once per attempt,
@@ -586,23 +606,23 @@ Clearing ``ENABLE`` stops a port that has not fail-stopped, which sends
 nothing from the second cycle after the write's transfer completes. A lane
 word that the transmit PHY has not taken by then is dropped, so the next
 attempt starts with a training block however long ``i_tx_phy_ready`` has
-been low. Its state
-reads DISABLED, and it keeps its session, if any. The messages of every flit
-that was accepted before the port stopped are still delivered, because the
-expected sequence number has already moved past that flit and the host will
-not replay it. Their responses wait until the port is ACTIVE again. A
-fail-stop cause that is already in the pipeline, from a flit that arrived
-before ``ENABLE`` was cleared, still fail-stops the port within the usual
-bound, and FAILED takes precedence over DISABLED. The receiver goes on for
-six cycles after the write, so a flit whose last beat reaches the pins no
-later than the fourth cycle after the first access cycle of the write is
-handled as usual: a good DATA flit is accepted and its messages delivered,
-and a malformed one fail-stops the port. Lane skew, gaps and
+been low. Its state reads DISABLED, and it keeps its session, if any. The
+messages of every flit that was accepted before the port stopped are still
+delivered, because the expected sequence number has already moved past that
+flit and the host will not replay it. Their responses wait until the port is
+ACTIVE again. A fail-stop cause that is already in the pipeline, from a flit
+that arrived before ``ENABLE`` was cleared, still fail-stops the port within
+the usual bound, and FAILED takes precedence over DISABLED. The receiver
+goes on for six cycles after the write, so a flit whose last beat reaches
+the pins no later than the fourth cycle after the first access cycle of the
+write is handled as usual: a good DATA flit is accepted and its messages
+delivered, and a malformed one fail-stops the port. Lane skew, gaps and
 ``i_rx_phy_ready`` do not move that bound, at x8 or x4. A later flit is
-dropped, but a header that reached the pins by then is still checked, so
-its ack and credits take effect, or the port fail-stops if the header is
-malformed. Setting ``ENABLE`` again starts a new attempt, which does not
-count as an event, once those six cycles have passed.
+dropped, but the header of one whose first beat reached the pins by then
+(all its lane words, two on each lane at x4) is still checked, so its ack
+and credits take effect, or the port fail-stops if the header is malformed.
+Setting ``ENABLE`` again starts a new attempt, which does not count as an
+event, once those six cycles have passed.
 
 The receiver of a side that starts retraining, or whose attempt times out
 in GO, goes on in the same way for six cycles, with the same rules for a

@@ -916,8 +916,13 @@ module tb_top #(
   `include "tests_gap.svh"
   `include "tests_hold.svh"
   `include "tests_stop.svh"
+  `include "tests_lag.svh"
+  `include "tests_lag_stop.svh"
+  `include "tests_lag_sweep.svh"
+  `include "tests_lag_header.svh"
   `include "tests_fair.svh"
   `include "tests_coh_use.svh"
+  `include "tests_noisy_lane.svh"
 
   // Directed shared-extent tests and figures
   `include "tests_coh.svh"
@@ -946,11 +951,16 @@ module tb_top #(
     if (!handled) run_gap_test(name, handled);
     if (!handled) run_hold_test(name, handled);
     if (!handled) run_stop_test(name, handled);
+    if (!handled) run_lag_test(name, handled);
+    if (!handled) run_lag_stop_test(name, handled);
+    if (!handled) run_lag_sweep_test(name, handled);
+    if (!handled) run_lag_header_test(name, handled);
     if (!handled) run_fair_test(name, handled);
     if (!handled) run_coh_use_test(name, handled);
     if (!handled) run_coh_test(name, handled);
     if (!handled) run_coh_leave_test(name, handled);
     if (!handled) run_cov_test(name, handled);
+    if (!handled) run_noisy_test(name, handled);
     if (!handled) fail($sformatf("no test named %s", name));
     finish_test();
   end
